@@ -86,11 +86,17 @@ one-cycle pulse that the receiver must take in that cycle.
 Pipeline requesters
 ~~~~~~~~~~~~~~~~~~~
 
-The session table arbitrates five requesters with fixed priority: transmit
-outcomes (``txo_``), receive events (``rxe_``), timer expiries (``tme_``), host
+The session table arbitrates five requesters with fixed priority: receive
+events (``rxe_``), transmit outcomes (``txo_``), timer expiries (``tme_``), host
 commands (``hce_``) and register requests (``preg_``). Each is a valid/ready
 handshake. The pipeline takes at most one event a cycle and never accepts one
-before ``init_done``.
+before ``init_done``. A requester whose session was admitted in one of the
+three cycles before sees ``ready`` low, while requesters of other sessions are
+served, so no event ever waits inside the pipeline. rx parse raises
+``rxd_valid`` with ``rxd_session`` from the cycle its four-tuple match is known
+until the segment's event is accepted (or the frame turns out to be dropped),
+and while it is raised no timer, host or register event of that session is
+admitted.
 
 .. list-table::
    :header-rows: 1
@@ -107,7 +113,9 @@ before ``init_done``.
    * - ``rxe_*``
      - rx parse
      - one valid TCP segment of a matched session, at most one every 8 cycles
-       (``RXE_*``). ``RXE_PAY_OK`` is clear when the payload was not stored
+       (``RXE_*``). ``RXE_PAY_OK`` is clear when the payload was not stored.
+       ``RXE_TAG`` is the frame's tag in rx parse, which comes back with the
+       verdict
    * - ``tme_*``
      - timer wheel
      - a hint that one or more deadlines of the session have passed (bit mask
@@ -128,11 +136,13 @@ Execute stages
 ``ex_in_*`` together with the current record (already forwarded). The event is
 ``{body, source}`` laid out by ``EV_*``. Exactly ``EXEC_LAT`` (3) cycles later
 ``ex_out_*`` returns the new record, a write enable and the side-effect bundle
-``FX_*``. The execute stages never stall and hold no per-session state, so the
-table can stall its front while they drain. ``rtq_*`` leaves the execute stages
-early, one cycle after the event enters E1, when it detects a loss (third
-duplicate ACK, a NewReno partial ACK, or RTO), and asks the scheduler to
-retransmit from ``rtq_seq``. Loss detection from SACK blocks is not built.
+``FX_*``. The execute stages never stall and hold no per-session state.
+``rtq_*`` leaves the execute stages early, one cycle after the event enters E1,
+when it detects a loss (third duplicate ACK, a NewReno partial ACK, or RTO),
+and asks the scheduler to retransmit from ``rtq_seq``. The same pulse goes to
+the retransmission buffer as a lookup hint (``lk_*``), so that the index reads
+run while the scheduler and the builder act on it. Loss detection from SACK
+blocks is not built.
 
 Write-back side effects
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -170,8 +180,9 @@ side effect in the same cycle as the record write:
        enters CLOSED
    * - ``rxv_*``
      - rx deliver
-     - the verdict of each receive event in event order: deliver or drop, bytes
-       to trim at the front, bytes to deliver
+     - the verdict of each receive event: deliver or drop, bytes to trim at the
+       front, bytes to deliver, and the frame's tag (``RXV_TAG``). Verdicts of
+       different frames may come in any order
    * - ``hev_*``
      - host DMA
      - session events and command completions (``HEVB_*``)
@@ -236,9 +247,45 @@ buffer as it passes the output register: ``cw_start_*`` at the first beat,
 ``cw_word_*`` with each 32-byte word of payload (the last one zero padded), and
 ``cw_end_*`` at the last beat with commit or abort and the payload's
 ones'-complement sum. The buffer always takes them because the cells were
-reserved. ``rr_*`` reads a stored segment for retransmission: the request names
-the session and sequence, the response gives the segment's descriptor (or not
-found), and the data words then stream in order.
+reserved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction at the buffer
+     - Meaning
+   * - ``lk_valid``, ``lk_session``, ``lk_seq``
+     - in
+     - lookup hint, a one-cycle pulse (the execute stages' ``rtq_*``). The
+       buffer may start the index reads for it and may ignore it
+   * - ``rr_req_valid``, ``rr_req_ready``, ``rr_req_session``, ``rr_req_seq``
+     - in, out
+     - read of the stored segment that contains ``rr_req_seq``
+   * - ``rr_rsp_valid``, ``rr_rsp_found``, ``rr_rsp_seq``, ``rr_rsp_len``,
+       ``rr_rsp_sum``
+     - out
+     - one pulse per request: the segment's descriptor, or not found when no
+       stored segment of the session's current generation contains the
+       sequence or the segment lies wholly below snd_una
+   * - ``rr_data_valid``, ``rr_data_ready``, ``rr_data``, ``rr_data_last``
+     - out, in
+     - the found segment's words in order, the last flagged
+   * - ``rr_stale``
+     - out
+     - level, from the response until the next request: the found segment has
+       since been acknowledged whole or its session released
+   * - ``rr_abort``
+     - in
+     - one-cycle pulse: the requester gives up the current read. Words not yet
+       delivered are dropped and ``rr_req_ready`` returns within 3 cycles
+
+A request's response comes at least one cycle after the request is taken, and
+data words follow the response. A lookup hint for the same session and
+sequence as a later request lets the response come sooner, and nothing else
+about the answer depends on it. The found segment is pinned from the response
+until its last word has been read from the cell RAM or ``rr_abort``, and the
+buffer frees no cell of a pinned segment.
 
 Host messages
 ~~~~~~~~~~~~~
@@ -310,15 +357,15 @@ which W writes together with every side effect.
      - Work
    * - c
      - A
-     - fixed-priority pick (``txo``, ``rxe``, ``tme``, ``hce``, ``preg``) and
+     - fixed-priority pick (``rxe``, ``txo``, ``tme``, ``hce``, ``preg``) among
+       requesters whose session was not admitted in the last three cycles, and
        ``ready`` to the winner
    * - c+1
      - R
      - record RAM read
    * - c+2
      - F, E1
-     - RAM data or a forwarded record, same-session stall, first compares in
-       the execute slices
+     - RAM data or a forwarded record, first compares in the execute slices
    * - c+3
      - E2
      - slice results merged into one record
@@ -332,30 +379,32 @@ which W writes together with every side effect.
      - W
      - record write, side-effect pulses, new mirror values visible
 
-F holds an event while an event of the same session is in any of the three
-cycles c+3 to c+5, which the table tracks in a small shadow of session numbers.
-The whole front stalls with it (every ``ready`` is low), for at most three
-cycles, and the held event then takes its record straight from W. Different
-sessions flow back to back. Transmit outcomes come at most one per frame and
-receive events at most one every 8 cycles, so the lower requesters still find
-free cycles.
+A holds back a requester whose session was admitted at A in any of the three
+cycles before, and serves the highest requester of another session in that
+cycle. Two events of one session therefore enter A at least four cycles apart,
+so the second reaches F no earlier than the cycle in which the first is in W,
+and F never stalls. The held requester keeps its event and its place in its
+own queue, so events of one session are applied strictly in the order each
+requester offers them. A receive event has first priority at A. Timer, host
+and register events of a session are not admitted while ``rxd_valid`` names
+that session, so a receive event waits behind at most one event of its own
+session (a transmit outcome), which costs at most three cycles. Receive events
+come at most once every 8 cycles and transmit outcomes at most once per frame,
+so the lower requesters still find free cycles.
 
 F takes its record from one of three places, in this order: W's record when W
 writes F's session in this cycle, a held copy when W wrote the session while the
-event sat in R or while F was stalled, and otherwise the RAM. The match of F
-against W is found a cycle early, so the record multiplexer has flop selects
-only.
+event sat in R, and otherwise the RAM. The match of F against W is found a
+cycle early, so the record multiplexer has flop selects only.
 
 The held copy is the finding of the pipeline model described in Protocol
 models. Forwarding from W alone is not enough with a read-first one-read
 one-write memory, so F also forwards from the previous cycle's write-back. As
-an example, take two events A and B of session 5. A is in F at cycle 0 and
-writes back in W at cycle 4. B is in R at cycle 4 and reads the row while A
-writes it, so the RAM returns the old row. At cycle 5 B is in F, A has left W
-and no event of session 5 is in the execute stages, so neither the stall nor W
-forwarding applies. The copy of W's record taken at cycle 4 is what B uses. Had
-B been in F at cycles 1 to 3, it would have stalled until cycle 4 and taken W's
-record directly.
+an example, take two events A and B of session 5. A is admitted at cycle 0 and
+writes back in W at cycle 6. B admitted at cycle 4 is in F at cycle 6 and takes
+W's record. B admitted at cycle 5 instead is in R at cycle 6 and reads the row
+while A writes it, so the RAM returns the old row, and at cycle 7 it uses the
+copy of W's record taken at cycle 6.
 
 After reset W runs the init sequence. It writes a zero record, a cleared
 header-shadow row and a disarmed timer row for one session a cycle and then
@@ -769,18 +818,29 @@ Retransmission buffer
 
 ``otoe_rtx_buf`` keeps the payload of every stored frame until it is
 acknowledged. Payload sits in 64-byte cells of two 256-bit words in a one-port
-RAM, and a one-port metadata RAM has a row per cell with its next cell. The
+RAM. A one-port metadata RAM has a row per cell with its next cell, and the
 head cell of a segment also holds the segment's descriptor (sequence, length,
-payload sum, generation), its last cell and the next segment. Each session has
-a head and a tail pointer in flops.
+payload sum, session, generation and last cell). Segments are never linked to
+each other. Each segment's cells form their own chain, which ends at the last
+cell named in its descriptor, and the order of a session's segments comes from
+its segment index.
 
 Cell writes from the output stage are queued and stored as they come, taking a
 new cell every second word. Free cells come first from a never-used counter and
 then from a free list, with one spare cell always fetched ahead. At the frame's
-end a commit appends the frame's chain as one segment at its session's tail,
-and an abort returns it to the free list. One sequencer owns the metadata port,
-so a pop from the free list, an append and a retire are each atomic. Reads for
-retransmission have the port first because a frame waits on them.
+end a commit writes the descriptor into the head cell's row and enters the
+segment in the index. An abort, or a commit whose generation is older than the
+session's (the session was reset while the frame streamed), returns the
+frame's chain to the free list instead.
+
+The segment index has two levels. The summary RAM has one row per session
+with up to 16 group entries, each the start sequence of the group's first
+segment and a group id, kept as a ring from the session's oldest group to its
+newest. The group RAM is a shared pool of rows, each listing up to 16 segments
+by start sequence and head cell. Start sequences are kept to 18 bits and
+compared modulo 2^18, which is exact because a session's flight never exceeds
+the buffer (2^17 bytes at full size). An entry is at or below a sequence ``X``
+when ``X - start`` modulo 2^18 is below 2^17.
 
 .. list-table::
    :header-rows: 1
@@ -791,36 +851,87 @@ retransmission have the port first because a frame waits on them.
      - one-port, ``2 * CELLS`` rows of 256 bits
    * - metadata RAM
      - one-port, ``CELLS`` rows
-   * - frame control, word and commit queues
-     - 4, 4 and 2 entries
-   * - read data output FIFO
-     - 2 words
+   * - summary RAM
+     - 1R1W, ``SESSIONS`` rows of 16 group entries
+   * - group RAM and its free list
+     - 1R1W, ``CELLS/16 + 2 * SESSIONS`` rows of 16 segment entries
+   * - groups and segments of one session
+     - at most 16 groups, so at most 256 segments
+   * - lookup
+     - three dependent reads (summary, group, head cell's metadata row)
    * - session generation
      - 4 bits
 
-An update from W (``rbu_*``) marks the session as having work. ``RBU_ACK``
-records the new snd_una, and a walker, which serves sessions with work in turn,
-retires every segment that lies wholly below it onto the free list with one
-splice write. ``RBU_RELEASE`` advances the session's generation, which makes
-every stored segment stale, and the walker frees them all. A commit whose
-generation is older than the session's (the session was reset while the frame
-streamed) frees its cells instead of appending.
+A lookup of sequence ``X`` for a session reads the summary row and picks, by
+parallel compares, the newest group whose start is at or below ``X``. It then
+reads that group row and picks the newest segment whose start is at or below
+``X`` in the same way, and reads the head cell's metadata row. The segment is
+found when its descriptor belongs to the session's current generation,
+contains ``X`` and does not lie wholly below snd_una. The cost is the same for
+a hole at snd_una after a stretch ACK and for one far above it, and no read
+ever walks a chain of segments. Lookups have first use of the metadata port,
+ahead of the reader's next-cell reads, the walker and commits. A lookup answers
+from the index as it stood at its first read, so a segment that commits in that
+cycle or later is not seen. A hint on ``lk_*`` starts the three reads at once,
+and a request for the same session and sequence that arrives while the hint's
+reads run, or just after, takes their result, after checking it again against
+the generation and snd_una.
 
-A read on ``rr_*`` names a session and a sequence. The reader starts at the
-session's head and looks at one segment per metadata read, skipping stale and
-acknowledged segments, until it finds the segment that contains the sequence
-or reaches the tail. It answers with the descriptor or not found and then
-streams the segment's words, fetching each next cell pointer while the current
-cell streams. A loss request names snd_una, or the new snd_una of a partial
-ACK, so the head segment or the one after it usually answers. A segment is always resent whole, with the sum it was
-stored with, even when part of it has been acknowledged.
+The walker is the only thing that frees the cells and group rows of committed
+segments. An update from W (``rbu_*``) marks its session as having work.
+``RBU_ACK`` records the new snd_una, and ``RBU_RELEASE`` (the session entered
+CLOSED) advances the session's generation. The walker serves sessions with work
+in turn. It takes the session's oldest live segment, frees it when it lies
+wholly below snd_una or belongs to an old generation, splicing its chain onto
+the free list with one metadata write, and returns a group row to the pool once
+every segment entered in it has been freed, clearing its summary entry in the
+same step. It checks the generation at each step, so a release in the middle
+of a long retirement simply turns the rest of the walk into a release. A
+segment that a read has pinned is not freed, and the walker waits at it.
+
+Group rows come from their own free list of ``CELLS/16 + 2 * SESSIONS`` rows.
+Only a session's oldest row (partly retired) and its newest row (partly filled)
+can hold fewer than 16 live segments, and every live segment holds at least one
+cell, so the pool never runs dry. A commit always finds a row, and the bound
+checker asserts it. A session can hold at most 16 groups, so at most 256
+segments. The entries a session may still open, less one for every frame it
+has reserved and not yet ended, are a term of its room, and ``cells_room`` is
+zero for a session with none to spare.
+
+A read on ``rr_*`` names a session and a sequence. The reader runs the lookup
+(or takes the hint's result), answers with the descriptor or not found, and
+then streams the segment's words, fetching each next cell pointer while the
+current cell streams. A segment is always resent whole, with the sum it was
+stored with, even when part of it has been acknowledged. The found segment is
+pinned until its last cell has been read or the requester aborts the read, and
+``rr_stale`` rises when an ACK covers the whole segment or the session is
+released after the response. The scheduler checks ``rr_stale`` at the final
+choice and drops the prepared retransmission, so a segment that has since been
+acknowledged, or the payload of an old connection, is never sent.
+
+Some cases meet in one cycle, and each has a fixed outcome:
+
+* A commit that appends to the group row a lookup is reading. The lookup sees
+  the row as it was before the commit.
+* The walker frees the group row that a lookup has just picked, and the row is
+  taken by another session. The head cell's descriptor then names another
+  session, generation or sequence, and the lookup answers not found, which is
+  right because every segment in the freed row lay below snd_una.
+* A release while a retransmission of the session streams. The generation
+  advances and ``rr_stale`` rises at once, the walker waits at the pinned
+  segment until its last cell has been read, and then frees everything.
+* An ACK of a session's last segment in any cycle around the commit of its
+  next segment. The two segments share no cell and no pointer, so the splice
+  and the commit write different rows.
 
 The buffer publishes ``cells_avail`` (free cells not reserved) and
 ``cells_room`` (each session's quota less its used and reserved cells,
-saturated) for the trigger decision. A reservation counts from the grant and
-turns into used cells as the frame's cells are taken. A frame that never starts
-returns it on ``rsv_rel_*``, and a frame's end returns whatever it reserved and
-did not use.
+saturated, and zero when it has no index entry to spare) for the trigger
+decision. A reservation counts from the grant and turns into used cells as the
+frame's cells are taken. A frame that never starts returns it on
+``rsv_rel_*``, and a frame's end returns whatever it reserved and did not use.
+Each cell, group row and reservation is released exactly once, and the bound
+checker asserts it.
 
 Host DMA
 ~~~~~~~~

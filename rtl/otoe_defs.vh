@@ -9,6 +9,7 @@ localparam KEEP_W       = 8;
 localparam SEQ_W        = 32;
 localparam TS_W         = 32;
 localparam LEN_W        = 16;
+localparam RX_TAG_W     = 3;
 localparam TID_W        = 8;
 localparam TAG_W        = 4;
 localparam TAG_GEN_W    = 3;
@@ -193,7 +194,8 @@ localparam RXE_TSVAL    = RXE_TS_V + 1;
 localparam RXE_TSECR    = RXE_TSVAL + TS_W;
 localparam RXE_SACK_N   = RXE_TSECR + TS_W;
 localparam RXE_SACK     = RXE_SACK_N + 3;
-localparam RXE_W        = RXE_SACK + 4 * 2 * SEQ_W;
+localparam RXE_TAG      = RXE_SACK + 4 * 2 * SEQ_W;
+localparam RXE_W        = RXE_TAG + RX_TAG_W;
 
 // Transmit outcome from tx out
 localparam TXE_KIND   = 0;
@@ -294,7 +296,8 @@ localparam FX_RXV_VALID   = FX_RBU_SEQ + SEQ_W;
 localparam FX_RXV_DELIVER = FX_RXV_VALID + 1;
 localparam FX_RXV_TRIM    = FX_RXV_DELIVER + 1;
 localparam FX_RXV_LEN     = FX_RXV_TRIM + LEN_W;
-localparam FX_HEV_TYPE    = FX_RXV_LEN + LEN_W;
+localparam FX_RXV_TAG     = FX_RXV_LEN + LEN_W;
+localparam FX_HEV_TYPE    = FX_RXV_TAG + RX_TAG_W;
 localparam FX_HEV_STATUS  = FX_HEV_TYPE + HEV_W;
 localparam FX_HEV_TAG     = FX_HEV_STATUS + STATUS_W;
 localparam FX_REL_VALID   = FX_HEV_TAG + 16;
@@ -309,7 +312,8 @@ localparam FX_W           = FX_RS_OK + 1;
 localparam RXV_DELIVER = 0;
 localparam RXV_TRIM    = RXV_DELIVER + 1;
 localparam RXV_LEN     = RXV_TRIM + LEN_W;
-localparam RXV_W       = RXV_LEN + LEN_W;
+localparam RXV_TAG     = RXV_LEN + LEN_W;
+localparam RXV_W       = RXV_TAG + RX_TAG_W;
 
 // Host event to host DMA
 localparam HEVB_TYPE   = 0;

@@ -37,6 +37,9 @@ module otoe_rtx_buf #(
     rbu_session,
     rbu_op,
     rbu_seq,
+    lk_valid,
+    lk_session,
+    lk_seq,
     rr_req_valid,
     rr_req_ready,
     rr_req_session,
@@ -49,7 +52,9 @@ module otoe_rtx_buf #(
     rr_data_valid,
     rr_data_ready,
     rr_data,
-    rr_data_last
+    rr_data_last,
+    rr_stale,
+    rr_abort
 );
 
   `include "otoe_defs.vh"
@@ -149,6 +154,13 @@ module otoe_rtx_buf #(
   input wire [RBU_W-1:0] rbu_op;
   input wire [SEQ_W-1:0] rbu_seq;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire lk_valid;
+  input wire [SID_W-1:0] lk_session;
+  input wire [SEQ_W-1:0] lk_seq;
+  input wire rr_abort;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire rr_stale;
   input wire rr_req_valid;
   output wire rr_req_ready;
   input wire [SID_W-1:0] rr_req_session;
@@ -1181,5 +1193,7 @@ module otoe_rtx_buf #(
       rsp_valid_reg   <= rsp_valid_next;
     end
   end
+
+  assign rr_stale = 1'b0;
 
 endmodule

@@ -28,6 +28,8 @@ module otoe_rx_parse #(
     rxe_ready,
     rxe_session,
     rxe_data,
+    rxd_valid,
+    rxd_session,
     pb_frame_start,
     pbw_valid,
     pbw_data,
@@ -78,6 +80,8 @@ module otoe_rx_parse #(
   input wire rxe_ready;
   output wire [SID_W-1:0] rxe_session;
   output wire [RXE_W-1:0] rxe_data;
+  output wire rxd_valid;
+  output wire [SID_W-1:0] rxd_session;
   output wire pb_frame_start;
   output wire pbw_valid;
   output wire [63:0] pbw_data;
@@ -1058,5 +1062,8 @@ module otoe_rx_parse #(
   );
 
   assign cnt_rxp = cnt_reg;
+
+  assign rxd_valid   = 1'b0;
+  assign rxd_session = {SID_W{1'b0}};
 
 endmodule

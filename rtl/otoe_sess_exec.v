@@ -221,6 +221,8 @@ module otoe_sess_exec #(
   reg [REC_W-1:0] rec2_next;
   reg [TS_W-1:0] now2_reg;
   reg [TS_W-1:0] now2_next;
+  reg [RX_TAG_W-1:0] rx_tag2_reg;
+  reg [RX_TAG_W-1:0] rx_tag2_next;
 
   always @* begin
     valid2_next = ex_in_valid;
@@ -228,6 +230,7 @@ module otoe_sess_exec #(
     is_rx2_next = ex_in_valid && (ex_in_event[EV_SRC+:EVS_W] == EVS_RX);
     rec2_next = ex_in_rec;
     now2_next = ts_now;
+    rx_tag2_next = ex_in_event[EV_BODY+RXE_TAG+:RX_TAG_W];
   end
 
   always @(posedge clk) begin
@@ -241,6 +244,7 @@ module otoe_sess_exec #(
     session2_reg <= session2_next;
     rec2_reg <= rec2_next;
     now2_reg <= now2_next;
+    rx_tag2_reg <= rx_tag2_next;
   end
 
   assign rec2 = rec2_reg;
@@ -283,6 +287,8 @@ module otoe_sess_exec #(
   reg [LEN_W-1:0] rxv_trim3_next;
   reg [LEN_W-1:0] rxv_len3_reg;
   reg [LEN_W-1:0] rxv_len3_next;
+  reg [RX_TAG_W-1:0] rxv_tag3_reg;
+  reg [RX_TAG_W-1:0] rxv_tag3_next;
   reg [HEV_W-1:0] hev_type3_reg;
   reg [HEV_W-1:0] hev_type3_next;
   reg [STATUS_W-1:0] hev_status3_reg;
@@ -315,6 +321,7 @@ module otoe_sess_exec #(
     rxv_deliver3_next = rx_sync2 && rx_deliver2;
     rxv_trim3_next = rx_sync2 ? rx_trim2 : {LEN_W{1'b0}};
     rxv_len3_next = rx_sync2 ? rx_len2 : {LEN_W{1'b0}};
+    rxv_tag3_next = rx_tag2_reg;
     hev_type3_next = rx_close2 ? HEV_RESET : cn_hev_type2;
     hev_status3_next = rx_close2 ? CPL_OK : cn_hev_status2;
     hev_tag3_next = rx_close2 ? 16'd0 : cn_hev_tag2;
@@ -361,6 +368,7 @@ module otoe_sess_exec #(
     rxv_deliver3_reg <= rxv_deliver3_next;
     rxv_trim3_reg <= rxv_trim3_next;
     rxv_len3_reg <= rxv_len3_next;
+    rxv_tag3_reg <= rxv_tag3_next;
     hev_status3_reg <= hev_status3_next;
     hev_tag3_reg <= hev_tag3_next;
     rel_len3_reg <= rel_len3_next;
@@ -417,6 +425,7 @@ module otoe_sess_exec #(
     fx[FX_RXV_DELIVER] = rxv_deliver3_reg;
     fx[FX_RXV_TRIM+:LEN_W] = rxv_trim3_reg;
     fx[FX_RXV_LEN+:LEN_W] = rxv_len3_reg;
+    fx[FX_RXV_TAG+:RX_TAG_W] = rxv_tag3_reg;
     fx[FX_HEV_TYPE+:HEV_W] = hev_type3_reg;
     fx[FX_HEV_STATUS+:STATUS_W] = hev_status3_reg;
     fx[FX_HEV_TAG+:16] = hev_tag3_reg;

@@ -18,6 +18,8 @@ module otoe_sess_table #(
     rxe_ready,
     rxe_session,
     rxe_data,
+    rxd_valid,
+    rxd_session,
     tme_valid,
     tme_ready,
     tme_session,
@@ -97,6 +99,10 @@ module otoe_sess_table #(
   output wire rxe_ready;
   input wire [SID_W-1:0] rxe_session;
   input wire [RXE_W-1:0] rxe_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire rxd_valid;
+  input wire [SID_W-1:0] rxd_session;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire tme_valid;
   output wire tme_ready;
   input wire [SID_W-1:0] tme_session;
@@ -538,6 +544,7 @@ module otoe_sess_table #(
   assign rxv_data[RXV_DELIVER]           = w_fx_reg[FX_RXV_DELIVER];
   assign rxv_data[RXV_TRIM+:LEN_W]       = w_fx_reg[FX_RXV_TRIM+:LEN_W];
   assign rxv_data[RXV_LEN+:LEN_W]        = w_fx_reg[FX_RXV_LEN+:LEN_W];
+  assign rxv_data[RXV_TAG+:RX_TAG_W]     = w_fx_reg[FX_RXV_TAG+:RX_TAG_W];
 
   assign hev_valid                       = hev_valid_reg;
   assign hev_session                     = w_session_reg;

@@ -320,6 +320,10 @@ module otoe_top #(
   wire                           rr_data_ready;
   wire [          WORD256_W-1:0] rr_data;
   wire                           rr_data_last;
+  wire                           rr_stale;
+  wire                           rr_abort;
+  wire                           rxd_valid;
+  wire [              SID_W-1:0] rxd_session;
 
   // Host messages from staging
   wire                           hm_valid;
@@ -454,6 +458,8 @@ module otoe_top #(
       .rxe_ready     (rxe_ready),
       .rxe_session   (rxe_session),
       .rxe_data      (rxe_data),
+      .rxd_valid     (rxd_valid),
+      .rxd_session   (rxd_session),
       .tme_valid     (tme_valid),
       .tme_ready     (tme_ready),
       .tme_session   (tme_session),
@@ -583,6 +589,8 @@ module otoe_top #(
       .rxe_ready       (rxe_ready),
       .rxe_session     (rxe_session),
       .rxe_data        (rxe_data),
+      .rxd_valid       (rxd_valid),
+      .rxd_session     (rxd_session),
       .pb_frame_start  (pb_frame_start),
       .pbw_valid       (pbw_valid),
       .pbw_data        (pbw_data),
@@ -795,6 +803,8 @@ module otoe_top #(
       .rr_data_ready  (rr_data_ready),
       .rr_data        (rr_data),
       .rr_data_last   (rr_data_last),
+      .rr_stale       (rr_stale),
+      .rr_abort       (rr_abort),
       .hm_valid       (hm_valid),
       .hm_ready       (hm_ready),
       .hm_session     (hm_session),
@@ -857,6 +867,9 @@ module otoe_top #(
       .rbu_session     (rbu_session),
       .rbu_op          (rbu_op),
       .rbu_seq         (rbu_seq),
+      .lk_valid        (rtq_valid),
+      .lk_session      (rtq_session),
+      .lk_seq          (rtq_seq),
       .rr_req_valid    (rr_req_valid),
       .rr_req_ready    (rr_req_ready),
       .rr_req_session  (rr_req_session),
@@ -869,7 +882,9 @@ module otoe_top #(
       .rr_data_valid   (rr_data_valid),
       .rr_data_ready   (rr_data_ready),
       .rr_data         (rr_data),
-      .rr_data_last    (rr_data_last)
+      .rr_data_last    (rr_data_last),
+      .rr_stale        (rr_stale),
+      .rr_abort        (rr_abort)
   );
 
   otoe_host_dma #(

@@ -58,6 +58,8 @@ module otoe_tx_sched #(
     rr_data_ready,
     rr_data,
     rr_data_last,
+    rr_stale,
+    rr_abort,
     hm_valid,
     hm_ready,
     hm_session,
@@ -178,6 +180,10 @@ module otoe_tx_sched #(
   output wire rr_data_ready;
   input wire [WORD256_W-1:0] rr_data;
   input wire rr_data_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire rr_stale;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire rr_abort;
 
   // Host messages
   input wire hm_valid;
@@ -648,5 +654,7 @@ module otoe_tx_sched #(
       .bf_beat_keep  (bf_beat_keep),
       .bf_beat_last  (bf_beat_last)
   );
+
+  assign rr_abort = 1'b0;
 
 endmodule
