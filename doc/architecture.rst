@@ -739,7 +739,9 @@ registers every session's requests from the mirrors and its own retransmission
 flags, and picks one session by round robin within the highest class that has
 one. The round robin is a two-level priority encoder over groups of eight
 sessions, which keeps the chain short at 64 sessions. A loss report that
-arrives with no other retransmission waiting is picked in its own cycle. The
+arrives with no other retransmission waiting and the builder idle goes to the
+builder in its own cycle, so the shadow read and the buffer read start in that
+cycle. The
 pick goes to the builder.
 
 .. list-table::
@@ -784,9 +786,9 @@ header and the checksums in a few steps, and offers the frame on ``bf_*``. A
 write to the dynamic shadow in the read cycle is caught and used, because the
 memory would return the old row. For a retransmission it sends a read on
 ``rr_*`` and builds the header while the descriptor comes back, then adds
-sequence, length and the stored payload sum. The frame is offered once two
-payload words (``RTX_PREFETCH``) or all of them are in, so the stream never
-runs dry. A host message takes its payload from ``hd_*`` as it streams. The beat
+sequence, length and the stored payload sum. The frame is offered from the cycle
+in which its second payload word (``RTX_PREFETCH``), or the last word of a
+shorter segment, arrives, so the stream never runs dry. A host message takes its payload from ``hd_*`` as it streams. The beat
 stream (``otoe_tx_stream``) plays the header and merges payload with a 2- or
 6-byte rotate, and retransmission words wait in an 8-word FIFO.
 
@@ -794,6 +796,11 @@ Some rules are easy to miss. A prepared frame whose session became busy with a
 fast-path frame is dropped and its request comes back, except a host message,
 which has already left the host queue and is rebuilt once the session is free.
 Retransmissions and raw frames are not held for a busy session.
+A retransmission whose read turns stale (``rr_stale``) before the output stage
+takes it is dropped at once and never offered. If words of its read are still
+to come, the builder pulses ``rr_abort``, and the words already received are
+discarded. A frame that has been taken streams to its end. ``rr_data_ready`` is
+low while no read is open.
 A retransmission whose segment is not found is dropped. Probes and keepalives
 are pure ACKs whose sequence is one below the next new byte, and they report
 as ``TXK_ACK``. A SYN carries MSS, SACK-permitted, timestamps and window scale

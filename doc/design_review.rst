@@ -1,8 +1,9 @@
 Design review
 =============
 
-The plan was reviewed twice by engineers who had no part in it and worked only
-from the requirements and the plan. They worked concrete cases through it and
+The plan was reviewed three times by engineers who had no part in it and
+worked only from the requirements and the plan. The third review covered the
+segment index of the retransmission buffer and the pipeline's holds. They worked concrete cases through it and
 reported faults they could show. Each row below gives the failing case, its
 severity, the fix or the reason for none, and the test or run that covers it.
 The status column gives the result of the last run of that test (``make test``)
@@ -122,7 +123,7 @@ Second review
      - Severity
      - Fix
      - Test or run
-     - not built yet
+     - Status
    * - DR-10
      - A late field misses its deadline and the engine aborts order A, freeing
        its slot. Order B is accepted into the same slot with the same 1-bit

@@ -782,6 +782,7 @@ module tb_sess_exec;
       res.fx[FX_RXV_DELIVER] = rxv_del;
       res.fx[FX_RXV_TRIM+:16] = rxv_trim;
       res.fx[FX_RXV_LEN+:16] = rxv_len;
+      res.fx[FX_RXV_TAG+:RX_TAG_W] = b[RXE_TAG+:RX_TAG_W];
       res.fx[FX_HEV_TYPE+:HEV_W] = hev;
       res.fx[FX_HEV_STATUS+:STATUS_W] = hev_status;
       res.fx[FX_HEV_TAG+:16] = hev_tag;
@@ -847,7 +848,8 @@ module tb_sess_exec;
         '{"TMW_WR", FX_TMW_WR, 1}, '{"TMW", FX_TMW, TMW_W}, '{"RBU_OP", FX_RBU_OP, RBU_W},
         '{"RBU_SEQ", FX_RBU_SEQ, 32}, '{"RXV_VALID", FX_RXV_VALID, 1},
         '{"RXV_DELIVER", FX_RXV_DELIVER, 1}, '{"RXV_TRIM", FX_RXV_TRIM, 16},
-        '{"RXV_LEN", FX_RXV_LEN, 16}, '{"HEV_TYPE", FX_HEV_TYPE, HEV_W},
+        '{"RXV_LEN", FX_RXV_LEN, 16}, '{"RXV_TAG", FX_RXV_TAG, RX_TAG_W},
+        '{"HEV_TYPE", FX_HEV_TYPE, HEV_W},
         '{"HEV_STATUS", FX_HEV_STATUS, STATUS_W}, '{"HEV_TAG", FX_HEV_TAG, 16},
         '{"REL_VALID", FX_REL_VALID, 1}, '{"REL_LEN", FX_REL_LEN, 16},
         '{"NSW_VALID", FX_NSW_VALID, 1}, '{"NSW_SEQ", FX_NSW_SEQ, 32}, '{"RS_VALID", FX_RS_VALID, 1},
