@@ -1,9 +1,10 @@
 // Session table read-modify-write pipeline
-// The front (A, R, F) takes at most one event a cycle from five requesters by fixed
-// priority and reads the session record. F holds an event whose session is still in
-// E1..E3, stalling the whole front until that event reaches W, and forwards the record
-// that W writes. W registers the execute result, writes the record and drives every
-// side effect and mirror update in the same cycle.
+// A takes at most one event a cycle from five requesters by fixed priority, holding back
+// any requester whose session was admitted in the three cycles before, so two events of
+// one session enter at least four cycles apart and nothing stalls behind A. R reads the
+// record and F forwards the record that W writes now or wrote while the event was in R.
+// W registers the execute result, writes the record and drives every side effect and
+// mirror update in the same cycle.
 module otoe_sess_table #(
     parameter SESSIONS = 64
 ) (
@@ -99,10 +100,8 @@ module otoe_sess_table #(
   output wire rxe_ready;
   input wire [SID_W-1:0] rxe_session;
   input wire [RXE_W-1:0] rxe_data;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire rxd_valid;
   input wire [SID_W-1:0] rxd_session;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire tme_valid;
   output wire tme_ready;
   input wire [SID_W-1:0] tme_session;
@@ -197,11 +196,13 @@ module otoe_sess_table #(
   reg [REC_W-1:0] hold_rec_reg;
   reg [REC_W-1:0] hold_rec_next;
 
-  // Shadow of E1..E3, index 0 is E1
-  reg [EXEC_LAT-1:0] ex_valid_reg;
-  reg [EXEC_LAT-1:0] ex_valid_next;
-  reg [EXEC_LAT*SID_W-1:0] ex_session_reg;
-  reg [EXEC_LAT*SID_W-1:0] ex_session_next;
+  // Session in E2, admitted three cycles ago
+  reg e2_valid_reg;
+  reg e2_valid_next;
+  reg [SID_W-1:0] e2_session_reg;
+  reg [SID_W-1:0] e2_session_next;
+
+  // Sources of the events in E1..E3, index 0 is E1
   reg [EXEC_LAT*EVS_W-1:0] ex_src_reg;
   reg [EXEC_LAT*EVS_W-1:0] ex_src_next;
 
@@ -252,20 +253,26 @@ module otoe_sess_table #(
   reg [SESSIONS-1:0] mir_cwnd_lim_next;
 
   // Arbitration
+  wire rxe_held;
+  wire txo_held;
+  wire tme_held;
+  wire hce_held;
+  wire preg_held;
+  wire rxe_go;
+  wire txo_go;
+  wire tme_go;
+  wire hce_go;
+  wire preg_go;
   reg a_valid;
   reg [SID_W-1:0] a_session;
   reg [EVS_W-1:0] a_src;
   reg [EV_BODY_W-1:0] a_body;
 
-  reg hazard;
-  wire stall;
-  wire front_go;
   wire r_hit;
   wire [REC_W-1:0] rec_rdata;
   reg [REC_W-1:0] f_rec;
   wire w_event;
   wire [SESSIONS-1:0] mir_select;
-  integer k;
   integer s;
 
   // Record memory
@@ -292,27 +299,58 @@ module otoe_sess_table #(
     init_done_next = init_done_reg || !init_busy_reg;
   end
 
+  // Hold rule
+  // Sessions admitted in the last three cycles sit in R, F and E2. Timer, host and
+  // register events of the session that rx parse has matched also wait, so that a
+  // receive event only ever waits behind a transmit outcome.
+  function automatic recent;
+    input [SID_W-1:0] session;
+    begin
+      recent = (r_valid_reg && (r_session_reg == session)) ||
+          (f_valid_reg && (f_session_reg == session)) ||
+          (e2_valid_reg && (e2_session_reg == session));
+    end
+  endfunction
+
+  assign rxe_held  = recent(rxe_session);
+  assign txo_held  = recent(txo_session);
+  assign tme_held  = recent(tme_session) || (rxd_valid && (rxd_session == tme_session));
+  assign hce_held  = recent(hce_session) || (rxd_valid && (rxd_session == hce_session));
+  assign preg_held = recent(preg_session) || (rxd_valid && (rxd_session == preg_session));
+
   // Stage A
+  assign rxe_ready  = init_done_reg && !rxe_held;
+  assign txo_ready  = init_done_reg && !txo_held && !rxe_go;
+  assign tme_ready  = init_done_reg && !tme_held && !rxe_go && !txo_go;
+  assign hce_ready  = init_done_reg && !hce_held && !rxe_go && !txo_go && !tme_go;
+  assign preg_ready = init_done_reg && !preg_held && !rxe_go && !txo_go && !tme_go && !hce_go;
+
+  assign rxe_go     = rxe_valid && rxe_ready;
+  assign txo_go     = txo_valid && !txo_held;
+  assign tme_go     = tme_valid && !tme_held;
+  assign hce_go     = hce_valid && !hce_held;
+  assign preg_go    = preg_valid && !preg_held;
+
   always @* begin
-    a_valid   = 1'b1;
-    a_session = txo_session;
-    a_src     = EVS_TX;
+    a_valid   = init_done_reg;
+    a_session = rxe_session;
+    a_src     = EVS_RX;
     a_body    = {EV_BODY_W{1'b0}};
-    if (txo_valid) begin
-      a_body[TXE_W-1:0] = txo_data;
-    end else if (rxe_valid) begin
-      a_session = rxe_session;
-      a_src = EVS_RX;
+    if (rxe_go) begin
       a_body[RXE_W-1:0] = rxe_data;
-    end else if (tme_valid) begin
+    end else if (txo_go) begin
+      a_session = txo_session;
+      a_src = EVS_TX;
+      a_body[TXE_W-1:0] = txo_data;
+    end else if (tme_go) begin
       a_session = tme_session;
       a_src = EVS_TIMER;
       a_body[TME_W-1:0] = tme_data;
-    end else if (hce_valid) begin
+    end else if (hce_go) begin
       a_session = hce_session;
       a_src = EVS_HOST;
       a_body[HCE_W-1:0] = hce_data;
-    end else if (preg_valid) begin
+    end else if (preg_go) begin
       a_session = preg_session;
       a_src = EVS_REG;
       a_body[ROP_W+SCFG_W-1:0] = {preg_cfg, preg_op};
@@ -321,30 +359,11 @@ module otoe_sess_table #(
     end
   end
 
-  assign txo_ready  = front_go;
-  assign rxe_ready  = front_go && !txo_valid;
-  assign tme_ready  = front_go && !txo_valid && !rxe_valid;
-  assign hce_ready  = front_go && !txo_valid && !rxe_valid && !tme_valid;
-  assign preg_ready = front_go && !txo_valid && !rxe_valid && !tme_valid && !hce_valid;
-
-  // Same-session hazard against E1..E3
-  always @* begin
-    hazard = 1'b0;
-    for (k = 0; k < EXEC_LAT; k = k + 1) begin
-      if (ex_valid_reg[k] && (ex_session_reg[k*SID_W+:SID_W] == f_session_reg)) begin
-        hazard = 1'b1;
-      end
-    end
-  end
-
-  assign stall    = f_valid_reg && hazard;
-  assign front_go = init_done_reg && !stall;
-
   // Forwarding into F
   // The 1R1W returns old data for a row written in the read cycle, so a write seen
-  // while the event sat in R is captured in hold_rec and replaces the RAM data. While
-  // F holds, hold_rec also takes every write of its session. The match of F against W
-  // is found a cycle early so that the record mux has flop selects only.
+  // while the event sat in R is captured in hold_rec and replaces the RAM data. The
+  // match of F against W is found a cycle early so that the record mux has flop
+  // selects only.
   assign r_hit = w_wen_reg && (w_session_reg == r_session_reg);
 
   always @* begin
@@ -357,32 +376,21 @@ module otoe_sess_table #(
     end
   end
 
-  assign ex_in_valid   = f_valid_reg && !hazard;
+  assign ex_in_valid   = f_valid_reg;
   assign ex_in_session = f_session_reg;
   assign ex_in_event   = f_event_reg;
   assign ex_in_rec     = f_rec;
 
   // Front stages
   always @* begin
-    if (stall) begin
-      r_valid_next    = r_valid_reg;
-      r_session_next  = r_session_reg;
-      r_event_next    = r_event_reg;
-      f_valid_next    = f_valid_reg;
-      f_session_next  = f_session_reg;
-      f_event_next    = f_event_reg;
-      f_use_hold_next = 1'b1;
-      hold_rec_next   = f_rec;
-    end else begin
-      r_valid_next    = a_valid && front_go;
-      r_session_next  = a_session;
-      r_event_next    = {a_body, a_src};
-      f_valid_next    = r_valid_reg;
-      f_session_next  = r_session_reg;
-      f_event_next    = r_event_reg;
-      f_use_hold_next = r_hit;
-      hold_rec_next   = w_rec_reg;
-    end
+    r_valid_next    = a_valid;
+    r_session_next  = a_session;
+    r_event_next    = {a_body, a_src};
+    f_valid_next    = r_valid_reg;
+    f_session_next  = r_session_reg;
+    f_event_next    = r_event_reg;
+    f_use_hold_next = r_hit;
+    hold_rec_next   = w_rec_reg;
   end
 
   always @* begin
@@ -391,8 +399,8 @@ module otoe_sess_table #(
 
   // Execute shadow
   always @* begin
-    ex_valid_next   = {ex_valid_reg[EXEC_LAT-2:0], ex_in_valid};
-    ex_session_next = {ex_session_reg[(EXEC_LAT-1)*SID_W-1:0], f_session_reg};
+    e2_valid_next   = f_valid_reg;
+    e2_session_next = f_session_reg;
     ex_src_next     = {ex_src_reg[(EXEC_LAT-1)*EVS_W-1:0], f_event_reg[EV_SRC+:EVS_W]};
   end
 
@@ -454,7 +462,7 @@ module otoe_sess_table #(
       f_valid_reg      <= 1'b0;
       f_use_hold_reg   <= 1'b0;
       w_hit_reg        <= 1'b0;
-      ex_valid_reg     <= {EXEC_LAT{1'b0}};
+      e2_valid_reg     <= 1'b0;
       w_valid_reg      <= 1'b0;
       w_wen_reg        <= 1'b0;
       hs_wr_valid_reg  <= 1'b0;
@@ -480,7 +488,7 @@ module otoe_sess_table #(
       f_valid_reg      <= f_valid_next;
       f_use_hold_reg   <= f_use_hold_next;
       w_hit_reg        <= w_hit_next;
-      ex_valid_reg     <= ex_valid_next;
+      e2_valid_reg     <= e2_valid_next;
       w_valid_reg      <= w_valid_next;
       w_wen_reg        <= w_wen_next;
       hs_wr_valid_reg  <= hs_wr_valid_next;
@@ -504,7 +512,7 @@ module otoe_sess_table #(
     f_session_reg  <= f_session_next;
     f_event_reg    <= f_event_next;
     hold_rec_reg   <= hold_rec_next;
-    ex_session_reg <= ex_session_next;
+    e2_session_reg <= e2_session_next;
     ex_src_reg     <= ex_src_next;
     w_session_reg  <= w_session_next;
     w_src_reg      <= w_src_next;

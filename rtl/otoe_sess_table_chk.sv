@@ -1,6 +1,7 @@
 // Session table assertions, bound into otoe_sess_table
 module otoe_sess_table_chk #(
-    parameter int SESSIONS = 64
+    parameter int SESSIONS = 64,
+    parameter int WAIT_MAX = 64
 ) (
     clk,
     rst,
@@ -13,6 +14,8 @@ module otoe_sess_table_chk #(
     rxe_ready,
     rxe_session,
     rxe_data,
+    rxd_valid,
+    rxd_session,
     tme_valid,
     tme_ready,
     tme_session,
@@ -40,10 +43,7 @@ module otoe_sess_table_chk #(
     rxv_valid,
     hev_valid,
     rel_valid,
-    nsw_valid,
-    stall,
-    ex_valid_reg,
-    ex_session_reg
+    nsw_valid
 );
 
   `include "otoe_defs.vh"
@@ -51,6 +51,8 @@ module otoe_sess_table_chk #(
   localparam int SID_W = $clog2(SESSIONS);
   localparam int ORDER_DEPTH = 8;
   localparam int ORDER_W = $clog2(ORDER_DEPTH);
+  localparam int HOLD = 3;
+  localparam int A_TO_W = 6;
 
   input logic clk;
   input logic rst;
@@ -63,6 +65,8 @@ module otoe_sess_table_chk #(
   input logic rxe_ready;
   input logic [SID_W-1:0] rxe_session;
   input logic [RXE_W-1:0] rxe_data;
+  input logic rxd_valid;
+  input logic [SID_W-1:0] rxd_session;
   input logic tme_valid;
   input logic tme_ready;
   input logic [SID_W-1:0] tme_session;
@@ -91,9 +95,6 @@ module otoe_sess_table_chk #(
   input logic hev_valid;
   input logic rel_valid;
   input logic nsw_valid;
-  input logic stall;
-  input logic [EXEC_LAT-1:0] ex_valid_reg;
-  input logic [EXEC_LAT*SID_W-1:0] ex_session_reg;
 
   // Failures are counted for the unit testbench's verdict and stop any other run
   int unsigned fail_count = 0;
@@ -110,7 +111,6 @@ module otoe_sess_table_chk #(
   wire hce_take = hce_valid && hce_ready;
   wire preg_take = preg_valid && preg_ready;
   wire any_take = txo_take || rxe_take || tme_take || hce_take || preg_take;
-  wire any_valid = txo_valid || rxe_valid || tme_valid || hce_valid || preg_valid;
 
   // Requester handshakes, against last cycle's bundles
   logic [SID_W + TXE_W-1:0] txo_last;
@@ -152,6 +152,57 @@ module otoe_sess_table_chk #(
       preg_valid && !preg_ready |=> preg_valid && {preg_session, preg_op, preg_cfg} == preg_last)
   else fail("preg valid dropped or data changed before ready");
 
+  // Sessions admitted in the last three cycles, index 0 is the last cycle
+  logic [HOLD-1:0] adm_valid;
+  logic [SID_W-1:0] adm_session[HOLD];
+  logic [SID_W-1:0] take_session;
+  logic [EVS_W-1:0] take_src;
+
+  always_comb begin
+    take_session = txo_session;
+    take_src = EVS_TX;
+    if (rxe_take) begin
+      take_session = rxe_session;
+      take_src = EVS_RX;
+    end else if (tme_take) begin
+      take_session = tme_session;
+      take_src = EVS_TIMER;
+    end else if (hce_take) begin
+      take_session = hce_session;
+      take_src = EVS_HOST;
+    end else if (preg_take) begin
+      take_session = preg_session;
+      take_src = EVS_REG;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      adm_valid <= '0;
+    end else begin
+      adm_valid <= {adm_valid[HOLD-2:0], any_take};
+    end
+    adm_session[0] <= take_session;
+    for (int i = 1; i < HOLD; i++) adm_session[i] <= adm_session[i-1];
+  end
+
+  function automatic logic recent(input logic [SID_W-1:0] session);
+    for (int i = 0; i < HOLD; i++) if (adm_valid[i] && adm_session[i] == session) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  wire rxd_tme = rxd_valid && rxd_session == tme_session;
+  wire rxd_hce = rxd_valid && rxd_session == hce_session;
+  wire rxd_preg = rxd_valid && rxd_session == preg_session;
+
+  // A requester that A may serve this cycle
+  wire rxe_free = rxe_valid && !recent(rxe_session);
+  wire txo_free = txo_valid && !recent(txo_session);
+  wire tme_free = tme_valid && !recent(tme_session) && !rxd_tme;
+  wire hce_free = hce_valid && !recent(hce_session) && !rxd_hce;
+  wire preg_free = preg_valid && !recent(preg_session) && !rxd_preg;
+  wire any_free = rxe_free || txo_free || tme_free || hce_free || preg_free;
+
   // Arbitration
   wire one_take = $onehot0({txo_take, rxe_take, tme_take, hce_take, preg_take});
 
@@ -159,16 +210,63 @@ module otoe_sess_table_chk #(
   assert property (@(posedge clk) disable iff (rst) one_take)
   else fail("more than one requester taken in a cycle");
 
+  a_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      !(rxe_ready && recent(rxe_session)) && !(txo_ready && recent(txo_session)) &&
+      !(tme_ready && recent(tme_session)) && !(hce_ready && recent(hce_session)) &&
+      !(preg_ready && recent(preg_session)))
+  else fail("ready given to a session admitted in the last three cycles");
+
+  a_rxd_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      !(tme_take && rxd_tme) && !(hce_take && rxd_hce) && !(preg_take && rxd_preg))
+  else fail("timer, host or register event admitted while rx parse names its session");
+
   a_priority :
   assert property (@(posedge clk) disable iff (rst)
-      (!rxe_ready || !txo_valid) && (!tme_ready || !(txo_valid || rxe_valid)) &&
-      (!hce_ready || !(txo_valid || rxe_valid || tme_valid)) &&
-      (!preg_ready || !(txo_valid || rxe_valid || tme_valid || hce_valid)))
-  else fail("lower-priority requester ready while a higher one is valid");
+      (!txo_ready || !rxe_free) && (!tme_ready || !(rxe_free || txo_free)) &&
+      (!hce_ready || !(rxe_free || txo_free || tme_free)) &&
+      (!preg_ready || !(rxe_free || txo_free || tme_free || hce_free)))
+  else fail("lower-priority requester ready while a higher one may be served");
 
   a_take_when_free :
-  assert property (@(posedge clk) disable iff (rst) init_done && !stall && any_valid |-> any_take)
-  else fail("front idle while a requester waits");
+  assert property (@(posedge clk) disable iff (rst) init_done && any_free |-> any_take)
+  else fail("no requester served while one may be");
+
+  // Bounded wait. Cycles in which rx parse names the session do not count, because
+  // that wait lasts as long as the frame.
+  int unsigned rxe_wait;
+  int unsigned txo_wait;
+  int unsigned tme_wait;
+  int unsigned hce_wait;
+  int unsigned preg_wait;
+
+  always_ff @(posedge clk) begin
+    if (rst || !init_done) begin
+      rxe_wait  <= 0;
+      txo_wait  <= 0;
+      tme_wait  <= 0;
+      hce_wait  <= 0;
+      preg_wait <= 0;
+    end else begin
+      rxe_wait  <= rxe_valid && !rxe_ready ? rxe_wait + 1 : 0;
+      txo_wait  <= txo_valid && !txo_ready ? txo_wait + 1 : 0;
+      tme_wait  <= tme_valid && !tme_ready ? tme_wait + (rxd_tme ? 0 : 1) : 0;
+      hce_wait  <= hce_valid && !hce_ready ? hce_wait + (rxd_hce ? 0 : 1) : 0;
+      preg_wait <= preg_valid && !preg_ready ? preg_wait + (rxd_preg ? 0 : 1) : 0;
+    end
+  end
+
+  a_rxe_wait :
+  assert property (@(posedge clk) disable iff (rst) rxe_wait <= HOLD)
+  else fail("receive event waited more than three cycles");
+
+  a_no_starve :
+  assert property (@(posedge clk) disable iff (rst)
+      txo_wait < WAIT_MAX && tme_wait < WAIT_MAX && hce_wait < WAIT_MAX &&
+      preg_wait < WAIT_MAX)
+  else fail($sformatf("requester waited %0d cycles (txo %0d tme %0d hce %0d preg %0d)", WAIT_MAX,
+                      txo_wait, tme_wait, hce_wait, preg_wait));
 
   // Init
   a_no_take_before_init :
@@ -204,27 +302,33 @@ module otoe_sess_table_chk #(
       init_done && !init_done_last |-> rows_written_last)
   else fail("init sequence did not end with a row write");
 
-  // One event per session in E1..E3
+  // Checker's own shadow of E1..E3, index 0 is E1
+  logic [EXEC_LAT-1:0] exec_valid;
+  logic [SID_W-1:0] exec_session[EXEC_LAT];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      exec_valid <= '0;
+    end else begin
+      exec_valid <= {exec_valid[EXEC_LAT-2:0], ex_in_valid};
+    end
+    exec_session[0] <= ex_in_session;
+    for (int i = 1; i < EXEC_LAT; i++) exec_session[i] <= exec_session[i-1];
+  end
+
+  // No hazard reaches F
   for (genvar i = 0; i < EXEC_LAT; i++) begin : g_pair
     a_new_vs_exec :
     assert property (@(posedge clk) disable iff (rst)
-        ex_in_valid && ex_valid_reg[i] |-> ex_in_session != ex_session_reg[i*SID_W+:SID_W])
-    else fail("event issued while its session is in E1..E3");
-
-    for (genvar j = i + 1; j < EXEC_LAT; j++) begin : g_other
-      a_exec_distinct :
-      assert property (@(posedge clk) disable iff (rst)
-          ex_valid_reg[i] && ex_valid_reg[j] |->
-          ex_session_reg[i*SID_W+:SID_W] != ex_session_reg[j*SID_W+:SID_W])
-      else fail("two events of one session in E1..E3");
-    end
+        ex_in_valid && exec_valid[i] |-> ex_in_session != exec_session[i])
+    else fail("event in F while its session is in E1..E3");
   end
 
   // Execute stages keep exactly EXEC_LAT cycles
   a_exec_latency :
   assert property (@(posedge clk) disable iff (rst)
-      (ex_out_valid == ex_valid_reg[EXEC_LAT-1]) &&
-      (!ex_out_valid || ex_out_session == ex_session_reg[(EXEC_LAT-1)*SID_W+:SID_W]))
+      (ex_out_valid == exec_valid[EXEC_LAT-1]) &&
+      (!ex_out_valid || ex_out_session == exec_session[EXEC_LAT-1]))
   else fail("execute result out of step with the issued event");
 
   a_exec_to_wb :
@@ -242,27 +346,6 @@ module otoe_sess_table_chk #(
   logic [ORDER_W-1:0] order_wr;
   logic [ORDER_W-1:0] order_rd;
   logic [ORDER_W:0] order_count;
-  logic [SID_W-1:0] take_session;
-  logic [EVS_W-1:0] take_src;
-
-  always_comb begin
-    take_session = txo_session;
-    take_src = EVS_TX;
-    if (rxe_take) begin
-      take_session = rxe_session;
-      take_src = EVS_RX;
-    end else if (tme_take) begin
-      take_session = tme_session;
-      take_src = EVS_TIMER;
-    end else if (hce_take) begin
-      take_session = hce_session;
-      take_src = EVS_HOST;
-    end else if (preg_take) begin
-      take_session = preg_session;
-      take_src = EVS_REG;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (rst) begin
       order_wr <= '0;
@@ -286,6 +369,21 @@ module otoe_sess_table_chk #(
       wb_valid |-> order_count != 0 && wb_session == order_session[order_rd] &&
       wb_src == order_src[order_rd])
   else fail("write-back out of order, duplicated or unknown");
+
+  // Every admitted event writes back exactly six cycles later
+  logic [A_TO_W-1:0] take_hist;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      take_hist <= '0;
+    end else begin
+      take_hist <= {take_hist[A_TO_W-2:0], any_take};
+    end
+  end
+
+  a_a_to_w :
+  assert property (@(posedge clk) disable iff (rst) wb_valid == take_hist[A_TO_W-1])
+  else fail("write-back not six cycles after admission");
 
   a_in_flight :
   assert property (@(posedge clk) disable iff (rst) order_count <= 6)

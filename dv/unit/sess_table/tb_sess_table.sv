@@ -14,20 +14,32 @@ module tb_sess_table;
   localparam int MAX_CYCLES = 400000;
   localparam int STREAM_EVENTS = 64;
   localparam int SAME_EVENTS = 40;
+  localparam int RXD_EVENTS = 400;
+  localparam int HOLD = 3;
+  localparam int RX_GAP = 8;
 
   typedef enum int {
     PH_IDLE,
     PH_TOUCH,
     PH_RANDOM,
     PH_SAME,
-    PH_STREAM
+    PH_STREAM,
+    PH_RXD
   } phase_t;
+
+  // rx parse stand-in: the match is known some cycles before the event
+  typedef enum int {
+    RX_IDLE,
+    RX_MATCH,
+    RX_OFFER
+  } rx_state_t;
 
   typedef struct {
     int id;
     int src;
     int session;
     logic [EV_BODY_W-1:0] body;
+    longint offered;
   } accepted_t;
 
   typedef struct {
@@ -48,6 +60,8 @@ module tb_sess_table;
   logic init_done;
   logic [SOURCES-1:0] src_valid;
   logic [SOURCES-1:0] src_ready;
+  logic rxd_valid;
+  logic [SID_W-1:0] rxd_session;
   logic [SID_W-1:0] src_session[SOURCES];
   logic [EV_BODY_W-1:0] src_data[SOURCES];
   logic presp_valid;
@@ -109,6 +123,8 @@ module tb_sess_table;
       .rxe_ready     (src_ready[EVS_RX]),
       .rxe_session   (src_session[EVS_RX]),
       .rxe_data      (src_data[EVS_RX][RXE_W-1:0]),
+      .rxd_valid     (rxd_valid),
+      .rxd_session   (rxd_session),
       .tme_valid     (src_valid[EVS_TIMER]),
       .tme_ready     (src_ready[EVS_TIMER]),
       .tme_session   (src_session[EVS_TIMER]),
@@ -238,6 +254,23 @@ module tb_sess_table;
   int resets = 0;
   int stream_stalls = 0;
 
+  // Arbitration model and the hold rule
+  int priority_order[SOURCES] = '{EVS_RX, EVS_TX, EVS_TIMER, EVS_HOST, EVS_REG};
+  logic [HOLD-1:0] hist_valid;
+  int hist_session[HOLD];
+  longint offer_cycle[SOURCES];
+  accepted_t wb_q[SESSIONS][$];
+  longint last_wb_offer;
+  rx_state_t rx_state;
+  int rx_lead;
+  int rx_wait;
+  int rx_wait_max = 0;
+  int rx_waits_behind = 0;
+  int held_passed = 0;
+  int rxd_held = 0;
+  int offer_overtakes = 0;
+  int rxd_drops = 0;
+
   // Init tracking
   int init_cycles;
   int init_hs_seen[SESSIONS];
@@ -255,6 +288,7 @@ module tb_sess_table;
       PH_SAME:   return hot_session;
       PH_STREAM: return stream_next % SESSIONS;
       PH_TOUCH:  return touch_next;
+      PH_RXD:    return (hot_session + $urandom_range(1)) % SESSIONS;
       default: begin
         // Half the events go to two hot sessions to force same-session stalls
         if ($urandom_range(1) == 0) return (hot_session + $urandom_range(1)) % SESSIONS;
@@ -269,12 +303,18 @@ module tb_sess_table;
       PH_SAME:   return (src == EVS_TX) || (src == EVS_RX);
       PH_STREAM: return src == EVS_TX;
       PH_TOUCH:  return src == EVS_REG;
+      PH_RXD:    return src != EVS_TX;
       default:   return 1'b0;
     endcase
   endfunction
 
   function automatic void model_reset();
     acc_q.delete();
+    hist_valid = '0;
+    last_wb_offer = 0;
+    rx_state = RX_IDLE;
+    rx_wait = 0;
+    for (int s = 0; s < SESSIONS; s++) wb_q[s].delete();
     for (int i = 0; i < EXEC_LAT; i++) pipe[i].valid = 1'b0;
     wexp.valid = 1'b0;
     for (int s = 0; s < SESSIONS; s++) begin
@@ -320,6 +360,7 @@ module tb_sess_table;
       return;
     end
     written_back++;
+    check_session_order();
     if (wexp.rec_wr) last_write_cycle[wexp.session] = cycle;
     else skip_write_count++;
     if (wb_session != SID_W'(wexp.session) || wb_src != EVS_W'(wexp.src))
@@ -337,7 +378,8 @@ module tb_sess_table;
     if (rxv_valid !== fx[FX_RXV_VALID] || (rxv_valid &&
         (rxv_session != wb_session || rxv_data[RXV_DELIVER] != fx[FX_RXV_DELIVER] ||
          rxv_data[RXV_TRIM+:LEN_W] != fx[FX_RXV_TRIM+:LEN_W] ||
-         rxv_data[RXV_LEN+:LEN_W] != fx[FX_RXV_LEN+:LEN_W])))
+         rxv_data[RXV_LEN+:LEN_W] != fx[FX_RXV_LEN+:LEN_W] ||
+         rxv_data[RXV_TAG+:RX_TAG_W] != fx[FX_RXV_TAG+:RX_TAG_W])))
       error($sformatf("rxv of event %0d", wexp.id));
     if (hev_valid !== (fx[FX_HEV_TYPE+:HEV_W] != HEV_NONE) || (hev_valid &&
         (hev_session != wb_session || hev_data[HEVB_TYPE+:HEV_W] != fx[FX_HEV_TYPE+:HEV_W] ||
@@ -353,6 +395,28 @@ module tb_sess_table;
     if (presp_valid !== fx[FX_RS_VALID] ||
         (presp_valid && (presp_ok != fx[FX_RS_OK] || presp_rec != wexp.rec)))
       error($sformatf("presp of event %0d", wexp.id));
+  endtask
+
+  // Write-backs of one session leave in the order the model admitted them, and a
+  // verdict carries its own frame's tag. Across sessions the order may differ from
+  // the order in which the requesters offered their events.
+  task automatic check_session_order();
+    accepted_t a;
+    int s;
+    s = int'(wb_session);
+    if (wb_q[s].size() == 0) begin
+      error($sformatf("write-back of session %0d that has no admitted event", s));
+      return;
+    end
+    a = wb_q[s].pop_front();
+    if (a.id != wexp.id || wb_src != EVS_W'(a.src))
+      error($sformatf("session %0d wrote back event %0d, expected %0d", s, wexp.id, a.id));
+    if (a.src == EVS_RX && (!rxv_valid ||
+        rxv_data[RXV_TAG+:RX_TAG_W] != a.body[RXE_TAG+:RX_TAG_W]))
+      error($sformatf("verdict of event %0d without its frame's tag", a.id));
+    if (a.src != EVS_RX && rxv_valid) error($sformatf("verdict for event %0d", a.id));
+    if (a.offered < last_wb_offer) offer_overtakes++;
+    if (a.offered > last_wb_offer) last_wb_offer = a.offered;
   endtask
 
   task automatic check_mirrors();
@@ -421,6 +485,8 @@ module tb_sess_table;
         e.rec[REC_CNT_TX_SEG+:32] = ex_in_rec[REC_CNT_TX_SEG+:32] + 1;
         e.rec[REC_CNT_RX_SEG+:32] = a.id;
         e.fx = random_fx();
+        e.fx[FX_RXV_VALID] = (a.src == EVS_RX);
+        e.fx[FX_RXV_TAG+:RX_TAG_W] = a.body[RXE_TAG+:RX_TAG_W];
         if (e.rec_wr) model_rec[s] = e.rec;
       end
     end
@@ -456,7 +522,115 @@ module tb_sess_table;
     if (src_ready != '0) error("requester ready during init");
   endtask
 
+  // Arbitration model
+  function automatic bit recent(input int session);
+    for (int i = 0; i < HOLD; i++) if (hist_valid[i] && hist_session[i] == session) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit rxd_names(input int src);
+    return (src == EVS_TIMER || src == EVS_HOST || src == EVS_REG) && rxd_valid &&
+        rxd_session == src_session[src];
+  endfunction
+
+  // Expected ready of every requester, checked each cycle after init
+  task automatic check_arbiter();
+    logic [SOURCES-1:0] expect_ready;
+    bit served;
+    int winner;
+    served = 1'b0;
+    winner = -1;
+    expect_ready = '0;
+    foreach (priority_order[k]) begin
+      int i;
+      i = priority_order[k];
+      expect_ready[i] = !served && !recent(src_session[i]) && !rxd_names(i);
+      if (expect_ready[i] && src_valid[i]) begin
+        served = 1'b1;
+        winner = i;
+      end
+    end
+    if (src_ready !== expect_ready)
+      error($sformatf("ready %b, expected %b", src_ready, expect_ready));
+
+    // Coverage of held requesters
+    for (int i = 0; i < SOURCES; i++) begin
+      if (src_valid[i] && !expect_ready[i] && winner >= 0 &&
+          src_session[winner] != src_session[i]) begin
+        if (recent(src_session[i])) held_passed++;
+        else if (rxd_names(i)) rxd_held++;
+      end
+    end
+
+    // A receive event waits behind at most one event of its session
+    if (src_valid[EVS_RX] && !src_ready[EVS_RX]) begin
+      rx_wait++;
+      if (rx_wait > HOLD) error($sformatf("receive event waited %0d cycles", rx_wait));
+    end else begin
+      if (rx_wait > 0) rx_waits_behind++;
+      if (rx_wait > rx_wait_max) rx_wait_max = rx_wait;
+      rx_wait = 0;
+    end
+
+    // History of admitted sessions
+    hist_valid = {hist_valid[HOLD-2:0], served};
+    for (int i = HOLD - 1; i > 0; i--) hist_session[i] = hist_session[i-1];
+    hist_session[0] = served ? int'(src_session[winner]) : -1;
+  endtask
+
   // Requesters
+  task automatic offer(input int i);
+    if (src_enabled(i) && $urandom_range(99) < rate[i] &&
+        !(phase == PH_TOUCH && touch_next >= SESSIONS)) begin
+      src_valid[i] <= 1'b1;
+      src_session[i] <= SID_W'(pick_session());
+      src_data[i] <= random_body(src_width(i));
+      offer_cycle[i] = cycle;
+    end else begin
+      src_valid[i] <= 1'b0;
+    end
+  endtask
+
+  // rx parse names the session from the match until its event is taken, and some
+  // frames turn out to be dropped after the match
+  task automatic drive_rx();
+    case (rx_state)
+      RX_IDLE: begin
+        if (src_enabled(EVS_RX) && $urandom_range(99) < rate[EVS_RX] &&
+            cycle - offer_cycle[EVS_RX] >= RX_GAP) begin
+          rxd_valid <= 1'b1;
+          // Frames spread over every session: a steady stream to one session
+          // would hold its timer, host and register events for as long as it lasts
+          rxd_session <= SID_W'(phase == PH_RANDOM ? $urandom_range(SESSIONS - 1) : pick_session());
+          rx_lead = phase == PH_RXD ? $urandom_range(24) : $urandom_range(6);
+          rx_state = RX_MATCH;
+        end
+      end
+      RX_MATCH: begin
+        if (rx_lead > 0) begin
+          rx_lead--;
+        end else if ($urandom_range(15) == 0) begin
+          rxd_valid <= 1'b0;
+          rxd_drops++;
+          rx_state = RX_IDLE;
+        end else begin
+          src_valid[EVS_RX] <= 1'b1;
+          src_session[EVS_RX] <= rxd_session;
+          src_data[EVS_RX] <= random_body(RXE_W);
+          offer_cycle[EVS_RX] = cycle;
+          rx_state = RX_OFFER;
+        end
+      end
+      default: begin
+        if (src_valid[EVS_RX] && src_ready[EVS_RX]) begin
+          src_valid[EVS_RX] <= 1'b0;
+          rxd_valid <= 1'b0;
+          rx_state = RX_IDLE;
+        end
+      end
+    endcase
+  endtask
+
   task automatic drive_sources();
     for (int i = 0; i < SOURCES; i++) begin
       if (src_valid[i] && src_ready[i]) begin
@@ -465,40 +639,33 @@ module tb_sess_table;
         a.src = i;
         a.session = src_session[i];
         a.body = src_data[i];
+        a.offered = offer_cycle[i];
         acc_q.push_back(a);
+        wb_q[a.session].push_back(a);
         accepted_count++;
         phase_accepts++;
         if (phase == PH_STREAM) stream_next++;
         if (phase == PH_TOUCH) touch_next++;
       end
-      if (!src_valid[i] || src_ready[i]) begin
-        if (src_enabled(
-                i
-            ) && $urandom_range(
-                99
-            ) < rate[i] && !(phase == PH_TOUCH && touch_next >= SESSIONS)) begin
-          src_valid[i] <= 1'b1;
-          src_session[i] <= SID_W'(pick_session());
-          src_data[i] <= random_body(src_width(i));
-        end else begin
-          src_valid[i] <= 1'b0;
-        end
-      end
+      if (i != EVS_RX && (!src_valid[i] || src_ready[i])) offer(i);
     end
+    drive_rx();
   endtask
 
   always @(posedge clk) begin
     cycle++;
     if (rst) begin
       src_valid <= '0;
+      rxd_valid <= 1'b0;
       out_stage.valid <= 1'b0;
       model_reset();
     end else begin
       check_init();
+      if (init_done) check_arbiter();
       check_writeback();
       check_mirrors();
       if (phase == PH_STREAM && src_valid[EVS_TX] && !src_ready[EVS_TX]) stream_stalls++;
-      if (init_done && src_valid != '0 && src_ready == '0) stall_cycles++;
+      if (init_done && (src_valid & src_ready) == '0 && src_valid != '0) stall_cycles++;
       wexp = out_stage;
       update_mirrors();
       execute();
@@ -510,7 +677,7 @@ module tb_sess_table;
   task automatic wait_idle(input int limit);
     int n;
     n = 0;
-    while ((acc_q.size() != 0 || src_valid != '0 || pipe[0].valid || pipe[1].valid ||
+    while ((acc_q.size() != 0 || src_valid != '0 || rxd_valid || pipe[0].valid || pipe[1].valid ||
             pipe[2].valid || out_stage.valid || wexp.valid) && n < limit) begin
       @(posedge clk);
       n++;
@@ -548,6 +715,8 @@ module tb_sess_table;
       src_data[i] = '0;
     end
     src_valid = '0;
+    rxd_valid = 1'b0;
+    rxd_session = '0;
     hot_session = 0;
     stream_next = 0;
     touch_next = 0;
@@ -556,12 +725,18 @@ module tb_sess_table;
     do_reset(4);
     touch_all();
 
-    // Random traffic from every requester, with random rates
+    // Random traffic from every requester, with random rates. The upper requesters
+    // leave the lowest one free cycles, as rx parse and the output stage do.
     for (int round = 0; round < 8; round++) begin
       bit reset_done;
+      int round_rate[SOURCES];
       reset_done = 1'b0;
       phase_accepts = 0;
-      for (int i = 0; i < SOURCES; i++) rate[i] = $urandom_range(100, 5);
+      rate[EVS_RX] = $urandom_range(100, 5);
+      rate[EVS_TX] = $urandom_range(25, 5);
+      rate[EVS_TIMER] = $urandom_range(20, 5);
+      rate[EVS_HOST] = $urandom_range(20, 5);
+      rate[EVS_REG] = $urandom_range(100, 5);
       hot_session = $urandom_range(SESSIONS - 1);
       phase <= PH_RANDOM;
       while (phase_accepts < EVENTS / 8) begin
@@ -572,7 +747,9 @@ module tb_sess_table;
           resets++;
           phase <= PH_IDLE;
           do_reset(1 + $urandom_range(3));
+          round_rate = rate;
           touch_all();
+          rate = round_rate;
           phase_accepts = EVENTS / 16;
           phase <= PH_RANDOM;
         end
@@ -588,6 +765,21 @@ module tb_sess_table;
     if (same_gap_bad != 0)
       error($sformatf("%0d same-session events not issued exactly 4 cycles apart", same_gap_bad));
 
+    // rx parse names one of two sessions for long stretches while timer, host and
+    // register events go to the same two sessions
+    hot_session = 1;
+    rxd_held = 0;
+    phase_accepts = 0;
+    rate[EVS_RX] = 100;
+    rate[EVS_TIMER] = 20;
+    rate[EVS_HOST] = 20;
+    rate[EVS_REG] = 60;
+    phase <= PH_RXD;
+    while (phase_accepts < RXD_EVENTS) @(posedge clk);
+    phase <= PH_IDLE;
+    wait_idle(200);
+    if (rxd_held == 0) error("no event was held by a matched frame");
+
     // Different sessions back to back: no stall at all
     stream_stalls = 0;
     stream_next   = 0;
@@ -598,11 +790,17 @@ module tb_sess_table;
     wait_idle(200);
     if (written_back < EVENTS) error($sformatf("only %0d events written back", written_back));
     if (resets != 2) error("reset under traffic did not run");
-    $display("records from W %0d, from W last cycle %0d, read after write %0d, stalls %0d",
+    $display("records from W %0d, from W last cycle %0d, read after write %0d, idle holds %0d",
              forward_count[0], forward_count[1], forward_count[2], stall_cycles);
+    $display("held with another session served %0d, held by rxd %0d, receive waits %0d (max %0d)",
+             held_passed, rxd_held, rx_waits_behind, rx_wait_max);
+    $display("write-backs ahead of an earlier offer %0d, frames dropped after the match %0d",
+             offer_overtakes, rxd_drops);
     if (forward_count[0] == 0 || forward_count[1] == 0 || forward_count[2] == 0 ||
         stall_cycles == 0 || skip_write_count == 0)
       error("a forwarding case was never exercised");
+    if (held_passed == 0 || rx_waits_behind == 0 || offer_overtakes == 0 || rxd_drops == 0)
+      error("a hold case was never exercised");
     finish_test();
   end
 

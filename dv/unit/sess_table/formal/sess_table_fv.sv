@@ -6,6 +6,8 @@ module sess_table_fv (
     input logic rst,
     input logic [4:0] req_valid,
     input logic [9:0] req_session,
+    input logic rxd_valid,
+    input logic [1:0] rxd_session,
     input logic rec_wr
 );
 
@@ -46,6 +48,8 @@ module sess_table_fv (
       .rxe_ready     (req_ready[1]),
       .rxe_session   (req_session[3:2]),
       .rxe_data      ('0),
+      .rxd_valid     (rxd_valid),
+      .rxd_session   (rxd_session),
       .tme_valid     (req_valid[2]),
       .tme_ready     (req_ready[2]),
       .tme_session   (req_session[5:4]),
