@@ -233,8 +233,10 @@ module otoe_sess_table_chk #(
   assert property (@(posedge clk) disable iff (rst) init_done && any_free |-> any_take)
   else fail("no requester served while one may be");
 
-  // Bounded wait. Cycles in which rx parse names the session do not count, because
-  // that wait lasts as long as the frame.
+  // Bounded wait. A receive event waits only while its own session is held. For the
+  // others we count the cycles of one wait in which the requester could have been
+  // served and another was, because fixed priority gives no bound on a wait behind
+  // events of the requester's own session or behind rx parse naming it.
   int unsigned rxe_wait;
   int unsigned txo_wait;
   int unsigned tme_wait;
@@ -250,10 +252,10 @@ module otoe_sess_table_chk #(
       preg_wait <= 0;
     end else begin
       rxe_wait  <= rxe_valid && !rxe_ready ? rxe_wait + 1 : 0;
-      txo_wait  <= txo_valid && !txo_ready ? txo_wait + 1 : 0;
-      tme_wait  <= tme_valid && !tme_ready ? tme_wait + (rxd_tme ? 0 : 1) : 0;
-      hce_wait  <= hce_valid && !hce_ready ? hce_wait + (rxd_hce ? 0 : 1) : 0;
-      preg_wait <= preg_valid && !preg_ready ? preg_wait + (rxd_preg ? 0 : 1) : 0;
+      txo_wait  <= txo_valid && !txo_ready ? txo_wait + (txo_free ? 1 : 0) : 0;
+      tme_wait  <= tme_valid && !tme_ready ? tme_wait + (tme_free ? 1 : 0) : 0;
+      hce_wait  <= hce_valid && !hce_ready ? hce_wait + (hce_free ? 1 : 0) : 0;
+      preg_wait <= preg_valid && !preg_ready ? preg_wait + (preg_free ? 1 : 0) : 0;
     end
   end
 
@@ -265,8 +267,8 @@ module otoe_sess_table_chk #(
   assert property (@(posedge clk) disable iff (rst)
       txo_wait < WAIT_MAX && tme_wait < WAIT_MAX && hce_wait < WAIT_MAX &&
       preg_wait < WAIT_MAX)
-  else fail($sformatf("requester waited %0d cycles (txo %0d tme %0d hce %0d preg %0d)", WAIT_MAX,
-                      txo_wait, tme_wait, hce_wait, preg_wait));
+  else fail($sformatf("requester passed over %0d times (txo %0d tme %0d hce %0d preg %0d)",
+                      WAIT_MAX, txo_wait, tme_wait, hce_wait, preg_wait));
 
   // Init
   a_no_take_before_init :

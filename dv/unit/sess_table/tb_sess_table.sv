@@ -270,6 +270,8 @@ module tb_sess_table;
   int rxd_held = 0;
   int offer_overtakes = 0;
   int rxd_drops = 0;
+  int src_wait[SOURCES];
+  int src_wait_max[SOURCES] = '{default: 0};
 
   // Init tracking
   int init_cycles;
@@ -311,6 +313,7 @@ module tb_sess_table;
   function automatic void model_reset();
     acc_q.delete();
     hist_valid = '0;
+    for (int i = 0; i < SOURCES; i++) src_wait[i] = 0;
     last_wb_offer = 0;
     rx_state = RX_IDLE;
     rx_wait = 0;
@@ -562,6 +565,12 @@ module tb_sess_table;
       end
     end
 
+    // Longest wait of each requester, reported only
+    for (int i = 0; i < SOURCES; i++) begin
+      src_wait[i] = src_valid[i] && !src_ready[i] ? src_wait[i] + 1 : 0;
+      if (src_wait[i] > src_wait_max[i]) src_wait_max[i] = src_wait[i];
+    end
+
     // A receive event waits behind at most one event of its session
     if (src_valid[EVS_RX] && !src_ready[EVS_RX]) begin
       rx_wait++;
@@ -796,6 +805,9 @@ module tb_sess_table;
              held_passed, rxd_held, rx_waits_behind, rx_wait_max);
     $display("write-backs ahead of an earlier offer %0d, frames dropped after the match %0d",
              offer_overtakes, rxd_drops);
+    $display("longest wait in cycles: txo %0d rxe %0d tme %0d hce %0d preg %0d",
+             src_wait_max[EVS_TX], src_wait_max[EVS_RX], src_wait_max[EVS_TIMER],
+             src_wait_max[EVS_HOST], src_wait_max[EVS_REG]);
     if (forward_count[0] == 0 || forward_count[1] == 0 || forward_count[2] == 0 ||
         stall_cycles == 0 || skip_write_count == 0)
       error("a forwarding case was never exercised");
