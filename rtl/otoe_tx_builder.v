@@ -2,8 +2,9 @@
 // One frame is prepared (shadow read, fields, header and checksums) while the
 // previous one streams. The header of a retransmission is built while its
 // descriptor is read, and the frame is offered once its first payload words
-// are in. A host message takes its payload from hd_* as it streams, and the
-// beats themselves come from otoe_tx_stream.
+// are in, unless the buffer has marked its read stale, in which case the frame
+// is dropped. A host message takes its payload from hd_* as it streams, and
+// the beats themselves come from otoe_tx_stream.
 module otoe_tx_builder #(
     parameter SESSIONS     = 64,
     parameter RTX_PREFETCH = 2
@@ -53,6 +54,8 @@ module otoe_tx_builder #(
     rr_data_ready,
     rr_data,
     rr_data_last,
+    rr_stale,
+    rr_abort,
     hm_ready,
     hm_len,
     hm_sum,
@@ -143,6 +146,8 @@ module otoe_tx_builder #(
   output wire rr_data_ready;
   input wire [WORD256_W-1:0] rr_data;
   input wire rr_data_last;
+  input wire rr_stale;
+  output wire rr_abort;
 
   // Host messages
   output wire hm_ready;
@@ -202,6 +207,11 @@ module otoe_tx_builder #(
   localparam HDR_W = HDR_BYTES * 8;
   localparam OPT_W = 160;
   localparam WORDS_W = LEN_W - 5;
+  localparam FIFO_CNT_W = 4;
+
+  // Unfolded sums, wide enough for the five header groups plus the four
+  // retransmission terms added before the fold
+  localparam SUM_W = 23;
 
   // Byte order helpers
   function automatic [HDR_W-1:0] wire_to_lanes;
@@ -215,11 +225,11 @@ module otoe_tx_builder #(
   endfunction
 
   function automatic [15:0] fold_sum;
-    input [21:0] sum;
+    input [SUM_W-1:0] sum;
     reg [16:0] first;
     reg [15:0] second;
     begin
-      first    = {1'b0, sum[15:0]} + {11'd0, sum[21:16]};
+      first    = {1'b0, sum[15:0]} + {{(33 - SUM_W) {1'b0}}, sum[SUM_W-1:16]};
       second   = first[15:0] + {15'd0, first[16]};
       fold_sum = second;
     end
@@ -263,14 +273,10 @@ module otoe_tx_builder #(
   reg                rsp_done_next;
   reg                rsp_found_reg;
   reg                rsp_found_next;
-  reg  [       21:0] tcp_sum_reg;
-  reg  [       21:0] tcp_sum_next;
-  reg  [       21:0] ip_sum_reg;
-  reg  [       21:0] ip_sum_next;
-  reg  [       15:0] tcp_base_reg;
-  reg  [       15:0] tcp_base_next;
-  reg  [       15:0] ip_base_reg;
-  reg  [       15:0] ip_base_next;
+  reg  [  SUM_W-1:0] tcp_sum_reg;
+  reg  [  SUM_W-1:0] tcp_sum_next;
+  reg  [  SUM_W-1:0] ip_sum_reg;
+  reg  [  SUM_W-1:0] ip_sum_next;
   reg                rr_req_valid_reg;
   reg                rr_req_valid_next;
   reg                bypass_valid_reg;
@@ -323,6 +329,12 @@ module otoe_tx_builder #(
   reg                rr_open_next;
   reg  [WORDS_W-1:0] pr_words_reg;
   reg  [WORDS_W-1:0] pr_words_next;
+  reg  [WORDS_W-1:0] need_reg;
+  reg  [WORDS_W-1:0] need_next;
+  reg                words_ok_reg;
+  reg                words_ok_next;
+  reg                words_near_reg;
+  reg                words_near_next;
 
   // Shadow memories
   wire [   SS_W-1:0] static_rdata;
@@ -367,10 +379,17 @@ module otoe_tx_builder #(
 
   // Offer rules
   wire rsp_take = rr_rsp_valid && (rsp_wait_reg || (rr_req_valid && rr_req_ready));
-  wire [WORDS_W-1:0] rtx_words = rr_rsp_len_words(pr_rsp_len_reg);
-  wire rtx_go = !pr_rtx || (pr_words_reg >= rtx_words) || (pr_words_reg >= RTX_PREFETCH[WORDS_W-1:0]);
+  wire fifo_push = rr_data_valid && rr_data_ready;
   wire hold_busy = sess_busy[pr_session_reg] && !pr_exempt;
   wire hold_quiet = slot_quiet && !pr_exempt;
+
+  // The word that arrives in this cycle counts, because the header beats go
+  // out first and the word is in the FIFO long before its first beat
+  wire rtx_go = !pr_rtx || words_ok_reg || (words_near_reg && fifo_push);
+
+  // A stale read is dropped in any prepare state, so that a frame held back
+  // by fast-path frames never keeps the builder
+  wire stale_drop = pr_rtx && rsp_done_reg && rr_stale && (ps_reg != PS_IDLE);
 
   function automatic [WORDS_W-1:0] rr_rsp_len_words;
     input [LEN_W-1:0] len;
@@ -381,7 +400,7 @@ module otoe_tx_builder #(
 
   wire stream_free;
   wire stream_raw;
-  wire offer = (ps_reg == PS_READY) && stream_free && !hold_busy && !hold_quiet && rtx_go;
+  wire offer = (ps_reg == PS_READY) && stream_free && !hold_busy && !hold_quiet && rtx_go && !stale_drop;
   wire take = offer && bf_take;
 
   integer i;
@@ -549,10 +568,8 @@ module otoe_tx_builder #(
     rsp_wait_next     = rsp_wait_reg;
     rsp_done_next     = rsp_done_reg;
     rsp_found_next    = rsp_found_reg;
-    tcp_base_next     = tcp_base_reg;
     tcp_sum_next      = tcp_sum_reg;
     ip_sum_next       = ip_sum_reg;
-    ip_base_next      = ip_base_reg;
     shadow_ren        = 1'b0;
     shadow_raddr      = pr_session_reg;
 
@@ -608,9 +625,9 @@ module otoe_tx_builder #(
           f_pay_len_next = fix_len;
           f_frame_len_next = {9'd0, f_pay_off_reg} + fix_len;
           f_ip_total_next = fix_ip_total;
-          tcp_sum_next     = {6'd0, tcp_base_reg} + {6'd0, fix_seq[31:16]} + {6'd0, fix_seq[15:0]} +
-              {6'd0, fix_len} + {6'd0, fix_sum};
-          ip_sum_next = {6'd0, ip_base_reg} + {6'd0, fix_len};
+          tcp_sum_next = tcp_sum_reg + {7'd0, fix_seq[31:16]} + {7'd0, fix_seq[15:0]} + {7'd0, fix_len} +
+              {7'd0, fix_sum};
+          ip_sum_next = ip_sum_reg + {7'd0, fix_len};
           if (f_vlan_reg) begin
             pr_hdr_next[8*20+:16] = {fix_ip_total[7:0], fix_ip_total[15:8]};
             pr_hdr_next[8*42+:32] = {fix_seq[7:0], fix_seq[15:8], fix_seq[23:16], fix_seq[31:24]};
@@ -735,28 +752,24 @@ module otoe_tx_builder #(
         ps_next = PS_SUM2;
       end
 
+      // A retransmission keeps its sum unfolded and folds it once, after the
+      // descriptor terms are added
       PS_SUM2: begin
-        tcp_sum_next = {3'd0, tcp_group_reg[0]} + {3'd0, tcp_group_reg[1]} + {3'd0, tcp_group_reg[2]} +
-            {3'd0, tcp_group_reg[3]} + {3'd0, tcp_group_reg[4]};
-        ip_sum_next = {3'd0, ip_group_reg[0]} + {3'd0, ip_group_reg[1]};
-        ps_next = PS_SUM3;
+        tcp_sum_next = {4'd0, tcp_group_reg[0]} + {4'd0, tcp_group_reg[1]} + {4'd0, tcp_group_reg[2]} +
+            {4'd0, tcp_group_reg[3]} + {4'd0, tcp_group_reg[4]};
+        ip_sum_next = {4'd0, ip_group_reg[0]} + {4'd0, ip_group_reg[1]};
+        ps_next = pr_rtx ? PS_RWAIT : PS_SUM3;
       end
 
       PS_SUM3: begin
-        tcp_base_next = tcp_fold;
-        ip_base_next  = ip_fold;
-        if (pr_rtx) begin
-          ps_next = PS_RWAIT;
-        end else if (f_vlan_reg) begin
+        if (f_vlan_reg) begin
           pr_hdr_next[8*28+:16] = {ip_csum[7:0], ip_csum[15:8]};
           pr_hdr_next[8*54+:16] = {tcp_csum[7:0], tcp_csum[15:8]};
         end else begin
           pr_hdr_next[8*24+:16] = {ip_csum[7:0], ip_csum[15:8]};
           pr_hdr_next[8*50+:16] = {tcp_csum[7:0], tcp_csum[15:8]};
         end
-        if (!pr_rtx) begin
-          ps_next = PS_READY;
-        end
+        ps_next = PS_READY;
       end
 
       // A frame of a busy session is dropped, except a host message, which
@@ -783,6 +796,10 @@ module otoe_tx_builder #(
       end
     endcase
 
+    if (stale_drop) begin
+      ps_next = PS_IDLE;
+    end
+
     // Only one read is in flight, so the words that follow a response are its own
     if (rr_req_valid && rr_req_ready) begin
       rr_req_valid_next = 1'b0;
@@ -807,24 +824,34 @@ module otoe_tx_builder #(
   end
 
   // Retransmission words received for the prepared frame
-  wire fifo_push = rr_data_valid && rr_data_ready;
+  reg [WORDS_W-1:0] rsp_words;
 
   always @* begin
     rr_open_next  = rr_open_reg;
     pr_words_next = pr_words_reg;
+    need_next     = need_reg;
 
-    // The first word may come with the response
-    if (rsp_take && rr_rsp_found) begin
-      rr_open_next  = !(fifo_push && rr_data_last);
-      pr_words_next = {{(WORDS_W - 1) {1'b0}}, fifo_push};
-    end else if (fifo_push) begin
-      if (rr_data_last) begin
-        rr_open_next = 1'b0;
-      end
-      if (pr_words_reg != {WORDS_W{1'b1}}) begin
-        pr_words_next = pr_words_reg + 1'b1;
-      end
+    // The read is open from the request until its last word, a not-found
+    // response or an abort. The first word may come with the response.
+    if (rr_req_valid && rr_req_ready) begin
+      rr_open_next = 1'b1;
     end
+    if (rsp_take) begin
+      pr_words_next = {{(WORDS_W - 1) {1'b0}}, fifo_push};
+    end else if (fifo_push && pr_words_reg != {WORDS_W{1'b1}}) begin
+      pr_words_next = pr_words_reg + 1'b1;
+    end
+    if ((rsp_take && !rr_rsp_found) || (fifo_push && rr_data_last) || stale_drop) begin
+      rr_open_next = 1'b0;
+    end
+
+    // Words needed before the offer
+    rsp_words = rr_rsp_len_words(rr_rsp_len);
+    if (rsp_take) begin
+      need_next = (rsp_words < RTX_PREFETCH[WORDS_W-1:0]) ? rsp_words : RTX_PREFETCH[WORDS_W-1:0];
+    end
+    words_ok_next   = pr_words_next >= need_next;
+    words_near_next = pr_words_next + 1'b1 >= need_next;
   end
 
   otoe_tx_stream #(
@@ -840,6 +867,9 @@ module otoe_tx_builder #(
       .take_pay_len  (f_pay_len_reg),
       .take_pay_off  (f_pay_off_reg),
       .take_hdr      (pr_hdr_reg),
+      .rr_open       (rr_open_reg),
+      .drop          (stale_drop),
+      .drop_words    (pr_words_reg[FIFO_CNT_W-1:0]),
       .stream_free   (stream_free),
       .stream_active (stream_active),
       .stream_session(stream_session),
@@ -866,6 +896,9 @@ module otoe_tx_builder #(
       rsp_done_reg     <= 1'b0;
       rr_open_reg      <= 1'b0;
       pr_words_reg     <= {WORDS_W{1'b0}};
+      need_reg         <= {WORDS_W{1'b0}};
+      words_ok_reg     <= 1'b0;
+      words_near_reg   <= 1'b0;
       bypass_valid_reg <= 1'b0;
     end else begin
       ps_reg           <= ps_next;
@@ -874,6 +907,9 @@ module otoe_tx_builder #(
       rsp_done_reg     <= rsp_done_next;
       rr_open_reg      <= rr_open_next;
       pr_words_reg     <= pr_words_next;
+      need_reg         <= need_next;
+      words_ok_reg     <= words_ok_next;
+      words_near_reg   <= words_near_next;
       bypass_valid_reg <= bypass_valid_next;
     end
   end
@@ -891,10 +927,8 @@ module otoe_tx_builder #(
     pr_rsp_sum_reg  <= pr_rsp_sum_next;
     bypass_data_reg <= bypass_data_next;
     rsp_found_reg   <= rsp_found_next;
-    tcp_base_reg    <= tcp_base_next;
     tcp_sum_reg     <= tcp_sum_next;
     ip_sum_reg      <= ip_sum_next;
-    ip_base_reg     <= ip_base_next;
     f_seq_reg       <= f_seq_next;
     f_ack_reg       <= f_ack_next;
     f_win_reg       <= f_win_next;
@@ -935,6 +969,8 @@ module otoe_tx_builder #(
   assign rr_req_valid = (rr_req_valid_reg || req_now) && !rr_open_reg;
   assign rr_req_session = req_now ? pick_session : pr_session_reg;
   assign rr_req_seq = req_now ? pick_seq : pr_req_seq_reg;
+  // A read whose last word arrives in this cycle has ended and is not aborted
+  assign rr_abort = stale_drop && rr_open_reg && !(fifo_push && rr_data_last);
 
   assign bf_valid = offer;
   assign bf_kind = f_kind_reg;

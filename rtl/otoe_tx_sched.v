@@ -180,9 +180,7 @@ module otoe_tx_sched #(
   output wire rr_data_ready;
   input wire [WORD256_W-1:0] rr_data;
   input wire rr_data_last;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire rr_stale;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire rr_abort;
 
   // Host messages
@@ -414,8 +412,15 @@ module otoe_tx_sched #(
                                          pend_cnt_reg[hm_session] < HOST_CNT_LIMIT));
   wire pick_free = init_done && !pick_valid_reg && !slot_valid;
 
-  // A loss report with no other retransmission waiting is picked as it arrives
+  // A loss report with no other retransmission waiting is picked as it
+  // arrives. With the builder free it goes straight in, which starts the
+  // shadow read and the buffer read in the report's own cycle.
   wire rtq_direct = rtq_valid && (class_rtx == {SESSIONS{1'b0}});
+  wire direct_now = pick_free && rtq_direct;
+  wire bpick_valid = pick_valid_reg || direct_now;
+  wire [2:0] bpick_type = pick_valid_reg ? pick_type_reg : FT_RTX;
+  wire [SID_W-1:0] bpick_session = pick_valid_reg ? pick_session_reg : rtq_session;
+  wire [SEQ_W-1:0] bpick_seq = pick_valid_reg ? pick_seq_reg : rtq_seq;
 
   always @* begin
     pick_valid_next   = pick_valid_reg;
@@ -449,11 +454,7 @@ module otoe_tx_sched #(
           pick_type_next = FT_KEEP;
         end
       end else if (rtq_direct) begin
-        pick_valid_next   = 1'b1;
-        pick_session_next = rtq_session;
-        pick_seq_next     = rtq_seq;
-        pick_type_next    = FT_RTX;
-        last_rtx_next     = rtq_session;
+        last_rtx_next = rtq_session;
       end else if (pick_ctl[SID_W]) begin
         pick_valid_next   = 1'b1;
         pick_session_next = sel_ctl;
@@ -598,10 +599,10 @@ module otoe_tx_sched #(
       .hs_wr_data    (hs_wr_data),
       .ts_now        (ts_now),
       .sess_busy     (sess_busy),
-      .pick_valid    (pick_valid_reg),
-      .pick_type     (pick_type_reg),
-      .pick_session  (pick_session_reg),
-      .pick_seq      (pick_seq_reg),
+      .pick_valid    (bpick_valid),
+      .pick_type     (bpick_type),
+      .pick_session  (bpick_session),
+      .pick_seq      (bpick_seq),
       .pick_accept   (pick_accept),
       .slot_valid    (slot_valid),
       .slot_session  (slot_session),
@@ -628,6 +629,8 @@ module otoe_tx_sched #(
       .rr_data_ready (rr_data_ready),
       .rr_data       (rr_data),
       .rr_data_last  (rr_data_last),
+      .rr_stale      (rr_stale),
+      .rr_abort      (rr_abort),
       .hm_ready      (hm_ready),
       .hm_len        (hm_len),
       .hm_sum        (hm_sum),
@@ -654,7 +657,5 @@ module otoe_tx_sched #(
       .bf_beat_keep  (bf_beat_keep),
       .bf_beat_last  (bf_beat_last)
   );
-
-  assign rr_abort = 1'b0;
 
 endmodule

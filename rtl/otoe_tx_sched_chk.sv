@@ -27,6 +27,13 @@ module otoe_tx_sched_chk #(
     input logic                        rr_req_ready,
     input logic [$clog2(SESSIONS)-1:0] rr_req_session,
     input logic [                31:0] rr_req_seq,
+    input logic                        rr_rsp_valid,
+    input logic                        rr_rsp_found,
+    input logic                        rr_data_valid,
+    input logic                        rr_data_ready,
+    input logic                        rr_data_last,
+    input logic                        rr_stale,
+    input logic                        rr_abort,
     input logic                        hm_valid,
     input logic                        hm_ready,
     input logic                        hd_valid,
@@ -61,8 +68,16 @@ module otoe_tx_sched_chk #(
   else $error("bf descriptor changed while offered");
 
   a_offer_withdrawn :
-  assert property (bf_valid && !bf_take |=> bf_valid || sess_busy[$past(bf_session)])
-  else $error("bf_valid fell without bf_take or a busy session");
+  assert property (bf_valid && !bf_take |=> bf_valid || sess_busy[$past(
+      bf_session
+  )] || ($past(
+      bf_kind
+  ) == TXK_RTX && rr_stale))
+  else $error("bf_valid fell without bf_take, a busy session or a stale read");
+
+  a_offer_not_stale :
+  assert property (bf_valid && bf_kind == TXK_RTX |-> !rr_stale)
+  else $error("retransmission offered with a stale read");
 
   a_offer_not_busy :
   assert property (bf_valid && bf_kind != TXK_RTX && !bf_raw |-> !sess_busy[bf_session])
@@ -93,7 +108,33 @@ module otoe_tx_sched_chk #(
   assert property (bf_beat_valid && bf_beat_ready && bf_beat_last && !(bf_valid && bf_take) |=> !stream_active)
   else $error("stream continued past its last beat");
 
-  // Retransmission reads
+  // Retransmission reads, one open at a time from the request to a not-found
+  // response, the last word or an abort
+  logic read_open;
+  wire  read_last = rr_data_valid && rr_data_ready && rr_data_last;
+
+  always_ff @(posedge clk) begin
+    if (rst) read_open <= 1'b0;
+    else if (rr_req_valid && rr_req_ready) read_open <= 1'b1;
+    else if ((rr_rsp_valid && !rr_rsp_found) || read_last || rr_abort) read_open <= 1'b0;
+  end
+
+  a_rr_one_read :
+  assert property (rr_req_valid |-> !read_open)
+  else $error("rr request while a read is open");
+
+  a_rr_data_in_read :
+  assert property (rr_data_valid && rr_data_ready |-> read_open)
+  else $error("rr word taken outside a read");
+
+  a_rr_abort_open :
+  assert property (rr_abort |-> read_open && !read_last)
+  else $error("rr_abort without an open read");
+
+  a_rr_abort_pulse :
+  assert property (rr_abort |=> !rr_abort)
+  else $error("rr_abort longer than one cycle");
+
   a_rr_req_hold :
   assert property (rr_req_valid && !rr_req_ready |=> rr_req_valid && $stable(
       {rr_req_session, rr_req_seq}

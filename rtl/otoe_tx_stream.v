@@ -2,7 +2,8 @@
 // A taken frame is played out from its prepared header, and its payload is
 // merged in from host beats or from retransmission words with a 2- or 6-byte
 // rotate. Retransmission words wait in a small FIFO, four beats to a word.
-// A raw host frame passes through unchanged.
+// The words of a prepared frame that is dropped before it is taken are taken
+// back off the FIFO. A raw host frame passes through unchanged.
 module otoe_tx_stream #(
     parameter SESSIONS = 64
 ) (
@@ -16,6 +17,9 @@ module otoe_tx_stream #(
     take_pay_len,
     take_pay_off,
     take_hdr,
+    rr_open,
+    drop,
+    drop_words,
     stream_free,
     stream_active,
     stream_session,
@@ -59,6 +63,11 @@ module otoe_tx_stream #(
   input wire [LEN_W-1:0] take_pay_len;
   input wire [6:0] take_pay_off;
   input wire [HDR_W-1:0] take_hdr;
+
+  // Read of the prepared frame
+  input wire rr_open;
+  input wire drop;
+  input wire [FIFO_CNT_W-1:0] drop_words;
   output wire stream_free;
   output wire stream_active;
   output wire [SID_W-1:0] stream_session;
@@ -131,7 +140,7 @@ module otoe_tx_stream #(
   reg beat_last;
   reg [7:0] beat_keep;
   wire beat_xfer = beat_valid && bf_beat_ready;
-  wire fifo_push = rr_data_valid && rr_data_ready;
+  wire fifo_push = rr_data_valid && rr_data_ready && !drop;
   wire fifo_pop = beat_xfer && st_rtx_reg && need_src &&
       (st_idx_reg == 2'd3 || st_left_reg == {{(BEAT_W - 1) {1'b0}}, 1'b1});
 
@@ -203,6 +212,13 @@ module otoe_tx_stream #(
       fifo_cnt_next = fifo_cnt_reg + 1'b1;
     end else if (!fifo_push && fifo_pop) begin
       fifo_cnt_next = fifo_cnt_reg - 1'b1;
+    end
+
+    // Dropped words are the newest in the FIFO, behind those of the frame
+    // that may still stream
+    if (drop) begin
+      fifo_wr_next  = fifo_wr_reg - drop_words[FIFO_PTR_W-1:0];
+      fifo_cnt_next = fifo_cnt_reg - drop_words - {{(FIFO_CNT_W - 1) {1'b0}}, fifo_pop};
     end
   end
 
@@ -304,7 +320,7 @@ module otoe_tx_stream #(
   assign stream_raw     = st_raw_reg;
   assign last_fire      = beat_xfer && beat_last;
 
-  assign rr_data_ready  = fifo_cnt_reg != FIFO_DEPTH[FIFO_CNT_W-1:0];
+  assign rr_data_ready  = rr_open && (fifo_cnt_reg != FIFO_DEPTH[FIFO_CNT_W-1:0]);
   assign hd_ready       = st_active_reg && !st_rtx_reg && need_src && bf_beat_ready;
 
   assign bf_beat_valid  = beat_valid;

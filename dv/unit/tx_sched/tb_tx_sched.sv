@@ -124,6 +124,8 @@ module tb_tx_sched;
   logic rr_data_ready;
   logic [WORD256_W-1:0] rr_data;
   logic rr_data_last;
+  logic rr_stale;
+  logic rr_abort;
   logic hm_valid;
   logic hm_ready;
   logic [SID_W-1:0] hm_session;
@@ -207,6 +209,8 @@ module tb_tx_sched;
       .rr_data_ready  (rr_data_ready),
       .rr_data        (rr_data),
       .rr_data_last   (rr_data_last),
+      .rr_stale       (rr_stale),
+      .rr_abort       (rr_abort),
       .hm_valid       (hm_valid),
       .hm_ready       (hm_ready),
       .hm_session     (hm_session),
@@ -324,11 +328,40 @@ module tb_tx_sched;
   seg_c rtx_exp[$];
   int rtx_exp_session[$];
   int rr_state = 0;
-  int rr_count = 0;
+  longint rr_due = 0;
   seg_c rr_seg;
+  int rr_session = 0;
   int rr_word = 0;
   int rr_gap = 0;
+  int rr_recover = 0;
   logic rr_ready_en;
+
+  // Lookup hints, one list per session, and the response time of a plain lookup
+  localparam int RR_LOOKUP = 4;
+
+  // rtq_valid to bf_valid with an idle port: the request leaves in the
+  // report's cycle and the header is ready 6 cycles later, when the second
+  // word of a 4-cycle lookup arrives
+  localparam int RTX_LAT_BOUND = 6;
+  localparam int HINT_SPAN = 6;
+  logic [31:0] hint_seq[SESSIONS][$];
+  longint hint_cyc[SESSIONS][$];
+  bit hint_fast = 1;
+
+  // Stale reads: the segment of the current read acknowledged whole or its
+  // session released, at a planned cycle after the response
+  longint stale_at = -1;
+  bit read_rsp = 0;
+  bit read_taken = 0;
+  bit read_stale_drop = 0;
+  longint read_stale_cyc = 0;
+  int stale_drops = 0;
+  int stale_late = 0;
+  int stale_aborts = 0;
+  bit stale_pending = 0;
+  int stale_pct = 8;
+  bit hold_take = 0;
+  longint offer_rtx_cyc = -1;
   int rtx_not_found = 0;
   longint rtq_cyc[SESSIONS];
   longint rtx_lat_max = 0;
@@ -390,6 +423,7 @@ module tb_tx_sched;
   bit fast = 0;
   longint rtq_at = 0;
   longint idle_latency = -1;
+  longint valid_latency = -1;
   bit trace = 0;
   int trace_s = -1;
   longint trace_from = 0;
@@ -478,6 +512,8 @@ module tb_tx_sched;
     rtq_seq <= seq;
     rtq_list[s].push_back(seq);
     rtq_cyc[s] = cyc;
+    hint_seq[s].push_back(seq);
+    hint_cyc[s].push_back(cyc);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -706,6 +742,10 @@ module tb_tx_sched;
     if (offered_last && !bf_valid && !(out_active && !bf_take)) withdrawn++;
     offered_last = bf_valid && !bf_take;
 
+    // A retransmission whose read is stale is never offered
+    if (bf_valid && bf_kind == TXK_RTX && rr_stale) fail("retransmission offered with a stale read");
+    if (fast && bf_valid && bf_kind == TXK_RTX && valid_latency < 0) valid_latency = cyc - rtq_at;
+
     if (out_active && bf_beat_ready) begin
       if (!bf_beat_valid) fail("beat underrun");
       else begin
@@ -770,6 +810,7 @@ module tb_tx_sched;
           cur.seg = rtx_exp.pop_front();
           if (rtx_exp_session.pop_front() != s) fail("retransmission for the wrong session");
         end
+        read_taken = 1;
         if (fast) idle_latency = cyc - rtq_at;
         if (cyc - rtq_cyc[s] > rtx_lat_max) rtx_lat_max = cyc - rtq_cyc[s];
         rtx_lat_sum += cyc - rtq_cyc[s];
@@ -806,7 +847,7 @@ module tb_tx_sched;
     if ((bf_valid && bf_take) || (out_active && !(bf_beat_ready && bf_beat_valid && bf_beat_last)))
       bf_beat_ready <= fast || $urandom_range(0, 99) < 80;
     else bf_beat_ready <= 1'b0;
-    take_en <= fast || $urandom_range(0, 99) < 60;
+    take_en <= !hold_take && (fast || $urandom_range(0, 99) < 60);
   endtask
 
   task automatic pipeline();
@@ -993,10 +1034,34 @@ module tb_tx_sched;
   endtask
 
   task automatic rtx_buffer();
+    // The cycle whose values were sampled at this edge
+    longint now = cyc - 1;
+    bit req_fire = rr_req_valid && rr_req_ready;
+
     rr_rsp_valid <= 1'b0;
-    if (rr_req_valid && rr_req_ready) begin
+
+    // Words delivered in the cycle just ended, an abort counts after them
+    if (rr_state == 2 && rr_data_valid && rr_data_ready) begin
+      rr_word++;
+      if (rr_data_last) rr_state = 0;
+    end
+
+    if (rr_abort) begin
+      if (rr_state != 2) fail("rr_abort without an open read");
+      if (read_taken) fail("rr_abort of a retransmission that was taken");
+      if (!read_stale_drop) fail("rr_abort of a read that is not stale");
+      stale_aborts++;
+      rr_state = 3;
+      rr_recover = fast ? 2 : $urandom_range(1, 2);
+    end else if (rr_state == 3) begin
+      if (rr_recover > 1) rr_recover--;
+      else rr_state = 0;
+    end
+
+    if (req_fire) begin
       int s = int'(rr_req_session);
       int hit = -1;
+      int delay = RR_LOOKUP;
       seg_c found = null;
       foreach (rtq_list[s][i]) if (hit < 0 && rtq_list[s][i] == rr_req_seq) hit = i;
       if (hit < 0) fail($sformatf("rr request s%0d seq %08x was never asked for", s, rr_req_seq));
@@ -1004,38 +1069,75 @@ module tb_tx_sched;
       foreach (segs[s][i]) begin
         if (rr_req_seq - segs[s][i].seq < 32'(segs[s][i].len)) found = segs[s][i];
       end
+
+      // A hint for the same session and sequence, given while its reads may
+      // still run, lets the answer come sooner
+      while (hint_cyc[s].size() > 0 && now - hint_cyc[s][0] > HINT_SPAN) begin
+        void'(hint_seq[s].pop_front());
+        void'(hint_cyc[s].pop_front());
+      end
+      foreach (hint_seq[s][i]) begin
+        if (hint_fast && hint_seq[s][i] == rr_req_seq) delay = fast ? 2 : $urandom_range(1, 2);
+      end
+      if (delay == RR_LOOKUP && !fast) delay += $urandom_range(0, 3);
+
       rr_seg = found;
+      rr_session = s;
       rr_state = 1;
-      rr_count = fast ? 2 : $urandom_range(3, 8);
+      rr_due = now + delay;
+      read_rsp = 0;
+      read_taken = 0;
+      read_stale_drop = 0;
+      rr_stale <= 1'b0;
+      stale_at = -1;
       if (found != null) begin
         rtx_exp.push_back(found);
         rtx_exp_session.push_back(s);
+        if (gen_on && $urandom_range(0, 99) < stale_pct) stale_at = rr_due + $urandom_range(0, 30);
       end else rtx_not_found++;
-    end else if (rr_state == 1) begin
-      if (rr_count > 0) rr_count--;
-      else begin
-        rr_rsp_valid <= 1'b1;
-        rr_rsp_found <= rr_seg != null;
-        if (rr_seg != null) begin
-          rr_rsp_seq <= rr_seg.seq;
-          rr_rsp_len <= 16'(rr_seg.len);
-          rr_rsp_sum <= rr_seg.sum;
-          rr_word = 0;
-          rr_state = 2;
-          rr_gap = fast ? 1 : ($urandom_range(0, 1) == 1) ? $urandom_range(1, 40) : 0;
-        end else begin
-          rr_rsp_seq <= $urandom;
-          rr_rsp_len <= $urandom;
-          rr_rsp_sum <= $urandom;
-          rr_state = 0;
-        end
-      end
-    end else if (rr_state == 2) begin
-      if (rr_data_valid && rr_data_ready) begin
-        rr_word++;
-        if (rr_data_last) rr_state = 0;
+    end
+
+    // Response, which may come in the cycle after the request
+    if (rr_state == 1 && rr_due <= cyc) begin
+      rr_rsp_valid <= 1'b1;
+      rr_rsp_found <= rr_seg != null;
+      if (rr_seg != null) begin
+        rr_rsp_seq <= rr_seg.seq;
+        rr_rsp_len <= 16'(rr_seg.len);
+        rr_rsp_sum <= rr_seg.sum;
+        rr_word = 0;
+        rr_state = 2;
+        read_rsp = 1;
+        rr_gap = fast ? 1 : ($urandom_range(0, 1) == 1) ? $urandom_range(1, 40) : 0;
+      end else begin
+        rr_rsp_seq <= $urandom;
+        rr_rsp_len <= $urandom;
+        rr_rsp_sum <= $urandom;
+        rr_state = 0;
       end
     end
+
+    // The read turns stale from the planned cycle on. A frame not taken by
+    // then must never be, and a frame already taken streams to its end.
+    if (read_rsp && !read_stale_drop && stale_at >= 0 && stale_at <= cyc && !rr_stale) begin
+      rr_stale <= 1'b1;
+      read_stale_cyc = cyc;
+      if (read_taken) stale_late++;
+      else begin
+        read_stale_drop = 1;
+        stale_drops++;
+        if (rtx_exp.size() != 1) fail($sformatf("stale read with %0d frames expected", rtx_exp.size()));
+        else begin
+          void'(rtx_exp.pop_back());
+          void'(rtx_exp_session.pop_back());
+        end
+      end
+    end
+
+    // The builder drops a stale frame at once, aborting its read if words are
+    // still to come
+    if (read_stale_drop && rr_state == 2 && cyc - read_stale_cyc > 4)
+      fail("stale retransmission kept its read open");
 
     rr_data_valid <= 1'b0;
     // The first word can lag the response, and the words then come at least
@@ -1181,6 +1283,8 @@ module tb_tx_sched;
              fp_commits, fp_aborts);
     $display("rtx request to take: max %0d mean %0d cycles, longest request wait %0d", rtx_lat_max,
              rtx_lat_n > 0 ? rtx_lat_sum / rtx_lat_n : 0, max_wait);
+    $display("stale reads: %0d dropped before the take, %0d aborted, %0d after the take", stale_drops, stale_aborts,
+             stale_late);
     name = $sformatf("tx_sched_s%0d", SESSIONS);
     if (cfg_vlan_en) name = {name, "_vlan"};
     if (errors == 0) $display("PASS %s", name);
@@ -1284,6 +1388,11 @@ module tb_tx_sched;
     rtx_exp.delete();
     rtx_exp_session.delete();
     rr_state = 0;
+    stale_at = -1;
+    read_rsp = 0;
+    read_taken = 0;
+    read_stale_drop = 0;
+    hold_take = 0;
     oc_q.delete();
     adv_q.delete();
     dir_arm_session.delete();
@@ -1295,6 +1404,8 @@ module tb_tx_sched;
     wb_rq = -1;
     for (int s = 0; s < SESSIONS; s++) begin
       rtq_list[s].delete();
+      hint_seq[s].delete();
+      hint_cyc[s].delete();
       hs_hist[s].delete();
       inflight_len[s] = 0;
       fp_phase[s] = 0;
@@ -1319,12 +1430,62 @@ module tb_tx_sched;
     nsq_adv_valid <= 1'b0;
     rr_rsp_valid <= 1'b0;
     rr_data_valid <= 1'b0;
+    rr_stale <= 1'b0;
     rr_ready_en <= 1'b0;
     hm_valid <= 1'b0;
     hd_valid <= 1'b0;
     hs_wr_valid <= 1'b0;
     scfg_valid <= 1'b0;
     nsw_valid <= 1'b0;
+  endtask
+
+  // A prepared retransmission turns stale while the output stage is held.
+  // It must never be offered again, its read is aborted only when words were
+  // still to come, and the builder must go on to the next frames, including a
+  // retransmission that reuses the word FIFO.
+  task automatic stale_case(int s, int seg, bit expect_abort, string what);
+    int drops = stale_drops;
+    int aborts = stale_aborts;
+    int rtx_before = frames_by_kind[TXK_RTX];
+    int ack_before = frames_by_kind[TXK_ACK];
+    int waited = 0;
+    int other = (s + 1) % SESSIONS;
+
+    hold_take = 1;
+    repeat (2) @(posedge clk);
+    dir_rtq_session.push_back(s);
+    dir_rtq_seq.push_back(segs[s][seg].seq + 1);
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(bf_valid && bf_kind == TXK_RTX && (expect_abort || rr_state == 0)) && waited < 400);
+    if (waited >= 400) fail({what, ": retransmission never offered"});
+    if (expect_abort && rr_state != 2) fail({what, ": read ended before the ACK, so the case tests nothing"});
+    repeat (3) @(posedge clk);
+    stale_at = cyc;
+
+    // The builder must offer the next frame while the output stage is still held
+    repeat (2) @(posedge clk);
+    dir_arm_session.push_back(other);
+    dir_arm_rq.push_back(RQ_ACK);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(bf_valid && bf_kind == TXK_ACK) && waited < 400);
+    if (waited >= 400) fail({what, ": builder held by the stale retransmission"});
+    if (stale_drops != drops + 1) fail({what, ": frame was not counted as stale"});
+    if (stale_aborts != aborts + (expect_abort ? 1 : 0))
+      fail($sformatf("%s: %0d aborts, expected %0d", what, stale_aborts - aborts, expect_abort ? 1 : 0));
+    hold_take = 0;
+
+    // A later retransmission of the session plays its own words
+    dir_rtq_session.push_back(s);
+    dir_rtq_seq.push_back(segs[s][1].seq);
+    wait_quiet(what, 4000);
+    if (frames_by_kind[TXK_RTX] != rtx_before + 1) fail({what, ": retransmission count after the stale frame"});
+    if (frames_by_kind[TXK_ACK] != ack_before + 1) fail({what, ": ACK count after the stale frame"});
+    $display("%s: stale frame dropped, %0d abort", what, stale_aborts - aborts);
   endtask
 
   task automatic run_test();
@@ -1378,6 +1539,7 @@ module tb_tx_sched;
     rr_data_valid = 0;
     rr_data = '0;
     rr_data_last = 0;
+    rr_stale = 0;
     rr_ready_en = 0;
     hm_valid = 0;
     hm_session = '0;
@@ -1416,11 +1578,12 @@ module tb_tx_sched;
         armed[s][r] = 0;
         served_wait[s][r] = 0;
       end
-      // Stored segments, contiguous from a random sequence that may wrap
-      for (int i = 0; i < 3; i++) begin
+      // Stored segments, contiguous from a random sequence that may wrap. The
+      // last one is long enough to keep its read open behind a full word FIFO.
+      for (int i = 0; i < 4; i++) begin
         seg_c g = new;
         g.seq = base;
-        g.len = (i == 0) ? $urandom_range(1, 40) : random_len();
+        g.len = (i == 0) ? $urandom_range(1, 40) : (i == 3) ? $urandom_range(700, 1460) : random_len();
         for (int k = 0; k < g.len; k++) g.data.push_back(8'($urandom));
         g.sum = fold(sum_bytes(g.data, 0, g.len));
         segs[s].push_back(g);
@@ -1470,16 +1633,38 @@ module tb_tx_sched;
         fail("round robin did not continue after the last session served");
     end
 
-    // Directed: retransmission latency with the port idle, a buffer that
-    // answers like the real one and an output stage that takes at once
+    // Directed: retransmission latency with the port idle and an output stage
+    // that takes at once, first with a plain lookup, then with one that the
+    // hint has started
     fast = 1;
+    hint_fast = 0;
     repeat (4) @(posedge clk);
     dir_rtq_session.push_back(1 % SESSIONS);
     dir_rtq_seq.push_back(segs[1%SESSIONS][2].seq);
     wait_quiet("the latency check", 4000);
-    fast = 0;
     $display("retransmission request to bf_take with the port idle: %0d cycles", idle_latency);
-    if (idle_latency < 0) fail("latency check saw no retransmission");
+    $display("retransmission rtq_valid to bf_valid, %0d-cycle lookup: %0d cycles (bound %0d)", RR_LOOKUP,
+             valid_latency, RTX_LAT_BOUND);
+    if (idle_latency < 0 || valid_latency < 0) fail("latency check saw no retransmission");
+    else if (valid_latency > RTX_LAT_BOUND)
+      fail($sformatf("rtq_valid to bf_valid took %0d cycles, bound %0d", valid_latency, RTX_LAT_BOUND));
+    hint_fast = 1;
+    valid_latency = -1;
+    dir_rtq_session.push_back(1 % SESSIONS);
+    dir_rtq_seq.push_back(segs[1%SESSIONS][3].seq + 40);
+    wait_quiet("the latency check with the hint", 4000);
+    fast = 0;
+    $display("retransmission rtq_valid to bf_valid, 2-cycle hinted lookup: %0d cycles (bound %0d)", valid_latency,
+             RTX_LAT_BOUND);
+    if (valid_latency < 0) fail("hinted latency check saw no retransmission");
+    else if (valid_latency > RTX_LAT_BOUND)
+      fail($sformatf("hinted rtq_valid to bf_valid took %0d cycles, bound %0d", valid_latency, RTX_LAT_BOUND));
+
+    // DR-20: the segment is acknowledged while its frame waits behind
+    // fast-path frames with words still to come, then the session of a short
+    // segment is released after its last word is in
+    stale_case(2 % SESSIONS, 3, 1, "ACK behind fast-path frames");
+    stale_case(3 % SESSIONS, 0, 0, "release after the last word");
 
     // Random traffic, then drain
     gen_on = 1;
