@@ -211,7 +211,7 @@ module otoe_tx_builder #(
 
   // Unfolded sums, wide enough for the five header groups plus the four
   // retransmission terms added before the fold
-  localparam SUM_W = 23;
+  localparam SUM_W = 22;
 
   // Byte order helpers
   function automatic [HDR_W-1:0] wire_to_lanes;
@@ -625,9 +625,9 @@ module otoe_tx_builder #(
           f_pay_len_next = fix_len;
           f_frame_len_next = {9'd0, f_pay_off_reg} + fix_len;
           f_ip_total_next = fix_ip_total;
-          tcp_sum_next = tcp_sum_reg + {7'd0, fix_seq[31:16]} + {7'd0, fix_seq[15:0]} + {7'd0, fix_len} +
-              {7'd0, fix_sum};
-          ip_sum_next = ip_sum_reg + {7'd0, fix_len};
+          tcp_sum_next = tcp_sum_reg + {6'd0, fix_seq[31:16]} + {6'd0, fix_seq[15:0]} + {6'd0, fix_len} +
+              {6'd0, fix_sum};
+          ip_sum_next = ip_sum_reg + {6'd0, fix_len};
           if (f_vlan_reg) begin
             pr_hdr_next[8*20+:16] = {fix_ip_total[7:0], fix_ip_total[15:8]};
             pr_hdr_next[8*42+:32] = {fix_seq[7:0], fix_seq[15:8], fix_seq[23:16], fix_seq[31:24]};
@@ -755,9 +755,9 @@ module otoe_tx_builder #(
       // A retransmission keeps its sum unfolded and folds it once, after the
       // descriptor terms are added
       PS_SUM2: begin
-        tcp_sum_next = {4'd0, tcp_group_reg[0]} + {4'd0, tcp_group_reg[1]} + {4'd0, tcp_group_reg[2]} +
-            {4'd0, tcp_group_reg[3]} + {4'd0, tcp_group_reg[4]};
-        ip_sum_next = {4'd0, ip_group_reg[0]} + {4'd0, ip_group_reg[1]};
+        tcp_sum_next = {3'd0, tcp_group_reg[0]} + {3'd0, tcp_group_reg[1]} + {3'd0, tcp_group_reg[2]} +
+            {3'd0, tcp_group_reg[3]} + {3'd0, tcp_group_reg[4]};
+        ip_sum_next = {3'd0, ip_group_reg[0]} + {3'd0, ip_group_reg[1]};
         ps_next = pr_rtx ? PS_RWAIT : PS_SUM3;
       end
 
