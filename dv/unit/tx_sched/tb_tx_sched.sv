@@ -330,19 +330,18 @@ module tb_tx_sched;
   int rr_state = 0;
   longint rr_due = 0;
   seg_c rr_seg;
-  int rr_session = 0;
   int rr_word = 0;
   int rr_gap = 0;
   int rr_recover = 0;
   logic rr_ready_en;
 
-  // Lookup hints, one list per session, and the response time of a plain lookup
-  localparam int RR_LOOKUP = 4;
-
   // rtq_valid to bf_valid with an idle port: the request leaves in the
   // report's cycle and the header is ready 6 cycles later, when the second
   // word of a 4-cycle lookup arrives
   localparam int RTX_LAT_BOUND = 6;
+
+  // Response time of a plain lookup, and lookup hints, one list per session
+  localparam int RR_LOOKUP = 4;
   localparam int HINT_SPAN = 6;
   logic [31:0] hint_seq[SESSIONS][$];
   longint hint_cyc[SESSIONS][$];
@@ -358,10 +357,8 @@ module tb_tx_sched;
   int stale_drops = 0;
   int stale_late = 0;
   int stale_aborts = 0;
-  bit stale_pending = 0;
-  int stale_pct = 8;
+  localparam int STALE_PCT = 8;
   bit hold_take = 0;
-  longint offer_rtx_cyc = -1;
   int rtx_not_found = 0;
   longint rtq_cyc[SESSIONS];
   longint rtx_lat_max = 0;
@@ -1082,7 +1079,6 @@ module tb_tx_sched;
       if (delay == RR_LOOKUP && !fast) delay += $urandom_range(0, 3);
 
       rr_seg = found;
-      rr_session = s;
       rr_state = 1;
       rr_due = now + delay;
       read_rsp = 0;
@@ -1093,7 +1089,7 @@ module tb_tx_sched;
       if (found != null) begin
         rtx_exp.push_back(found);
         rtx_exp_session.push_back(s);
-        if (gen_on && $urandom_range(0, 99) < stale_pct) stale_at = rr_due + $urandom_range(0, 30);
+        if (gen_on && $urandom_range(0, 99) < STALE_PCT) stale_at = rr_due + $urandom_range(0, 30);
       end else rtx_not_found++;
     end
 
