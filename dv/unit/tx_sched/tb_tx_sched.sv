@@ -1450,7 +1450,7 @@ module tb_tx_sched;
     hold_take = 1;
     repeat (2) @(posedge clk);
     dir_rtq_session.push_back(s);
-    dir_rtq_seq.push_back(segs[s][seg].seq + 1);
+    dir_rtq_seq.push_back(segs[s][seg].seq);
     do begin
       @(posedge clk);
       waited++;
