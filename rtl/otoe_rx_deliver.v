@@ -1,9 +1,10 @@
 // Receive payload buffer, in-order delivery and message framing
 // Kept bytes from rx parse are packed two words to a 128-bit row so that the
 // one-port buffer has a free cycle for reads between any two writes. Every frame
-// starts on a fresh row and is queued in arrival order; TCP frames then wait for
-// their verdict. The delivery engine walks the head frame one record at a time,
-// reads the message-length field ahead of a record when it has to, and streams
+// starts on a fresh row and is queued in arrival order. Verdicts come back in any
+// order and are paired with their frames by the receive tag, and a TCP frame at the
+// head waits for its own. The delivery engine walks the head frame one record at a
+// time, reads the message-length field ahead of a record when it has to, and streams
 // the record through a byte aligner to the host DMA.
 module otoe_rx_deliver #(
     parameter SESSIONS  = 64,
@@ -49,10 +50,9 @@ module otoe_rx_deliver #(
 
   localparam FQ_DEPTH = 32;
   localparam FQ_AW = 5;
-  localparam OQ_DEPTH = 16;
-  localparam OQ_AW = 4;
   localparam VQ_DEPTH = FQ_DEPTH;
   localparam VQ_AW = FQ_AW;
+  localparam RX_TAGS = 8;
   localparam ROWQ_DEPTH = 4;
   localparam RAW_SESSION = 8'hFF;
 
@@ -81,6 +81,12 @@ module otoe_rx_deliver #(
   localparam FS_FCNT = FS_FACC + 32;
   localparam FS_W = FS_FCNT + 3;
 
+  // Verdict matching state per receive tag
+  localparam VT_IDLE = 2'd0;
+  localparam VT_FRAME = 2'd1;
+  localparam VT_EARLY = 2'd2;
+  localparam VT_DISCARD = 2'd3;
+
   localparam D_IDLE = 3'd0;
   localparam D_LOAD = 3'd1;
   localparam D_PEEK = 3'd2;
@@ -106,7 +112,7 @@ module otoe_rx_deliver #(
   output wire pfd_stored;
   input wire rxv_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Verdicts arrive in event order, so the session is only checked by assertion
+  // Verdicts are matched by tag, so the session is not needed
   input wire [SID_W-1:0] rxv_session;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [RXV_W-1:0] rxv_data;
@@ -217,7 +223,7 @@ module otoe_rx_deliver #(
   reg half_now;
   reg [ROW_AW:0] used;
 
-  // Frame queue and event order queue
+  // Frame queue, verdicts per frame and per tag
   reg [FQ_DEPTH*FQ_W-1:0] fq_reg;
   reg [FQ_DEPTH*FQ_W-1:0] fq_next;
   reg [FQ_AW-1:0] fq_head_reg;
@@ -227,22 +233,29 @@ module otoe_rx_deliver #(
   reg [FQ_AW:0] fq_count_reg;
   reg [FQ_AW:0] fq_count_next;
   reg fq_pop;
-  reg [OQ_DEPTH-1:0] oq_reg;
-  reg [OQ_DEPTH-1:0] oq_next;
-  reg [OQ_AW-1:0] oq_head_reg;
-  reg [OQ_AW-1:0] oq_head_next;
-  reg [OQ_AW-1:0] oq_tail_reg;
-  reg [OQ_AW-1:0] oq_tail_next;
-  reg [OQ_AW:0] oq_count_reg;
-  reg [OQ_AW:0] oq_count_next;
   reg [VQ_DEPTH*RXV_W-1:0] vq_reg;
   reg [VQ_DEPTH*RXV_W-1:0] vq_next;
-  reg [VQ_AW-1:0] vq_head_reg;
-  reg [VQ_AW-1:0] vq_head_next;
-  reg [VQ_AW-1:0] vq_tail_reg;
-  reg [VQ_AW-1:0] vq_tail_next;
+  reg [VQ_DEPTH-1:0] vq_valid_reg;
+  reg [VQ_DEPTH-1:0] vq_valid_next;
   reg [VQ_AW:0] vq_count_reg;
   reg [VQ_AW:0] vq_count_next;
+  reg [RX_TAGS*2-1:0] vt_state_reg;
+  reg [RX_TAGS*2-1:0] vt_state_next;
+  reg [RX_TAGS*FQ_AW-1:0] vt_slot_reg;
+  reg [RX_TAGS*FQ_AW-1:0] vt_slot_next;
+  reg [RX_TAGS*RXV_W-1:0] vt_data_reg;
+  reg [RX_TAGS*RXV_W-1:0] vt_data_next;
+  reg [RX_TAG_W-1:0] rx_tag_reg;
+  reg [RX_TAG_W-1:0] rx_tag_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Tags with a descriptor or a verdict still unpaired, read by the checker
+  reg [4:0] oq_count_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [4:0] oq_count_next;
+  reg vq_set;
+  reg [VQ_AW-1:0] vq_set_slot;
+  reg vq_put;
+  reg [RXV_W-1:0] vq_put_data;
   reg vq_pop;
   reg drop_raw;
   reg engine_drop;
@@ -253,7 +266,8 @@ module otoe_rx_deliver #(
 
   wire pfd_tcp = pfd_valid && (pfd_kind == PFD_TCP);
   wire pfd_keeps = pfd_valid && ((pfd_kind == PFD_RAW) || (pfd_tcp && (pfd_len != {LEN_W{1'b0}})));
-  wire oq_flag = oq_reg[oq_head_reg];
+  wire [RX_TAG_W-1:0] rxv_tag = rxv_data[RXV_TAG+:RX_TAG_W];
+  integer v;
 
   always @* begin
     wp_next = wp_reg;
@@ -266,11 +280,14 @@ module otoe_rx_deliver #(
     wr_data = {64'd0, lo_reg};
     fq_next = fq_reg;
     fq_tail_next = fq_tail_reg;
-    oq_next = oq_reg;
-    oq_tail_next = oq_tail_reg;
-    oq_head_next = oq_head_reg;
-    vq_next = vq_reg;
-    vq_tail_next = vq_tail_reg;
+    vt_state_next = vt_state_reg;
+    vt_slot_next = vt_slot_reg;
+    vt_data_next = vt_data_reg;
+    rx_tag_next = rx_tag_reg;
+    vq_set = 1'b0;
+    vq_set_slot = vt_slot_reg[rxv_tag*FQ_AW+:FQ_AW];
+    vq_put = 1'b0;
+    vq_put_data = rxv_data;
     stored = 1'b0;
     keep_frame = 1'b0;
     drop_raw = 1'b0;
@@ -292,10 +309,6 @@ module otoe_rx_deliver #(
         base_next = wp_next;
       end else begin
         wp_next = base_reg;
-      end
-      if (pfd_tcp) begin
-        oq_next[oq_tail_reg] = keep_frame;
-        oq_tail_next = oq_tail_reg + 1'b1;
       end
       half_next = 1'b0;
       ovf_next  = 1'b0;
@@ -327,13 +340,47 @@ module otoe_rx_deliver #(
       end
     end
 
-    // Verdicts in event order; only frames with kept payload queue theirs
+    // Verdicts by tag
+    // Verdicts come in any order and a pure ACK's can come before its descriptor, so each
+    // tag remembers whichever half came first. The verdict of a kept frame moves to the
+    // frame's own slot, and that of a frame without kept payload is thrown away.
     if (rxv_valid) begin
-      oq_head_next = oq_head_reg + 1'b1;
-      if (oq_flag) begin
-        vq_next[vq_tail_reg*RXV_W+:RXV_W] = rxv_data;
-        vq_tail_next = vq_tail_reg + 1'b1;
+      case (vt_state_reg[rxv_tag*2+:2])
+        VT_FRAME: begin
+          vq_set = 1'b1;
+          vt_state_next[rxv_tag*2+:2] = VT_IDLE;
+        end
+        VT_DISCARD: begin
+          vt_state_next[rxv_tag*2+:2] = VT_IDLE;
+        end
+        default: begin
+          vt_state_next[rxv_tag*2+:2] = VT_EARLY;
+          vt_data_next[rxv_tag*RXV_W+:RXV_W] = rxv_data;
+        end
+      endcase
+    end
+
+    // The descriptor's tag is counted here, one per descriptor as in rx parse
+    if (pfd_valid) begin
+      rx_tag_next = rx_tag_reg + 1'b1;
+    end
+    if (pfd_tcp) begin
+      if (rxv_valid && (rxv_tag == rx_tag_reg)) begin
+        vq_put = keep_frame;
+        vt_state_next[rx_tag_reg*2+:2] = VT_IDLE;
+      end else if (vt_state_reg[rx_tag_reg*2+:2] == VT_EARLY) begin
+        vq_put = keep_frame;
+        vq_put_data = vt_data_reg[rx_tag_reg*RXV_W+:RXV_W];
+        vt_state_next[rx_tag_reg*2+:2] = VT_IDLE;
+      end else begin
+        vt_state_next[rx_tag_reg*2+:2] = keep_frame ? VT_FRAME : VT_DISCARD;
+        vt_slot_next[rx_tag_reg*FQ_AW+:FQ_AW] = fq_tail_reg;
       end
+    end
+
+    oq_count_next = 5'd0;
+    for (v = 0; v < RX_TAGS; v = v + 1) begin
+      oq_count_next = oq_count_next + {4'd0, vt_state_next[v*2+:2] != VT_IDLE};
     end
   end
 
@@ -410,8 +457,7 @@ module otoe_rx_deliver #(
 
   wire [FQ_W-1:0] fq_head = fq_reg[fq_head_reg*FQ_W+:FQ_W];
   wire fq_empty = (fq_count_reg == {(FQ_AW + 1) {1'b0}});
-  wire vq_empty = (vq_count_reg == {(VQ_AW + 1) {1'b0}});
-  wire [RXV_W-1:0] vq_head = vq_reg[vq_head_reg*RXV_W+:RXV_W];
+  wire [RXV_W-1:0] vq_head = vq_reg[fq_head_reg*RXV_W+:RXV_W];
   wire [15:0] v_trim = vq_head[RXV_TRIM+:LEN_W];
   wire [15:0] v_len = vq_head[RXV_LEN+:LEN_W];
   wire [16:0] v_end = {1'b0, v_trim} + {1'b0, v_len};
@@ -568,7 +614,7 @@ module otoe_rx_deliver #(
           rec_flags_next = 2'b11;
           fen_next = 1'b0;
           state_next = D_HDR;
-        end else if (!fq_empty && !vq_empty) begin
+        end else if (!fq_empty && vq_valid_reg[fq_head_reg]) begin
           vq_pop = 1'b1;
           cur_base_next = fq_head[FQ_BASE+:ROW_AW+1];
           cur_len_next = head_len;
@@ -834,10 +880,20 @@ module otoe_rx_deliver #(
     fq_head_next = fq_head_reg + {{(FQ_AW - 1) {1'b0}}, fq_pop};
     fq_count_next = fq_count_reg + {{FQ_AW{1'b0}}, fq_tail_next != fq_tail_reg} -
                     {{FQ_AW{1'b0}}, fq_pop};
-    oq_count_next = oq_count_reg + {{OQ_AW{1'b0}}, oq_tail_next != oq_tail_reg} -
-                    {{OQ_AW{1'b0}}, oq_head_next != oq_head_reg};
-    vq_head_next = vq_head_reg + {{(VQ_AW - 1) {1'b0}}, vq_pop};
-    vq_count_next = vq_count_reg + {{VQ_AW{1'b0}}, vq_tail_next != vq_tail_reg} -
+    vq_next = vq_reg;
+    vq_valid_next = vq_valid_reg;
+    if (vq_pop) begin
+      vq_valid_next[fq_head_reg] = 1'b0;
+    end
+    if (vq_set) begin
+      vq_valid_next[vq_set_slot] = 1'b1;
+      vq_next[vq_set_slot*RXV_W+:RXV_W] = rxv_data;
+    end
+    if (vq_put) begin
+      vq_valid_next[fq_tail_reg] = 1'b1;
+      vq_next[fq_tail_reg*RXV_W+:RXV_W] = vq_put_data;
+    end
+    vq_count_next = vq_count_reg + {{VQ_AW{1'b0}}, vq_set} + {{VQ_AW{1'b0}}, vq_put} -
                     {{VQ_AW{1'b0}}, vq_pop};
 
     sess_fen_next = sess_fen_reg;
@@ -867,12 +923,11 @@ module otoe_rx_deliver #(
       fq_head_reg <= {FQ_AW{1'b0}};
       fq_tail_reg <= {FQ_AW{1'b0}};
       fq_count_reg <= {(FQ_AW + 1) {1'b0}};
-      oq_head_reg <= {OQ_AW{1'b0}};
-      oq_tail_reg <= {OQ_AW{1'b0}};
-      oq_count_reg <= {(OQ_AW + 1) {1'b0}};
-      vq_head_reg <= {VQ_AW{1'b0}};
-      vq_tail_reg <= {VQ_AW{1'b0}};
+      oq_count_reg <= 5'd0;
+      vq_valid_reg <= {VQ_DEPTH{1'b0}};
       vq_count_reg <= {(VQ_AW + 1) {1'b0}};
+      vt_state_reg <= {(RX_TAGS * 2) {1'b0}};
+      rx_tag_reg <= {RX_TAG_W{1'b0}};
       state_reg <= D_IDLE;
       peek_rd_reg <= 1'b0;
       data_rd_reg <= 1'b0;
@@ -900,12 +955,11 @@ module otoe_rx_deliver #(
       fq_head_reg <= fq_head_next;
       fq_tail_reg <= fq_tail_next;
       fq_count_reg <= fq_count_next;
-      oq_head_reg <= oq_head_next;
-      oq_tail_reg <= oq_tail_next;
       oq_count_reg <= oq_count_next;
-      vq_head_reg <= vq_head_next;
-      vq_tail_reg <= vq_tail_next;
+      vq_valid_reg <= vq_valid_next;
       vq_count_reg <= vq_count_next;
+      vt_state_reg <= vt_state_next;
+      rx_tag_reg <= rx_tag_next;
       state_reg <= state_next;
       peek_rd_reg <= peek_rd_next;
       data_rd_reg <= data_rd_next;
@@ -927,8 +981,9 @@ module otoe_rx_deliver #(
     end
     lo_reg <= lo_next;
     fq_reg <= fq_next;
-    oq_reg <= oq_next;
     vq_reg <= vq_next;
+    vt_slot_reg <= vt_slot_next;
+    vt_data_reg <= vt_data_next;
     cur_base_reg <= cur_base_next;
     cur_len_reg <= cur_len_next;
     cur_sid_reg <= cur_sid_next;

@@ -1,4 +1,5 @@
 // rx deliver assertions, bound into otoe_rx_deliver
+// A bind that leaves verdict_en open ties it low and turns the verdict pairing checks off.
 module otoe_rx_deliver_chk #(
     parameter int BUF_ROWS = 1024
 ) (
@@ -24,12 +25,24 @@ module otoe_rx_deliver_chk #(
     rows_init,
     pref,
     skip,
-    rec_len
+    rec_len,
+    verdict_en,
+    pfd_kind,
+    pfd_tag,
+    rxv_tag,
+    vq_set,
+    vq_set_slot,
+    vq_put,
+    vq_put_slot,
+    vq_pop,
+    vq_pop_slot,
+    vq_valid
 );
 
   localparam int ROW_AW = $clog2(BUF_ROWS);
   localparam int FQ_DEPTH = 32;
-  localparam int OQ_DEPTH = 16;
+  localparam int TAGS = 8;
+  localparam logic [1:0] PFD_TCP = 2'd1;
   localparam logic [2:0] D_HDR = 3'd5;
   localparam logic [2:0] D_DATA = 3'd6;
 
@@ -56,6 +69,17 @@ module otoe_rx_deliver_chk #(
   input logic pref;
   input logic [3:0] skip;
   input logic [15:0] rec_len;
+  input logic verdict_en;
+  input logic [1:0] pfd_kind;
+  input logic [2:0] pfd_tag;
+  input logic [2:0] rxv_tag;
+  input logic vq_set;
+  input logic [4:0] vq_set_slot;
+  input logic vq_put;
+  input logic [4:0] vq_put_slot;
+  input logic vq_pop;
+  input logic [4:0] vq_pop_slot;
+  input logic [31:0] vq_valid;
 
   // Failures are counted for the unit testbench's verdict and stop any other run
   int unsigned fail_count = 0;
@@ -77,13 +101,9 @@ module otoe_rx_deliver_chk #(
       rxr_valid && !rxr_ready |=> rxr_valid && {rxr_last, rxr_data} == rxr_prev)
   else fail("rxr valid dropped or word changed before ready");
 
-  a_verdict_expected :
-  assert property (@(posedge clk) disable iff (rst) rxv_valid |-> oq_count != 0)
-  else fail("verdict with no receive event outstanding");
-
   a_queues_bound :
   assert property (@(posedge clk) disable iff (rst)
-      fq_count <= FQ_DEPTH && oq_count <= OQ_DEPTH && vq_count <= FQ_DEPTH)
+      fq_count <= FQ_DEPTH && oq_count <= TAGS && vq_count <= FQ_DEPTH)
   else
     fail($sformatf("frame or verdict queue overflow: %0d %0d %0d", fq_count, oq_count, vq_count));
 
@@ -138,7 +158,71 @@ module otoe_rx_deliver_chk #(
       was_data && state != D_DATA |-> rows_issued == rows_expected)
   else fail($sformatf("record read %0d rows, spans %0d", rows_issued, rows_expected));
 
-  logic unused_pfd;
-  assign unused_pfd = pfd_valid;
+  // Verdict pairing
+  // Each tag holds either a TCP descriptor waiting for its verdict or a verdict waiting
+  // for its descriptor. A second one of the same kind on a tag means a verdict was lost
+  // or came twice. outstanding is read by the testbench at the end of a run.
+  logic [TAGS-1:0] frame_wait;
+  logic [TAGS-1:0] verdict_wait;
+  int unsigned outstanding;
+  int unsigned verdicts_paired;
+
+  always_comb begin
+    outstanding = $countones(frame_wait) + $countones(verdict_wait);
+  end
+
+  always_ff @(posedge clk) begin
+    logic [TAGS-1:0] fw;
+    logic [TAGS-1:0] vw;
+    if (rst) begin
+      frame_wait <= '0;
+      verdict_wait <= '0;
+      verdicts_paired <= 0;
+    end else if (verdict_en) begin
+      fw = frame_wait;
+      vw = verdict_wait;
+      if (rxv_valid) begin
+        if (fw[rxv_tag]) begin
+          fw[rxv_tag] = 1'b0;
+          verdicts_paired <= verdicts_paired + 1;
+        end else if (vw[rxv_tag]) begin
+          fail($sformatf("second verdict on tag %0d before its frame", rxv_tag));
+        end else begin
+          vw[rxv_tag] = 1'b1;
+        end
+      end
+      if (pfd_valid && pfd_kind == PFD_TCP) begin
+        if (fw[pfd_tag]) fail($sformatf("verdict of the last frame on tag %0d lost", pfd_tag));
+        if (vw[pfd_tag]) begin
+          vw[pfd_tag] = 1'b0;
+          verdicts_paired <= verdicts_paired + 1;
+        end else begin
+          fw[pfd_tag] = 1'b1;
+        end
+      end else if (pfd_valid) begin
+        if (fw[pfd_tag]) fail($sformatf("verdict of the last frame on tag %0d lost", pfd_tag));
+        if (vw[pfd_tag]) fail($sformatf("verdict on tag %0d for a frame without event", pfd_tag));
+      end
+      frame_wait <= fw;
+      verdict_wait <= vw;
+    end
+  end
+
+  a_tags_agree :
+  assert property (@(posedge clk) disable iff (rst)
+      verdict_en |-> oq_count == 5'(outstanding))
+  else fail($sformatf("%0d tags unpaired, checker has %0d", oq_count, outstanding));
+
+  // A frame slot takes one verdict and gives it up once
+  a_slot_once :
+  assert property (@(posedge clk) disable iff (rst)
+      verdict_en |-> !(vq_set && vq_valid[vq_set_slot]) && !(vq_put && vq_valid[vq_put_slot]) &&
+      !(vq_set && vq_put && vq_set_slot == vq_put_slot) && !(vq_pop && !vq_valid[vq_pop_slot]))
+  else fail("frame verdict slot written twice or read empty");
+
+  a_slot_count :
+  assert property (@(posedge clk) disable iff (rst)
+      verdict_en |-> 32'(vq_count) == $countones(vq_valid))
+  else fail("verdict count differs from the slots held");
 
 endmodule

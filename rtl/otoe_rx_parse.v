@@ -3,8 +3,9 @@
 // once so that the TCP header does, and parse each header from its aligned words.
 // The TCP checksum is summed from the raw beats. A copy of the raw beats runs six
 // cycles behind and goes to rx deliver, whole until the four-tuple has matched and
-// then cut down to the TCP payload. Eight cycles after the last beat every verdict
-// is known and the frame's descriptor and its receive event are issued.
+// then cut down to the TCP payload. A segment without payload issues its receive
+// event as soon as its checks are in. Every other verdict is taken eight cycles
+// after the last beat, when the frame descriptor goes out.
 module otoe_rx_parse #(
     parameter SESSIONS = 64
 ) (
@@ -332,10 +333,7 @@ module otoe_rx_parse #(
   reg [15:0] raw_totlen_next;
   reg [25:0] tcs_acc_reg;
   reg [25:0] tcs_acc_next;
-  reg tcs_fold_valid_reg;
-  reg [16:0] tcs_fold_reg;
   reg [FTAG_W-1:0] tcs_tag_reg;
-  reg [FTAG_W-1:0] tcs_fold_tag_reg;
   reg tcs_end_reg;
   reg [7:0] tcs_lanes;
   reg [17:0] tcs_extra;
@@ -394,26 +392,42 @@ module otoe_rx_parse #(
   always @(posedge clk) begin
     if (rst) begin
       tcs_end_reg <= 1'b0;
-      tcs_fold_valid_reg <= 1'b0;
     end else begin
       tcs_end_reg <= r1_valid_reg && r1_last_reg;
-      tcs_fold_valid_reg <= tcs_end_reg;
     end
     raw_ihl_reg <= raw_ihl_next;
     raw_totlen_reg <= raw_totlen_next;
     tcs_acc_reg <= tcs_acc_next;
     tcs_tag_reg <= r1_tag_reg;
-    tcs_fold_reg <= {7'd0, tcs_acc_reg[25:16]} + {1'b0, tcs_acc_reg[15:0]};
-    tcs_fold_tag_reg <= tcs_tag_reg;
   end
 
-  wire [15:0] tcs_fold2 = tcs_fold_reg[15:0] + {15'd0, tcs_fold_reg[16]};
-
   // Verdict per frame tag
+  // The folded sum hi + lo is all ones exactly when lo is the complement of hi, because hi
+  // fits in ten bits. We compare instead of adding, so the verdict lands a cycle earlier.
+  wire tcs_sum_ok = (tcs_acc_reg[15:10] == 6'h3F) && (tcs_acc_reg[9:0] == ~tcs_acc_reg[25:16]);
+
   reg [FTAGS-1:0] tcs_ok_reg;
+  reg [FTAGS-1:0] tcs_valid_reg;
+  reg [FTAGS-1:0] tcs_valid_next;
+
+  always @* begin
+    tcs_valid_next = tcs_valid_reg;
+    if (r1_first) begin
+      tcs_valid_next[r1_tag_reg] = 1'b0;
+    end
+    if (tcs_end_reg) begin
+      tcs_valid_next[tcs_tag_reg] = 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
-    if (tcs_fold_valid_reg) begin
-      tcs_ok_reg[tcs_fold_tag_reg] <= (tcs_fold2 == 16'hFFFF);
+    if (rst) begin
+      tcs_valid_reg <= {FTAGS{1'b0}};
+    end else begin
+      tcs_valid_reg <= tcs_valid_next;
+    end
+    if (tcs_end_reg) begin
+      tcs_ok_reg[tcs_tag_reg] <= tcs_sum_ok;
     end
   end
 
@@ -925,12 +939,50 @@ module otoe_rx_parse #(
   wire ev_cand = da_valid_reg[eval_tag] && ev_da[DA_CAND];
   wire ev_tcp_here = tcp_seen_reg && (tcp_tag_reg == eval_tag) && opt_done;
 
+  // Early verdict of the newest TCP header
+  // A segment without payload does not wait for rx deliver, so it is decided as soon as
+  // its checksums, options and match are in. Anything that does not pass here, or finds
+  // the queue full, is left to the fixed verdict above, which then sees the same frame.
+  reg [FTAGS-1:0] late_wait_reg;
+  reg [FTAGS-1:0] late_wait_next;
+  reg [FTAGS-1:0] early_done_reg;
+  reg [FTAGS-1:0] early_done_next;
+  reg [FTAGS-1:0] match_pend_reg;
+  reg [FTAGS-1:0] match_pend_next;
+  reg [FTAG_W-1:0] pfd_tag_reg;
+
+  wire [FTAG_W-1:0] early_tag = tcp_tag_reg;
+  wire [FTAG_W-1:0] early_prev = tcp_tag_reg - 1'b1;
+  wire [EA_W-1:0] early_ea = ea_reg[early_tag*EA_W+:EA_W];
+  wire [FA_W-1:0] early_fa = fa_reg[early_tag*FA_W+:FA_W];
+  wire [IA_W-1:0] early_ia = ia_reg[early_tag*IA_W+:IA_W];
+  wire [DA_W-1:0] early_da = da_reg[early_tag*DA_W+:DA_W];
+  wire [15:0] early_flen = early_fa[FA_LEN+:16];
+  wire [16:0] early_ip_end = {1'b0, early_ia[IA_TOTLEN+:16]} +
+                             (early_ea[EA_TAGGED] ? 17'd18 : 17'd14);
+
   wire [EVQ_AW:0] evq_count;
   reg ev_pend_reg;
   reg ev_pend_next;
+
+  wire early_frame_ok = tcs_valid_reg[early_tag] && tcs_ok_reg[early_tag] &&
+      !early_fa[FA_FCS_BAD] && (early_flen >= MIN_FRAME) && ea_valid_reg[early_tag] &&
+      ia_valid_reg[early_tag] && early_ia[IA_VER_OK] && early_ia[IA_IHL_OK] &&
+      early_ia[IA_CSUM_OK] && (early_ip_end <= {1'b0, early_flen});
+  wire early_seg_ok = tcp_seen_reg && opt_done && !opt_bad && da_valid_reg[early_tag] &&
+      early_da[DA_CAND] && !early_da[DA_LEN_BAD] && (early_da[DA_PLEN+:16] == 16'd0);
+
+  // Order: an older frame must have had its own verdict, and this one must not be at
+  // its fixed verdict already
+  wire early_in_order = late_wait_reg[early_tag] && !early_done_reg[early_tag] &&
+      !late_wait_reg[early_prev] && !(eval && (eval_tag == early_tag));
+  wire early_room = ({1'b0, evq_count} + {{EVQ_AW{1'b0}}, ev_pend_reg}) < EVQ_DEPTH;
+  wire early_fire = early_frame_ok && early_seg_ok && early_in_order && early_room;
+
   reg [1:0] kind;
   reg [CNT_RXP_W-1:0] cnt_eval;
   reg [RXE_W-1:0] ev_body;
+  reg [RXE_W-1:0] early_body;
   reg pfd_valid_reg;
   reg [1:0] pfd_kind_reg;
   reg [SID_W-1:0] pfd_session_reg;
@@ -944,7 +996,9 @@ module otoe_rx_parse #(
     kind = PFD_DROP;
     cnt_eval = {CNT_RXP_W{1'b0}};
     cnt_eval[CNT_RXP_FRAMES] = 1'b1;
-    if (ev_fa[FA_FCS_BAD]) begin
+    if (early_done_reg[eval_tag]) begin
+      kind = PFD_TCP;
+    end else if (ev_fa[FA_FCS_BAD]) begin
       cnt_eval[CNT_RXP_BAD_FCS] = 1'b1;
     end else if ((ev_flen < MIN_FRAME) || !ea_valid_reg[eval_tag]) begin
       cnt_eval[CNT_RXP_MALFORMED] = 1'b1;
@@ -991,7 +1045,13 @@ module otoe_rx_parse #(
     ev_body[RXE_TSECR+:TS_W] = opt_tsecr;
     ev_body[RXE_SACK_N+:3] = opt_sack_count;
     ev_body[RXE_SACK+:256] = opt_sack;
-    ev_pend_next = eval && (kind == PFD_TCP);
+    ev_body[RXE_TAG+:RX_TAG_W] = eval_tag;
+    ev_pend_next = eval && (kind == PFD_TCP) && !early_done_reg[eval_tag];
+
+    early_body = ev_body;
+    early_body[RXE_PLEN+:LEN_W] = {LEN_W{1'b0}};
+    early_body[RXE_PAY_OK] = 1'b1;
+    early_body[RXE_TAG+:RX_TAG_W] = early_tag;
   end
 
   always @(posedge clk) begin
@@ -1007,6 +1067,7 @@ module otoe_rx_parse #(
     pfd_kind_reg <= kind;
     pfd_session_reg <= ev_da[DA_SID+:SID_W];
     pfd_len_reg <= (kind == PFD_TCP) ? ev_da[DA_PLEN+:16] : ev_flen;
+    pfd_tag_reg <= eval_tag;
     ev_body_reg <= ev_body;
   end
 
@@ -1014,6 +1075,46 @@ module otoe_rx_parse #(
   assign pfd_kind = pfd_kind_reg;
   assign pfd_session = pfd_session_reg;
   assign pfd_len = pfd_len_reg;
+
+  // Frame state per tag
+  // late_wait: last beat seen, descriptor not yet out. match_pend: four-tuple matched,
+  // event neither queued nor refused.
+  always @* begin
+    late_wait_next = late_wait_reg;
+    early_done_next = early_done_reg;
+    match_pend_next = match_pend_reg;
+    if (r1_first) begin
+      early_done_next[r1_tag_reg] = 1'b0;
+      match_pend_next[r1_tag_reg] = 1'b0;
+    end
+    if (r1_valid_reg && r1_last_reg) begin
+      late_wait_next[r1_tag_reg] = 1'b1;
+    end
+    if (l4_valid_reg && (l4_idx_reg == 8'd1)) begin
+      match_pend_next[l4_tag_reg] = da_next[l4_tag_reg*DA_W+DA_CAND] &&
+                                    !da_next[l4_tag_reg*DA_W+DA_LEN_BAD];
+    end
+    if (early_fire) begin
+      early_done_next[early_tag] = 1'b1;
+      match_pend_next[early_tag] = 1'b0;
+    end
+    if (pfd_valid_reg) begin
+      late_wait_next[pfd_tag_reg]  = 1'b0;
+      match_pend_next[pfd_tag_reg] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      late_wait_reg  <= {FTAGS{1'b0}};
+      early_done_reg <= {FTAGS{1'b0}};
+      match_pend_reg <= {FTAGS{1'b0}};
+    end else begin
+      late_wait_reg  <= late_wait_next;
+      early_done_reg <= early_done_next;
+      match_pend_reg <= match_pend_next;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Receive events and counters
@@ -1046,14 +1147,15 @@ module otoe_rx_parse #(
     end
   end
 
+  // The order rule above keeps the two pushes in separate cycles
   otoe_rx_evq #(
       .SESSIONS(SESSIONS)
   ) u_evq (
       .clk         (clk),
       .rst         (rst),
-      .push        (ev_push),
-      .push_session(pfd_session_reg),
-      .push_data   (push_body),
+      .push        (ev_push || early_fire),
+      .push_session(early_fire ? early_da[DA_SID+:SID_W] : pfd_session_reg),
+      .push_data   (early_fire ? early_body : push_body),
       .count       (evq_count),
       .rxe_valid   (rxe_valid),
       .rxe_ready   (rxe_ready),
@@ -1063,7 +1165,29 @@ module otoe_rx_parse #(
 
   assign cnt_rxp = cnt_reg;
 
-  assign rxd_valid   = 1'b0;
-  assign rxd_session = {SID_W{1'b0}};
+  // ---------------------------------------------------------------------------
+  // Session hold towards the pipeline
+  // We name the oldest frame between match and acceptance, which is the next event the
+  // pipeline will be offered: the queue head if there is one, since queued events are
+  // always older than frames still waiting for a verdict. Otherwise the oldest matched
+  // frame, searched from the tag after the one being received.
+  reg [FTAG_W-1:0] hold_tag;
+  reg [FTAG_W-1:0] hold_probe;
+  integer k;
+
+  always @* begin
+    hold_tag = tag_reg;
+    for (k = FTAGS; k >= 1; k = k - 1) begin
+      hold_probe = tag_reg + k[FTAG_W-1:0];
+      if (match_pend_reg[hold_probe]) begin
+        hold_tag = hold_probe;
+      end
+    end
+  end
+
+  wire evq_busy = (evq_count != {(EVQ_AW + 1) {1'b0}});
+
+  assign rxd_valid = evq_busy || (|match_pend_reg);
+  assign rxd_session = evq_busy ? rxe_session : da_reg[hold_tag*DA_W+DA_SID+:SID_W];
 
 endmodule

@@ -1,4 +1,5 @@
 // rx parse assertions, bound into otoe_rx_parse
+// A bind that leaves order_en open ties it low and turns the order checks off.
 module otoe_rx_parse_chk #(
     parameter int SESSIONS = 64
 ) (
@@ -27,7 +28,13 @@ module otoe_rx_parse_chk #(
     pv_beat,
     opt_done,
     tcp_here,
-    cand
+    cand,
+    order_en,
+    in_last,
+    early_push,
+    late_push,
+    rxd_valid,
+    rxd_session
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -63,6 +70,12 @@ module otoe_rx_parse_chk #(
   input logic opt_done;
   input logic tcp_here;
   input logic cand;
+  input logic order_en;
+  input logic in_last;
+  input logic early_push;
+  input logic late_push;
+  input logic rxd_valid;
+  input logic [SID_W-1:0] rxd_session;
 
   // Failures are counted for the unit testbench's verdict and stop any other run
   int unsigned fail_count = 0;
@@ -136,5 +149,47 @@ module otoe_rx_parse_chk #(
   a_tcp_ready_at_eval :
   assert property (@(posedge clk) disable iff (rst) eval && cand |-> tcp_here && opt_done)
   else fail("TCP header or options not ready at the frame verdict");
+
+  // Frame order of events
+  // An early event is decided at least three cycles after its last beat and a late one
+  // goes into the queue ten cycles after it. Frames are at least eight beats long, so an
+  // early event of one frame always follows the late event of the frame before. We number
+  // the frames by their last beat and check that each offered event names a newer frame
+  // than the one before.
+  int unsigned frames_in;
+  int unsigned last_frame;
+  bit any_event;
+  int unsigned offer_frame;
+
+  always_comb begin
+    offer_frame = frames_in - 1 - ((frames_in - 1 - 32'(rxe_data[RXE_TAG+:RX_TAG_W])) % 8);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      frames_in <= 0;
+      any_event <= 1'b0;
+      last_frame <= 0;
+    end else begin
+      if (in_last) frames_in <= frames_in + 1;
+      if (order_en && rxe_offer) begin
+        if (frames_in == 0) fail("receive event before any frame ended");
+        else if (any_event && offer_frame <= last_frame)
+          fail($sformatf("event of frame %0d offered after frame %0d", offer_frame, last_frame));
+        any_event  <= 1'b1;
+        last_frame <= offer_frame;
+      end
+    end
+  end
+
+  a_one_push :
+  assert property (@(posedge clk) disable iff (rst) order_en |-> !(early_push && late_push))
+  else fail("early and late event pushed in one cycle");
+
+  // The session hold covers every offered event
+  a_rxd_covers :
+  assert property (@(posedge clk) disable iff (rst)
+      order_en && rxe_valid |-> rxd_valid && rxd_session == rxe_session)
+  else fail("receive event offered without its session held");
 
 endmodule

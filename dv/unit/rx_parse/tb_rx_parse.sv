@@ -42,6 +42,8 @@ module tb_rx_parse;
   logic rxe_ready = 1'b0;
   logic [SID_W-1:0] rxe_session;
   logic [RXE_W-1:0] rxe_data;
+  logic rxd_valid;
+  logic [SID_W-1:0] rxd_session;
   logic rxv_valid = 1'b0;
   logic [SID_W-1:0] rxv_session = '0;
   logic [RXV_W-1:0] rxv_data = '0;
@@ -88,6 +90,8 @@ module tb_rx_parse;
       .rxe_ready       (rxe_ready),
       .rxe_session     (rxe_session),
       .rxe_data        (rxe_data),
+      .rxd_valid       (rxd_valid),
+      .rxd_session     (rxd_session),
       .pb_frame_start  (pb_frame_start),
       .pbw_valid       (pbw_valid),
       .pbw_data        (pbw_data),
@@ -160,7 +164,13 @@ module tb_rx_parse;
       .pv_beat         (u_cut.pv_beat_reg),
       .opt_done        (opt_done),
       .tcp_here        (ev_tcp_here),
-      .cand            (ev_cand)
+      .cand            (ev_cand),
+      .order_en        (1'b1),
+      .in_last         (in_fire && s_axis_rx_tlast),
+      .early_push      (early_fire),
+      .late_push       (ev_push),
+      .rxd_valid       (rxd_valid),
+      .rxd_session     (rxd_session)
   );
 
   bind otoe_rx_deliver otoe_rx_deliver_chk #(
@@ -188,12 +198,24 @@ module tb_rx_parse;
       .rows_init (rows_init_reg),
       .pref      (pref_reg),
       .skip      (skip_reg),
-      .rec_len   (rec_len_reg)
+      .rec_len   (rec_len_reg),
+      .verdict_en (1'b1),
+      .pfd_kind   (pfd_kind),
+      .pfd_tag    (rx_tag_reg),
+      .rxv_tag    (rxv_data[RXV_TAG+:RX_TAG_W]),
+      .vq_set     (vq_set),
+      .vq_set_slot(vq_set_slot),
+      .vq_put     (vq_put),
+      .vq_put_slot(fq_tail_reg),
+      .vq_pop     (vq_pop),
+      .vq_pop_slot(fq_head_reg),
+      .vq_valid   (vq_valid_reg)
   );
 
   // ---------------------------------------------------------------------------
   // Case files
   typedef struct {int unsigned w[30];} event_t;
+  localparam int EV_FRAME = 27;
 
   typedef struct {
     int unsigned  rtype;
@@ -269,7 +291,7 @@ module tb_rx_parse;
         int n;
         n = $sscanf(
             line,
-            "E %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+            "E %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
             ev.w[0],
             ev.w[1],
             ev.w[2],
@@ -296,9 +318,10 @@ module tb_rx_parse;
             ev.w[23],
             ev.w[24],
             ev.w[25],
-            ev.w[26]
+            ev.w[26],
+            ev.w[27]
         );
-        if (n != 27) error($sformatf("unparsed event line (%0d fields): %s", n, line));
+        if (n != 28) error($sformatf("unparsed event line (%0d fields): %s", n, line));
         exp_events.push_back(ev);
       end else if (line[0] == "R") begin
         record_t rec;
@@ -328,18 +351,69 @@ module tb_rx_parse;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Pipeline stand-in: takes events within a few cycles and answers in order
+  // Frames sent, numbered from reset as rx parse tags them
+  longint unsigned frame_end_cycle[int];
+  string frame_layout[int];
+  int frames_sent = 0;
+
+  function automatic string layout_of(string hex);
+    int eth_len;
+    int ip_len;
+    int tcp_at;
+    int tcp_len;
+    string tagging;
+    eth_len = (hex_byte(hex, 12) == 8'h81 && hex_byte(hex, 13) == 8'h00) ? 18 : 14;
+    ip_len  = 4 * (hex_byte(hex, eth_len) & 15);
+    tcp_at  = eth_len + ip_len;
+    tcp_len = (2 * (tcp_at + 13) <= hex.len()) ? 4 * (hex_byte(hex, tcp_at + 12) >> 4) : 0;
+    tagging = (eth_len == 18) ? "VLAN" : "untagged";
+    return $sformatf("%s, IPv4 header %0d, TCP header %0d", tagging, ip_len, tcp_len);
+  endfunction
+
+  // Latency of receive events per layout, counted only for events that did not queue
+  int lat_min[string];
+  int lat_max[string];
+  int lat_count[string];
+  int latency_limit = -1;
+
+  function automatic void note_latency(string layout, int latency);
+    if (!lat_count.exists(layout)) begin
+      lat_min[layout] = latency;
+      lat_max[layout] = latency;
+      lat_count[layout] = 0;
+    end
+    if (latency < lat_min[layout]) lat_min[layout] = latency;
+    if (latency > lat_max[layout]) lat_max[layout] = latency;
+    lat_count[layout]++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pipeline stand-in: takes events within a few cycles and answers in any order, some
+  // verdicts of pure ACKs before rx deliver has seen the frame
   typedef struct {
     longint unsigned  due;
+    int               frame;
     logic [SID_W-1:0] sid;
     logic [RXV_W-1:0] data;
   } verdict_t;
 
   verdict_t verdicts[$];
-  longint unsigned last_due = 0;
   longint unsigned last_offer = 0;
+  longint unsigned last_accept = 0;
+  longint unsigned offer_cycle = 0;
+  bit offer_queued = 1'b0;
+  int offer_lead = 0;
   logic rxe_waiting = 1'b0;
   int events_seen = 0;
+  int pfds_seen = 0;
+  int last_verdict_frame = -1;
+  int verdicts_reordered = 0;
+  int verdicts_before_pfd = 0;
+  int verdicts_overlapped = 0;
+  int bare_events = 0;
+  int rxd_lead_min = 1 << 30;
+  int rxd_run = 0;
+  logic [SID_W-1:0] rxd_run_session = '0;
 
   function automatic void check_event(logic [SID_W-1:0] sid, logic [RXE_W-1:0] data);
     event_t ev;
@@ -403,14 +477,50 @@ module tb_rx_parse;
                 ));
       end
     end
-    verdict.due = cycle + 3 + longint'($urandom_range(0, 6));
-    if (verdict.due <= last_due) verdict.due = last_due + 1;
-    last_due = verdict.due;
+    if (data[RXE_TAG+:RX_TAG_W] != RX_TAG_W'(ev.w[EV_FRAME]))
+      error($sformatf(
+            "event %0d tag %0d, expected %0d (frame %0d)",
+            events_seen,
+            data[RXE_TAG+:RX_TAG_W],
+            ev.w[EV_FRAME] % 8,
+            ev.w[EV_FRAME]
+            ));
+
+    // Latency from the last beat, for events that did not wait behind another
+    if (frame_end_cycle.exists(ev.w[EV_FRAME]) && !offer_queued) begin
+      int latency;
+      string layout;
+      latency = int'(offer_cycle - frame_end_cycle[ev.w[EV_FRAME]]);
+      layout  = {frame_layout[ev.w[EV_FRAME]], ev.w[5] == 0 ? ", no payload" : ", payload"};
+      note_latency(layout, latency);
+      if (ev.w[5] == 0 && latency_limit >= 0 && latency > latency_limit)
+        error($sformatf(
+              "event %0d (%s) offered %0d cycles after the last beat, limit %0d",
+              events_seen,
+              layout,
+              latency,
+              latency_limit
+              ));
+    end
+    if (ev.w[5] == 0) bare_events++;
+    // A queued event becomes the named one only when the event ahead of it is taken
+    if (!offer_queued) begin
+      if (offer_lead < 1)
+        error($sformatf("event %0d offered without the session held before", events_seen));
+      if (offer_lead < rxd_lead_min) rxd_lead_min = offer_lead;
+    end
+
+    // Half of the verdicts come within three cycles, the rest up to 24 cycles later
+    verdict.due = cycle + 1 + longint'($urandom_range(0, 1) ? $urandom_range(0, 2) :
+                                                              $urandom_range(3, 23));
+    verdict.frame = ev.w[EV_FRAME];
+    if (verdicts.size() != 0) verdicts_overlapped++;
     verdict.sid = sid;
     verdict.data = '0;
     verdict.data[RXV_DELIVER] = ev.w[24][0];
     verdict.data[RXV_TRIM+:LEN_W] = ev.w[25][15:0];
     verdict.data[RXV_LEN+:LEN_W] = ev.w[26][15:0];
+    verdict.data[RXV_TAG+:RX_TAG_W] = RX_TAG_W'(ev.w[EV_FRAME]);
     verdicts.push_back(verdict);
   endfunction
 
@@ -420,23 +530,66 @@ module tb_rx_parse;
       rxe_ready   <= 1'b0;
       rxv_valid   <= 1'b0;
       rxe_waiting <= 1'b0;
+      pfds_seen = 0;
+      last_verdict_frame = -1;
+      rxd_run = 0;
     end else begin
       if (hold_cycles > 0) hold_cycles--;
       rxe_ready <= (hold_cycles == 0) && ($urandom_range(0, 3) != 0);
+
+      // Session hold: the cycles it has named the offered session before the offer
+      if (rxe_valid && (!rxd_valid || rxd_session != rxe_session))
+        error($sformatf("event for session %0d offered while rxd names %0d (valid %0d)",
+                        rxe_session, rxd_session, rxd_valid));
       if (rxe_valid && !rxe_waiting) begin
         if (events_seen > 0 && (cycle - last_offer) < 8)
           error($sformatf("receive events offered %0d cycles apart", cycle - last_offer));
+        offer_queued = events_seen > 0 && ((cycle - last_offer) <= 8 || (cycle - last_accept) <= 1);
+        offer_lead = (rxd_run_session == rxe_session) ? rxd_run : 0;
         last_offer = cycle;
+        offer_cycle = cycle;
+      end
+      if (rxd_valid && rxd_run > 0 && rxd_session == rxd_run_session) begin
+        rxd_run++;
+      end else begin
+        rxd_run = rxd_valid ? 1 : 0;
+        rxd_run_session = rxd_session;
       end
       rxe_waiting <= rxe_valid && !rxe_ready;
-      if (rxe_valid && rxe_ready) check_event(rxe_session, rxe_data);
+      if (rxe_valid && rxe_ready) begin
+        check_event(rxe_session, rxe_data);
+        last_accept = cycle;
+      end
+
+      // Descriptor tags, counted here from reset
+      if (pfd_valid) begin
+        if (u_parse.pfd_tag_reg != RX_TAG_W'(pfds_seen) ||
+            u_deliver.rx_tag_reg != RX_TAG_W'(pfds_seen))
+          error($sformatf("descriptor %0d tagged %0d in rx parse and %0d in rx deliver",
+                          pfds_seen, u_parse.pfd_tag_reg, u_deliver.rx_tag_reg));
+        pfds_seen++;
+      end
+
+      // Any due verdict, earliest first
       rxv_valid <= 1'b0;
-      if (verdicts.size() != 0 && verdicts[0].due <= cycle) begin
-        verdict_t verdict;
-        verdict = verdicts.pop_front();
-        rxv_valid <= 1'b1;
-        rxv_session <= verdict.sid;
-        rxv_data <= verdict.data;
+      if (verdicts.size() != 0) begin
+        int pick;
+        pick = -1;
+        foreach (verdicts[i]) begin
+          if (verdicts[i].due <= cycle && (pick < 0 || verdicts[i].due < verdicts[pick].due))
+            pick = i;
+        end
+        if (pick >= 0) begin
+          verdict_t verdict;
+          verdict = verdicts[pick];
+          verdicts.delete(pick);
+          if (verdict.frame < last_verdict_frame) verdicts_reordered++;
+          if (verdict.frame >= pfds_seen) verdicts_before_pfd++;
+          last_verdict_frame = verdict.frame;
+          rxv_valid <= 1'b1;
+          rxv_session <= verdict.sid;
+          rxv_data <= verdict.data;
+        end
       end
     end
   end
@@ -552,6 +705,11 @@ module tb_rx_parse;
       rx_tuser  <= (b == beats - 1) && user;
       @(posedge clk);
       while (!rx_tready) @(posedge clk);
+      if (b == beats - 1) begin
+        frame_end_cycle[frames_sent] = cycle;
+        frame_layout[frames_sent] = layout_of(hex);
+        frames_sent++;
+      end
     end
   endtask
 
@@ -573,6 +731,9 @@ module tb_rx_parse;
     init_done <= 1'b1;
     verdicts.delete();
     rec_words.delete();
+    frames_sent = 0;
+    frame_end_cycle.delete();
+    frame_layout.delete();
   endtask
 
   task automatic run_line(string line);
@@ -580,8 +741,8 @@ module tb_rx_parse;
     int unsigned a, b, c, d, e, f, g;
     logic [ SCFG_W-1:0] sdata;
     logic [TDESC_W-1:0] tdata;
-    if (line[0] != "F" && line[0] != "I" && line[0] != "K" && line[0] != "G" && line[0] != "H")
-    begin
+    if (line[0] != "F" && line[0] != "I" && line[0] != "K" && line[0] != "G" && line[0] != "H" &&
+        line[0] != "L") begin
       rx_tvalid <= 1'b0;
       rx_tlast  <= 1'b0;
       rx_tuser  <= 1'b0;
@@ -645,6 +806,10 @@ module tb_rx_parse;
       "H": begin
         void'($sscanf(line, "H %h", a));
         hold_cycles = a;
+      end
+      "L": begin
+        void'($sscanf(line, "L %h", a));
+        latency_limit = a;
       end
       "W": begin
         void'($sscanf(line, "W %h", a));
@@ -730,7 +895,15 @@ module tb_rx_parse;
       @(posedge clk);
       drain++;
     end
-    repeat (500) @(posedge clk);
+    // Nothing is in flight now, so no session may be held
+    repeat (100) @(posedge clk);
+    for (int i = 0; i < 400; i++) begin
+      @(posedge clk);
+      if (rxd_valid) begin
+        error($sformatf("session %0d still held with nothing in flight", rxd_session));
+        break;
+      end
+    end
 
     if (exp_events.size() != 0) error($sformatf("%0d receive events missing", exp_events.size()));
     if (exp_records.size() != 0) error($sformatf("%0d records missing", exp_records.size()));
@@ -743,6 +916,20 @@ module tb_rx_parse;
               exp_counts[counter_names[i]]
               ));
     end
+    if (u_deliver.u_deliver_chk.outstanding != 0)
+      error($sformatf("%0d tags with a frame or verdict never paired",
+                      u_deliver.u_deliver_chk.outstanding));
+    // Both orders must have been exercised wherever the traffic allowed it
+    if (latency_limit >= 0 && verdicts_before_pfd == 0)
+      error("no verdict came before its frame's descriptor");
+    if (verdicts_overlapped >= 20 && verdicts_reordered == 0) error("no verdict came out of order");
+    foreach (lat_count[layout])
+      $display("latency %s: %0d events, %0d to %0d cycles from the last beat to rxe_valid",
+               layout, lat_count[layout], lat_min[layout], lat_max[layout]);
+    $display("verdicts: %0d paired, %0d overlapped, %0d out of frame order, %0d before the descriptor",
+             u_deliver.u_deliver_chk.verdicts_paired, verdicts_overlapped, verdicts_reordered,
+             verdicts_before_pfd);
+    if (events_seen > 0) $display("session held at least %0d cycles before each event", rxd_lead_min);
     if (u_parse.u_parse_chk.fail_count != 0)
       error($sformatf("%0d rx parse assertions failed", u_parse.u_parse_chk.fail_count));
     if (u_deliver.u_deliver_chk.fail_count != 0)

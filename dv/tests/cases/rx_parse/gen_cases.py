@@ -133,6 +133,7 @@ class Model:
         self.rows_used = 0
         self.frames_held = 0
         self.held = []
+        self.frame_no = 0
 
     def session_of(self, src_ip, sport, dport):
         for sess in self.sessions.values():
@@ -226,6 +227,8 @@ class Model:
         return True
 
     def frame(self, frame, fcs_bad, verdict):
+        index = self.frame_no
+        self.frame_no += 1
         kind, info = self.classify(frame, fcs_bad)
         if kind == "raw":
             if self.store(len(frame)):
@@ -240,7 +243,7 @@ class Model:
                 self.counts["PAY_FULL"] += 1
             deliver, trim, length = verdict(info, pay_ok)
             self.counts["SEGMENTS"] += 1
-            self.events.append((info, pay_ok, deliver, trim, length))
+            self.events.append((info, pay_ok, deliver, trim, length, index))
             if len(pay) and pay_ok:
                 if deliver and length and trim + length <= len(pay):
                     self.deliver(info["sess"], pay[trim:trim + length])
@@ -337,6 +340,10 @@ class Case:
     def wait(self, cycles):
         self.stim.append("W %x\n" % cycles)
 
+    def latency_limit(self, cycles):
+        """Cycles from the last beat to the receive event of a segment without payload."""
+        self.stim.append("L %x\n" % cycles)
+
     def frame(self, pkt, fcs_bad=0, verdict=deliver_all):
         data = pkt if isinstance(pkt, bytes) else bytes(pkt)
         self.stim.append("F %x %s\n" % (fcs_bad, data.hex()))
@@ -347,6 +354,7 @@ class Case:
         data = bytes(pkt)
         self.stim.append("X %x %s\n" % (beats, data.hex()))
         self.model.frame_state = {}
+        self.model.frame_no = 0
         for sid, sess in list(self.model.sessions.items()):
             self.stim.append("S %x %x %x %s %x %x %x\n" % (sid, sess.lport, sess.rport,
                                                            sess.rip.hex(), sess.valid,
@@ -360,7 +368,7 @@ class Case:
             out.writelines(self.stim)
         with open(os.path.join(HERE, self.name + ".exp"), "w") as out:
             out.write(HEADER)
-            for info, pay_ok, deliver, trim, length in self.model.events:
+            for info, pay_ok, deliver, trim, length, index in self.model.events:
                 opts = info["opts"]
                 mss = opts["mss"]
                 ws = opts["ws"]
@@ -374,7 +382,7 @@ class Case:
                 for i in range(4):
                     block = sack[i] if i < len(sack) else (0, 0)
                     words += [block[0], block[1]]
-                words += [deliver, trim, length]
+                words += [deliver, trim, length, index]
                 out.write("E " + " ".join("%x" % w for w in words) + "\n")
             for rtype, flags, sid, data in self.model.records:
                 out.write("R %x %x %x %x %s\n" % (rtype, flags, sid, len(data),
@@ -906,10 +914,92 @@ def case_reset():
     case.write()
 
 
+TS_OPTS = [("NOP", None), ("NOP", None), ("Timestamp", (0x11223344, 0x55667788))]
+
+
+def ack_layouts(vlan=None):
+    """Pure ACKs in every header layout, then each one right behind a data segment."""
+    sack1 = [("NOP", None), ("NOP", None), ("SAck", (5000, 6000))]
+    sack3 = [("NOP", None), ("NOP", None), ("SAck", (5000, 6000, 7000, 8000, 9000, 9500))]
+    return [
+        dict(),
+        dict(options=TS_OPTS),
+        dict(options=TS_OPTS + sack1),
+        dict(options=TS_OPTS + sack3),
+        dict(options=[("MSS", 1460), ("NOP", None), ("WScale", 7), ("SAckOK", b""),
+                      ("NOP", None), ("NOP", None)]),
+        dict(ip_opts=[IPOption(b"\x01" * 4)]),
+        dict(ip_opts=[IPOption(b"\x01" * 4)], options=TS_OPTS),
+        dict(ip_opts=[IPOption(b"\x01" * 40)]),
+        dict(ip_opts=[IPOption(b"\x01" * 40)], options=TS_OPTS + sack3),
+    ]
+
+
+def early_acks(case, vlan=None):
+    s0, s1, s2, s5, s17, s63 = PEERS
+    for n, kw in enumerate(ack_layouts()):
+        case.wait(40)
+        case.frame(seg(PEERS[n % 6], seq=n, ack=0x1000 + n, vlan=vlan, **kw))
+    # Right behind a data segment, and in a burst of duplicate ACKs
+    for n, kw in enumerate(ack_layouts()):
+        case.wait(40)
+        case.frame(seg(s0, b"data" * (n + 1), seq=100 + n, vlan=vlan, **kw))
+        case.frame(seg(s1, seq=200 + n, ack=0x2000 + n, vlan=vlan, **kw))
+    for n in range(4):
+        case.wait(40)
+        for k in range(3):
+            case.frame(seg(s5, seq=300 + n, ack=0x3000 + n, vlan=vlan,
+                           options=TS_OPTS + [("NOP", None), ("NOP", None),
+                                              ("SAck", (7000 + k, 7100 + k))]))
+
+
+def case_early_ack():
+    case = Case("early_ack")
+    configure(case)
+    case.sink(2)
+    case.latency_limit(2)
+    early_acks(case)
+    case.write()
+
+
+def case_early_ack_vlan():
+    case = Case("early_ack_vlan", vlan_en=1, vlan_id=0x321)
+    configure(case)
+    case.sink(2)
+    case.latency_limit(2)
+    early_acks(case, vlan=0x321)
+    case.write()
+
+
+def case_early_mix():
+    case = Case("early_mix")
+    configure(case)
+    case.sink(1)
+    case.gap(0)
+    rng = random.Random(23)
+    # Pure ACKs mixed back to back with data, bad sums and raw frames
+    for n in range(300):
+        sess = PEERS[rng.randrange(6)]
+        pick = rng.random()
+        if pick < 0.05:
+            case.frame(pad(Ether(dst="ff:ff:ff:ff:ff:ff", src=PEER_MAC) /
+                           ARP(op=1, psrc="10.0.0.2", pdst=PORT_IP)))
+            continue
+        if pick < 0.1:
+            case.frame(seg(sess, seq=n, chksum=0x1234))
+            continue
+        payload = b"" if pick < 0.6 else bytes(rng.randrange(256)
+                                               for _ in range(rng.choice([1, 7, 40, 300])))
+        case.frame(seg(sess, payload, seq=rng.getrandbits(32), ack=rng.getrandbits(32),
+                       options=random_options(rng)), verdict=trim_verdicts)
+    case.write()
+
+
 def main():
     for build in (case_basic, case_options, case_malformed, case_host, case_vlan, case_ipopt,
                   case_trim, case_framing, case_framing_long, case_min64, case_random, case_gaps,
-                  case_sink, case_padding, case_burst, case_full, case_reset):
+                  case_sink, case_padding, case_burst, case_full, case_reset, case_early_ack,
+                  case_early_ack_vlan, case_early_mix):
         build()
     return 0
 
