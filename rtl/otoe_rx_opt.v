@@ -2,7 +2,8 @@
 // Takes the TCP header as aligned words (TCP byte 0 in lane 0 of word 0) and
 // walks the option area eight bytes a cycle, one word behind the stream so that
 // the length byte of an option starting in lane 7 is at hand. The option bytes
-// are kept, and the values are cut out of them one cycle after the walk ends.
+// are kept, and the values are cut out of them one cycle after the walk ends. The
+// walk_* outputs give the same values a cycle earlier, straight from the cut.
 module otoe_rx_opt (
     clk,
     rst,
@@ -21,7 +22,19 @@ module otoe_rx_opt (
     opt_tsval,
     opt_tsecr,
     opt_sack_count,
-    opt_sack
+    opt_sack,
+    walk_done,
+    walk_bad,
+    walk_mss_valid,
+    walk_mss,
+    walk_ws_valid,
+    walk_ws,
+    walk_sackp,
+    walk_ts_valid,
+    walk_tsval,
+    walk_tsecr,
+    walk_sack_count,
+    walk_sack
 );
 
   localparam OPT_EOL = 8'd0;
@@ -54,6 +67,18 @@ module otoe_rx_opt (
   output reg [31:0] opt_tsecr;
   output reg [2:0] opt_sack_count;
   output reg [255:0] opt_sack;
+  output wire walk_done;
+  output wire walk_bad;
+  output wire walk_mss_valid;
+  output wire [15:0] walk_mss;
+  output wire walk_ws_valid;
+  output wire [3:0] walk_ws;
+  output wire walk_sackp;
+  output wire walk_ts_valid;
+  output wire [31:0] walk_tsval;
+  output wire [31:0] walk_tsecr;
+  output wire [2:0] walk_sack_count;
+  output wire [255:0] walk_sack;
 
   reg [8*CAP_BYTES-1:0] cap_reg;
   reg [8*CAP_BYTES-1:0] cap_next;
@@ -99,7 +124,7 @@ module otoe_rx_opt (
   // Walk state for the step below
   reg [8:0] walk_nsp;
   reg walk_stop;
-  reg walk_bad;
+  reg step_bad;
   reg [6:0] pos;
   reg [7:0] kind;
   reg [7:0] len;
@@ -138,7 +163,7 @@ module otoe_rx_opt (
 
     walk_nsp = nsp_reg;
     walk_stop = stop_reg;
-    walk_bad = 1'b0;
+    step_bad = 1'b0;
     pos = 7'd0;
     kind = 8'd0;
     len = 8'd0;
@@ -169,14 +194,14 @@ module otoe_rx_opt (
             walk_nsp = {2'b00, pos} + 9'd1;
           end else if (!len_ok || (len < 8'd2) ||
                        (({2'b00, pos} + {1'b0, len}) > {2'b00, hdr_end_reg})) begin
-            walk_bad  = 1'b1;
+            step_bad  = 1'b1;
             walk_stop = 1'b1;
           end else begin
             walk_nsp = {2'b00, pos} + {1'b0, len};
             case (kind)
               OPT_MSS: begin
                 if (len != 8'd4) begin
-                  walk_bad = 1'b1;
+                  step_bad = 1'b1;
                 end else if (!mss_seen_next) begin
                   mss_seen_next = 1'b1;
                   mss_at_next   = pos[5:0];
@@ -184,7 +209,7 @@ module otoe_rx_opt (
               end
               OPT_WS: begin
                 if (len != 8'd3) begin
-                  walk_bad = 1'b1;
+                  step_bad = 1'b1;
                 end else if (!ws_seen_next) begin
                   ws_seen_next = 1'b1;
                   ws_at_next   = pos[5:0];
@@ -192,14 +217,14 @@ module otoe_rx_opt (
               end
               OPT_SACKP: begin
                 if (len != 8'd2) begin
-                  walk_bad = 1'b1;
+                  step_bad = 1'b1;
                 end else begin
                   sackp_next = 1'b1;
                 end
               end
               OPT_TS: begin
                 if (len != 8'd10) begin
-                  walk_bad = 1'b1;
+                  step_bad = 1'b1;
                 end else if (!ts_seen_next) begin
                   ts_seen_next = 1'b1;
                   ts_at_next   = pos[5:0];
@@ -207,7 +232,7 @@ module otoe_rx_opt (
               end
               OPT_SACK: begin
                 if ((len[2:0] != 3'd2) || (len < 8'd10) || (len > 8'd34)) begin
-                  walk_bad = 1'b1;
+                  step_bad = 1'b1;
                 end else if (!sack_seen_next) begin
                   sack_seen_next = 1'b1;
                   sack_at_next = pos[5:0];
@@ -222,7 +247,7 @@ module otoe_rx_opt (
       end
       nsp_next  = walk_nsp;
       stop_next = walk_stop;
-      bad_next  = bad_reg || walk_bad;
+      bad_next  = bad_reg || step_bad;
       pend_next = 1'b0;
       if (pend_final_reg) begin
         walk_done_next = 1'b1;
@@ -344,6 +369,19 @@ module otoe_rx_opt (
     end
   end
 
+  assign walk_done = walk_done_reg;
+  assign walk_bad = bad_reg;
+  assign walk_mss_valid = mss_seen_reg;
+  assign walk_mss = {mss_bytes[7:0], mss_bytes[15:8]};
+  assign walk_ws_valid = ws_seen_reg;
+  assign walk_ws = (ws_byte > WS_MAX) ? WS_MAX[3:0] : ws_byte[3:0];
+  assign walk_sackp = sackp_reg;
+  assign walk_ts_valid = ts_seen_reg;
+  assign walk_tsval = be32(ts_bytes, 2);
+  assign walk_tsecr = be32(ts_bytes, 6);
+  assign walk_sack_count = sack_seen_reg ? sack_count_reg : 3'd0;
+  assign walk_sack = sack_blocks;
+
   always @(posedge clk) begin
     if (rst) begin
       opt_done <= 1'b0;
@@ -354,19 +392,19 @@ module otoe_rx_opt (
       opt_ts_valid <= 1'b0;
       opt_sack_count <= 3'd0;
     end else begin
-      opt_done <= walk_done_reg;
-      opt_bad <= bad_reg;
-      opt_mss_valid <= mss_seen_reg;
-      opt_ws_valid <= ws_seen_reg;
-      opt_sackp <= sackp_reg;
-      opt_ts_valid <= ts_seen_reg;
-      opt_sack_count <= sack_seen_reg ? sack_count_reg : 3'd0;
+      opt_done <= walk_done;
+      opt_bad <= walk_bad;
+      opt_mss_valid <= walk_mss_valid;
+      opt_ws_valid <= walk_ws_valid;
+      opt_sackp <= walk_sackp;
+      opt_ts_valid <= walk_ts_valid;
+      opt_sack_count <= walk_sack_count;
     end
-    opt_mss <= {mss_bytes[7:0], mss_bytes[15:8]};
-    opt_ws <= (ws_byte > WS_MAX) ? WS_MAX[3:0] : ws_byte[3:0];
-    opt_tsval <= be32(ts_bytes, 2);
-    opt_tsecr <= be32(ts_bytes, 6);
-    opt_sack <= sack_blocks;
+    opt_mss <= walk_mss;
+    opt_ws <= walk_ws;
+    opt_tsval <= walk_tsval;
+    opt_tsecr <= walk_tsecr;
+    opt_sack <= walk_sack;
   end
 
 endmodule

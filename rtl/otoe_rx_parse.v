@@ -780,11 +780,16 @@ module otoe_rx_parse #(
   reg [FTAGS*DA_W-1:0] da_next;
   reg [FTAGS-1:0] da_valid_reg;
   reg [FTAGS-1:0] da_valid_next;
-  reg [7:0] pay_off;
-  reg [16:0] pay_len;
-  reg [5:0] doff_bytes;
 
   wire [EA_W-1:0] l4_ea = ea_reg[l4_tag_reg*EA_W+:EA_W];
+  wire [5:0] doff_bytes = {d4[7:4], 2'b00};
+  wire [7:0] pay_off = (l4_ea[EA_TAGGED] ? 8'd18 : 8'd14) + {2'd0, hl} + {2'd0, doff_bytes};
+  wire [16:0] pay_len = tcp_len_reg - {11'd0, doff_bytes};
+  wire hdr_word1 = l4_valid_reg && (l4_idx_reg == 8'd1);
+  wire cand_now = l4_ea[EA_IPV4] && l4_ea[EA_MAC] && !l4_ea[EA_GROUP] && l4_ea[EA_VLAN_OK] &&
+      (ver_reg == 4'd4) && !frag_reg && (proto_reg == IP_PROTO_TCP) &&
+      (dst_ip_reg == cfg_port_ip) && cam_hit;
+  wire len_bad_now = (d4[7:4] < 4'd5) || pay_len[16] || tcp_len_reg[16];
 
   always @* begin
     seq_next = seq_reg;
@@ -795,9 +800,6 @@ module otoe_rx_parse #(
     tcp_seen_next = tcp_seen_reg;
     da_next = da_reg;
     da_valid_next = da_valid_reg;
-    doff_bytes = {d4[7:4], 2'b00};
-    pay_off = (l4_ea[EA_TAGGED] ? 8'd18 : 8'd14) + {2'd0, hl} + {2'd0, doff_bytes};
-    pay_len = tcp_len_reg - {11'd0, doff_bytes};
 
     if (r1_first) begin
       da_valid_next[r1_tag_reg] = 1'b0;
@@ -815,10 +817,8 @@ module otoe_rx_parse #(
         wnd_next = {d6, d7};
         tcp_seen_next = 1'b1;
         da_valid_next[l4_tag_reg] = 1'b1;
-        da_next[l4_tag_reg*DA_W+DA_CAND] = l4_ea[EA_IPV4] && l4_ea[EA_MAC] &&
-            !l4_ea[EA_GROUP] && l4_ea[EA_VLAN_OK] && (ver_reg == 4'd4) && !frag_reg &&
-            (proto_reg == IP_PROTO_TCP) && (dst_ip_reg == cfg_port_ip) && cam_hit;
-        da_next[l4_tag_reg*DA_W+DA_LEN_BAD] = (d4[7:4] < 4'd5) || pay_len[16] || tcp_len_reg[16];
+        da_next[l4_tag_reg*DA_W+DA_CAND] = cand_now;
+        da_next[l4_tag_reg*DA_W+DA_LEN_BAD] = len_bad_now;
         da_next[l4_tag_reg*DA_W+DA_SID+:SID_W] = cam_sid;
         da_next[l4_tag_reg*DA_W+DA_POFF+:8] = pay_off;
         da_next[l4_tag_reg*DA_W+DA_PLEN+:16] = pay_len[15:0];
@@ -855,6 +855,18 @@ module otoe_rx_parse #(
   wire [31:0] opt_tsecr;
   wire [2:0] opt_sack_count;
   wire [255:0] opt_sack;
+  wire walk_done;
+  wire walk_bad;
+  wire walk_mss_valid;
+  wire [15:0] walk_mss;
+  wire walk_ws_valid;
+  wire [3:0] walk_ws;
+  wire walk_sackp;
+  wire walk_ts_valid;
+  wire [31:0] walk_tsval;
+  wire [31:0] walk_tsecr;
+  wire [2:0] walk_sack_count;
+  wire [255:0] walk_sack;
 
   otoe_rx_opt u_opt (
       .clk           (clk),
@@ -874,7 +886,19 @@ module otoe_rx_parse #(
       .opt_tsval     (opt_tsval),
       .opt_tsecr     (opt_tsecr),
       .opt_sack_count(opt_sack_count),
-      .opt_sack      (opt_sack)
+      .opt_sack      (opt_sack),
+      .walk_done     (walk_done),
+      .walk_bad      (walk_bad),
+      .walk_mss_valid(walk_mss_valid),
+      .walk_mss      (walk_mss),
+      .walk_ws_valid (walk_ws_valid),
+      .walk_ws       (walk_ws),
+      .walk_sackp    (walk_sackp),
+      .walk_ts_valid (walk_ts_valid),
+      .walk_tsval    (walk_tsval),
+      .walk_tsecr    (walk_tsecr),
+      .walk_sack_count(walk_sack_count),
+      .walk_sack     (walk_sack)
   );
 
   // ---------------------------------------------------------------------------
@@ -965,19 +989,27 @@ module otoe_rx_parse #(
   reg ev_pend_reg;
   reg ev_pend_next;
 
-  wire early_frame_ok = tcs_valid_reg[early_tag] && tcs_ok_reg[early_tag] &&
-      !early_fa[FA_FCS_BAD] && (early_flen >= MIN_FRAME) && ea_valid_reg[early_tag] &&
+  // The TCP checksum and a header without options are taken in the cycle they are known
+  wire tcs_now = tcs_end_reg && (tcs_tag_reg == early_tag);
+  wire early_tcs_ok = tcs_now ? tcs_sum_ok : (tcs_valid_reg[early_tag] && tcs_ok_reg[early_tag]);
+  wire seg_now = hdr_word1 && (l4_tag_reg == early_tag) && cand_now && !len_bad_now &&
+      (d4[7:4] == 4'd5) && (tcp_len_reg == 17'd20);
+
+  wire early_frame_ok = late_wait_reg[early_tag] && (tcs_now || tcs_valid_reg[early_tag]) &&
+      early_tcs_ok && !early_fa[FA_FCS_BAD] && (early_flen >= MIN_FRAME) && ea_valid_reg[early_tag] &&
       ia_valid_reg[early_tag] && early_ia[IA_VER_OK] && early_ia[IA_IHL_OK] &&
       early_ia[IA_CSUM_OK] && (early_ip_end <= {1'b0, early_flen});
-  wire early_seg_ok = tcp_seen_reg && opt_done && !opt_bad && da_valid_reg[early_tag] &&
+  wire seg_done = tcp_seen_reg && walk_done && !walk_bad && da_valid_reg[early_tag] &&
       early_da[DA_CAND] && !early_da[DA_LEN_BAD] && (early_da[DA_PLEN+:16] == 16'd0);
+  wire early_seg_ok = seg_now || seg_done;
 
   // Order: an older frame must have had its own verdict, and this one must not be at
   // its fixed verdict already
-  wire early_in_order = late_wait_reg[early_tag] && !early_done_reg[early_tag] &&
+  wire early_in_order = !early_done_reg[early_tag] &&
       !late_wait_reg[early_prev] && !(eval && (eval_tag == early_tag));
   wire early_room = ({1'b0, evq_count} + {{EVQ_AW{1'b0}}, ev_pend_reg}) < EVQ_DEPTH;
   wire early_fire = early_frame_ok && early_seg_ok && early_in_order && early_room;
+  wire [SID_W-1:0] early_sid = seg_now ? cam_sid : early_da[DA_SID+:SID_W];
 
   reg [1:0] kind;
   reg [CNT_RXP_W-1:0] cnt_eval;
@@ -1052,6 +1084,26 @@ module otoe_rx_parse #(
     early_body[RXE_PLEN+:LEN_W] = {LEN_W{1'b0}};
     early_body[RXE_PAY_OK] = 1'b1;
     early_body[RXE_TAG+:RX_TAG_W] = early_tag;
+    early_body[RXE_MSS_V] = walk_mss_valid;
+    early_body[RXE_MSS+:16] = walk_mss;
+    early_body[RXE_WS_V] = walk_ws_valid;
+    early_body[RXE_WS+:4] = walk_ws;
+    early_body[RXE_SACKP] = walk_sackp;
+    early_body[RXE_TS_V] = walk_ts_valid;
+    early_body[RXE_TSVAL+:TS_W] = walk_tsval;
+    early_body[RXE_TSECR+:TS_W] = walk_tsecr;
+    early_body[RXE_SACK_N+:3] = walk_sack_count;
+    early_body[RXE_SACK+:256] = walk_sack;
+    if (seg_now) begin
+      early_body[RXE_ACK+:SEQ_W] = {d0, d1, d2, d3};
+      early_body[RXE_WND+:16] = {d6, d7};
+      early_body[RXE_FLAGS+:8] = d5;
+      early_body[RXE_MSS_V] = 1'b0;
+      early_body[RXE_WS_V] = 1'b0;
+      early_body[RXE_SACKP] = 1'b0;
+      early_body[RXE_TS_V] = 1'b0;
+      early_body[RXE_SACK_N+:3] = 3'd0;
+    end
   end
 
   always @(posedge clk) begin
@@ -1154,7 +1206,7 @@ module otoe_rx_parse #(
       .clk         (clk),
       .rst         (rst),
       .push        (ev_push || early_fire),
-      .push_session(early_fire ? early_da[DA_SID+:SID_W] : pfd_session_reg),
+      .push_session(early_fire ? early_sid : pfd_session_reg),
       .push_data   (early_fire ? early_body : push_body),
       .count       (evq_count),
       .rxe_valid   (rxe_valid),
@@ -1185,9 +1237,14 @@ module otoe_rx_parse #(
     end
   end
 
+  // A frame matched in this cycle is the newest, named only when nothing else is held.
+  // It can be decided in the same cycle, so waiting for its pending bit would raise the
+  // hold together with the event.
   wire evq_busy = (evq_count != {(EVQ_AW + 1) {1'b0}});
+  wire match_now = hdr_word1 && cand_now && !len_bad_now;
 
-  assign rxd_valid = evq_busy || (|match_pend_reg);
-  assign rxd_session = evq_busy ? rxe_session : da_reg[hold_tag*DA_W+DA_SID+:SID_W];
+  assign rxd_valid = evq_busy || (|match_pend_reg) || match_now;
+  assign rxd_session = evq_busy ? rxe_session :
+                       (|match_pend_reg) ? da_reg[hold_tag*DA_W+DA_SID+:SID_W] : cam_sid;
 
 endmodule
