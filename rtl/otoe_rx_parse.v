@@ -182,6 +182,8 @@ module otoe_rx_parse #(
   reg [7:0] beat_next;
   reg [FTAG_W-1:0] tag_reg;
   reg [FTAG_W-1:0] tag_next;
+  reg [15:0] in_flen_reg;
+  reg [15:0] in_flen_next;
 
   always @* begin
     r1_valid_next = in_fire;
@@ -189,7 +191,10 @@ module otoe_rx_parse #(
     r1_tag_next = tag_reg;
     beat_next = beat_reg;
     tag_next = tag_reg;
+    in_flen_next = in_flen_reg;
     if (in_fire) begin
+      in_flen_next = ((beat_reg == 8'd0) ? 16'd0 : in_flen_reg) +
+                     {12'd0, keep_bytes(s_axis_rx_tkeep)};
       if (s_axis_rx_tlast) begin
         beat_next = 8'd0;
         tag_next  = tag_reg + 1'b1;
@@ -213,6 +218,7 @@ module otoe_rx_parse #(
       beat_reg <= beat_next;
       tag_reg <= tag_next;
     end
+    in_flen_reg <= in_flen_next;
     r1_data_reg <= s_axis_rx_tdata;
     r1_keep_reg <= s_axis_rx_tkeep;
     r1_last_reg <= s_axis_rx_tlast;
@@ -325,8 +331,8 @@ module otoe_rx_parse #(
   // Every 16-bit word of the segment and of the addresses starts at an even frame
   // offset, so the raw lanes pair up as they are. We sum the source and destination
   // addresses and the segment up to the IPv4 total length, and add the protocol and
-  // the TCP length once they are known, so the verdict is ready two cycles after
-  // the last beat.
+  // the TCP length once they are known. The sum runs on the input beat itself, so it
+  // is complete one cycle after the last beat.
   reg [3:0] raw_ihl_reg;
   reg [3:0] raw_ihl_next;
   reg [15:0] raw_totlen_reg;
@@ -338,8 +344,10 @@ module otoe_rx_parse #(
   reg [7:0] tcs_lanes;
   reg [17:0] tcs_extra;
 
+  // The header lengths come from the parsed beats, and are in place from input beat 4.
+  // Beat 3 holds only address bytes, so it needs the Ethernet length alone.
   wire [7:0] eth_len = tagged_reg ? 8'd18 : 8'd14;
-  wire [10:0] beat_base = {r1_beat_reg, 3'b000};
+  wire [10:0] beat_base = {beat_reg, 3'b000};
   wire [16:0] addr_lo = {9'd0, eth_len} + 17'd12 - {6'd0, beat_base};
   wire [16:0] addr_hi = {9'd0, eth_len} + 17'd20 - {6'd0, beat_base};
   wire [16:0] seg_lo = {9'd0, eth_len} + {11'd0, raw_ihl_reg, 2'b00} - {6'd0, beat_base};
@@ -362,10 +370,6 @@ module otoe_rx_parse #(
   always @* begin
     raw_ihl_next = raw_ihl_reg;
     raw_totlen_next = raw_totlen_reg;
-    tcs_acc_next = tcs_acc_reg;
-    tcs_lanes = ((lanes_from(addr_lo) & lane_mask(addr_hi)) |
-                 (lanes_from(seg_lo) & lane_mask(seg_hi))) & r1_keep_reg;
-    tcs_extra = 18'd0;
     if (r1_valid_reg) begin
       if ((r1_beat_reg == 8'd1) && (r1_type_at4 != ETHERTYPE_VLAN)) begin
         raw_ihl_next = r1_data_reg[51:48];
@@ -378,14 +382,24 @@ module otoe_rx_parse #(
           raw_totlen_next = {r1_data_reg[7:0], r1_data_reg[15:8]};
         end
       end
-      if (r1_beat_reg < 8'd3) begin
-        tcs_lanes = 8'h00;
-      end
-      if (r1_beat_reg == 8'd4) begin
-        tcs_extra = {2'b00, raw_tcp_len} + {10'd0, IP_PROTO_TCP};
-      end
-      tcs_acc_next = (r1_first ? 26'd0 : tcs_acc_reg) +
-          {8'd0, sum4(mask_bytes(r1_data_reg, tcs_lanes))} + {8'd0, tcs_extra};
+    end
+
+    tcs_acc_next = tcs_acc_reg;
+    tcs_lanes = lanes_from(addr_lo) & lane_mask(addr_hi);
+    if (beat_reg >= 8'd4) begin
+      tcs_lanes = tcs_lanes | (lanes_from(seg_lo) & lane_mask(seg_hi));
+    end
+    if (beat_reg < 8'd3) begin
+      tcs_lanes = 8'h00;
+    end
+    tcs_lanes = tcs_lanes & s_axis_rx_tkeep;
+    tcs_extra = 18'd0;
+    if (beat_reg == 8'd4) begin
+      tcs_extra = {2'b00, raw_tcp_len} + {10'd0, IP_PROTO_TCP};
+    end
+    if (in_fire) begin
+      tcs_acc_next = ((beat_reg == 8'd0) ? 26'd0 : tcs_acc_reg) +
+          {8'd0, sum4(mask_bytes(s_axis_rx_tdata, tcs_lanes))} + {8'd0, tcs_extra};
     end
   end
 
@@ -393,12 +407,12 @@ module otoe_rx_parse #(
     if (rst) begin
       tcs_end_reg <= 1'b0;
     end else begin
-      tcs_end_reg <= r1_valid_reg && r1_last_reg;
+      tcs_end_reg <= in_fire && s_axis_rx_tlast;
     end
     raw_ihl_reg <= raw_ihl_next;
     raw_totlen_reg <= raw_totlen_next;
     tcs_acc_reg <= tcs_acc_next;
-    tcs_tag_reg <= r1_tag_reg;
+    tcs_tag_reg <= tag_reg;
   end
 
   // Verdict per frame tag
@@ -981,7 +995,10 @@ module otoe_rx_parse #(
   wire [FA_W-1:0] early_fa = fa_reg[early_tag*FA_W+:FA_W];
   wire [IA_W-1:0] early_ia = ia_reg[early_tag*IA_W+:IA_W];
   wire [DA_W-1:0] early_da = da_reg[early_tag*DA_W+:DA_W];
-  wire [15:0] early_flen = early_fa[FA_LEN+:16];
+  // The frame's last beat can be in r1 in this very cycle
+  wire last_now = r1_valid_reg && r1_last_reg && (r1_tag_reg == early_tag);
+  wire [15:0] early_flen = last_now ? in_flen_reg : early_fa[FA_LEN+:16];
+  wire early_fcs_bad = last_now ? r1_user_reg : early_fa[FA_FCS_BAD];
   wire [16:0] early_ip_end = {1'b0, early_ia[IA_TOTLEN+:16]} +
                              (early_ea[EA_TAGGED] ? 17'd18 : 17'd14);
 
@@ -995,8 +1012,9 @@ module otoe_rx_parse #(
   wire seg_now = hdr_word1 && (l4_tag_reg == early_tag) && cand_now && !len_bad_now &&
       (d4[7:4] == 4'd5) && (tcp_len_reg == 17'd20);
 
-  wire early_frame_ok = late_wait_reg[early_tag] && (tcs_now || tcs_valid_reg[early_tag]) &&
-      early_tcs_ok && !early_fa[FA_FCS_BAD] && (early_flen >= MIN_FRAME) && ea_valid_reg[early_tag] &&
+  wire early_frame_ok = (late_wait_reg[early_tag] || last_now) &&
+      (tcs_now || tcs_valid_reg[early_tag]) && early_tcs_ok && !early_fcs_bad &&
+      (early_flen >= MIN_FRAME) && ea_valid_reg[early_tag] &&
       ia_valid_reg[early_tag] && early_ia[IA_VER_OK] && early_ia[IA_IHL_OK] &&
       early_ia[IA_CSUM_OK] && (early_ip_end <= {1'b0, early_flen});
   wire seg_done = tcp_seen_reg && walk_done && !walk_bad && da_valid_reg[early_tag] &&
