@@ -2,8 +2,7 @@
 // Takes the TCP header as aligned words (TCP byte 0 in lane 0 of word 0) and
 // walks the option area eight bytes a cycle, one word behind the stream so that
 // the length byte of an option starting in lane 7 is at hand. The option bytes
-// are kept, and the values are cut out of them one cycle after the walk ends. The
-// walk_* outputs give the same values a cycle earlier, straight from the cut.
+// are kept, and the values are cut out of them as soon as the walk ends.
 module otoe_rx_opt (
     clk,
     rst,
@@ -11,18 +10,6 @@ module otoe_rx_opt (
     word_data,
     word_idx,
     word_last,
-    opt_done,
-    opt_bad,
-    opt_mss_valid,
-    opt_mss,
-    opt_ws_valid,
-    opt_ws,
-    opt_sackp,
-    opt_ts_valid,
-    opt_tsval,
-    opt_tsecr,
-    opt_sack_count,
-    opt_sack,
     walk_done,
     walk_bad,
     walk_mss_valid,
@@ -55,18 +42,6 @@ module otoe_rx_opt (
   input wire [63:0] word_data;
   input wire [7:0] word_idx;
   input wire word_last;
-  output reg opt_done;
-  output reg opt_bad;
-  output reg opt_mss_valid;
-  output reg [15:0] opt_mss;
-  output reg opt_ws_valid;
-  output reg [3:0] opt_ws;
-  output reg opt_sackp;
-  output reg opt_ts_valid;
-  output reg [31:0] opt_tsval;
-  output reg [31:0] opt_tsecr;
-  output reg [2:0] opt_sack_count;
-  output reg [255:0] opt_sack;
   output wire walk_done;
   output wire walk_bad;
   output wire walk_mss_valid;
@@ -381,30 +356,5 @@ module otoe_rx_opt (
   assign walk_tsecr = be32(ts_bytes, 6);
   assign walk_sack_count = sack_seen_reg ? sack_count_reg : 3'd0;
   assign walk_sack = sack_blocks;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      opt_done <= 1'b0;
-      opt_bad <= 1'b0;
-      opt_mss_valid <= 1'b0;
-      opt_ws_valid <= 1'b0;
-      opt_sackp <= 1'b0;
-      opt_ts_valid <= 1'b0;
-      opt_sack_count <= 3'd0;
-    end else begin
-      opt_done <= walk_done;
-      opt_bad <= walk_bad;
-      opt_mss_valid <= walk_mss_valid;
-      opt_ws_valid <= walk_ws_valid;
-      opt_sackp <= walk_sackp;
-      opt_ts_valid <= walk_ts_valid;
-      opt_sack_count <= walk_sack_count;
-    end
-    opt_mss <= walk_mss;
-    opt_ws <= walk_ws;
-    opt_tsval <= walk_tsval;
-    opt_tsecr <= walk_tsecr;
-    opt_sack <= walk_sack;
-  end
 
 endmodule

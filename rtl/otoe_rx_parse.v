@@ -461,8 +461,6 @@ module otoe_rx_parse #(
   reg [63:0] l3_data_next;
   reg [7:0] l3_keep_reg;
   reg [7:0] l3_keep_next;
-  reg l3_last_reg;
-  reg l3_last_next;
   reg [7:0] l3_idx_reg;
   reg [7:0] l3_idx_next;
   reg [FTAG_W-1:0] l3_tag_reg;
@@ -475,7 +473,6 @@ module otoe_rx_parse #(
     l3_valid_next = 1'b0;
     l3_data_next = l3_data_reg;
     l3_keep_next = l3_keep_reg;
-    l3_last_next = 1'b0;
     l3_idx_next = l3_idx_reg;
     l3_tag_next = l3_tag_reg;
     flush3_next = 1'b0;
@@ -485,7 +482,6 @@ module otoe_rx_parse #(
       l3_valid_next = 1'b1;
       l3_data_next  = tagged_reg ? {16'd0, hold_data_reg[63:16]} : {48'd0, hold_data_reg[63:48]};
       l3_keep_next  = tagged_reg ? {2'd0, hold_keep_reg[7:2]} : {6'd0, hold_keep_reg[7:6]};
-      l3_last_next  = 1'b1;
       l3_idx_next   = flush3_idx_reg;
       l3_tag_next   = flush3_tag_reg;
     end else if (l3_emit) begin
@@ -494,7 +490,6 @@ module otoe_rx_parse #(
                                   {r1_data_reg[47:0], hold_data_reg[63:48]};
       l3_keep_next = tagged_reg ? {r1_keep_reg[1:0], hold_keep_reg[7:2]} :
                                   {r1_keep_reg[5:0], hold_keep_reg[7:6]};
-      l3_last_next = r1_last_reg && !l3_extra;
       l3_idx_next = r1_beat_reg - (tagged_reg ? 8'd3 : 8'd2);
       l3_tag_next = r1_tag_reg;
       flush3_next = r1_last_reg && l3_extra;
@@ -507,11 +502,9 @@ module otoe_rx_parse #(
     if (rst) begin
       flush3_reg   <= 1'b0;
       l3_valid_reg <= 1'b0;
-      l3_last_reg  <= 1'b0;
     end else begin
       flush3_reg   <= flush3_next;
       l3_valid_reg <= l3_valid_next;
-      l3_last_reg  <= l3_last_next;
     end
     if (r1_valid_reg) begin
       hold_data_reg <= r1_data_reg[63:16];
@@ -531,9 +524,7 @@ module otoe_rx_parse #(
   wire [7:0] c1 = l3_data_reg[15:8];
   wire [7:0] c2 = l3_data_reg[23:16];
   wire [7:0] c3 = l3_data_reg[31:24];
-  wire [7:0] c4 = l3_data_reg[39:32];
-  wire [7:0] c5 = l3_data_reg[47:40];
-  wire [7:0] c6 = l3_data_reg[55:48];
+  wire [5:0] c6 = l3_data_reg[53:48];
   wire [7:0] c7 = l3_data_reg[63:56];
   wire [63:0] l3_masked = mask_bytes(l3_data_reg, l3_keep_reg);
 
@@ -547,8 +538,6 @@ module otoe_rx_parse #(
   reg frag_next;
   reg [7:0] proto_reg;
   reg [7:0] proto_next;
-  reg [31:0] src_ip_reg;
-  reg [31:0] src_ip_next;
   reg [31:0] dst_ip_reg;
   reg [31:0] dst_ip_next;
   reg [19:0] ipsum_reg;
@@ -577,7 +566,6 @@ module otoe_rx_parse #(
     totlen_next = totlen_reg;
     frag_next = frag_reg;
     proto_next = proto_reg;
-    src_ip_next = src_ip_reg;
     dst_ip_next = dst_ip_reg;
     ipsum_next = ipsum_reg;
     tcp_len_next = tcp_len_reg;
@@ -617,7 +605,6 @@ module otoe_rx_parse #(
       end
       if (l3_idx_reg == 8'd1) begin
         proto_next  = c1;
-        src_ip_next = {c4, c5, c6, c7};
       end
       if (l3_idx_reg == 8'd2) begin
         dst_ip_next  = {c0, c1, c2, c3};
@@ -655,7 +642,6 @@ module otoe_rx_parse #(
     totlen_reg <= totlen_next;
     frag_reg <= frag_next;
     proto_reg <= proto_next;
-    src_ip_reg <= src_ip_next;
     dst_ip_reg <= dst_ip_next;
     ipsum_reg <= ipsum_next;
     tcp_len_reg <= tcp_len_next;
@@ -664,14 +650,20 @@ module otoe_rx_parse #(
   end
 
   // ---------------------------------------------------------------------------
-  // TCP alignment: rotate by 4 bytes when the IPv4 header is an odd number of words
-  wire [2:0] tw = ihl_reg[3:1];
-  wire th = ihl_reg[0];
-  wire [7:0] tcp_word = {5'd0, tw};
+  // TCP alignment straight from the beats
+  // The TCP header starts at lane 2 or 6, the two rotations of the IPv4 header, so its
+  // words are cut from r1 and the beat before rather than from the IPv4 words. That
+  // saves a cycle on the match, the header and the options.
+  wire [7:0] tcp_off = eth_len + {2'd0, raw_ihl_reg, 2'b00};
+  wire tcp_lane6 = (tcp_off[2:0] == 3'd6);
+  wire [7:0] tcp_beat = {3'd0, tcp_off[7:3]};
+  wire tcp_extra = tcp_lane6 ? r1_keep_reg[6] : r1_keep_reg[2];
+  wire tcp_ihl_ok = (raw_ihl_reg >= 4'd5);
 
-  reg [63:32] l3h_data_reg;
   reg flush4_reg;
   reg flush4_next;
+  reg flush4_lane6_reg;
+  reg flush4_lane6_next;
   reg [7:0] flush4_idx_reg;
   reg [7:0] flush4_idx_next;
   reg [FTAG_W-1:0] flush4_tag_reg;
@@ -694,33 +686,29 @@ module otoe_rx_parse #(
     l4_idx_next = l4_idx_reg;
     l4_tag_next = l4_tag_reg;
     flush4_next = 1'b0;
+    flush4_lane6_next = flush4_lane6_reg;
     flush4_idx_next = flush4_idx_reg;
     flush4_tag_next = flush4_tag_reg;
     if (flush4_reg) begin
       l4_valid_next = 1'b1;
-      l4_data_next  = {32'd0, l3h_data_reg[63:32]};
+      l4_data_next  = flush4_lane6_reg ? {48'd0, hold_data_reg[63:48]} :
+                                         {16'd0, hold_data_reg[63:16]};
       l4_last_next  = 1'b1;
       l4_idx_next   = flush4_idx_reg;
       l4_tag_next   = flush4_tag_reg;
-    end else if (l3_valid_reg && (ihl_reg >= 4'd5) && (l3_idx_reg >= 8'd2)) begin
-      if (!th && (l3_idx_reg >= tcp_word)) begin
-        l4_valid_next = 1'b1;
-        l4_data_next  = l3_data_reg;
-        l4_last_next  = l3_last_reg;
-        l4_idx_next   = l3_idx_reg - tcp_word;
-        l4_tag_next   = l3_tag_reg;
-      end else if (th && (l3_idx_reg > tcp_word)) begin
-        l4_valid_next = 1'b1;
-        l4_data_next  = {l3_data_reg[31:0], l3h_data_reg[63:32]};
-        l4_last_next  = l3_last_reg && !l3_keep_reg[4];
-        l4_idx_next   = l3_idx_reg - tcp_word - 8'd1;
-        l4_tag_next   = l3_tag_reg;
-      end
-      if (th && (l3_idx_reg >= tcp_word) && l3_last_reg && l3_keep_reg[4]) begin
-        flush4_next = 1'b1;
-        flush4_idx_next = l3_idx_reg - tcp_word;
-        flush4_tag_next = l3_tag_reg;
-      end
+    end else if (r1_valid_reg && tcp_ihl_ok && (r1_beat_reg > tcp_beat)) begin
+      l4_valid_next = 1'b1;
+      l4_data_next = tcp_lane6 ? {r1_data_reg[47:0], hold_data_reg[63:48]} :
+                                 {r1_data_reg[15:0], hold_data_reg[63:16]};
+      l4_last_next = r1_last_reg && !tcp_extra;
+      l4_idx_next = r1_beat_reg - tcp_beat - 8'd1;
+      l4_tag_next = r1_tag_reg;
+    end
+    if (r1_valid_reg && r1_last_reg && tcp_extra && tcp_ihl_ok && (r1_beat_reg >= tcp_beat)) begin
+      flush4_next = 1'b1;
+      flush4_lane6_next = tcp_lane6;
+      flush4_idx_next = r1_beat_reg - tcp_beat;
+      flush4_tag_next = r1_tag_reg;
     end
   end
 
@@ -734,14 +722,33 @@ module otoe_rx_parse #(
       l4_valid_reg <= l4_valid_next;
       l4_last_reg  <= l4_last_next;
     end
-    if (l3_valid_reg) begin
-      l3h_data_reg <= l3_data_reg[63:32];
-    end
+    flush4_lane6_reg <= flush4_lane6_next;
     flush4_idx_reg <= flush4_idx_next;
     flush4_tag_reg <= flush4_tag_next;
     l4_data_reg <= l4_data_next;
     l4_idx_reg <= l4_idx_next;
     l4_tag_reg <= l4_tag_next;
+  end
+
+  // Remote address for the CAM, also from the beats, so that its compare is done a cycle
+  // ahead of the ports
+  reg [31:0] cam_ip_reg;
+  reg [31:0] cam_ip_next;
+
+  always @* begin
+    cam_ip_next = cam_ip_reg;
+    if (r1_valid_reg && !tagged_reg && (r1_beat_reg == 8'd3)) begin
+      cam_ip_next = {r1_data_reg[23:16], r1_data_reg[31:24], r1_data_reg[39:32],
+                     r1_data_reg[47:40]};
+    end
+    if (r1_valid_reg && tagged_reg && (r1_beat_reg == 8'd4)) begin
+      cam_ip_next = {hold_data_reg[55:48], hold_data_reg[63:56], r1_data_reg[7:0],
+                     r1_data_reg[15:8]};
+    end
+  end
+
+  always @(posedge clk) begin
+    cam_ip_reg <= cam_ip_next;
   end
 
   // ---------------------------------------------------------------------------
@@ -768,7 +775,7 @@ module otoe_rx_parse #(
       .scfg_valid  (scfg_valid),
       .scfg_session(scfg_session),
       .scfg_data   (scfg_data),
-      .src_ip      (src_ip_reg),
+      .src_ip      (cam_ip_reg),
       .lookup      (l4_word0),
       .remote_port ({d0, d1}),
       .local_port  ({d2, d3}),
@@ -857,18 +864,6 @@ module otoe_rx_parse #(
   end
 
   // Options
-  wire opt_done;
-  wire opt_bad;
-  wire opt_mss_valid;
-  wire [15:0] opt_mss;
-  wire opt_ws_valid;
-  wire [3:0] opt_ws;
-  wire opt_sackp;
-  wire opt_ts_valid;
-  wire [31:0] opt_tsval;
-  wire [31:0] opt_tsecr;
-  wire [2:0] opt_sack_count;
-  wire [255:0] opt_sack;
   wire walk_done;
   wire walk_bad;
   wire walk_mss_valid;
@@ -889,18 +884,6 @@ module otoe_rx_parse #(
       .word_data     (l4_data_reg),
       .word_idx      (l4_idx_reg),
       .word_last     (l4_last_reg),
-      .opt_done      (opt_done),
-      .opt_bad       (opt_bad),
-      .opt_mss_valid (opt_mss_valid),
-      .opt_mss       (opt_mss),
-      .opt_ws_valid  (opt_ws_valid),
-      .opt_ws        (opt_ws),
-      .opt_sackp     (opt_sackp),
-      .opt_ts_valid  (opt_ts_valid),
-      .opt_tsval     (opt_tsval),
-      .opt_tsecr     (opt_tsecr),
-      .opt_sack_count(opt_sack_count),
-      .opt_sack      (opt_sack),
       .walk_done     (walk_done),
       .walk_bad      (walk_bad),
       .walk_mss_valid(walk_mss_valid),
@@ -914,6 +897,70 @@ module otoe_rx_parse #(
       .walk_sack_count(walk_sack_count),
       .walk_sack     (walk_sack)
   );
+
+  // Header of the current segment as an event body, without length and tag
+  reg [RXE_W-1:0] hdr_body;
+
+  always @* begin
+    hdr_body = {RXE_W{1'b0}};
+    hdr_body[RXE_SEQ+:SEQ_W] = seq_reg;
+    hdr_body[RXE_ACK+:SEQ_W] = ack_reg;
+    hdr_body[RXE_WND+:16] = wnd_reg;
+    hdr_body[RXE_FLAGS+:8] = tflags_reg;
+    hdr_body[RXE_MSS_V] = walk_mss_valid;
+    hdr_body[RXE_MSS+:16] = walk_mss;
+    hdr_body[RXE_WS_V] = walk_ws_valid;
+    hdr_body[RXE_WS+:4] = walk_ws;
+    hdr_body[RXE_SACKP] = walk_sackp;
+    hdr_body[RXE_TS_V] = walk_ts_valid;
+    hdr_body[RXE_TSVAL+:TS_W] = walk_tsval;
+    hdr_body[RXE_TSECR+:TS_W] = walk_tsecr;
+    hdr_body[RXE_SACK_N+:3] = walk_sack_count;
+    hdr_body[RXE_SACK+:256] = walk_sack;
+  end
+
+  // Header copies for the fixed verdict
+  // The next frame's header can be parsed before this frame's verdict, so the walked
+  // header is copied once complete. Two copies, picked by the low tag bit, are enough
+  // because a header completes no sooner than one frame after the verdict of the frame
+  // two before it.
+  reg [1:0] hs_valid_reg;
+  reg [1:0] hs_valid_next;
+  reg [2*FTAG_W-1:0] hs_tag_reg;
+  reg [2*FTAG_W-1:0] hs_tag_next;
+  reg [1:0] hs_bad_reg;
+  reg [1:0] hs_bad_next;
+  reg [2*RXE_W-1:0] hs_body_reg;
+  reg [2*RXE_W-1:0] hs_body_next;
+
+  wire hdr_complete = tcp_seen_reg && walk_done;
+
+  always @* begin
+    hs_valid_next = hs_valid_reg;
+    hs_tag_next = hs_tag_reg;
+    hs_bad_next = hs_bad_reg;
+    hs_body_next = hs_body_reg;
+    if (r1_first && (hs_tag_reg[r1_tag_reg[0]*FTAG_W+:FTAG_W] == r1_tag_reg)) begin
+      hs_valid_next[r1_tag_reg[0]] = 1'b0;
+    end
+    if (hdr_complete) begin
+      hs_valid_next[tcp_tag_reg[0]] = 1'b1;
+      hs_tag_next[tcp_tag_reg[0]*FTAG_W+:FTAG_W] = tcp_tag_reg;
+      hs_bad_next[tcp_tag_reg[0]] = walk_bad;
+      hs_body_next[tcp_tag_reg[0]*RXE_W+:RXE_W] = hdr_body;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hs_valid_reg <= 2'b00;
+    end else begin
+      hs_valid_reg <= hs_valid_next;
+    end
+    hs_tag_reg  <= hs_tag_next;
+    hs_bad_reg  <= hs_bad_next;
+    hs_body_reg <= hs_body_next;
+  end
 
   // ---------------------------------------------------------------------------
   // Delayed raw beats and the stream to rx deliver
@@ -975,7 +1022,13 @@ module otoe_rx_parse #(
   wire [15:0] ev_totlen = ev_ia[IA_TOTLEN+:16];
   wire [16:0] ev_ip_end = {1'b0, ev_totlen} + (ev_ea[EA_TAGGED] ? 17'd18 : 17'd14);
   wire ev_cand = da_valid_reg[eval_tag] && ev_da[DA_CAND];
-  wire ev_tcp_here = tcp_seen_reg && (tcp_tag_reg == eval_tag) && opt_done;
+  wire ev_tcp_here = hs_valid_reg[eval_tag[0]] &&
+      (hs_tag_reg[eval_tag[0]*FTAG_W+:FTAG_W] == eval_tag);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Kept under its old name for the checker bind
+  wire opt_done = ev_tcp_here;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire opt_bad = hs_bad_reg[eval_tag[0]];
 
   // Early verdict of the newest TCP header
   // A segment without payload does not wait for rx deliver, so it is decided as soon as
@@ -1079,39 +1132,14 @@ module otoe_rx_parse #(
       kind = PFD_RAW;
     end
 
-    ev_body = {RXE_W{1'b0}};
-    ev_body[RXE_SEQ+:SEQ_W] = seq_reg;
-    ev_body[RXE_ACK+:SEQ_W] = ack_reg;
-    ev_body[RXE_WND+:16] = wnd_reg;
-    ev_body[RXE_FLAGS+:8] = tflags_reg;
+    ev_body = hs_body_reg[eval_tag[0]*RXE_W+:RXE_W];
     ev_body[RXE_PLEN+:LEN_W] = ev_da[DA_PLEN+:16];
-    ev_body[RXE_MSS_V] = opt_mss_valid;
-    ev_body[RXE_MSS+:16] = opt_mss;
-    ev_body[RXE_WS_V] = opt_ws_valid;
-    ev_body[RXE_WS+:4] = opt_ws;
-    ev_body[RXE_SACKP] = opt_sackp;
-    ev_body[RXE_TS_V] = opt_ts_valid;
-    ev_body[RXE_TSVAL+:TS_W] = opt_tsval;
-    ev_body[RXE_TSECR+:TS_W] = opt_tsecr;
-    ev_body[RXE_SACK_N+:3] = opt_sack_count;
-    ev_body[RXE_SACK+:256] = opt_sack;
     ev_body[RXE_TAG+:RX_TAG_W] = eval_tag;
     ev_pend_next = eval && (kind == PFD_TCP) && !early_done_reg[eval_tag];
 
-    early_body = ev_body;
-    early_body[RXE_PLEN+:LEN_W] = {LEN_W{1'b0}};
+    early_body = hdr_body;
     early_body[RXE_PAY_OK] = 1'b1;
     early_body[RXE_TAG+:RX_TAG_W] = early_tag;
-    early_body[RXE_MSS_V] = walk_mss_valid;
-    early_body[RXE_MSS+:16] = walk_mss;
-    early_body[RXE_WS_V] = walk_ws_valid;
-    early_body[RXE_WS+:4] = walk_ws;
-    early_body[RXE_SACKP] = walk_sackp;
-    early_body[RXE_TS_V] = walk_ts_valid;
-    early_body[RXE_TSVAL+:TS_W] = walk_tsval;
-    early_body[RXE_TSECR+:TS_W] = walk_tsecr;
-    early_body[RXE_SACK_N+:3] = walk_sack_count;
-    early_body[RXE_SACK+:256] = walk_sack;
     if (seg_now) begin
       early_body[RXE_ACK+:SEQ_W] = {d0, d1, d2, d3};
       early_body[RXE_WND+:16] = {d6, d7};

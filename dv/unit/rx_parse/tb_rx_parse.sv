@@ -849,7 +849,7 @@ module tb_rx_parse;
           u_parse.l4_data_reg,
           u_parse.u_cam.match_reg,
           u_parse.u_cam.ip_match_reg,
-          u_parse.src_ip_reg,
+          u_parse.cam_ip_reg,
           u_parse.u_cam.cam_valid_reg
       );
     if (trace && u_parse.eval) begin
