@@ -557,8 +557,9 @@ module otoe_rx_parse #(
   reg [17:0] ip_words;
 
   wire [5:0] hl = {ihl_reg, 2'b00};
-  wire [16:0] ipsum_fold1 = {13'd0, ipsum_reg[19:16]} + {1'b0, ipsum_reg[15:0]};
-  wire [15:0] ipsum_fold2 = ipsum_fold1[15:0] + {15'd0, ipsum_fold1[16]};
+  // Folded sum all ones, compared as for the TCP checksum
+  wire ipsum_ok = (ipsum_reg[15:4] == 12'hFFF) && (ipsum_reg[3:0] == ~ipsum_reg[19:16]);
+  wire ihl_ok = (ihl_reg >= 4'd5) && (totlen_reg >= {10'd0, hl});
 
   always @* begin
     ver_next = ver_reg;
@@ -620,11 +621,11 @@ module otoe_rx_parse #(
     if (ipfin_reg) begin
       ia_valid_next[ipfin_tag_reg] = 1'b1;
       ia_next[ipfin_tag_reg*IA_W+IA_VER_OK] = (ver_reg == 4'd4);
-      ia_next[ipfin_tag_reg*IA_W+IA_IHL_OK] = (ihl_reg >= 4'd5) && (totlen_reg >= {10'd0, hl});
+      ia_next[ipfin_tag_reg*IA_W+IA_IHL_OK] = ihl_ok;
       ia_next[ipfin_tag_reg*IA_W+IA_FRAG] = frag_reg;
       ia_next[ipfin_tag_reg*IA_W+IA_TCP] = (proto_reg == IP_PROTO_TCP);
       ia_next[ipfin_tag_reg*IA_W+IA_DST_OK] = (dst_ip_reg == cfg_port_ip);
-      ia_next[ipfin_tag_reg*IA_W+IA_CSUM_OK] = (ipsum_fold2 == 16'hFFFF);
+      ia_next[ipfin_tag_reg*IA_W+IA_CSUM_OK] = ipsum_ok;
       ia_next[ipfin_tag_reg*IA_W+IA_TOTLEN+:16] = totlen_reg;
     end
   end
@@ -1052,7 +1053,13 @@ module otoe_rx_parse #(
   wire last_now = r1_valid_reg && r1_last_reg && (r1_tag_reg == early_tag);
   wire [15:0] early_flen = last_now ? in_flen_reg : early_fa[FA_LEN+:16];
   wire early_fcs_bad = last_now ? r1_user_reg : early_fa[FA_FCS_BAD];
-  wire [16:0] early_ip_end = {1'b0, early_ia[IA_TOTLEN+:16]} +
+  // The IPv4 header summary can also be taken in the cycle it is made
+  wire ia_now = ipfin_reg && (ipfin_tag_reg == early_tag);
+  wire early_ip_ok = ia_now ? ((ver_reg == 4'd4) && ihl_ok && ipsum_ok) :
+      (ia_valid_reg[early_tag] && early_ia[IA_VER_OK] && early_ia[IA_IHL_OK] &&
+       early_ia[IA_CSUM_OK]);
+  wire [15:0] early_totlen = ia_now ? totlen_reg : early_ia[IA_TOTLEN+:16];
+  wire [16:0] early_ip_end = {1'b0, early_totlen} +
                              (early_ea[EA_TAGGED] ? 17'd18 : 17'd14);
 
   wire [EVQ_AW:0] evq_count;
@@ -1068,8 +1075,7 @@ module otoe_rx_parse #(
   wire early_frame_ok = (late_wait_reg[early_tag] || last_now) &&
       (tcs_now || tcs_valid_reg[early_tag]) && early_tcs_ok && !early_fcs_bad &&
       (early_flen >= MIN_FRAME) && ea_valid_reg[early_tag] &&
-      ia_valid_reg[early_tag] && early_ia[IA_VER_OK] && early_ia[IA_IHL_OK] &&
-      early_ia[IA_CSUM_OK] && (early_ip_end <= {1'b0, early_flen});
+      early_ip_ok && (early_ip_end <= {1'b0, early_flen});
   wire seg_done = tcp_seen_reg && walk_done && !walk_bad && da_valid_reg[early_tag] &&
       early_da[DA_CAND] && !early_da[DA_LEN_BAD] && (early_da[DA_PLEN+:16] == 16'd0);
   wire early_seg_ok = seg_now || seg_done;
