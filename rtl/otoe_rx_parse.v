@@ -661,6 +661,13 @@ module otoe_rx_parse #(
   wire tcp_extra = tcp_lane6 ? r1_keep_reg[6] : r1_keep_reg[2];
   wire tcp_ihl_ok = (raw_ihl_reg >= 4'd5);
 
+  // Beat that completes TCP word 3, where a timestamp option at byte 24 ends
+  reg [7:0] ts_beat_reg;
+
+  always @(posedge clk) begin
+    ts_beat_reg <= tcp_beat + 8'd4;
+  end
+
   reg flush4_reg;
   reg flush4_next;
   reg flush4_lane6_reg;
@@ -786,6 +793,8 @@ module otoe_rx_parse #(
 
   // ---------------------------------------------------------------------------
   // TCP header, checksum and payload decision
+  reg [3:0] doff_reg;
+  reg [3:0] doff_next;
   reg [31:0] seq_reg;
   reg [31:0] seq_next;
   reg [31:0] ack_reg;
@@ -815,6 +824,7 @@ module otoe_rx_parse #(
 
   always @* begin
     seq_next = seq_reg;
+    doff_next = doff_reg;
     ack_next = ack_reg;
     tflags_next = tflags_reg;
     wnd_next = wnd_reg;
@@ -835,6 +845,7 @@ module otoe_rx_parse #(
       end
       if (l4_idx_reg == 8'd1) begin
         ack_next = {d0, d1, d2, d3};
+        doff_next = d4[7:4];
         tflags_next = d5;
         wnd_next = {d6, d7};
         tcp_seen_next = 1'b1;
@@ -857,6 +868,7 @@ module otoe_rx_parse #(
       tcp_seen_reg <= tcp_seen_next;
     end
     seq_reg <= seq_next;
+    doff_reg <= doff_next;
     ack_reg <= ack_next;
     tflags_reg <= tflags_next;
     wnd_reg <= wnd_next;
@@ -1078,7 +1090,18 @@ module otoe_rx_parse #(
       early_ip_ok && (early_ip_end <= {1'b0, early_flen});
   wire seg_done = tcp_seen_reg && walk_done && !walk_bad && da_valid_reg[early_tag] &&
       early_da[DA_CAND] && !early_da[DA_LEN_BAD] && (early_da[DA_PLEN+:16] == 16'd0);
-  wire early_seg_ok = seg_now || seg_done;
+
+  // The usual option layout of NOP, NOP and timestamp fills TCP word 3, the last one.
+  // When that word is being cut from the last beat, we take the timestamp from the cut
+  // and decide without waiting for the option walk.
+  wire ts_word_now = r1_valid_reg && (r1_beat_reg == ts_beat_reg) &&
+      (r1_tag_reg == early_tag) && tcp_ihl_ok && !flush4_reg;
+  wire ts_layout = (doff_reg == 4'd8) && (l4_idx_reg == 8'd2) && (l4_tag_reg == early_tag) &&
+      (l4_data_reg[63:32] == 32'h0A080101);
+  wire seg_ts = ts_word_now && ts_layout && tcp_seen_reg && da_valid_reg[early_tag] &&
+      early_da[DA_CAND] && !early_da[DA_LEN_BAD] && (early_da[DA_PLEN+:16] == 16'd0);
+
+  wire early_seg_ok = seg_now || seg_ts || seg_done;
 
   // Order: an older frame must have had its own verdict, and this one must not be at
   // its fixed verdict already
@@ -1146,6 +1169,19 @@ module otoe_rx_parse #(
     early_body = hdr_body;
     early_body[RXE_PAY_OK] = 1'b1;
     early_body[RXE_TAG+:RX_TAG_W] = early_tag;
+    if (seg_ts) begin
+      early_body[RXE_MSS_V] = 1'b0;
+      early_body[RXE_WS_V] = 1'b0;
+      early_body[RXE_SACKP] = 1'b0;
+      early_body[RXE_TS_V] = 1'b1;
+      early_body[RXE_TSVAL+:TS_W] = {
+        l4_data_next[7:0], l4_data_next[15:8], l4_data_next[23:16], l4_data_next[31:24]
+      };
+      early_body[RXE_TSECR+:TS_W] = {
+        l4_data_next[39:32], l4_data_next[47:40], l4_data_next[55:48], l4_data_next[63:56]
+      };
+      early_body[RXE_SACK_N+:3] = 3'd0;
+    end
     if (seg_now) begin
       early_body[RXE_ACK+:SEQ_W] = {d0, d1, d2, d3};
       early_body[RXE_WND+:16] = {d6, d7};
