@@ -661,11 +661,10 @@ module otoe_rx_parse #(
   wire tcp_extra = tcp_lane6 ? r1_keep_reg[6] : r1_keep_reg[2];
   wire tcp_ihl_ok = (raw_ihl_reg >= 4'd5);
 
-  // Beat that completes TCP word 3, where a timestamp option at byte 24 ends
-  reg [7:0] ts_beat_reg;
+  reg [7:0] tcp_beat1_reg;
 
   always @(posedge clk) begin
-    ts_beat_reg <= tcp_beat + 8'd4;
+    tcp_beat1_reg <= tcp_beat + 8'd1;
   end
 
   reg flush4_reg;
@@ -889,6 +888,7 @@ module otoe_rx_parse #(
   wire [31:0] walk_tsecr;
   wire [2:0] walk_sack_count;
   wire [255:0] walk_sack;
+  wire [383:0] walk_words;
 
   otoe_rx_opt u_opt (
       .clk           (clk),
@@ -908,7 +908,8 @@ module otoe_rx_parse #(
       .walk_tsval    (walk_tsval),
       .walk_tsecr    (walk_tsecr),
       .walk_sack_count(walk_sack_count),
-      .walk_sack     (walk_sack)
+      .walk_sack     (walk_sack),
+      .walk_words    (walk_words)
   );
 
   // Header of the current segment as an event body, without length and tag
@@ -1091,17 +1092,95 @@ module otoe_rx_parse #(
   wire seg_done = tcp_seen_reg && walk_done && !walk_bad && da_valid_reg[early_tag] &&
       early_da[DA_CAND] && !early_da[DA_LEN_BAD] && (early_da[DA_PLEN+:16] == 16'd0);
 
-  // The usual option layout of NOP, NOP and timestamp fills TCP word 3, the last one.
-  // When that word is being cut from the last beat, we take the timestamp from the cut
-  // and decide without waiting for the option walk.
-  wire ts_word_now = r1_valid_reg && (r1_beat_reg == ts_beat_reg) &&
-      (r1_tag_reg == early_tag) && tcp_ihl_ok && !flush4_reg;
-  wire ts_layout = (doff_reg == 4'd8) && (l4_idx_reg == 8'd2) && (l4_tag_reg == early_tag) &&
-      (l4_data_reg[63:32] == 32'h0A080101);
-  wire seg_ts = ts_word_now && ts_layout && tcp_seen_reg && da_valid_reg[early_tag] &&
+  // Usual option layouts
+  // Pure and duplicate ACKs mostly carry NOP, NOP, timestamp and then NOP, NOP and one to
+  // three SACK blocks, and end in the last beat. For these we read the options at their
+  // fixed places from the kept words, the word in l4 and the one being cut, and decide
+  // without waiting for the option walk. n is the number of SACK blocks, fin the last
+  // header word.
+  reg [2:0] usual_n;
+  reg [3:0] usual_fin;
+  reg usual_doff;
+
+  always @* begin
+    usual_doff = 1'b1;
+    usual_n = 3'd0;
+    usual_fin = 4'd3;
+    case (doff_reg)
+      4'd8: begin
+        usual_n = 3'd0;
+        usual_fin = 4'd3;
+      end
+      4'd11: begin
+        usual_n = 3'd1;
+        usual_fin = 4'd5;
+      end
+      4'd13: begin
+        usual_n = 3'd2;
+        usual_fin = 4'd6;
+      end
+      4'd15: begin
+        usual_n = 3'd3;
+        usual_fin = 4'd7;
+      end
+      default: usual_doff = 1'b0;
+    endcase
+  end
+
+  // Header words 2 to 7 as they stand in this cycle
+  wire [7:0] cut_idx = r1_beat_reg - tcp_beat1_reg;
+  wire cut_upper = r1_last_reg && tcp_extra;
+  wire [63:0] r1_upper = tcp_lane6 ? {48'd0, r1_data_reg[63:48]} : {16'd0, r1_data_reg[63:16]};
+  wire [7:0] fin_idx = cut_upper ? cut_idx + 8'd1 : cut_idx;
+  reg [383:0] hdr_words;
+  integer w;
+
+  always @* begin
+    for (w = 2; w < 8; w = w + 1) begin
+      if (cut_upper && (cut_idx + 8'd1 == w[7:0])) begin
+        hdr_words[64*(w-2)+:64] = r1_upper;
+      end else if (cut_idx == w[7:0]) begin
+        hdr_words[64*(w-2)+:64] = l4_data_next;
+      end else if (cut_idx == w[7:0] + 8'd1) begin
+        hdr_words[64*(w-2)+:64] = l4_data_reg;
+      end else begin
+        hdr_words[64*(w-2)+:64] = walk_words[64*(w-2)+:64];
+      end
+    end
+  end
+
+  function automatic [31:0] word_be;
+    input [383:0] words;
+    input integer at;
+    begin
+      word_be = {words[8*at+:8], words[8*(at+1)+:8], words[8*(at+2)+:8], words[8*(at+3)+:8]};
+    end
+  endfunction
+
+  // Byte k of TCP header is at hdr_words[8*(k-16)]
+  wire [7:0] usual_sack_len = {2'b00, usual_n, 3'b010};
+  wire usual_ts = (hdr_words[32+:32] == 32'h0A080101);
+  wire usual_sack = (usual_n == 3'd0) ||
+      (hdr_words[128+:32] == {usual_sack_len, 8'h05, 8'h01, 8'h01});
+  wire usual_now = last_now && (r1_beat_reg >= tcp_beat1_reg) && tcp_ihl_ok && !flush4_reg &&
+      usual_doff && (fin_idx == {4'd0, usual_fin}) && usual_ts && usual_sack;
+  wire seg_usual = usual_now && tcp_seen_reg && da_valid_reg[early_tag] &&
       early_da[DA_CAND] && !early_da[DA_LEN_BAD] && (early_da[DA_PLEN+:16] == 16'd0);
 
-  wire early_seg_ok = seg_now || seg_ts || seg_done;
+  reg [255:0] usual_blocks;
+  integer blk;
+
+  always @* begin
+    usual_blocks = 256'd0;
+    for (blk = 0; blk < 3; blk = blk + 1) begin
+      if (blk < usual_n) begin
+        usual_blocks[64*blk+:32] = word_be(hdr_words, 20 + 8 * blk);
+        usual_blocks[64*blk+32+:32] = word_be(hdr_words, 24 + 8 * blk);
+      end
+    end
+  end
+
+  wire early_seg_ok = seg_now || seg_usual || seg_done;
 
   // Order: an older frame must have had its own verdict, and this one must not be at
   // its fixed verdict already
@@ -1169,18 +1248,15 @@ module otoe_rx_parse #(
     early_body = hdr_body;
     early_body[RXE_PAY_OK] = 1'b1;
     early_body[RXE_TAG+:RX_TAG_W] = early_tag;
-    if (seg_ts) begin
+    if (seg_usual) begin
       early_body[RXE_MSS_V] = 1'b0;
       early_body[RXE_WS_V] = 1'b0;
       early_body[RXE_SACKP] = 1'b0;
       early_body[RXE_TS_V] = 1'b1;
-      early_body[RXE_TSVAL+:TS_W] = {
-        l4_data_next[7:0], l4_data_next[15:8], l4_data_next[23:16], l4_data_next[31:24]
-      };
-      early_body[RXE_TSECR+:TS_W] = {
-        l4_data_next[39:32], l4_data_next[47:40], l4_data_next[55:48], l4_data_next[63:56]
-      };
-      early_body[RXE_SACK_N+:3] = 3'd0;
+      early_body[RXE_TSVAL+:TS_W] = word_be(hdr_words, 8);
+      early_body[RXE_TSECR+:TS_W] = word_be(hdr_words, 12);
+      early_body[RXE_SACK_N+:3] = usual_n;
+      early_body[RXE_SACK+:256] = usual_blocks;
     end
     if (seg_now) begin
       early_body[RXE_ACK+:SEQ_W] = {d0, d1, d2, d3};
