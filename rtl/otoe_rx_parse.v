@@ -1182,10 +1182,11 @@ module otoe_rx_parse #(
 
   wire early_seg_ok = seg_now || seg_usual || seg_done;
 
-  // Order: an older frame must have had its own verdict, and this one must not be at
-  // its fixed verdict already
-  wire early_in_order = !early_done_reg[early_tag] &&
-      !late_wait_reg[early_prev] && !(eval && (eval_tag == early_tag));
+  // Order: the frame before must not still be able to queue an event of its own, and
+  // this one must not be at its fixed verdict already. Older frames than the one before
+  // are past their fixed verdict by now.
+  wire early_in_order = !early_done_reg[early_tag] && !match_pend_reg[early_prev] &&
+      !(eval && (eval_tag == early_tag));
   wire early_room = ({1'b0, evq_count} + {{EVQ_AW{1'b0}}, ev_pend_reg}) < EVQ_DEPTH;
   wire early_fire = early_frame_ok && early_seg_ok && early_in_order && early_room;
   wire [SID_W-1:0] early_sid = seg_now ? cam_sid : early_da[DA_SID+:SID_W];

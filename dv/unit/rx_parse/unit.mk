@@ -12,7 +12,7 @@ RX_PARSE_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Ir
 RX_PARSE_RUNS  := basic:1 options:1 malformed:1 host:1 vlan:1 ipopt:1 trim:1 framing:1 \
                   framing:2 framing_long:1 min64_b2b:1 min64_b2b:2 random_b2b:1 random_b2b:2 gaps:1 gaps:2 \
                   sink_random:1 sink_random:2 padding:1 event_burst:1 event_burst:2 \
-                  buffer_full:1 reset_mid:1 early_mix:1 early_mix:2 early_ack:1 early_ack_vlan:1
+                  buffer_full:1 reset_mid:1 early_mix:1 early_mix:2 early_ack:1 early_ack_vlan:1 early_ack_odd:1 early_ack_odd_vlan:1
 
 .PHONY: unit-rx_parse
 

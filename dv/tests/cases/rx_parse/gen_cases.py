@@ -917,40 +917,45 @@ def case_reset():
 TS_OPTS = [("NOP", None), ("NOP", None), ("Timestamp", (0x11223344, 0x55667788))]
 
 
-def ack_layouts(vlan=None):
-    """Pure ACKs in every header layout, then each one right behind a data segment."""
-    sack1 = [("NOP", None), ("NOP", None), ("SAck", (5000, 6000))]
-    sack3 = [("NOP", None), ("NOP", None), ("SAck", (5000, 6000, 7000, 8000, 9000, 9500))]
-    return [
-        dict(),
-        dict(options=TS_OPTS),
-        dict(options=TS_OPTS + sack1),
-        dict(options=TS_OPTS + sack3),
-        dict(options=[("MSS", 1460), ("NOP", None), ("WScale", 7), ("SAckOK", b""),
-                      ("NOP", None), ("NOP", None)]),
-        dict(ip_opts=[IPOption(b"\x01" * 4)]),
-        dict(ip_opts=[IPOption(b"\x01" * 4)], options=TS_OPTS),
-        dict(ip_opts=[IPOption(b"\x01" * 40)]),
-        dict(ip_opts=[IPOption(b"\x01" * 40)], options=TS_OPTS + sack3),
-    ]
+SACK1 = [("NOP", None), ("NOP", None), ("SAck", (5000, 6000))]
+SACK2 = [("NOP", None), ("NOP", None), ("SAck", (5000, 6000, 7000, 8000))]
+SACK3 = [("NOP", None), ("NOP", None), ("SAck", (5000, 6000, 7000, 8000, 9000, 9500))]
+
+# Pure and duplicate ACKs as peers send them
+USUAL_LAYOUTS = [
+    dict(),
+    dict(options=TS_OPTS),
+    dict(options=TS_OPTS + SACK1),
+    dict(options=TS_OPTS + SACK2),
+    dict(options=TS_OPTS + SACK3),
+    dict(ip_opts=[IPOption(b"\x01" * 4)], options=TS_OPTS),
+    dict(ip_opts=[IPOption(b"\x01" * 40)], options=TS_OPTS + SACK3),
+]
+
+# Layouts that the early verdict does not take at their fixed places
+ODD_LAYOUTS = [
+    dict(options=[("MSS", 1460), ("NOP", None), ("WScale", 7), ("SAckOK", b""),
+                  ("NOP", None), ("NOP", None)]),
+    dict(options=[("NOP", None), ("NOP", None), ("SAck", (5000, 6000))]),
+    dict(ip_opts=[IPOption(b"\x01" * 4)]),
+    dict(ip_opts=[IPOption(b"\x01" * 40)]),
+]
 
 
-def early_acks(case, vlan=None):
+def early_acks(case, layouts, vlan=None):
     s0, s1, s2, s5, s17, s63 = PEERS
-    for n, kw in enumerate(ack_layouts()):
+    for n, kw in enumerate(layouts):
         case.wait(40)
         case.frame(seg(PEERS[n % 6], seq=n, ack=0x1000 + n, vlan=vlan, **kw))
     # Right behind a data segment, and in a burst of duplicate ACKs
-    for n, kw in enumerate(ack_layouts()):
+    for n, kw in enumerate(layouts):
         case.wait(40)
         case.frame(seg(s0, b"data" * (n + 1), seq=100 + n, vlan=vlan, **kw))
         case.frame(seg(s1, seq=200 + n, ack=0x2000 + n, vlan=vlan, **kw))
-    for n in range(4):
+    for n, kw in enumerate(layouts):
         case.wait(40)
         for k in range(3):
-            case.frame(seg(s5, seq=300 + n, ack=0x3000 + n, vlan=vlan,
-                           options=TS_OPTS + [("NOP", None), ("NOP", None),
-                                              ("SAck", (7000 + k, 7100 + k))]))
+            case.frame(seg(s5, seq=300 + n, ack=0x3000 + n, vlan=vlan, **kw))
 
 
 def case_early_ack():
@@ -958,7 +963,7 @@ def case_early_ack():
     configure(case)
     case.sink(2)
     case.latency_limit(2)
-    early_acks(case)
+    early_acks(case, USUAL_LAYOUTS)
     case.write()
 
 
@@ -967,7 +972,25 @@ def case_early_ack_vlan():
     configure(case)
     case.sink(2)
     case.latency_limit(2)
-    early_acks(case, vlan=0x321)
+    early_acks(case, USUAL_LAYOUTS, vlan=0x321)
+    case.write()
+
+
+def case_early_ack_odd():
+    case = Case("early_ack_odd")
+    configure(case)
+    case.sink(2)
+    case.latency_limit(2)
+    early_acks(case, ODD_LAYOUTS)
+    case.write()
+
+
+def case_early_ack_odd_vlan():
+    case = Case("early_ack_odd_vlan", vlan_en=1, vlan_id=0x321)
+    configure(case)
+    case.sink(2)
+    case.latency_limit(2)
+    early_acks(case, ODD_LAYOUTS, vlan=0x321)
     case.write()
 
 
@@ -999,7 +1022,8 @@ def main():
     for build in (case_basic, case_options, case_malformed, case_host, case_vlan, case_ipopt,
                   case_trim, case_framing, case_framing_long, case_min64, case_random, case_gaps,
                   case_sink, case_padding, case_burst, case_full, case_reset, case_early_ack,
-                  case_early_ack_vlan, case_early_mix):
+                  case_early_ack_vlan, case_early_ack_odd, case_early_ack_odd_vlan,
+                  case_early_mix):
         build()
     return 0
 
