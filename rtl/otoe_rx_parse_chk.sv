@@ -151,11 +151,12 @@ module otoe_rx_parse_chk #(
   else fail("TCP header or options not ready at the frame verdict");
 
   // Frame order of events
-  // An early event is decided at least three cycles after its last beat and a late one
-  // goes into the queue ten cycles after it. Frames are at least eight beats long, so an
-  // early event of one frame always follows the late event of the frame before. We number
-  // the frames by their last beat and check that each offered event names a newer frame
-  // than the one before.
+  // An early event can be decided one cycle after its last beat, while a late one goes
+  // into the queue ten cycles after its own. With frames of eight beats the early event
+  // of a frame could then pass the late event of the frame before, which rx parse stops
+  // by holding the early one while that frame is matched and undecided. We number the
+  // frames by their last beat and check that each offered event names a newer frame than
+  // the one before.
   int unsigned frames_in;
   int unsigned last_frame;
   bit any_event;
