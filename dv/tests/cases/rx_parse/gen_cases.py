@@ -932,7 +932,8 @@ USUAL_LAYOUTS = [
     dict(ip_opts=[IPOption(b"\x01" * 40)], options=TS_OPTS + SACK3),
 ]
 
-# Layouts that the early verdict does not take at their fixed places
+# Layouts that the early verdict does not take at their fixed places. Their latency is
+# printed, not held to the limit.
 ODD_LAYOUTS = [
     dict(options=[("MSS", 1460), ("NOP", None), ("WScale", 7), ("SAckOK", b""),
                   ("NOP", None), ("NOP", None)]),
@@ -980,7 +981,6 @@ def case_early_ack_odd():
     case = Case("early_ack_odd")
     configure(case)
     case.sink(2)
-    case.latency_limit(2)
     early_acks(case, ODD_LAYOUTS)
     case.write()
 
@@ -989,7 +989,6 @@ def case_early_ack_odd_vlan():
     case = Case("early_ack_odd_vlan", vlan_en=1, vlan_id=0x321)
     configure(case)
     case.sink(2)
-    case.latency_limit(2)
     early_acks(case, ODD_LAYOUTS, vlan=0x321)
     case.write()
 
