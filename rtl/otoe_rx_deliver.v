@@ -360,7 +360,8 @@ module otoe_rx_deliver #(
       endcase
     end
 
-    // The descriptor's tag is counted here, one per descriptor as in rx parse
+    // The descriptor carries no tag, so we count descriptors from reset. rx parse tags
+    // every frame in the same way and sends exactly one descriptor for each.
     if (pfd_valid) begin
       rx_tag_next = rx_tag_reg + 1'b1;
     end
