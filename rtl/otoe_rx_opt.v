@@ -346,10 +346,7 @@ module otoe_rx_opt (
     end
   end
 
-  // A last word that no option starts in changes nothing, so the walk is over before it
-  wire walk_soon = pend_reg && pend_final_reg && (stop_reg || (nsp_reg >= {2'b00, hdr_end_reg}));
-
-  assign walk_done = walk_done_reg || walk_soon;
+  assign walk_done = walk_done_reg;
   assign walk_bad = bad_reg;
   assign walk_mss_valid = mss_seen_reg;
   assign walk_mss = {mss_bytes[7:0], mss_bytes[15:8]};
