@@ -1,7 +1,9 @@
 // rx deliver assertions, bound into otoe_rx_deliver
-// A bind that leaves verdict_en open ties it low and turns the verdict pairing checks off.
+// The verdict pairing checks run only with VERDICT_CHECKS set, since a bind without
+// the ports from verdict_en on leaves them undriven.
 module otoe_rx_deliver_chk #(
-    parameter int BUF_ROWS = 1024
+    parameter int BUF_ROWS = 1024,
+    parameter bit VERDICT_CHECKS = 1'b0
 ) (
     clk,
     rst,
@@ -178,7 +180,7 @@ module otoe_rx_deliver_chk #(
       frame_wait <= '0;
       verdict_wait <= '0;
       verdicts_paired <= 0;
-    end else if (verdict_en) begin
+    end else if (VERDICT_CHECKS && verdict_en) begin
       fw = frame_wait;
       vw = verdict_wait;
       if (rxv_valid) begin
@@ -210,19 +212,19 @@ module otoe_rx_deliver_chk #(
 
   a_tags_agree :
   assert property (@(posedge clk) disable iff (rst)
-      verdict_en |-> oq_count == 5'(outstanding))
+      VERDICT_CHECKS && verdict_en |-> oq_count == 5'(outstanding))
   else fail($sformatf("%0d tags unpaired, checker has %0d", oq_count, outstanding));
 
   // A frame slot takes one verdict and gives it up once
   a_slot_once :
   assert property (@(posedge clk) disable iff (rst)
-      verdict_en |-> !(vq_set && vq_valid[vq_set_slot]) && !(vq_put && vq_valid[vq_put_slot]) &&
+      VERDICT_CHECKS && verdict_en |-> !(vq_set && vq_valid[vq_set_slot]) && !(vq_put && vq_valid[vq_put_slot]) &&
       !(vq_set && vq_put && vq_set_slot == vq_put_slot) && !(vq_pop && !vq_valid[vq_pop_slot]))
   else fail("frame verdict slot written twice or read empty");
 
   a_slot_count :
   assert property (@(posedge clk) disable iff (rst)
-      verdict_en |-> 32'(vq_count) == $countones(vq_valid))
+      VERDICT_CHECKS && verdict_en |-> 32'(vq_count) == $countones(vq_valid))
   else fail("verdict count differs from the slots held");
 
 endmodule

@@ -1,7 +1,9 @@
 // rx parse assertions, bound into otoe_rx_parse
-// A bind that leaves order_en open ties it low and turns the order checks off.
+// The order and session hold checks run only with ORDER_CHECKS set, since a bind without
+// the ports from order_en on leaves them undriven.
 module otoe_rx_parse_chk #(
-    parameter int SESSIONS = 64
+    parameter int SESSIONS = 64,
+    parameter bit ORDER_CHECKS = 1'b0
 ) (
     clk,
     rst,
@@ -173,7 +175,7 @@ module otoe_rx_parse_chk #(
       last_frame <= 0;
     end else begin
       if (in_last) frames_in <= frames_in + 1;
-      if (order_en && rxe_offer) begin
+      if (ORDER_CHECKS && order_en && rxe_offer) begin
         if (frames_in == 0) fail("receive event before any frame ended");
         else if (any_event && offer_frame <= last_frame)
           fail($sformatf("event of frame %0d offered after frame %0d", offer_frame, last_frame));
@@ -184,13 +186,14 @@ module otoe_rx_parse_chk #(
   end
 
   a_one_push :
-  assert property (@(posedge clk) disable iff (rst) order_en |-> !(early_push && late_push))
+  assert property (@(posedge clk) disable iff (rst)
+      ORDER_CHECKS && order_en |-> !(early_push && late_push))
   else fail("early and late event pushed in one cycle");
 
   // The session hold covers every offered event
   a_rxd_covers :
   assert property (@(posedge clk) disable iff (rst)
-      order_en && rxe_valid |-> rxd_valid && rxd_session == rxe_session)
+      ORDER_CHECKS && order_en && rxe_valid |-> rxd_valid && rxd_session == rxe_session)
   else fail("receive event offered without its session held");
 
 endmodule

@@ -137,7 +137,8 @@ module tb_rx_parse;
   );
 
   bind otoe_rx_parse otoe_rx_parse_chk #(
-      .SESSIONS(SESSIONS)
+      .SESSIONS    (SESSIONS),
+      .ORDER_CHECKS(1'b1)
   ) u_parse_chk (
       .clk             (clk),
       .rst             (rst),
@@ -174,7 +175,8 @@ module tb_rx_parse;
   );
 
   bind otoe_rx_deliver otoe_rx_deliver_chk #(
-      .BUF_ROWS(BUF_ROWS)
+      .BUF_ROWS      (BUF_ROWS),
+      .VERDICT_CHECKS(1'b1)
   ) u_deliver_chk (
       .clk       (clk),
       .rst       (rst),
