@@ -1,6 +1,9 @@
 // rx parse assertions, bound into otoe_rx_parse
+// The order and session hold checks run only with ORDER_CHECKS set, since a bind without
+// the ports from order_en on leaves them undriven.
 module otoe_rx_parse_chk #(
-    parameter int SESSIONS = 64
+    parameter int SESSIONS = 64,
+    parameter bit ORDER_CHECKS = 1'b0
 ) (
     clk,
     rst,
@@ -27,7 +30,13 @@ module otoe_rx_parse_chk #(
     pv_beat,
     opt_done,
     tcp_here,
-    cand
+    cand,
+    order_en,
+    in_last,
+    early_push,
+    late_push,
+    rxd_valid,
+    rxd_session
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -63,6 +72,12 @@ module otoe_rx_parse_chk #(
   input logic opt_done;
   input logic tcp_here;
   input logic cand;
+  input logic order_en;
+  input logic in_last;
+  input logic early_push;
+  input logic late_push;
+  input logic rxd_valid;
+  input logic [SID_W-1:0] rxd_session;
 
   // Failures are counted for the unit testbench's verdict and stop any other run
   int unsigned fail_count = 0;
@@ -136,5 +151,49 @@ module otoe_rx_parse_chk #(
   a_tcp_ready_at_eval :
   assert property (@(posedge clk) disable iff (rst) eval && cand |-> tcp_here && opt_done)
   else fail("TCP header or options not ready at the frame verdict");
+
+  // Frame order of events
+  // An early event can be decided one cycle after its last beat, while a late one goes
+  // into the queue ten cycles after its own. With frames of eight beats the early event
+  // of a frame could then pass the late event of the frame before, which rx parse stops
+  // by holding the early one while that frame is matched and undecided. We number the
+  // frames by their last beat and check that each offered event names a newer frame than
+  // the one before.
+  int unsigned frames_in;
+  int unsigned last_frame;
+  bit any_event;
+  int unsigned offer_frame;
+
+  always_comb begin
+    offer_frame = frames_in - 1 - ((frames_in - 1 - 32'(rxe_data[RXE_TAG+:RX_TAG_W])) % 8);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      frames_in <= 0;
+      any_event <= 1'b0;
+      last_frame <= 0;
+    end else begin
+      if (in_last) frames_in <= frames_in + 1;
+      if (ORDER_CHECKS && order_en && rxe_offer) begin
+        if (frames_in == 0) fail("receive event before any frame ended");
+        else if (any_event && offer_frame <= last_frame)
+          fail($sformatf("event of frame %0d offered after frame %0d", offer_frame, last_frame));
+        any_event  <= 1'b1;
+        last_frame <= offer_frame;
+      end
+    end
+  end
+
+  a_one_push :
+  assert property (@(posedge clk) disable iff (rst)
+      ORDER_CHECKS && order_en |-> !(early_push && late_push))
+  else fail("early and late event pushed in one cycle");
+
+  // The session hold covers every offered event
+  a_rxd_covers :
+  assert property (@(posedge clk) disable iff (rst)
+      ORDER_CHECKS && order_en && rxe_valid |-> rxd_valid && rxd_session == rxe_session)
+  else fail("receive event offered without its session held");
 
 endmodule
