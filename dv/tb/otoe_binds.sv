@@ -98,7 +98,8 @@ bind otoe_rtx_buf otoe_rtx_buf_chk #(
 ) u_chk (.*);
 
 bind otoe_rx_parse otoe_rx_parse_chk #(
-    .SESSIONS(SESSIONS)
+    .SESSIONS    (SESSIONS),
+    .ORDER_CHECKS(1'b1)
 ) u_parse_chk (
     .clk             (clk),
     .rst             (rst),
@@ -125,11 +126,18 @@ bind otoe_rx_parse otoe_rx_parse_chk #(
     .pv_beat         (u_cut.pv_beat_reg),
     .opt_done        (opt_done),
     .tcp_here        (ev_tcp_here),
-    .cand            (ev_cand)
+    .cand            (ev_cand),
+    .order_en        (1'b1),
+    .in_last         (in_fire && s_axis_rx_tlast),
+    .early_push      (early_fire),
+    .late_push       (ev_push),
+    .rxd_valid       (rxd_valid),
+    .rxd_session     (rxd_session)
 );
 
 bind otoe_rx_deliver otoe_rx_deliver_chk #(
-    .BUF_ROWS(BUF_ROWS)
+    .BUF_ROWS      (BUF_ROWS),
+    .VERDICT_CHECKS(1'b1)
 ) u_deliver_chk (
     .clk       (clk),
     .rst       (rst),
@@ -153,7 +161,18 @@ bind otoe_rx_deliver otoe_rx_deliver_chk #(
     .rows_init (rows_init_reg),
     .pref      (pref_reg),
     .skip      (skip_reg),
-    .rec_len   (rec_len_reg)
+    .rec_len   (rec_len_reg),
+    .verdict_en (1'b1),
+    .pfd_kind   (pfd_kind),
+    .pfd_tag    (rx_tag_reg),
+    .rxv_tag    (rxv_data[RXV_TAG+:RX_TAG_W]),
+    .vq_set     (vq_set),
+    .vq_set_slot(vq_set_slot),
+    .vq_put     (vq_put),
+    .vq_put_slot(fq_tail_reg),
+    .vq_pop     (vq_pop),
+    .vq_pop_slot(fq_head_reg),
+    .vq_valid   (vq_valid_reg)
 );
 
 bind otoe_sess_exec otoe_sess_exec_chk #(
