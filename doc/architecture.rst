@@ -553,11 +553,11 @@ Receive parser
 ~~~~~~~~~~~~~~
 
 ``otoe_rx_parse`` takes one beat a cycle and never backpressures the MAC. We
-realign the stream twice, once so that the IPv4 header starts in lane 0 and
-once so that the TCP header does (a 2- or 6-byte rotate, then a 4-byte one when
-the IPv4 header is an odd number of words), and parse each header from its
-aligned words. The TCP checksum is summed straight from the raw beats, since
-every 16-bit word of the segment starts at an even frame offset. The option
+realign the stream so that the IPv4 header starts in lane 0 (a 2- or 6-byte
+rotate) and parse it from its aligned words. The TCP header also starts at lane
+2 or 6, so its words are cut straight from the beats with the same two
+rotations. The TCP checksum and the frame length are summed on the input beat,
+so both are known one cycle after the last beat. The option
 parser (``otoe_rx_opt``) walks the option area eight bytes a cycle, one word
 behind the stream. The four-tuple CAM (``otoe_rx_cam``) is in flops, is written
 from the session configuration broadcast and compares the remote address a
@@ -567,9 +567,21 @@ A copy of the raw beats runs six cycles behind the parser and goes to rx deliver
 on ``pbw_*``. By the time a frame's payload reaches the cut (``otoe_rx_cut``) its
 CAM match and payload offset are known, so a matched segment restarts its frame
 at the first payload word, rotated so that payload byte 0 is in lane 0. Any
-other frame goes out whole. Eight cycles after the last beat every verdict is
-known, and the parser issues the frame descriptor ``pfd_*`` and, for a segment,
-its receive event.
+other frame goes out whole. A matched segment without payload is decided as soon as its checksums,
+options and match are known, and its receive event is queued then. This is two
+cycles from the last beat to ``rxe_valid`` when the options are none, or NOP,
+NOP and timestamps followed by up to three SACK blocks. Other option layouts
+take up to five cycles. Eight cycles after the last beat every other verdict is
+known, and the parser issues the frame descriptor ``pfd_*`` and, for a segment
+with payload, its receive event. A segment decided early still gets its
+descriptor then.
+
+Events reach the pipeline in frame order. A late event is queued ten cycles
+after its frame's last beat, and the next frame can be decided one cycle after
+its own last beat, so the parser holds an early event while the frame before it
+is matched and undecided. The 8-cycle spacing would delay that event anyway.
+``rxd_session`` names the oldest frame between match and acceptance, which is
+the next event to be offered.
 
 .. list-table::
    :header-rows: 1
@@ -580,8 +592,10 @@ its receive event.
      - 8
    * - raw copy behind the parser
      - 6 cycles
-   * - verdict after the last beat
-     - 8 cycles
+   * - receive event of a segment without payload, usual layouts
+     - 2 cycles after the last beat
+   * - verdict and descriptor
+     - 8 cycles after the last beat
    * - receive event queue (``otoe_rx_evq``)
      - 4 events, offered at least 8 cycles apart
    * - shortest frame accepted
@@ -609,9 +623,12 @@ records to the host DMA in arrival order. The payload buffer is one one-port RAM
 of 128-bit rows, and we pack two incoming words to a row so that the port has a
 free cycle for reads between any two writes. Every frame starts on a fresh row.
 At the frame's end it is kept (``pfd_stored``) if it fit and the frame queue has
-room, and otherwise its rows are given back at once. A TCP frame also takes a
-place in the order queue, which pairs the pipeline's verdicts, arriving in
-event order on ``rxv_*``, with the frames that kept payload.
+room, and otherwise its rows are given back at once. Verdicts come in any order and
+are paired with their frames by ``RXV_TAG``. rx deliver counts frame
+descriptors from reset to know each frame's tag, because rx parse sends one
+descriptor per frame. A verdict that arrives before its descriptor waits on its
+tag, and the verdict of a frame that kept no payload is dropped. A verdict must
+come back before the descriptor of the eighth frame after its own.
 
 .. list-table::
    :header-rows: 1
@@ -622,10 +639,10 @@ event order on ``rxv_*``, with the frames that kept payload.
      - 1,024 rows of 128 bits (16 KiB)
    * - frame queue
      - 32 frames
-   * - verdict order queue
-     - 16 segments
-   * - verdict queue
-     - 32 verdicts
+   * - verdicts waiting on a tag
+     - 8
+   * - verdict slot per queued frame
+     - 32
    * - row reads ahead of the aligner
      - 4
    * - framing state
