@@ -335,6 +335,7 @@ module otoe_rtx_buf_tb;
   longint cyc = 0;
   longint cycle_limit = 400000;
   bit result_shown = 0;
+  bit trace = 0;
 
   task automatic fail(string msg);
     if (errors == 0) first_error = $sformatf("cycle %0d: %s", cyc, msg);
@@ -376,6 +377,7 @@ module otoe_rtx_buf_tb;
     rbu_session = SID_W'(s);
     rbu_op = RBU_ACK;
     rbu_seq = ack;
+    if (trace) $display("[%0d] ACK session %0d to %0h", cyc, s, ack);
     model.m_ack(s, ack);
   endtask
 
@@ -386,6 +388,7 @@ module otoe_rtx_buf_tb;
     rbu_session = SID_W'(s);
     rbu_op = RBU_RELEASE;
     rbu_seq = $urandom;
+    if (trace) $display("[%0d] release session %0d", cyc, s);
     model.m_release(s);
   endtask
 
@@ -393,6 +396,7 @@ module otoe_rtx_buf_tb;
     lk_valid = 1;
     lk_session = SID_W'(s);
     lk_seq = x;
+    if (trace) $display("[%0d] hint session %0d seq %0h", cyc, s, x);
   endtask
 
   // Writer: reserved frames start in order, one streams at a time
@@ -422,6 +426,7 @@ module otoe_rtx_buf_tb;
     rsv_len = LEN_W'(len);
     model.m_reserve(s, len);
     wq.push_back(f);
+    if (trace) $display("[%0d] reserve session %0d, %0d bytes", cyc, s, len);
   endtask
 
   task automatic writer_word();
@@ -456,6 +461,7 @@ module otoe_rtx_buf_tb;
     end else begin
       model.pend_cells += (wcur.sent + 1) / 2;
     end
+    if (trace) $display("[%0d] end session %0d seq %0h, %s", cyc, s, wcur.seq, wcur.commit ? "commit" : "abort");
     wcur.end_cyc = cyc;
     wcur = null;
   endtask
@@ -479,6 +485,7 @@ module otoe_rtx_buf_tb;
           rsv_rel_session = SID_W'(f.session);
           rsv_rel_len = LEN_W'(f.len);
           model.m_unreserve(f.session, f.len);
+          if (trace) $display("[%0d] return reservation of session %0d, %0d bytes", cyc, f.session, f.len);
         end
         return;
       end
@@ -497,6 +504,8 @@ module otoe_rtx_buf_tb;
       cw_start_session = SID_W'(f.session);
       cw_start_seq = f.seq;
       cw_start_len = LEN_W'(f.len);
+      if (trace) $display("[%0d] start session %0d seq %0h, %0d bytes, %s after %0d words", cyc, f.session, f.seq, f.len,
+                          f.commit ? "commit" : "abort", f.stop);
       return;
     end
     if (wcur != null && cyc >= wcur.next_cyc) begin
@@ -559,8 +568,9 @@ module otoe_rtx_buf_tb;
   int last_rsp_lat;
   int last_data_lat;
 
+  // After an abort the next request waits for rr_req_ready to come back
   function automatic bit reader_idle();
-    return rd_state == RD_IDLE || rd_state == RD_DONE;
+    return (rd_state == RD_IDLE || rd_state == RD_DONE) && !rd_aborted;
   endfunction
 
   task automatic drive_request(int s, int unsigned x);
@@ -571,6 +581,7 @@ module otoe_rtx_buf_tb;
     rr_req_valid = 1;
     rr_req_session = SID_W'(s);
     rr_req_seq = x;
+    if (trace) $display("[%0d] read session %0d seq %0h", cyc, s, x);
     rd_state = RD_WAIT;
     rd_sess = s;
     rd_seq = x;
@@ -588,6 +599,7 @@ module otoe_rtx_buf_tb;
   task automatic drive_abort();
     rr_abort = 1;
     rd_aborted = 1;
+    if (trace) $display("[%0d] abort the read", cyc);
     rd_abort_cyc = cyc;
     rd_ready_back = 0;
     rd_state = RD_DONE;
@@ -613,6 +625,7 @@ module otoe_rtx_buf_tb;
       return;
     end
     last_rsp_lat = latency;
+    if (trace) $display("[%0d] response found %0d seq %0h len %0d, cells_avail %0d", cyc, rr_rsp_found, rr_rsp_seq, rr_rsp_len, cells_avail);
     if (latency < rsp_lat_min) rsp_lat_min = latency;
     if (latency > rsp_lat_max) rsp_lat_max = latency;
     rd_rsp_cyc = cyc;
@@ -647,7 +660,7 @@ module otoe_rtx_buf_tb;
         fail($sformatf("session %0d seq %0h: not found, expected segment %0h/%0d committed at cycle %0d", rd_sess, rd_seq,
                        rd_cand.seq, rd_cand.len, rd_cand.commit_cyc));
       end
-      if (!rd_strict) reads_either++;
+      if (rd_cand != null && !rd_strict) reads_either++;
       reads_missing++;
       rd_state = RD_DONE;
     end
@@ -751,7 +764,7 @@ module otoe_rtx_buf_tb;
     end else if (rr_data_valid && rr_data_ready) begin
       check_data();
     end
-    if (rd_aborted && !rd_ready_back) begin
+    if (rd_aborted && !rd_ready_back && cyc > rd_abort_cyc) begin
       if (rr_req_ready) rd_ready_back = 1;
       else if (cyc - rd_abort_cyc > 3) begin
         fail("rr_req_ready did not return within 3 cycles of rr_abort");
@@ -804,7 +817,12 @@ module otoe_rtx_buf_tb;
       cyc++;
       if (cyc > cycle_limit) begin
         result_shown = 1;
-        $display("FAIL %s: watchdog at cycle %0d", test_name, cyc);
+        $display("FAIL %s: watchdog at cycle %0d, %0d errors before it", test_name, cyc, errors);
+        $fatal(1);
+      end
+      if (errors >= 50) begin
+        result_shown = 1;
+        $display("FAIL %s: %s (stopped after %0d errors)", test_name, first_error, errors);
         $fatal(1);
       end
       model.now = cyc;
@@ -915,7 +933,7 @@ module otoe_rtx_buf_tb;
   endtask
 
   // Random traffic
-  int ack_pct = 6;
+  int ack_pct = 3;
   int release_permille = 1;
   int read_pct = 25;
   int hint_pct = 30;
@@ -987,15 +1005,15 @@ module otoe_rtx_buf_tb;
       int kind = urange(0, 99);
       int unsigned x;
       s = urange(0, SESSIONS - 1);
-      if (kind < 55 && model.live_segs[s].size() > 0) begin
+      if (kind < 65 && model.live_segs[s].size() > 0) begin
         int k = urange(0, 3) == 0 ? 0 : urange(0, model.live_segs[s].size() - 1);
         rtx_seg seg = model.live_segs[s][k];
         x = seg.seq + (urange(0, 1) ? 0 : $urandom % seg.len);
-      end else if (kind < 65 && stale_seqs[s].size() > 0) begin
+      end else if (kind < 70 && stale_seqs[s].size() > 0) begin
         x = stale_seqs[s][urange(0, stale_seqs[s].size() - 1)];
-      end else if (kind < 75) begin
+      end else if (kind < 78) begin
         x = model.una[s] - 1 - $urandom % 5000;
-      end else if (kind < 85) begin
+      end else if (kind < 88) begin
         x = model.nsq[s] + $urandom % 70000;
       end else begin
         x = model.una[s] + $urandom % (model.nsq[s] - model.una[s] + 1);
@@ -1140,9 +1158,10 @@ module otoe_rtx_buf_tb;
     int unsigned seq_a;
     int unsigned seq_b;
     int unsigned seq_c;
+    int frames = CELLS / 2 < 128 ? CELLS / 2 : 128;
     configure(1);
     w_fixed = 1;
-    for (int i = 0; i < CELLS / 2; i++) write_now(2 % SESSIONS, 100, 1);
+    for (int i = 0; i < frames; i++) write_now(2 % SESSIONS, 64 * (CELLS / frames), 1);
     wait_writer();
     release_now(2 % SESSIONS);
     settle(0);
@@ -1578,7 +1597,7 @@ module otoe_rtx_buf_tb;
     int guard = 0;
     configure(2);
     w_fixed = 1;
-    while (room_of(0) > 0 && guard < 2 * SESSION_ENTRIES) begin
+    while (room_of(0) > 0 && guard < 2 * SESSION_ENTRIES && errors == 0) begin
       if (count == SESSION_ENTRIES - 1) begin
         // One frame reserved and not ended takes the last entry
         reserve_frame(0, 4, 1, 0, 1);
@@ -1603,7 +1622,7 @@ module otoe_rtx_buf_tb;
     settle(0);
     if (room_of(0) == 0) fail("room still zero after the oldest row was retired");
     count = 0;
-    while (room_of(0) > 0 && count < 2 * GROUP_SEGS) begin
+    while (room_of(0) > 0 && count < 2 * GROUP_SEGS && errors == 0) begin
       write_now(0, 4, 1);
       wait_writer();
       next_cycle();
@@ -1622,12 +1641,13 @@ module otoe_rtx_buf_tb;
     int cycles = 20000;
     string test;
     if (!$value$plusargs("test=%s", test)) test = "random";
+    trace = $test$plusargs("trace");
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cycles=%d", cycles));
     void'($urandom(seed));
     test_name = $sformatf("rtx_buf_%s_s%0d_c%0d", test, SESSIONS, CELLS);
     if (test == "random") cycle_limit = cycles + 200000;
-    else cycle_limit = 600000;
+    else cycle_limit = 300000;
     init_done = 0;
     clear_inputs();
     rr_data_ready = 0;

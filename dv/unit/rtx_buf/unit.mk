@@ -4,8 +4,10 @@ RTX_BUF_DIR   := $(BUILD)/unit/rtx_buf
 RTX_BUF_RTL   := rtl/otoe_rtx_buf.v rtl/otoe_rtx_fifo.v rtl/otoe_rtx_index.v rtl/otoe_rtx_reader.v \
                  rtl/otoe_rtx_walker.v rtl/otoe_ram_sp.v rtl/otoe_ram_1r1w.v rtl/otoe_rtx_buf_chk.sv
 RTX_BUF_TB    := dv/unit/rtx_buf/otoe_rtx_buf_tb.sv
+# The testbench dominates the C++ build, and the runs are short, so it is compiled without optimization
 RTX_BUF_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
-                 --x-assign unique --x-initial unique -j 2 --top-module otoe_rtx_buf_tb
+                 --x-assign unique --x-initial unique -j 2 --top-module otoe_rtx_buf_tb \
+                 --output-split 3000 -MAKEFLAGS OPT_FAST=-O0
 # Sizes: formal, layout and full
 RTX_BUF_SIZES := s4_c16:4:16 s8_c256:8:256 s64_c2048:64:2048
 # Runs: size, test, seed, cycles
