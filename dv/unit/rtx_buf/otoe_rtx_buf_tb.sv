@@ -459,7 +459,7 @@ module otoe_rtx_buf_tb;
       model.m_enter(seg);
       model.nsq[s] = wcur.seq + wcur.len;
     end else begin
-      model.pend_cells += (wcur.sent + 1) / 2;
+      model.pend_cells += model.cells_for(wcur.len);
     end
     if (trace) $display("[%0d] end session %0d seq %0h, %s", cyc, s, wcur.seq, wcur.commit ? "commit" : "abort");
     wcur.end_cyc = cyc;
@@ -485,6 +485,7 @@ module otoe_rtx_buf_tb;
           rsv_rel_session = SID_W'(f.session);
           rsv_rel_len = LEN_W'(f.len);
           model.m_unreserve(f.session, f.len);
+          model.pend_cells += model.cells_for(f.len);
           if (trace) $display("[%0d] return reservation of session %0d, %0d bytes", cyc, f.session, f.len);
         end
         return;
