@@ -65,6 +65,7 @@ class rtx_model #(
   int pend_cells = 0;
   int claim_total = 0;
   longint now = 0;
+  int version = 0;
 
   function new();
     for (int s = 0; s < SESSIONS; s++) begin
@@ -123,18 +124,21 @@ class rtx_model #(
 
   // Model events
   task m_reserve(int s, int len);
+    version++;
     rsv_cells[s] += cells_for(len);
     rsv_frames[s]++;
     claim_total += cells_for(len);
   endtask
 
   task m_unreserve(int s, int len);
+    version++;
     rsv_cells[s] -= cells_for(len);
     rsv_frames[s]--;
     claim_total -= cells_for(len);
   endtask
 
   task m_remove(rtx_seg seg);
+    version++;
     seg.removed_cyc = now;
     live_cells[seg.session] -= seg.cells;
     claim_total -= seg.cells;
@@ -146,6 +150,7 @@ class rtx_model #(
   task m_enter(rtx_seg seg);
     int s = seg.session;
     int n = groups[s].size();
+    version++;
     if (n == 0 || groups[s][n-1].count == GROUP_SEGS) begin
       rtx_group g = new;
       g.count = 0;
@@ -166,6 +171,7 @@ class rtx_model #(
   endtask
 
   task m_ack(int s, int unsigned ack);
+    version++;
     una[s] = ack;
     for (int i = 0; i < live_segs[s].size(); i++) begin
       rtx_seg seg = live_segs[s][i];
@@ -180,6 +186,7 @@ class rtx_model #(
   endtask
 
   task m_release(int s);
+    version++;
     foreach (live_segs[s][i]) m_remove(live_segs[s][i]);
     live_segs[s].delete();
     groups[s].delete();
@@ -709,11 +716,19 @@ module otoe_rtx_buf_tb;
   // Cell accounting with the walker's progress unknown, exact once it settles
   bit acct_on = 0;
 
+  int seen_version = -1;
+  logic [SESSIONS*CCNT_W-1:0] seen_room;
+
   task automatic check_accounting();
     int used = CELLS - int'(cells_avail);
     if (!acct_on) return;
     if (used < model.claim_total) fail($sformatf("cells_avail %0d, at most %0d cells may be free", cells_avail, CELLS - model.claim_total));
     if (used > model.claim_total + model.pend_cells) fail($sformatf("cells_avail %0d, at least %0d cells must be free", cells_avail, CELLS - model.claim_total - model.pend_cells));
+
+    // Rooms again only when the model or the rooms moved
+    if (model.version == seen_version && cells_room == seen_room) return;
+    seen_version = model.version;
+    seen_room = cells_room;
     for (int s = 0; s < SESSIONS; s++) begin
       int room = room_of(s);
       if (room > model.room_limit(s)) fail($sformatf("session %0d room %0d above its limit %0d", s, room, model.room_limit(s)));
@@ -733,6 +748,9 @@ module otoe_rtx_buf_tb;
   endtask
 
   int row_fill[3] = '{5, 16, 17};
+
+  // Cells per frame when a test fills the buffer, so that the full size stays quick
+  localparam int FILL_CELLS = CELLS >= 1024 ? 12 : 4;
   int dr15_probe[4] = '{1, 128, 250, 256};
 
   // Clock and phases
@@ -1039,6 +1057,7 @@ module otoe_rtx_buf_tb;
   task automatic configure_session(int s, int q);
     next_cycle();
     model.quota[s] = q;
+    model.version++;
     scfg_valid = 1;
     scfg_session = SID_W'(s);
     scfg_data = '0;
@@ -1103,7 +1122,7 @@ module otoe_rtx_buf_tb;
     int count = 0;
     ready_pct = 100;
     while (int'(cells_avail) > 0 && guard < CELLS * 4) begin
-      int c = urange(1, 4);
+      int c = urange(1, FILL_CELLS);
       int len;
       if (c > int'(cells_avail)) c = int'(cells_avail);
       len = urange(64 * (c - 1) + 1, 64 * c);
@@ -1418,7 +1437,7 @@ module otoe_rtx_buf_tb;
     if (CELLS - int'(cells_avail) != model.claim_total + pinned_cells)
       fail($sformatf("held read: cells_avail %0d, expected %0d with the segment pinned", cells_avail, CELLS - model.claim_total - pinned_cells));
     while (int'(cells_avail) > 0) begin
-      int c = int'(cells_avail) > 4 ? 4 : int'(cells_avail);
+      int c = int'(cells_avail) > FILL_CELLS ? FILL_CELLS : int'(cells_avail);
       if (!can_reserve(other, 64 * c)) break;
       reserve_frame(other, 64 * c, 1, 0, 0);
       wait_writer();
