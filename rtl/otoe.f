@@ -16,6 +16,9 @@ rtl/otoe_ram_sp.v
 rtl/otoe_regs.v
 rtl/otoe_rtx_buf.v
 rtl/otoe_rtx_fifo.v
+rtl/otoe_rtx_index.v
+rtl/otoe_rtx_reader.v
+rtl/otoe_rtx_walker.v
 rtl/otoe_rx_cam.v
 rtl/otoe_rx_cut.v
 rtl/otoe_rx_deliver.v

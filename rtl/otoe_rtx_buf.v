@@ -1,11 +1,10 @@
 // Retransmission buffer
 //
 // Payload sits in 64-byte cells of two 256-bit words, and a metadata row per cell holds its next
-// cell and, on a segment's head cell, the segment descriptor, its last cell and the next segment.
-// Output-stage writes are queued and stored as they come, a commit appends the frame as one
-// segment at its session's tail, and a walker retires acknowledged or released segments onto the
-// free list behind the head pointer. One sequencer owns the metadata port, so that a pop, an append
-// and a retire are each atomic, and the reader walks a segment at a time from the session's head.
+// cell and, on a segment's head cell, the descriptor. Output-stage writes are queued and stored as
+// they come, and a commit writes the descriptor and enters the segment in the index, where reads
+// find it with a fixed number of RAM reads. This module holds the writer, the cell free list, the
+// metadata port and the cell accounting, and the walker alone retires committed segments.
 module otoe_rtx_buf #(
     parameter SESSIONS = 64,
     parameter CELLS    = 2048
@@ -69,15 +68,21 @@ module otoe_rtx_buf #(
   localparam ACC_W = (CCNT_W > FC_W ? CCNT_W : FC_W) + 2;
   localparam ROOM_W = (CCNT_W > QUOTA_W ? CCNT_W : QUOTA_W) + 1;
   localparam [ROOM_W-1:0] ROOM_MAX = (1 << CCNT_W) - 1;
+  localparam KEY_W = 18;
+  localparam LTAG_W = 2;
+  localparam GROUPS = CELLS / 16 + 2 * SESSIONS;
+  localparam GID_W = $clog2(GROUPS);
+  localparam ENT_W = 10;
+  localparam [ENT_W-1:0] ENTRIES = 256;
 
   // Metadata row
   localparam M_NEXT = 0;
-  localparam M_SEGN = M_NEXT + CID_W;
-  localparam M_LAST = M_SEGN + CID_W;
+  localparam M_LAST = M_NEXT + CID_W;
   localparam M_SEQ = M_LAST + CID_W;
   localparam M_LEN = M_SEQ + SEQ_W;
   localparam M_SUM = M_LEN + LEN_W;
-  localparam M_GEN = M_SUM + 16;
+  localparam M_SESSION = M_SUM + 16;
+  localparam M_GEN = M_SESSION + SID_W;
   localparam META_W = M_GEN + GEN_W;
 
   // Frame control queue entry, a start or an end
@@ -102,22 +107,10 @@ module otoe_rtx_buf #(
   localparam Q_LAST = Q_SECOND + CID_W;
   localparam Q_CELLS = Q_LAST + CID_W;
   localparam Q_COMMIT = Q_CELLS + FC_W;
-  localparam CQ_W = Q_COMMIT + 1;
+  localparam Q_FRAME = Q_COMMIT + 1;
+  localparam CQ_W = Q_FRAME + 1;
 
-  // Sequencer states
-  localparam EN_IDLE = 3'd0;
-  localparam EN_POP = 3'd1;
-  localparam EN_CMT_CAP = 3'd2;
-  localparam EN_CMT_WR = 3'd3;
-  localparam EN_WALK_CAP = 3'd4;
-  localparam EN_WALK_DEC = 3'd5;
-
-  // Reader states
-  localparam RD_IDLE = 3'd0;
-  localparam RD_LOOK = 3'd1;
-  localparam RD_CAP = 3'd2;
-  localparam RD_DEC = 3'd3;
-  localparam RD_DATA = 3'd4;
+  localparam OP_COMMIT = 2'd0;
 
   input wire clk;
   input wire rst;
@@ -154,12 +147,10 @@ module otoe_rtx_buf #(
   input wire [RBU_W-1:0] rbu_op;
   input wire [SEQ_W-1:0] rbu_seq;
 
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire lk_valid;
   input wire [SID_W-1:0] lk_session;
   input wire [SEQ_W-1:0] lk_seq;
   input wire rr_abort;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire rr_stale;
   input wire rr_req_valid;
   output wire rr_req_ready;
@@ -197,13 +188,8 @@ module otoe_rtx_buf #(
     end
   endfunction
 
-  // Per-session state
-  reg  [  SESSIONS*CID_W-1:0] head_reg;
-  reg  [  SESSIONS*CID_W-1:0] head_next;
-  reg  [  SESSIONS*CID_W-1:0] tail_reg;
-  reg  [  SESSIONS*CID_W-1:0] tail_next;
-  reg  [        SESSIONS-1:0] chain_reg;
-  reg  [        SESSIONS-1:0] chain_next;
+  // Per-session state. snd_una and the generation stay in flops because the reader, the walker
+  // and the commit path each check them in the same cycle.
   reg  [  SESSIONS*GEN_W-1:0] gen_reg;
   reg  [  SESSIONS*GEN_W-1:0] gen_next;
   reg  [  SESSIONS*SEQ_W-1:0] ack_reg;
@@ -212,12 +198,19 @@ module otoe_rtx_buf #(
   reg  [        SESSIONS-1:0] acked_next;
   reg  [        SESSIONS-1:0] work_reg;
   reg  [        SESSIONS-1:0] work_next;
+  reg  [        SESSIONS-1:0] work_set;
   reg  [ SESSIONS*CCNT_W-1:0] load_reg;
   reg  [ SESSIONS*CCNT_W-1:0] load_next;
   reg  [SESSIONS*QUOTA_W-1:0] quota_reg;
   reg  [SESSIONS*QUOTA_W-1:0] quota_next;
   reg  [ SESSIONS*CCNT_W-1:0] room_reg;
   reg  [ SESSIONS*CCNT_W-1:0] room_next;
+  reg  [  SESSIONS*ENT_W-1:0] slots_reg;
+  reg  [  SESSIONS*ENT_W-1:0] slots_next;
+  reg  [  SESSIONS*ENT_W-1:0] frames_reg;
+  reg  [  SESSIONS*ENT_W-1:0] frames_next;
+  reg  [        SESSIONS-1:0] split_reg;
+  reg  [        SESSIONS-1:0] split_next;
 
   // Free cells
   reg  [          CCNT_W-1:0] avail_reg;
@@ -234,6 +227,7 @@ module otoe_rtx_buf #(
   reg  [           CID_W-1:0] spare_next;
   reg                         spare_valid_reg;
   reg                         spare_valid_next;
+  reg                         pop_d1_reg;
 
   // Frame being written
   reg  [          WCNT_W-1:0] in_words_reg;
@@ -267,83 +261,9 @@ module otoe_rtx_buf #(
   reg  [           CID_W-1:0] link_to_reg;
   reg  [           CID_W-1:0] link_to_next;
 
-  // Sequencer
-  reg  [                 2:0] en_state_reg;
-  reg  [                 2:0] en_state_next;
-  reg  [          META_W-1:0] cmt_row_reg;
-  reg  [          META_W-1:0] cmt_row_next;
-  reg  [           CID_W-1:0] cmt_tail_reg;
-  reg  [           CID_W-1:0] cmt_tail_next;
-  reg  [           SID_W-1:0] walk_sess_reg;
-  reg  [           SID_W-1:0] walk_sess_next;
-  reg  [           SEQ_W-1:0] walk_end_reg;
-  reg  [           SEQ_W-1:0] walk_end_next;
-  reg  [           CID_W-1:0] walk_last_reg;
-  reg  [           CID_W-1:0] walk_last_next;
-  reg  [           CID_W-1:0] walk_segn_reg;
-  reg  [           CID_W-1:0] walk_segn_next;
-  reg  [           GEN_W-1:0] walk_gen_reg;
-  reg  [           GEN_W-1:0] walk_gen_next;
-  reg  [            FC_W-1:0] walk_cells_reg;
-  reg  [            FC_W-1:0] walk_cells_next;
-  reg  [           SID_W-1:0] pick_reg;
-  reg  [           SID_W-1:0] pick_next;
-  reg                         pick_valid_reg;
-  reg                         pick_valid_next;
-  reg  [           SID_W-1:0] pick_last_reg;
-  reg  [           SID_W-1:0] pick_last_next;
-
-  // Reader
-  reg  [                 2:0] rd_state_reg;
-  reg  [                 2:0] rd_state_next;
-  reg  [           SID_W-1:0] rd_session_reg;
-  reg  [           SID_W-1:0] rd_session_next;
-  reg  [           SEQ_W-1:0] rd_seq_reg;
-  reg  [           SEQ_W-1:0] rd_seq_next;
-  reg                         rd_first_reg;
-  reg                         rd_first_next;
-  reg  [           CID_W-1:0] rd_seg_reg;
-  reg  [           CID_W-1:0] rd_seg_next;
-  reg  [           SEQ_W-1:0] rd_off_reg;
-  reg  [           SEQ_W-1:0] rd_off_next;
-  reg  [           SEQ_W-1:0] rd_end_reg;
-  reg  [           SEQ_W-1:0] rd_end_next;
-  reg  [           SEQ_W-1:0] rd_dseq_reg;
-  reg  [           SEQ_W-1:0] rd_dseq_next;
-  reg  [           LEN_W-1:0] rd_dlen_reg;
-  reg  [           LEN_W-1:0] rd_dlen_next;
-  reg  [                15:0] rd_dsum_reg;
-  reg  [                15:0] rd_dsum_next;
-  reg  [           GEN_W-1:0] rd_dgen_reg;
-  reg  [           GEN_W-1:0] rd_dgen_next;
-  reg  [           CID_W-1:0] rd_dsegn_reg;
-  reg  [           CID_W-1:0] rd_dsegn_next;
-  reg  [           CID_W-1:0] rd_cell_reg;
-  reg  [           CID_W-1:0] rd_cell_next;
-  reg                         rd_wsel_reg;
-  reg                         rd_wsel_next;
-  reg  [          WCNT_W-1:0] rd_left_reg;
-  reg  [          WCNT_W-1:0] rd_left_next;
-  reg  [           CID_W-1:0] rd_nxt_reg;
-  reg  [           CID_W-1:0] rd_nxt_next;
-  reg                         rd_nxt_ok_reg;
-  reg                         rd_nxt_ok_next;
-  reg                         rd_nxt_wait_reg;
-  reg                         rd_nxt_wait_next;
-  reg                         issue_d1_reg;
-  reg                         issue_d1_next;
-  reg                         issue_last_d1_reg;
-  reg                         issue_last_d1_next;
-  reg                         rsp_valid_reg;
-  reg                         rsp_valid_next;
-  reg                         rsp_found_reg;
-  reg                         rsp_found_next;
-  reg  [           SEQ_W-1:0] rsp_seq_reg;
-  reg  [           SEQ_W-1:0] rsp_seq_next;
-  reg  [           LEN_W-1:0] rsp_len_reg;
-  reg  [           LEN_W-1:0] rsp_len_next;
-  reg  [                15:0] rsp_sum_reg;
-  reg  [                15:0] rsp_sum_next;
+  // Commit path
+  reg                         cm_desc_done_reg;
+  reg                         cm_desc_done_next;
 
   // Queue levels, handshakes and events that only the checker watches
   /* verilator lint_off UNUSEDSIGNAL */
@@ -352,12 +272,17 @@ module otoe_rtx_buf #(
   wire [                 1:0] cq_level;
   wire                        ctl_in_ready;
   wire                        word_in_ready;
-  wire                        out_in_ready;
   reg                         do_start;
-  reg                         append_valid;
-  reg                         retire_valid;
   reg  [           ACC_W-1:0] avail_sum;
   reg  [           ACC_W-1:0] rsv_sum;
+  reg  [         ENT_W+1-1:0] entry_sum;
+  wire                        grp_alloc_valid;
+  wire [           GID_W-1:0] grp_alloc_id;
+  wire                        grp_free_valid;
+  wire [           GID_W-1:0] grp_free_id;
+  wire                        grp_starved;
+  wire                        ring_full;
+  wire                        op_empty;
   wire [           ACC_W-1:0] splice_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -376,8 +301,6 @@ module otoe_rtx_buf #(
   wire                        cq_valid;
   wire [            CQ_W-1:0] cq_data;
   reg                         cq_pop;
-  wire [                 1:0] out_level;
-  wire [         WORD256_W:0] out_data;
 
   // RAM ports
   reg                         meta_en;
@@ -391,27 +314,79 @@ module otoe_rtx_buf #(
   reg  [       WORD256_W-1:0] cell_wdata;
   wire [       WORD256_W-1:0] cell_rdata;
 
-  // Events shared between the writer, sequencer and counters
+  // Writer events
   reg                         do_word;
   reg                         do_alloc;
   reg                         do_end;
   reg  [            FC_W-1:0] end_rem;
+
+  // Metadata port requests and grants
+  reg                         pop_req;
+  reg                         pop_grant;
+  reg                         desc_wr_req;
+  reg                         desc_wr_grant;
+  reg                         drop_req;
+  reg                         drop_grant;
+  reg                         next_grant;
+  reg                         walk_desc_grant;
+  reg                         walk_splice_grant;
+
+  // Splice of a chain onto the free list
   reg                         splice_valid;
   reg  [           SID_W-1:0] splice_session;
   reg  [           CID_W-1:0] splice_first;
   reg  [           CID_W-1:0] splice_last;
   reg  [            FC_W-1:0] splice_cells;
-  reg                         work_clear;
-  reg  [           SID_W-1:0] work_clear_session;
-  reg                         rd_meta_req;
-  reg  [           CID_W-1:0] rd_meta_addr;
-  reg                         rd_meta_grant;
-  reg                         pop_grant;
-  reg                         rd_issue;
+
+  // Index
+  wire                        lk_req_valid;
+  wire [          LTAG_W-1:0] lk_req_tag;
+  wire [           SID_W-1:0] lk_req_session;
+  wire [           KEY_W-1:0] lk_req_key;
+  wire                        lk_meta_valid;
+  wire [           CID_W-1:0] lk_meta_cell;
+  wire                        lk_out_valid;
+  wire [          LTAG_W-1:0] lk_out_tag;
+  wire                        lk_out_hit;
+  wire [           CID_W-1:0] lk_out_cell;
+  reg                         op_valid;
+  wire                        op_ready;
+  reg  [                 1:0] op_kind;
+  reg  [           SID_W-1:0] op_session;
+  wire                        op_done;
+  wire [           CID_W-1:0] op_head;
+  wire                        commit_done;
+  wire [           SID_W-1:0] commit_session;
+  wire [           GEN_W-1:0] commit_gen;
+  wire [                 4:0] commit_slots;
+  wire                        slot_rel_valid;
+  wire [           SID_W-1:0] slot_rel_session;
+  wire [                 4:0] slot_rel_count;
+  reg                         cm_op_valid;
+
+  // Walker
+  wire                        walk_op_valid;
+  wire [                 1:0] walk_op_kind;
+  wire [           SID_W-1:0] walk_op_session;
+  wire                        work_clear;
+  wire [           SID_W-1:0] work_clear_session;
+  wire                        walk_desc_req;
+  wire [           CID_W-1:0] walk_desc_addr;
+  wire                        walk_splice_req;
+  wire [           CID_W-1:0] walk_splice_first;
+  wire [           CID_W-1:0] walk_splice_last;
+  wire [            FC_W-1:0] walk_splice_cells;
+
+  // Reader
+  wire                        next_req;
+  wire [           CID_W-1:0] next_addr;
+  wire                        rd_issue;
+  wire [             CID_W:0] rd_cell_addr;
+  wire                        pin_valid;
+  wire [           CID_W-1:0] pin_cell;
 
   wire [            FC_W-1:0] rsv_cells = cells_of(rsv_len);
   wire [            FC_W-1:0] rel_cells = cells_of(rsv_rel_len);
-  wire                        rd_busy = rd_state_reg != RD_IDLE;
 
   // Frame control and word queues
   assign ctl_in_valid = cw_start_valid || cw_end_valid;
@@ -436,6 +411,7 @@ module otoe_rtx_buf #(
   ) u_ctl_fifo (
       .clk    (clk),
       .rst    (rst),
+      .flush  (1'b0),
       .s_valid(ctl_in_valid),
       .s_ready(ctl_in_ready),
       .s_data (ctl_in_data),
@@ -451,6 +427,7 @@ module otoe_rtx_buf #(
   ) u_word_fifo (
       .clk    (clk),
       .rst    (rst),
+      .flush  (1'b0),
       .s_valid(cw_word_valid),
       .s_ready(word_in_ready),
       .s_data (cw_word_data),
@@ -466,6 +443,7 @@ module otoe_rtx_buf #(
   ) u_commit_fifo (
       .clk    (clk),
       .rst    (rst),
+      .flush  (1'b0),
       .s_valid(cq_push),
       .s_ready(cq_in_ready),
       .s_data (cq_in_data),
@@ -560,6 +538,7 @@ module otoe_rtx_buf #(
         cq_in_data[Q_LAST+:CID_W]    = wf_prev_reg;
         cq_in_data[Q_CELLS+:FC_W]    = wf_alloc_reg;
         cq_in_data[Q_COMMIT]         = ctl_data[C_COMMIT];
+        cq_in_data[Q_FRAME]          = wf_rsv_reg != {FC_W{1'b0}};
       end
     end else if (word_valid) begin
       if (wf_words_reg[0]) begin
@@ -592,23 +571,17 @@ module otoe_rtx_buf #(
     // Reader takes the cell port when the writer leaves it
     if (!do_word && rd_issue) begin
       cell_en   = 1'b1;
-      cell_addr = {rd_cell_reg, rd_wsel_reg};
+      cell_addr = rd_cell_addr;
     end
   end
 
-  // Metadata sequencer
+  // Commit path: a dropped frame goes back to the free list, a committed one has its descriptor
+  // written ahead of its index entry, so that a lookup never finds an entry without one
   wire [SID_W-1:0] cq_session = cq_data[Q_SESSION+:SID_W];
-  wire [CID_W-1:0] cq_first = cq_data[Q_FIRST+:CID_W];
   wire [FC_W-1:0] cq_cells = cq_data[Q_CELLS+:FC_W];
   wire cq_stale = cq_data[Q_GEN+:GEN_W] != gen_reg[cq_session*GEN_W+:GEN_W];
-  wire pop_req = !spare_valid_reg && never_used_reg == CELLS[CCNT_W-1:0] &&
-      free_cnt_reg != {CCNT_W{1'b0}};
-  wire walk_ok = pick_valid_reg && work_reg[pick_reg] && !(rd_busy && rd_session_reg == pick_reg);
-  wire [SEQ_W-1:0] walk_ack = ack_reg[walk_sess_reg*SEQ_W+:SEQ_W];
-  wire [SEQ_W-1:0] walk_gap = walk_ack - walk_end_reg;
-  wire walk_retire = walk_gen_reg != gen_reg[walk_sess_reg*GEN_W+:GEN_W] ||
-      (acked_reg[walk_sess_reg] && !walk_gap[SEQ_W-1]);
-  wire [CID_W-1:0] walk_head = head_reg[walk_sess_reg*CID_W+:CID_W];
+  wire cq_empty = cq_cells == {FC_W{1'b0}};
+  wire cq_drop = !cq_data[Q_COMMIT] || cq_stale;
 
   reg [META_W-1:0] desc_row;
 
@@ -619,45 +592,72 @@ module otoe_rtx_buf #(
     desc_row[M_SEQ+:SEQ_W] = cq_data[Q_SEQ+:SEQ_W];
     desc_row[M_LEN+:LEN_W] = cq_data[Q_LEN+:LEN_W];
     desc_row[M_SUM+:16] = cq_data[Q_SUM+:16];
+    desc_row[M_SESSION+:SID_W] = cq_session;
     desc_row[M_GEN+:GEN_W] = cq_data[Q_GEN+:GEN_W];
   end
 
   always @* begin
-    en_state_next      = en_state_reg;
-    cmt_row_next       = cmt_row_reg;
-    cmt_tail_next      = cmt_tail_reg;
-    walk_sess_next     = walk_sess_reg;
-    walk_end_next      = walk_end_reg;
-    walk_last_next     = walk_last_reg;
-    walk_segn_next     = walk_segn_reg;
-    walk_gen_next      = walk_gen_reg;
-    walk_cells_next    = walk_cells_reg;
-    head_next          = head_reg;
-    tail_next          = tail_reg;
-    chain_next         = chain_reg;
-    free_head_next     = free_head_reg;
-    spare_next         = spare_reg;
-    spare_valid_next   = spare_valid_reg;
-    never_used_next    = never_used_reg;
-    link_valid_next    = link_valid_reg;
-    link_from_next     = link_from_reg;
-    link_to_next       = link_to_reg;
-    meta_en            = 1'b0;
-    meta_we            = 1'b0;
-    meta_addr          = free_head_reg;
-    meta_wdata         = desc_row;
-    cq_pop             = 1'b0;
-    splice_valid       = 1'b0;
-    splice_session     = cq_session;
-    splice_first       = cq_first;
-    splice_last        = cq_data[Q_LAST+:CID_W];
-    splice_cells       = cq_cells;
-    append_valid       = 1'b0;
-    retire_valid       = 1'b0;
-    work_clear         = 1'b0;
-    work_clear_session = pick_reg;
-    rd_meta_grant      = 1'b0;
-    pop_grant          = 1'b0;
+    cm_desc_done_next = cm_desc_done_reg;
+    cq_pop            = 1'b0;
+    desc_wr_req       = 1'b0;
+    drop_req          = 1'b0;
+    cm_op_valid       = 1'b0;
+
+    if (cq_valid) begin
+      if (cm_desc_done_reg) begin
+        cm_op_valid = 1'b1;
+        if (op_ready) begin
+          cq_pop            = 1'b1;
+          cm_desc_done_next = 1'b0;
+        end
+      end else if (cq_empty) begin
+        cq_pop = 1'b1;
+      end else if (cq_drop) begin
+        drop_req = 1'b1;
+        cq_pop   = drop_grant;
+      end else begin
+        desc_wr_req       = 1'b1;
+        cm_desc_done_next = desc_wr_grant;
+      end
+    end
+  end
+
+  // Index operations, commits first
+  always @* begin
+    op_valid   = cm_op_valid || walk_op_valid;
+    op_kind    = cm_op_valid ? OP_COMMIT : walk_op_kind;
+    op_session = cm_op_valid ? cq_session : walk_op_session;
+  end
+
+  wire walk_op_ready = op_ready && !cm_op_valid;
+
+  // Metadata port: lookups first, then the reader's next-cell reads, the free list, the writer's
+  // links, the commit path and the walker
+  always @* begin
+    spare_next       = spare_reg;
+    spare_valid_next = spare_valid_reg;
+    never_used_next  = never_used_reg;
+    free_head_next   = free_head_reg;
+    link_valid_next  = link_valid_reg;
+    link_from_next   = link_from_reg;
+    link_to_next     = link_to_reg;
+    meta_en          = 1'b0;
+    meta_we          = 1'b0;
+    meta_addr        = free_head_reg;
+    meta_wdata       = desc_row;
+    pop_grant        = 1'b0;
+    desc_wr_grant    = 1'b0;
+    drop_grant       = 1'b0;
+    next_grant       = 1'b0;
+    walk_desc_grant  = 1'b0;
+    walk_splice_grant = 1'b0;
+    splice_valid     = 1'b0;
+    splice_session   = cq_session;
+    splice_first     = cq_data[Q_FIRST+:CID_W];
+    splice_last      = cq_data[Q_LAST+:CID_W];
+    splice_cells     = cq_cells;
+    pop_req          = !spare_valid_reg && never_used_reg == CELLS[CCNT_W-1:0] &&
+        free_cnt_reg != {CCNT_W{1'b0}} && !pop_d1_reg;
 
     // Spare cell from the never-used range
     if (do_alloc) begin
@@ -675,120 +675,52 @@ module otoe_rtx_buf #(
       link_to_next    = spare_reg;
     end
 
-    case (en_state_reg)
-      // Reads first, since a retransmission waits on them
-      EN_IDLE: begin
-        if (rd_meta_req) begin
-          meta_en       = 1'b1;
-          meta_addr     = rd_meta_addr;
-          rd_meta_grant = 1'b1;
-        end else if (pop_req) begin
-          pop_grant        = 1'b1;
-          meta_en          = 1'b1;
-          meta_addr        = free_head_reg;
-          spare_next       = free_head_reg;
-          spare_valid_next = 1'b1;
-          en_state_next    = EN_POP;
-        end else if (link_valid_reg) begin
-          meta_en                   = 1'b1;
-          meta_we                   = 1'b1;
-          meta_addr                 = link_from_reg;
-          meta_wdata                = {META_W{1'b0}};
-          meta_wdata[M_NEXT+:CID_W] = link_to_reg;
-          link_valid_next           = 1'b0;
-        end else if (cq_valid) begin
-          if (cq_cells == {FC_W{1'b0}}) begin
-            cq_pop = 1'b1;
-          end else if (!cq_data[Q_COMMIT] || cq_stale) begin
-            cq_pop       = 1'b1;
-            splice_valid = 1'b1;
-          end else if (!chain_reg[cq_session]) begin
-            meta_en                            = 1'b1;
-            meta_we                            = 1'b1;
-            meta_addr                          = cq_first;
-            meta_wdata                         = desc_row;
-            cq_pop                             = 1'b1;
-            append_valid                       = 1'b1;
-            head_next[cq_session*CID_W+:CID_W] = cq_first;
-            tail_next[cq_session*CID_W+:CID_W] = cq_first;
-            chain_next[cq_session]             = 1'b1;
-          end else begin
-            meta_en       = 1'b1;
-            meta_addr     = tail_reg[cq_session*CID_W+:CID_W];
-            cmt_tail_next = tail_reg[cq_session*CID_W+:CID_W];
-            en_state_next = EN_CMT_CAP;
-          end
-        end else if (walk_ok) begin
-          if (!chain_reg[pick_reg]) begin
-            work_clear = 1'b1;
-          end else begin
-            meta_en        = 1'b1;
-            meta_addr      = head_reg[pick_reg*CID_W+:CID_W];
-            walk_sess_next = pick_reg;
-            en_state_next  = EN_WALK_CAP;
-          end
-        end
-      end
+    // The popped cell's next pointer becomes the free head, so no splice may move it this cycle
+    if (pop_d1_reg) begin
+      free_head_next = meta_rdata[M_NEXT+:CID_W];
+    end
 
-      EN_POP: begin
-        free_head_next = meta_rdata[M_NEXT+:CID_W];
-        en_state_next  = EN_IDLE;
-      end
-
-      EN_CMT_CAP: begin
-        cmt_row_next  = meta_rdata;
-        meta_en       = 1'b1;
-        meta_we       = 1'b1;
-        meta_addr     = cq_first;
-        meta_wdata    = desc_row;
-        en_state_next = EN_CMT_WR;
-      end
-
-      EN_CMT_WR: begin
-        meta_en                            = 1'b1;
-        meta_we                            = 1'b1;
-        meta_addr                          = cmt_tail_reg;
-        meta_wdata                         = cmt_row_reg;
-        meta_wdata[M_SEGN+:CID_W]          = cq_first;
-        cq_pop                             = 1'b1;
-        append_valid                       = 1'b1;
-        tail_next[cq_session*CID_W+:CID_W] = cq_first;
-        en_state_next                      = EN_IDLE;
-      end
-
-      EN_WALK_CAP: begin
-        walk_end_next   = meta_rdata[M_SEQ+:SEQ_W] + {{(SEQ_W - LEN_W) {1'b0}}, meta_rdata[M_LEN+:LEN_W]};
-        walk_last_next = meta_rdata[M_LAST+:CID_W];
-        walk_segn_next = meta_rdata[M_SEGN+:CID_W];
-        walk_gen_next = meta_rdata[M_GEN+:GEN_W];
-        walk_cells_next = cells_of(meta_rdata[M_LEN+:LEN_W]);
-        en_state_next = EN_WALK_DEC;
-      end
-
-      EN_WALK_DEC: begin
-        en_state_next = EN_IDLE;
-        if (walk_retire) begin
-          splice_valid   = 1'b1;
-          retire_valid   = 1'b1;
-          splice_session = walk_sess_reg;
-          splice_first   = walk_head;
-          splice_last    = walk_last_reg;
-          splice_cells   = walk_cells_reg;
-          if (walk_head == tail_reg[walk_sess_reg*CID_W+:CID_W]) begin
-            chain_next[walk_sess_reg] = 1'b0;
-          end else begin
-            head_next[walk_sess_reg*CID_W+:CID_W] = walk_segn_reg;
-          end
-        end else begin
-          work_clear         = 1'b1;
-          work_clear_session = walk_sess_reg;
-        end
-      end
-
-      default: begin
-        en_state_next = EN_IDLE;
-      end
-    endcase
+    if (lk_meta_valid) begin
+      meta_en   = 1'b1;
+      meta_addr = lk_meta_cell;
+    end else if (next_req) begin
+      meta_en    = 1'b1;
+      meta_addr  = next_addr;
+      next_grant = 1'b1;
+    end else if (pop_req) begin
+      meta_en          = 1'b1;
+      meta_addr        = free_head_reg;
+      pop_grant        = 1'b1;
+      spare_next       = free_head_reg;
+      spare_valid_next = 1'b1;
+    end else if (link_valid_reg) begin
+      meta_en                   = 1'b1;
+      meta_we                   = 1'b1;
+      meta_addr                 = link_from_reg;
+      meta_wdata                = {META_W{1'b0}};
+      meta_wdata[M_NEXT+:CID_W] = link_to_reg;
+      link_valid_next           = 1'b0;
+    end else if (desc_wr_req) begin
+      meta_en       = 1'b1;
+      meta_we       = 1'b1;
+      meta_addr     = cq_data[Q_FIRST+:CID_W];
+      meta_wdata    = desc_row;
+      desc_wr_grant = 1'b1;
+    end else if (drop_req && !pop_d1_reg) begin
+      drop_grant   = 1'b1;
+      splice_valid = 1'b1;
+    end else if (walk_splice_req && !pop_d1_reg) begin
+      walk_splice_grant = 1'b1;
+      splice_valid      = 1'b1;
+      splice_session    = walk_op_session;
+      splice_first      = walk_splice_first;
+      splice_last       = walk_splice_last;
+      splice_cells      = walk_splice_cells;
+    end else if (walk_desc_req) begin
+      meta_en         = 1'b1;
+      meta_addr       = walk_desc_addr;
+      walk_desc_grant = 1'b1;
+    end
 
     // Splice a chain of cells onto the free list with one write
     if (splice_valid) begin
@@ -814,60 +746,29 @@ module otoe_rtx_buf #(
     end
   end
 
-  // Walker picks sessions with work in turn
-  reg [SESSIONS-1:0] pick_upper;
-  reg [SESSIONS-1:0] pick_cand;
-  integer pick_index;
-
-  always @* begin
-    pick_next       = pick_reg;
-    pick_valid_next = 1'b0;
-    pick_last_next  = pick_last_reg;
-    pick_cand       = work_reg;
-    if (rd_busy) begin
-      pick_cand[rd_session_reg] = 1'b0;
-    end
-    for (pick_index = 0; pick_index < SESSIONS; pick_index = pick_index + 1) begin
-      pick_upper[pick_index] = pick_cand[pick_index] && pick_index[SID_W-1:0] > pick_last_reg;
-    end
-    for (pick_index = SESSIONS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (pick_cand[pick_index]) begin
-        pick_next       = pick_index[SID_W-1:0];
-        pick_valid_next = 1'b1;
-      end
-    end
-    for (pick_index = SESSIONS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (pick_upper[pick_index]) begin
-        pick_next = pick_index[SID_W-1:0];
-      end
-    end
-    if (en_state_reg == EN_IDLE && walk_ok && chain_reg[pick_reg]) begin
-      pick_last_next = pick_reg;
-    end
-  end
-
-  // Updates from the pipeline
+  // Updates from the pipeline, and work for the walker
   always @* begin
     gen_next   = gen_reg;
     ack_next   = ack_reg;
     acked_next = acked_reg;
-    work_next  = work_reg;
     quota_next = quota_reg;
-
-    if (work_clear) begin
-      work_next[work_clear_session] = 1'b0;
-    end
+    work_set   = {SESSIONS{1'b0}};
 
     if (rbu_valid && rbu_op == RBU_ACK) begin
       ack_next[rbu_session*SEQ_W+:SEQ_W] = rbu_seq;
       acked_next[rbu_session]            = 1'b1;
-      work_next[rbu_session]             = 1'b1;
+      work_set[rbu_session]              = 1'b1;
     end
 
     if (rbu_valid && rbu_op == RBU_RELEASE) begin
       gen_next[rbu_session*GEN_W+:GEN_W] = gen_reg[rbu_session*GEN_W+:GEN_W] + 1'b1;
       acked_next[rbu_session]            = 1'b0;
-      work_next[rbu_session]             = 1'b1;
+      work_set[rbu_session]              = 1'b1;
+    end
+
+    // A commit that lands after its session's release leaves an old-generation segment behind
+    if (commit_done && commit_gen != gen_reg[commit_session*GEN_W+:GEN_W]) begin
+      work_set[commit_session] = 1'b1;
     end
 
     if (scfg_valid) begin
@@ -875,9 +776,21 @@ module otoe_rtx_buf #(
     end
   end
 
-  // Cell accounting
+  always @* begin
+    work_next = work_reg;
+    if (work_clear) begin
+      work_next[work_clear_session] = 1'b0;
+    end
+    work_next = work_next | work_set;
+  end
+
+  // Cell and index entry accounting. A frame holds an index entry from its reservation until its
+  // commit enters the index, rather than until its end, so that no cycle counts it in neither.
+  wire frame_drop = cq_pop && !cm_desc_done_reg && cq_data[Q_FRAME];
   reg [ACC_W-1:0] load_sum;
   reg [ROOM_W-1:0] room_sum;
+  reg [ENT_W-1:0] slots_sum;
+  reg [ENT_W-1:0] frames_sum;
   integer sess_index;
 
   always @* begin
@@ -891,10 +804,16 @@ module otoe_rtx_buf #(
         {{(ACC_W - 1) {1'b0}}, do_alloc};
     rsv_total_next = rsv_sum[CCNT_W-1:0];
 
-    load_next = load_reg;
-    room_next = room_reg;
-    load_sum = {ACC_W{1'b0}};
-    room_sum = {ROOM_W{1'b0}};
+    load_next   = load_reg;
+    room_next   = room_reg;
+    split_next  = split_reg;
+    slots_next  = slots_reg;
+    frames_next = frames_reg;
+    load_sum    = {ACC_W{1'b0}};
+    room_sum    = {ROOM_W{1'b0}};
+    slots_sum   = {ENT_W{1'b0}};
+    frames_sum  = {ENT_W{1'b0}};
+    entry_sum   = {(ENT_W + 1) {1'b0}};
     for (sess_index = 0; sess_index < SESSIONS; sess_index = sess_index + 1) begin
       load_sum = widen_count(load_reg[sess_index*CCNT_W+:CCNT_W]);
       if (rsv_valid && rsv_session == sess_index[SID_W-1:0]) begin
@@ -911,9 +830,48 @@ module otoe_rtx_buf #(
       end
       load_next[sess_index*CCNT_W+:CCNT_W] = load_sum[CCNT_W-1:0];
 
+      slots_sum = slots_reg[sess_index*ENT_W+:ENT_W];
+      if (commit_done && commit_session == sess_index[SID_W-1:0]) begin
+        slots_sum = slots_sum + {{(ENT_W - 5) {1'b0}}, commit_slots};
+      end
+      if (slot_rel_valid && slot_rel_session == sess_index[SID_W-1:0]) begin
+        slots_sum = slots_sum - {{(ENT_W - 5) {1'b0}}, slot_rel_count};
+      end
+      slots_next[sess_index*ENT_W+:ENT_W] = slots_sum;
+
+      frames_sum = frames_reg[sess_index*ENT_W+:ENT_W];
+      if (rsv_valid && rsv_cells != {FC_W{1'b0}} && rsv_session == sess_index[SID_W-1:0]) begin
+        frames_sum = frames_sum + 1'b1;
+      end
+      if (rsv_rel_valid && rel_cells != {FC_W{1'b0}} &&
+          rsv_rel_session == sess_index[SID_W-1:0]) begin
+        frames_sum = frames_sum - 1'b1;
+      end
+      if (frame_drop && cq_session == sess_index[SID_W-1:0]) begin
+        frames_sum = frames_sum - 1'b1;
+      end
+      if (commit_done && commit_session == sess_index[SID_W-1:0]) begin
+        frames_sum = frames_sum - 1'b1;
+      end
+      frames_next[sess_index*ENT_W+:ENT_W] = frames_sum;
+
+      // After a release the next frame opens a group row, so the newest row counts as full
+      split_next[sess_index] = split_reg[sess_index];
+      if (commit_done && commit_session == sess_index[SID_W-1:0] &&
+          commit_gen == gen_reg[sess_index*GEN_W+:GEN_W]) begin
+        split_next[sess_index] = 1'b0;
+      end
+      if (rbu_valid && rbu_op == RBU_RELEASE && rbu_session == sess_index[SID_W-1:0]) begin
+        split_next[sess_index] = 1'b1;
+      end
+      if (split_next[sess_index] && slots_sum[3:0] != 4'd0) begin
+        slots_sum = {slots_sum[ENT_W-1:4], 4'd0} + {{(ENT_W - 5) {1'b0}}, 5'd16};
+      end
+
       room_sum = {{(ROOM_W - QUOTA_W) {1'b0}}, quota_next[sess_index*QUOTA_W+:QUOTA_W]} -
           {{(ROOM_W - CCNT_W) {1'b0}}, load_sum[CCNT_W-1:0]};
-      if (room_sum[ROOM_W-1]) begin
+      entry_sum = {1'b0, slots_sum} + {1'b0, frames_sum};
+      if (room_sum[ROOM_W-1] || entry_sum >= {1'b0, ENTRIES}) begin
         room_next[sess_index*CCNT_W+:CCNT_W] = {CCNT_W{1'b0}};
       end else if (room_sum > ROOM_MAX) begin
         room_next[sess_index*CCNT_W+:CCNT_W] = {CCNT_W{1'b1}};
@@ -926,274 +884,194 @@ module otoe_rtx_buf #(
   assign cells_avail = avail_reg;
   assign cells_room  = room_reg;
 
-  // Reader
-  wire [SID_W-1:0] rd_s = rd_session_reg;
-  wire rd_gen_ok = rd_dgen_reg == gen_reg[rd_s*GEN_W+:GEN_W];
-  wire [SEQ_W-1:0] rd_ack_gap = ack_reg[rd_s*SEQ_W+:SEQ_W] - rd_end_reg;
-  wire rd_acked = acked_reg[rd_s] && !rd_ack_gap[SEQ_W-1];
-  wire rd_within = !rd_off_reg[SEQ_W-1] && rd_off_reg[SEQ_W-2:LEN_W] == {(SEQ_W - 1 - LEN_W) {1'b0}} &&
-      rd_off_reg[LEN_W-1:0] < rd_dlen_reg;
-  wire rd_at_tail = rd_seg_reg == tail_reg[rd_s*CID_W+:CID_W];
-  wire rd_more = rd_wsel_reg ? rd_left_reg > {{(WCNT_W - 1) {1'b0}}, 1'b1} :
-      rd_left_reg > {{(WCNT_W - 2) {1'b0}}, 2'd2};
-  wire rd_last_word = rd_left_reg == {{(WCNT_W - 1) {1'b0}}, 1'b1};
-
-  assign rr_req_ready = rd_state_reg == RD_IDLE;
-
-  always @* begin
-    rd_state_next      = rd_state_reg;
-    rd_session_next    = rd_session_reg;
-    rd_seq_next        = rd_seq_reg;
-    rd_first_next      = rd_first_reg;
-    rd_seg_next        = rd_seg_reg;
-    rd_off_next        = rd_off_reg;
-    rd_end_next        = rd_end_reg;
-    rd_dseq_next       = rd_dseq_reg;
-    rd_dlen_next       = rd_dlen_reg;
-    rd_dsum_next       = rd_dsum_reg;
-    rd_dgen_next       = rd_dgen_reg;
-    rd_dsegn_next      = rd_dsegn_reg;
-    rd_cell_next       = rd_cell_reg;
-    rd_wsel_next       = rd_wsel_reg;
-    rd_left_next       = rd_left_reg;
-    rd_nxt_next        = rd_nxt_reg;
-    rd_nxt_ok_next     = rd_nxt_ok_reg;
-    rd_nxt_wait_next   = 1'b0;
-    rsp_valid_next     = 1'b0;
-    rsp_found_next     = rsp_found_reg;
-    rsp_seq_next       = rsp_seq_reg;
-    rsp_len_next       = rsp_len_reg;
-    rsp_sum_next       = rsp_sum_reg;
-    rd_meta_req        = 1'b0;
-    rd_meta_addr       = rd_seg_reg;
-    rd_issue           = 1'b0;
-    issue_d1_next      = 1'b0;
-    issue_last_d1_next = 1'b0;
-
-    case (rd_state_reg)
-      RD_IDLE: begin
-        if (rr_req_valid) begin
-          rd_session_next = rr_req_session;
-          rd_seq_next     = rr_req_seq;
-          rd_first_next   = 1'b1;
-          rd_state_next   = RD_LOOK;
-        end
-      end
-
-      // The head is sampled when the port is granted, after any retire in flight
-      RD_LOOK: begin
-        if (rd_first_reg && !chain_reg[rd_s]) begin
-          rsp_valid_next = 1'b1;
-          rsp_found_next = 1'b0;
-          rd_state_next  = RD_IDLE;
-        end else begin
-          rd_meta_req  = 1'b1;
-          rd_meta_addr = rd_first_reg ? head_reg[rd_s*CID_W+:CID_W] : rd_seg_reg;
-          if (rd_meta_grant) begin
-            rd_seg_next   = rd_meta_addr;
-            rd_first_next = 1'b0;
-            rd_state_next = RD_CAP;
-          end
-        end
-      end
-
-      RD_CAP: begin
-        rd_off_next = rd_seq_reg - meta_rdata[M_SEQ+:SEQ_W];
-        rd_end_next   = meta_rdata[M_SEQ+:SEQ_W] + {{(SEQ_W - LEN_W) {1'b0}}, meta_rdata[M_LEN+:LEN_W]};
-        rd_dseq_next = meta_rdata[M_SEQ+:SEQ_W];
-        rd_dlen_next = meta_rdata[M_LEN+:LEN_W];
-        rd_dsum_next = meta_rdata[M_SUM+:16];
-        rd_dgen_next = meta_rdata[M_GEN+:GEN_W];
-        rd_dsegn_next = meta_rdata[M_SEGN+:CID_W];
-        rd_nxt_next = meta_rdata[M_NEXT+:CID_W];
-        rd_state_next = RD_DEC;
-      end
-
-      RD_DEC: begin
-        if (rd_gen_ok && !rd_acked && rd_within) begin
-          rsp_valid_next = 1'b1;
-          rsp_found_next = 1'b1;
-          rsp_seq_next = rd_dseq_reg;
-          rsp_len_next = rd_dlen_reg;
-          rsp_sum_next = rd_dsum_reg;
-          rd_cell_next = rd_seg_reg;
-          rd_wsel_next = 1'b0;
-          rd_left_next   = {1'b0, rd_dlen_reg[LEN_W-1:5]} + {{(WCNT_W - 1) {1'b0}}, |rd_dlen_reg[4:0]};
-          rd_nxt_ok_next = 1'b1;
-          rd_state_next = RD_DATA;
-        end else if ((!rd_gen_ok || rd_acked || !rd_off_reg[SEQ_W-1]) && !rd_at_tail) begin
-          rd_seg_next   = rd_dsegn_reg;
-          rd_state_next = RD_LOOK;
-        end else begin
-          rsp_valid_next = 1'b1;
-          rsp_found_next = 1'b0;
-          rd_state_next  = RD_IDLE;
-        end
-      end
-
-      RD_DATA: begin
-        // Fetch the next cell pointer while the current cell streams
-        if (rd_nxt_wait_reg) begin
-          rd_nxt_next    = meta_rdata[M_NEXT+:CID_W];
-          rd_nxt_ok_next = 1'b1;
-        end else if (!rd_nxt_ok_reg && rd_more) begin
-          rd_meta_req  = 1'b1;
-          rd_meta_addr = rd_cell_reg;
-          if (rd_meta_grant) begin
-            rd_nxt_wait_next = 1'b1;
-          end
-        end
-
-        if (rd_left_reg != {WCNT_W{1'b0}} && !do_word &&
-            ({1'b0, out_level} + {2'b00, issue_d1_reg}) < 3'd2 &&
-            (!rd_wsel_reg || rd_last_word || rd_nxt_ok_reg)) begin
-          rd_issue           = 1'b1;
-          issue_d1_next      = 1'b1;
-          issue_last_d1_next = rd_last_word;
-          rd_left_next       = rd_left_reg - 1'b1;
-          if (!rd_wsel_reg) begin
-            rd_wsel_next = 1'b1;
-          end else begin
-            rd_wsel_next   = 1'b0;
-            rd_cell_next   = rd_nxt_reg;
-            rd_nxt_ok_next = 1'b0;
-          end
-        end
-
-        if (rd_left_reg == {WCNT_W{1'b0}} && !issue_d1_reg && out_level == 2'd0) begin
-          rd_state_next = RD_IDLE;
-        end
-      end
-
-      default: begin
-        rd_state_next = RD_IDLE;
-      end
-    endcase
-  end
-
-  otoe_rtx_fifo #(
-      .WIDTH(WORD256_W + 1),
-      .DEPTH(2)
-  ) u_out_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(issue_d1_reg),
-      .s_ready(out_in_ready),
-      .s_data ({issue_last_d1_reg, cell_rdata}),
-      .m_valid(rr_data_valid),
-      .m_ready(rr_data_ready),
-      .m_data (out_data),
-      .level  (out_level)
+  // Units
+  otoe_rtx_index #(
+      .SESSIONS(SESSIONS),
+      .CELLS   (CELLS)
+  ) u_index (
+      .clk             (clk),
+      .rst             (rst),
+      .lk_req_valid    (lk_req_valid),
+      .lk_req_tag      (lk_req_tag),
+      .lk_req_session  (lk_req_session),
+      .lk_req_key      (lk_req_key),
+      .lk_req_gen      (gen_reg[lk_req_session*GEN_W+:GEN_W]),
+      .lk_meta_valid   (lk_meta_valid),
+      .lk_meta_cell    (lk_meta_cell),
+      .lk_out_valid    (lk_out_valid),
+      .lk_out_tag      (lk_out_tag),
+      .lk_out_hit      (lk_out_hit),
+      .lk_out_cell     (lk_out_cell),
+      .op_valid        (op_valid),
+      .op_ready        (op_ready),
+      .op_kind         (op_kind),
+      .op_session      (op_session),
+      .op_key          (cq_data[Q_SEQ+:KEY_W]),
+      .op_cell         (cq_data[Q_FIRST+:CID_W]),
+      .op_gen          (cq_data[Q_GEN+:GEN_W]),
+      .op_done         (op_done),
+      .op_empty        (op_empty),
+      .op_head         (op_head),
+      .commit_done     (commit_done),
+      .commit_session  (commit_session),
+      .commit_gen      (commit_gen),
+      .commit_slots    (commit_slots),
+      .slot_rel_valid  (slot_rel_valid),
+      .slot_rel_session(slot_rel_session),
+      .slot_rel_count  (slot_rel_count),
+      .grp_alloc_valid (grp_alloc_valid),
+      .grp_alloc_id    (grp_alloc_id),
+      .grp_free_valid  (grp_free_valid),
+      .grp_free_id     (grp_free_id),
+      .grp_starved     (grp_starved),
+      .ring_full       (ring_full)
   );
 
-  assign rr_data      = out_data[WORD256_W-1:0];
-  assign rr_data_last = out_data[WORD256_W];
+  otoe_rtx_walker #(
+      .SESSIONS(SESSIONS),
+      .CELLS   (CELLS)
+  ) u_walker (
+      .clk               (clk),
+      .rst               (rst),
+      .work              (work_reg),
+      .work_set          (work_set),
+      .work_clear        (work_clear),
+      .work_clear_session(work_clear_session),
+      .gen               (gen_reg),
+      .ack               (ack_reg),
+      .acked             (acked_reg),
+      .op_valid          (walk_op_valid),
+      .op_ready          (walk_op_ready),
+      .op_kind           (walk_op_kind),
+      .op_session        (walk_op_session),
+      .op_done           (op_done),
+      .op_empty          (op_empty),
+      .op_head           (op_head),
+      .desc_req          (walk_desc_req),
+      .desc_grant        (walk_desc_grant),
+      .desc_addr         (walk_desc_addr),
+      .meta_rdata        (meta_rdata),
+      .splice_req        (walk_splice_req),
+      .splice_grant      (walk_splice_grant),
+      .splice_first      (walk_splice_first),
+      .splice_last       (walk_splice_last),
+      .splice_cells      (walk_splice_cells),
+      .pin_valid         (pin_valid),
+      .pin_cell          (pin_cell)
+  );
 
-  assign rr_rsp_valid = rsp_valid_reg;
-  assign rr_rsp_found = rsp_found_reg;
-  assign rr_rsp_seq   = rsp_seq_reg;
-  assign rr_rsp_len   = rsp_len_reg;
-  assign rr_rsp_sum   = rsp_sum_reg;
+  otoe_rtx_reader #(
+      .SESSIONS(SESSIONS),
+      .CELLS   (CELLS)
+  ) u_reader (
+      .clk           (clk),
+      .rst           (rst),
+      .lk_valid      (lk_valid),
+      .lk_session    (lk_session),
+      .lk_seq        (lk_seq),
+      .rr_req_valid  (rr_req_valid),
+      .rr_req_ready  (rr_req_ready),
+      .rr_req_session(rr_req_session),
+      .rr_req_seq    (rr_req_seq),
+      .rr_rsp_valid  (rr_rsp_valid),
+      .rr_rsp_found  (rr_rsp_found),
+      .rr_rsp_seq    (rr_rsp_seq),
+      .rr_rsp_len    (rr_rsp_len),
+      .rr_rsp_sum    (rr_rsp_sum),
+      .rr_data_valid (rr_data_valid),
+      .rr_data_ready (rr_data_ready),
+      .rr_data       (rr_data),
+      .rr_data_last  (rr_data_last),
+      .rr_stale      (rr_stale),
+      .rr_abort      (rr_abort),
+      .lk_req_valid  (lk_req_valid),
+      .lk_req_tag    (lk_req_tag),
+      .lk_req_session(lk_req_session),
+      .lk_req_key    (lk_req_key),
+      .lk_out_valid  (lk_out_valid),
+      .lk_out_tag    (lk_out_tag),
+      .lk_out_hit    (lk_out_hit),
+      .lk_out_cell   (lk_out_cell),
+      .meta_rdata    (meta_rdata),
+      .commit_done   (commit_done),
+      .commit_session(commit_session),
+      .gen           (gen_reg),
+      .ack           (ack_reg),
+      .acked         (acked_reg),
+      .rbu_valid     (rbu_valid),
+      .rbu_session   (rbu_session),
+      .rbu_op        (rbu_op),
+      .rbu_seq       (rbu_seq),
+      .next_req      (next_req),
+      .next_grant    (next_grant),
+      .next_addr     (next_addr),
+      .cell_busy     (do_word),
+      .cell_issue    (rd_issue),
+      .cell_addr     (rd_cell_addr),
+      .cell_rdata    (cell_rdata),
+      .pin_valid     (pin_valid),
+      .pin_cell      (pin_cell)
+  );
 
   // State
   always @(posedge clk) begin
-    head_reg          <= head_next;
-    tail_reg          <= tail_next;
-    ack_reg           <= ack_next;
-    free_head_reg     <= free_head_next;
-    spare_reg         <= spare_next;
-    wf_session_reg    <= wf_session_next;
-    wf_seq_reg        <= wf_seq_next;
-    wf_len_reg        <= wf_len_next;
-    wf_gen_reg        <= wf_gen_next;
-    wf_rsv_reg        <= wf_rsv_next;
-    wf_alloc_reg      <= wf_alloc_next;
-    wf_words_reg      <= wf_words_next;
-    wf_first_reg      <= wf_first_next;
-    wf_second_reg     <= wf_second_next;
-    wf_prev_reg       <= wf_prev_next;
-    link_from_reg     <= link_from_next;
-    link_to_reg       <= link_to_next;
-    cmt_row_reg       <= cmt_row_next;
-    cmt_tail_reg      <= cmt_tail_next;
-    walk_sess_reg     <= walk_sess_next;
-    walk_end_reg      <= walk_end_next;
-    walk_last_reg     <= walk_last_next;
-    walk_segn_reg     <= walk_segn_next;
-    walk_gen_reg      <= walk_gen_next;
-    walk_cells_reg    <= walk_cells_next;
-    pick_reg          <= pick_next;
-    rd_session_reg    <= rd_session_next;
-    rd_seq_reg        <= rd_seq_next;
-    rd_first_reg      <= rd_first_next;
-    rd_seg_reg        <= rd_seg_next;
-    rd_off_reg        <= rd_off_next;
-    rd_end_reg        <= rd_end_next;
-    rd_dseq_reg       <= rd_dseq_next;
-    rd_dlen_reg       <= rd_dlen_next;
-    rd_dsum_reg       <= rd_dsum_next;
-    rd_dgen_reg       <= rd_dgen_next;
-    rd_dsegn_reg      <= rd_dsegn_next;
-    rd_cell_reg       <= rd_cell_next;
-    rd_wsel_reg       <= rd_wsel_next;
-    rd_left_reg       <= rd_left_next;
-    rd_nxt_reg        <= rd_nxt_next;
-    rd_nxt_ok_reg     <= rd_nxt_ok_next;
-    rsp_found_reg     <= rsp_found_next;
-    rsp_seq_reg       <= rsp_seq_next;
-    rsp_len_reg       <= rsp_len_next;
-    rsp_sum_reg       <= rsp_sum_next;
-    issue_last_d1_reg <= issue_last_d1_next;
+    ack_reg        <= ack_next;
+    free_head_reg  <= free_head_next;
+    spare_reg      <= spare_next;
+    wf_session_reg <= wf_session_next;
+    wf_seq_reg     <= wf_seq_next;
+    wf_len_reg     <= wf_len_next;
+    wf_gen_reg     <= wf_gen_next;
+    wf_rsv_reg     <= wf_rsv_next;
+    wf_alloc_reg   <= wf_alloc_next;
+    wf_words_reg   <= wf_words_next;
+    wf_first_reg   <= wf_first_next;
+    wf_second_reg  <= wf_second_next;
+    wf_prev_reg    <= wf_prev_next;
+    link_from_reg  <= link_from_next;
+    link_to_reg    <= link_to_next;
 
     if (rst) begin
-      chain_reg       <= {SESSIONS{1'b0}};
-      gen_reg         <= {SESSIONS * GEN_W{1'b0}};
-      acked_reg       <= {SESSIONS{1'b0}};
-      work_reg        <= {SESSIONS{1'b0}};
-      load_reg        <= {SESSIONS * CCNT_W{1'b0}};
-      quota_reg       <= {SESSIONS * QUOTA_W{1'b0}};
-      room_reg        <= {SESSIONS * CCNT_W{1'b0}};
-      avail_reg       <= CELLS[CCNT_W-1:0];
-      rsv_total_reg   <= {CCNT_W{1'b0}};
-      never_used_reg  <= {CCNT_W{1'b0}};
-      free_cnt_reg    <= {CCNT_W{1'b0}};
-      spare_valid_reg <= 1'b0;
-      in_words_reg    <= {WCNT_W{1'b0}};
-      wf_active_reg   <= 1'b0;
-      link_valid_reg  <= 1'b0;
-      en_state_reg    <= EN_IDLE;
-      pick_valid_reg  <= 1'b0;
-      pick_last_reg   <= {SID_W{1'b0}};
-      rd_state_reg    <= RD_IDLE;
-      rd_nxt_wait_reg <= 1'b0;
-      issue_d1_reg    <= 1'b0;
-      rsp_valid_reg   <= 1'b0;
+      gen_reg          <= {SESSIONS * GEN_W{1'b0}};
+      acked_reg        <= {SESSIONS{1'b0}};
+      work_reg         <= {SESSIONS{1'b0}};
+      load_reg         <= {SESSIONS * CCNT_W{1'b0}};
+      quota_reg        <= {SESSIONS * QUOTA_W{1'b0}};
+      room_reg         <= {SESSIONS * CCNT_W{1'b0}};
+      slots_reg        <= {SESSIONS * ENT_W{1'b0}};
+      frames_reg       <= {SESSIONS * ENT_W{1'b0}};
+      split_reg        <= {SESSIONS{1'b0}};
+      avail_reg        <= CELLS[CCNT_W-1:0];
+      rsv_total_reg    <= {CCNT_W{1'b0}};
+      never_used_reg   <= {CCNT_W{1'b0}};
+      free_cnt_reg     <= {CCNT_W{1'b0}};
+      spare_valid_reg  <= 1'b0;
+      pop_d1_reg       <= 1'b0;
+      in_words_reg     <= {WCNT_W{1'b0}};
+      wf_active_reg    <= 1'b0;
+      link_valid_reg   <= 1'b0;
+      cm_desc_done_reg <= 1'b0;
     end else begin
-      chain_reg       <= chain_next;
-      gen_reg         <= gen_next;
-      acked_reg       <= acked_next;
-      work_reg        <= work_next;
-      load_reg        <= load_next;
-      quota_reg       <= quota_next;
-      room_reg        <= room_next;
-      avail_reg       <= avail_next;
-      rsv_total_reg   <= rsv_total_next;
-      never_used_reg  <= never_used_next;
-      free_cnt_reg    <= free_cnt_next;
-      spare_valid_reg <= spare_valid_next;
-      in_words_reg    <= in_words_next;
-      wf_active_reg   <= wf_active_next;
-      link_valid_reg  <= link_valid_next;
-      en_state_reg    <= en_state_next;
-      pick_valid_reg  <= pick_valid_next;
-      pick_last_reg   <= pick_last_next;
-      rd_state_reg    <= rd_state_next;
-      rd_nxt_wait_reg <= rd_nxt_wait_next;
-      issue_d1_reg    <= issue_d1_next;
-      rsp_valid_reg   <= rsp_valid_next;
+      gen_reg          <= gen_next;
+      acked_reg        <= acked_next;
+      work_reg         <= work_next;
+      load_reg         <= load_next;
+      quota_reg        <= quota_next;
+      room_reg         <= room_next;
+      slots_reg        <= slots_next;
+      frames_reg       <= frames_next;
+      split_reg        <= split_next;
+      avail_reg        <= avail_next;
+      rsv_total_reg    <= rsv_total_next;
+      never_used_reg   <= never_used_next;
+      free_cnt_reg     <= free_cnt_next;
+      spare_valid_reg  <= spare_valid_next;
+      pop_d1_reg       <= pop_grant;
+      in_words_reg     <= in_words_next;
+      wf_active_reg    <= wf_active_next;
+      link_valid_reg   <= link_valid_next;
+      cm_desc_done_reg <= cm_desc_done_next;
     end
   end
-
-  assign rr_stale = 1'b0;
 
 endmodule

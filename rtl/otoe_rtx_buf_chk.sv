@@ -8,108 +8,163 @@ module otoe_rtx_buf_chk #(
     parameter int FC_W = 11,
     parameter int ACC_W = 14
 ) (
-    input logic                       clk,
-    input logic                       rst,
-    input logic                       cw_start_valid,
-    input logic                       cw_end_valid,
-    input logic                       cw_word_valid,
-    input logic                       ctl_in_valid,
-    input logic                       ctl_in_ready,
-    input logic                       word_in_ready,
-    input logic                       issue_d1_reg,
-    input logic                       out_in_ready,
-    input logic                       rsv_valid,
-    input logic [          SID_W-1:0] rsv_session,
-    input logic [           FC_W-1:0] rsv_cells,
-    input logic                       rsv_rel_valid,
-    input logic [          SID_W-1:0] rsv_rel_session,
-    input logic [           FC_W-1:0] rel_cells,
-    input logic                       do_alloc,
-    input logic                       do_end,
-    input logic [           FC_W-1:0] end_rem,
-    input logic [          SID_W-1:0] wf_session_reg,
-    input logic [           FC_W-1:0] wf_alloc_reg,
-    input logic [           FC_W-1:0] wf_rsv_reg,
-    input logic [          CID_W-1:0] spare_reg,
-    input logic                       spare_valid_reg,
-    input logic [         CCNT_W-1:0] avail_reg,
-    input logic [         CCNT_W-1:0] rsv_total_reg,
-    input logic [         CCNT_W-1:0] never_used_reg,
-    input logic [         CCNT_W-1:0] free_cnt_reg,
-    input logic [          ACC_W-1:0] avail_sum,
-    input logic [          ACC_W-1:0] rsv_sum,
-    input logic [SESSIONS*CCNT_W-1:0] load_reg,
-    input logic [SESSIONS*CID_W-1:0]  head_reg,
-    input logic [SESSIONS*CID_W-1:0]  tail_reg,
-    input logic [       SESSIONS-1:0] chain_reg,
-    input logic                       append_valid,
-    input logic                       retire_valid,
-    input logic [          SID_W-1:0] cq_session,
-    input logic [          CID_W-1:0] cq_first,
-    input logic [          SID_W-1:0] walk_sess_reg,
-    input logic [          CID_W-1:0] walk_head,
-    input logic [                2:0] rd_state_reg,
-    input logic [          SID_W-1:0] rd_session_reg,
-    input logic [          CID_W-1:0] rd_seg_reg,
-    input logic                       rr_req_valid,
-    input logic                       rr_req_ready,
-    input logic                       rr_data_valid,
-    input logic                       rr_data_ready,
-    input logic [              255:0] rr_data,
-    input logic                       rr_data_last
+    input logic                            clk,
+    input logic                            rst,
+    input logic                            cw_start_valid,
+    input logic                            cw_end_valid,
+    input logic                            cw_word_valid,
+    input logic                            ctl_in_valid,
+    input logic                            ctl_in_ready,
+    input logic                            word_in_ready,
+    input logic                            rsv_valid,
+    input logic [               SID_W-1:0] rsv_session,
+    input logic [                FC_W-1:0] rsv_cells,
+    input logic                            rsv_rel_valid,
+    input logic [               SID_W-1:0] rsv_rel_session,
+    input logic [                FC_W-1:0] rel_cells,
+    input logic                            do_alloc,
+    input logic                            do_end,
+    input logic [                FC_W-1:0] end_rem,
+    input logic [               SID_W-1:0] wf_session_reg,
+    input logic [                FC_W-1:0] wf_alloc_reg,
+    input logic [                FC_W-1:0] wf_rsv_reg,
+    input logic [               CID_W-1:0] wf_first_reg,
+    input logic [               CID_W-1:0] spare_reg,
+    input logic                            spare_valid_reg,
+    input logic [              CCNT_W-1:0] avail_reg,
+    input logic [              CCNT_W-1:0] rsv_total_reg,
+    input logic [              CCNT_W-1:0] never_used_reg,
+    input logic [              CCNT_W-1:0] free_cnt_reg,
+    input logic [               ACC_W-1:0] avail_sum,
+    input logic [               ACC_W-1:0] rsv_sum,
+    input logic [     SESSIONS*CCNT_W-1:0] load_reg,
+    input logic [       SESSIONS*10-1:0]   slots_reg,
+    input logic [       SESSIONS*10-1:0]   frames_reg,
+    input logic                            splice_valid,
+    input logic [               SID_W-1:0] splice_session,
+    input logic [               CID_W-1:0] splice_first,
+    input logic [                FC_W-1:0] splice_cells,
+    input logic                            pin_valid,
+    input logic [               CID_W-1:0] pin_cell,
+    input logic                            grp_alloc_valid,
+    input logic [$clog2(CELLS/16+2*SESSIONS)-1:0] grp_alloc_id,
+    input logic                            grp_free_valid,
+    input logic [$clog2(CELLS/16+2*SESSIONS)-1:0] grp_free_id,
+    input logic                            grp_starved,
+    input logic                            ring_full,
+    input logic                            commit_done,
+    input logic [               SID_W-1:0] commit_session,
+    input logic                            slot_rel_valid,
+    input logic [               SID_W-1:0] slot_rel_session,
+    input logic                            rr_req_valid,
+    input logic                            rr_req_ready,
+    input logic [               SID_W-1:0] rr_req_session,
+    input logic [                    31:0] rr_req_seq,
+    input logic                            rr_rsp_valid,
+    input logic                            rr_rsp_found,
+    input logic                            rr_data_valid,
+    input logic                            rr_data_ready,
+    input logic [                   255:0] rr_data,
+    input logic                            rr_data_last,
+    input logic                            rr_abort
 );
 
-  localparam logic [2:0] RD_CAP = 3'd2;
-  localparam logic [2:0] RD_DEC = 3'd3;
-  localparam logic [2:0] RD_DATA = 3'd4;
+  localparam int GROUPS = CELLS / 16 + 2 * SESSIONS;
 
-  // Shadow of live segment heads and per-session reservations
-  logic [CELLS-1:0] seg_live;
-  logic [SID_W-1:0] seg_sess[CELLS];
+  // Owned cells, each tagged with its frame's head cell, and owned group rows
+  logic [CELLS-1:0] cell_owned;
+  logic [CID_W-1:0] cell_head[CELLS];
+  int seg_cells[CELLS];
+  int owned_total;
+  logic [GROUPS-1:0] grp_owned;
+  int groups[SESSIONS];
   int reserved[SESSIONS];
+  logic [CID_W-1:0] alloc_head;
+
+  assign alloc_head = wf_alloc_reg == '0 ? spare_reg : wf_first_reg;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      seg_live <= '0;
-      for (int s = 0; s < SESSIONS; s++) reserved[s] <= 0;
-    end else begin
-      if (retire_valid) seg_live[walk_head] <= 1'b0;
-      if (append_valid) begin
-        seg_live[cq_first] <= 1'b1;
-        seg_sess[cq_first] <= cq_session;
+      cell_owned  <= '0;
+      grp_owned   <= '0;
+      owned_total <= 0;
+      for (int c = 0; c < CELLS; c++) seg_cells[c] <= 0;
+      for (int s = 0; s < SESSIONS; s++) begin
+        reserved[s] <= 0;
+        groups[s]   <= 0;
       end
+    end else begin
+      automatic int delta_owned = 0;
+      if (splice_valid) begin
+        for (int c = 0; c < CELLS; c++) begin
+          if (cell_owned[c] && cell_head[c] == splice_first) cell_owned[c] <= 1'b0;
+        end
+        seg_cells[splice_first] <= 0;
+        delta_owned -= int'(splice_cells);
+      end
+      if (do_alloc) begin
+        cell_owned[spare_reg] <= 1'b1;
+        cell_head[spare_reg]  <= alloc_head;
+        seg_cells[alloc_head] <= seg_cells[alloc_head] + 1;
+        delta_owned += 1;
+      end
+      owned_total <= owned_total + delta_owned;
+
+      if (grp_alloc_valid) grp_owned[grp_alloc_id] <= 1'b1;
+      if (grp_free_valid) grp_owned[grp_free_id] <= 1'b0;
+
       for (int s = 0; s < SESSIONS; s++) begin
         automatic int delta = 0;
+        automatic int gdelta = 0;
         if (rsv_valid && rsv_session == SID_W'(s)) delta += int'(rsv_cells);
         if (rsv_rel_valid && rsv_rel_session == SID_W'(s)) delta -= int'(rel_cells);
         if (do_alloc && wf_session_reg == SID_W'(s)) delta -= 1;
         if (do_end && wf_session_reg == SID_W'(s)) delta -= int'(end_rem);
         reserved[s] <= reserved[s] + delta;
+        if (grp_alloc_valid && commit_session == SID_W'(s)) gdelta += 1;
+        if (grp_free_valid && slot_rel_session == SID_W'(s)) gdelta -= 1;
+        groups[s] <= groups[s] + gdelta;
       end
     end
   end
 
   // Whole-state sums
   logic [31:0] load_total;
-  logic pointer_bad;
   logic reserve_bad;
+  logic groups_bad;
+  logic entries_bad;
 
   always_comb begin
     load_total  = 0;
-    pointer_bad = 1'b0;
     reserve_bad = 1'b0;
+    groups_bad  = 1'b0;
+    entries_bad = 1'b0;
     for (int s = 0; s < SESSIONS; s++) begin
       load_total += 32'(load_reg[s*CCNT_W+:CCNT_W]);
       if (reserved[s] < 0) reserve_bad = 1'b1;
-      if (chain_reg[s]) begin
-        if (!seg_live[head_reg[s*CID_W+:CID_W]] || seg_sess[head_reg[s*CID_W+:CID_W]] != SID_W'(s))
-          pointer_bad = 1'b1;
-        if (!seg_live[tail_reg[s*CID_W+:CID_W]] || seg_sess[tail_reg[s*CID_W+:CID_W]] != SID_W'(s))
-          pointer_bad = 1'b1;
-      end
+      if (groups[s] < 0 || groups[s] > 16) groups_bad = 1'b1;
+      if (slots_reg[s*10+:10] > 10'd256 || frames_reg[s*10+:10] > 10'd256) entries_bad = 1'b1;
     end
-    if (rd_state_reg == RD_CAP || rd_state_reg == RD_DEC || rd_state_reg == RD_DATA) begin
-      if (!seg_live[rd_seg_reg] || seg_sess[rd_seg_reg] != rd_session_reg) pointer_bad = 1'b1;
+  end
+
+  // Read bookkeeping: one answer per request, words only after a found answer
+  logic rsp_owed;
+  logic data_open;
+  int abort_wait;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rsp_owed   <= 1'b0;
+      data_open  <= 1'b0;
+      abort_wait <= 0;
+    end else begin
+      if (rr_rsp_valid || rr_abort) rsp_owed <= 1'b0;
+      if (rr_req_valid && rr_req_ready) rsp_owed <= 1'b1;
+      if (rr_rsp_valid && rr_rsp_found) data_open <= 1'b1;
+      if ((rr_data_valid && rr_data_ready && rr_data_last) || rr_abort) data_open <= 1'b0;
+      if (rr_abort) abort_wait <= 1;
+      else if (rr_req_ready) abort_wait <= 0;
+      else if (abort_wait != 0) abort_wait <= abort_wait + 1;
     end
   end
 
@@ -120,7 +175,6 @@ module otoe_rtx_buf_chk #(
   // Queues never overflow, because the output stage cannot be stalled
   a_ctl_room: assert property (ctl_in_valid |-> ctl_in_ready);
   a_word_room: assert property (cw_word_valid |-> word_in_ready);
-  a_out_room: assert property (issue_d1_reg |-> out_in_ready);
   a_start_end_apart: assert property (!(cw_start_valid && cw_end_valid));
 
   // Cell accounting
@@ -128,18 +182,38 @@ module otoe_rtx_buf_chk #(
   a_rsv_no_underflow: assert property (!rsv_sum[ACC_W-1]);
   a_free_split: assert property (32'(avail_reg) + 32'(rsv_total_reg) ==
                                  CELLS - 32'(never_used_reg) + 32'(free_cnt_reg) + 32'(spare_valid_reg));
+  a_owned_split: assert property (owned_total + int'(free_cnt_reg) + int'(spare_valid_reg) +
+                                  CELLS - int'(never_used_reg) == CELLS);
   a_conservation: assert property (load_total + 32'(avail_reg) == CELLS);
   a_alloc_reserved: assert property (do_alloc |-> wf_alloc_reg < wf_rsv_reg);
   a_reserve_once: assert property (!reserve_bad);
 
-  // Segment pointers and cell reuse
-  a_pointer_own_chain: assert property (!pointer_bad);
-  a_alloc_not_live: assert property (do_alloc |-> !seg_live[spare_reg]);
-  a_append_fresh: assert property (append_valid |-> !seg_live[cq_first]);
-  a_retire_live: assert property (retire_valid |-> seg_live[walk_head] && seg_sess[walk_head] == walk_sess_reg);
+  // Every cell is taken and freed exactly once, a whole segment at a time
+  a_alloc_free_cell: assert property (do_alloc |-> !cell_owned[spare_reg]);
+  a_splice_head: assert property (splice_valid |-> cell_owned[splice_first] &&
+                                  cell_head[splice_first] == splice_first);
+  a_splice_whole: assert property (splice_valid |-> seg_cells[splice_first] == int'(splice_cells));
+  a_splice_unpinned: assert property (splice_valid && pin_valid |-> splice_first != pin_cell);
+  a_pin_owned: assert property (pin_valid |-> cell_owned[pin_cell] && cell_head[pin_cell] == pin_cell);
 
-  // Read data handshake
-  a_data_hold: assert property (rr_data_valid && !rr_data_ready |=> rr_data_valid && $stable(rr_data) && $stable(rr_data_last));
-  a_req_hold: assume property (rr_req_valid && !rr_req_ready |=> rr_req_valid);
+  // Group rows: a commit always finds one, each is taken and returned once, 16 per session at most
+  a_commit_finds_row: assert property (!grp_starved);
+  a_ring_room: assert property (!ring_full);
+  a_grp_alloc_free: assert property (grp_alloc_valid |-> !grp_owned[grp_alloc_id]);
+  a_grp_free_owned: assert property (grp_free_valid |-> grp_owned[grp_free_id]);
+  a_grp_alloc_commit: assert property (grp_alloc_valid |-> commit_done);
+  a_grp_free_release: assert property (grp_free_valid |-> slot_rel_valid);
+  a_groups_bound: assert property (!groups_bad);
+  a_entries_bound: assert property (!entries_bad);
+
+  // Read handshakes
+  a_req_hold: assume property (rr_req_valid && !rr_req_ready |=>
+                               rr_req_valid && $stable(rr_req_session) && $stable(rr_req_seq));
+  a_req_idle: assert property (rr_req_valid && rr_req_ready |-> (!rsp_owed || rr_rsp_valid) && !data_open);
+  a_rsp_owed: assert property (rr_rsp_valid |-> rsp_owed);
+  a_data_found: assert property (rr_data_valid |-> data_open);
+  a_data_hold: assert property (rr_data_valid && !rr_data_ready && !rr_abort |=>
+                                rr_data_valid && $stable(rr_data) && $stable(rr_data_last));
+  a_abort_ready: assert property (abort_wait <= 3);
 
 endmodule

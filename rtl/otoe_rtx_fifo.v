@@ -5,6 +5,7 @@ module otoe_rtx_fifo #(
 ) (
     input  wire                       clk,
     input  wire                       rst,
+    input  wire                       flush,
     input  wire                       s_valid,
     output wire                       s_ready,
     input  wire [          WIDTH-1:0] s_data,
@@ -58,7 +59,7 @@ module otoe_rtx_fifo #(
 
   always @(posedge clk) begin
     slots_reg <= slots_next;
-    if (rst) begin
+    if (rst || flush) begin
       rd_ptr_reg <= {PTR_W{1'b0}};
       wr_ptr_reg <= {PTR_W{1'b0}};
       level_reg  <= {LVL_W{1'b0}};
