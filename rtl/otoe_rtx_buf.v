@@ -69,7 +69,7 @@ module otoe_rtx_buf #(
   localparam ROOM_W = (CCNT_W > QUOTA_W ? CCNT_W : QUOTA_W) + 1;
   localparam [ROOM_W-1:0] ROOM_MAX = (1 << CCNT_W) - 1;
   localparam KEY_W = 18;
-  localparam LTAG_W = 2;
+  localparam LTAG_W = 4;
   localparam GROUPS = CELLS / 16 + 2 * SESSIONS;
   localparam GID_W = $clog2(GROUPS);
   localparam ENT_W = 10;

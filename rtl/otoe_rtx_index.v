@@ -54,7 +54,7 @@ module otoe_rtx_index #(
   localparam GCNT_W = $clog2(GROUPS + 1);
   localparam KEY_W = 18;
   localparam GEN_W = 4;
-  localparam LTAG_W = 2;
+  localparam LTAG_W = 4;
 
   // Summary row: ring state, then 16 entries of {start, group, generation, last entry}
   localparam S_HEAD = 0;

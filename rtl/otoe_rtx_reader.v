@@ -64,7 +64,8 @@ module otoe_rtx_reader #(
   localparam CID_W = $clog2(CELLS);
   localparam GEN_W = 4;
   localparam KEY_W = 18;
-  localparam LTAG_W = 2;
+  localparam EPOCH_W = 3;
+  localparam LTAG_W = EPOCH_W + 1;
   localparam WCNT_W = LEN_W - 4;
 
   // Metadata row
@@ -149,8 +150,8 @@ module otoe_rtx_reader #(
 
   reg [2:0] state_reg;
   reg [2:0] state_next;
-  reg epoch_reg;
-  reg epoch_next;
+  reg [EPOCH_W-1:0] epoch_reg;
+  reg [EPOCH_W-1:0] epoch_next;
   reg [SID_W-1:0] session_reg;
   reg [SID_W-1:0] session_next;
   reg [SEQ_W-1:0] seq_reg;
@@ -167,8 +168,8 @@ module otoe_rtx_reader #(
   // Hint
   reg [1:0] hint_state_reg;
   reg [1:0] hint_state_next;
-  reg hint_epoch_reg;
-  reg hint_epoch_next;
+  reg [EPOCH_W-1:0] hint_epoch_reg;
+  reg [EPOCH_W-1:0] hint_epoch_next;
   reg [SID_W-1:0] hint_session_reg;
   reg [SID_W-1:0] hint_session_next;
   reg [SEQ_W-1:0] hint_seq_reg;
@@ -185,6 +186,8 @@ module otoe_rtx_reader #(
   reg pin_next;
   reg stale_reg;
   reg stale_next;
+  reg watch_reg;
+  reg watch_next;
   reg [SEQ_W-1:0] seg_seq_reg;
   reg [SEQ_W-1:0] seg_seq_next;
   reg [LEN_W-1:0] seg_len_reg;
@@ -227,8 +230,9 @@ module otoe_rtx_reader #(
   reg own_issue;
 
   wire take = rr_req_valid && rr_req_ready;
-  wire own_out = lk_out_valid && !lk_out_tag[1] && lk_out_tag[0] == epoch_reg;
-  wire hint_out = lk_out_valid && lk_out_tag[1] && lk_out_tag[0] == hint_epoch_reg;
+  // Results of abandoned lookups are told apart by a tag that outlasts the pipeline depth
+  wire own_out = lk_out_valid && !lk_out_tag[EPOCH_W] && lk_out_tag[EPOCH_W-1:0] == epoch_reg;
+  wire hint_out = lk_out_valid && lk_out_tag[EPOCH_W] && lk_out_tag[EPOCH_W-1:0] == hint_epoch_reg;
   wire hint_match = hint_state_reg != H_NONE && hint_session_reg == rr_req_session &&
       hint_seq_reg == rr_req_seq;
 
@@ -270,6 +274,7 @@ module otoe_rtx_reader #(
     res_desc_next      = res_desc_reg;
     pin_next           = pin_reg;
     stale_next         = stale_reg;
+    watch_next         = watch_reg;
     seg_seq_next       = seg_seq_reg;
     seg_len_next       = seg_len_reg;
     seg_head_next      = seg_head_reg;
@@ -291,10 +296,11 @@ module otoe_rtx_reader #(
     case (state_reg)
       R_IDLE: begin
         if (take) begin
-          epoch_next   = !epoch_reg;
+          epoch_next   = epoch_reg + 1'b1;
           session_next = rr_req_session;
           seq_next     = rr_req_seq;
           stale_next   = 1'b0;
+          watch_next   = 1'b0;
           state_next   = hint_match ? R_HINT : R_LOOK;
         end
       end
@@ -334,6 +340,7 @@ module otoe_rtx_reader #(
           pin_next      = 1'b1;
           seg_head_next = res_cell_reg;
           stale_next    = s_event;
+          watch_next    = 1'b1;
           cell_next     = res_cell_reg;
           wsel_next     = 1'b0;
           left_next     = {1'b0, d_len[LEN_W-1:5]} + {{(WCNT_W - 1) {1'b0}}, |d_len[4:0]};
@@ -346,10 +353,6 @@ module otoe_rtx_reader #(
       end
 
       R_DATA: begin
-        if (s_event) begin
-          stale_next = 1'b1;
-        end
-
         // Fetch the next cell pointer while the current cell streams
         if (nxt_wait_reg) begin
           nxt_next    = meta_rdata[M_NEXT+:CID_W];
@@ -394,8 +397,8 @@ module otoe_rtx_reader #(
       end
     endcase
 
-    // Stale watch goes on after the last word until the next request
-    if (state_reg == R_IDLE && !take && rsp_found_reg && s_event) begin
+    // Stale watch goes on after the last word or an abort, until the next request
+    if (watch_reg && s_event && state_reg != R_DEC && !take) begin
       stale_next = 1'b1;
     end
 
@@ -419,7 +422,7 @@ module otoe_rtx_reader #(
       !(commit_done && commit_session == lk_session);
 
   assign lk_req_valid   = own_issue || hint_issue;
-  assign lk_req_tag     = own_issue ? {1'b0, epoch_reg} : {1'b1, !hint_epoch_reg};
+  assign lk_req_tag     = own_issue ? {1'b0, epoch_reg} : {1'b1, hint_epoch_reg + 1'b1};
   assign lk_req_session = own_issue ? session_reg : lk_session;
   assign lk_req_key     = own_issue ? seq_reg[KEY_W-1:0] : lk_seq[KEY_W-1:0];
 
@@ -445,7 +448,7 @@ module otoe_rtx_reader #(
 
     if (hint_issue) begin
       hint_state_next   = H_BUSY;
-      hint_epoch_next   = !hint_epoch_reg;
+      hint_epoch_next   = hint_epoch_reg + 1'b1;
       hint_session_next = lk_session;
       hint_seq_next     = lk_seq;
     end
@@ -502,11 +505,12 @@ module otoe_rtx_reader #(
 
     if (rst) begin
       state_reg      <= R_IDLE;
-      epoch_reg      <= 1'b0;
+      epoch_reg      <= {EPOCH_W{1'b0}};
       hint_state_reg <= H_NONE;
-      hint_epoch_reg <= 1'b0;
+      hint_epoch_reg <= {EPOCH_W{1'b0}};
       pin_reg        <= 1'b0;
       stale_reg      <= 1'b0;
+      watch_reg      <= 1'b0;
       rsp_valid_reg  <= 1'b0;
       rsp_found_reg  <= 1'b0;
       nxt_wait_reg   <= 1'b0;
@@ -518,6 +522,7 @@ module otoe_rtx_reader #(
       hint_epoch_reg <= hint_epoch_next;
       pin_reg        <= pin_next;
       stale_reg      <= stale_next;
+      watch_reg      <= watch_next;
       rsp_valid_reg  <= rsp_valid_next;
       rsp_found_reg  <= rsp_found_next;
       nxt_wait_reg   <= nxt_wait_next;
