@@ -209,11 +209,11 @@ module otoe_rtx_buf_tb;
   localparam int QUOTA_W = 12;
   localparam int FC_W = LEN_W - 5;
   localparam int ACC_W = (CCNT_W > FC_W ? CCNT_W : FC_W) + 2;
-  localparam int ROOM_MAX = (1 << CCNT_W) - 1;
   localparam int GROUP_SEGS = 16;
   localparam int SESSION_ENTRIES = 16 * GROUP_SEGS;
 
-  // Timing limits the model allows the design
+  // Timing the model allows the design. No latency is given from a commit to the index, so a read
+  // within READ_DELAY cycles of its segment's commit may go either way. rr_stale may rise one cycle late.
   localparam int READ_DELAY = 24;
   localparam int STALE_LAG = 1;
   localparam int RSP_TIMEOUT = 500;
@@ -1507,7 +1507,7 @@ module otoe_rtx_buf_tb;
       end
     end
     // Walker frees a full row while a lookup picks it, and another session takes the row
-    for (int d = -3; d <= 6; d++) begin
+    for (int d = -12; d <= 6; d++) begin
       rtx_seg target;
       longint ack_at;
       int row = CELLS >= 32 ? GROUP_SEGS : CELLS / 2;
@@ -1516,7 +1516,7 @@ module otoe_rtx_buf_tb;
       wait_cycles(READ_DELAY);
       target = model.live_segs[0][row/2];
       wait_req_ready();
-      ack_at = cyc + 8;
+      ack_at = cyc + 16;
       schedule(ack_at, ACT_ACK, 0, model.live_segs[0][row-1].seq + model.live_segs[0][row-1].len);
       schedule(ack_at + d, ACT_REQ, 0, target.seq + target.len / 2);
       for (int i = 0; i < 3; i++) write_now(o, urange(1, 64), 1);
@@ -1529,6 +1529,33 @@ module otoe_rtx_buf_tb;
       foreach (model.live_segs[o][i]) read_expect(o, model.live_segs[o][i].seq, 1);
       ack_now(0, model.nsq[0]);
       ack_now(o, model.nsq[o]);
+      settle(0);
+    end
+
+    // A hint's result is checked again against snd_una and the generation
+    for (int k = 0; k < 2; k++) begin
+      rtx_seg target;
+      longint at;
+      write_now(0, urange(1, 200), 1);
+      write_now(0, urange(1, 200), 1);
+      wait_writer();
+      wait_cycles(READ_DELAY);
+      target = model.live_segs[0][0];
+      next_cycle();
+      wait_req_ready();
+      at = cyc + 2;
+      schedule(at, ACT_HINT, 0, target.seq);
+      schedule(at + 1, k == 0 ? ACT_ACK : ACT_RELEASE, 0, target.seq + target.len);
+      schedule(at + 3, ACT_REQ, 0, target.seq);
+      while (actions.size() > 0) next_cycle();
+      wait_read();
+      if (rd_found) fail($sformatf("hinted read found a segment %s two cycles before the request", k == 0 ? "acknowledged" : "released"));
+      if (k == 1) begin
+        next_cycle();
+        drive_ack(0, model.una[0]);
+        model.closed[0] = 0;
+      end
+      ack_now(0, model.nsq[0]);
       settle(0);
     end
     refill_verify();
