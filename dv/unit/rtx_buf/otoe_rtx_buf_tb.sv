@@ -717,6 +717,7 @@ module otoe_rtx_buf_tb;
   bit acct_on = 0;
 
   int seen_version = -1;
+  int entry_limit_cycles = 0;
   logic [SESSIONS*CCNT_W-1:0] seen_room;
 
   task automatic check_accounting();
@@ -725,6 +726,8 @@ module otoe_rtx_buf_tb;
     if (used < model.claim_total) fail($sformatf("cells_avail %0d, at most %0d cells may be free", cells_avail, CELLS - model.claim_total));
     if (used > model.claim_total + model.pend_cells) fail($sformatf("cells_avail %0d, at least %0d cells must be free", cells_avail, CELLS - model.claim_total - model.pend_cells));
 
+    for (int s = 0; s < SESSIONS && s < 2; s++) if (model.spare_of(s) <= 0) entry_limit_cycles++;
+
     // Rooms again only when the model or the rooms moved
     if (model.version == seen_version && cells_room == seen_room) return;
     seen_version = model.version;
@@ -732,7 +735,10 @@ module otoe_rtx_buf_tb;
     for (int s = 0; s < SESSIONS; s++) begin
       int room = room_of(s);
       if (room > model.room_limit(s)) fail($sformatf("session %0d room %0d above its limit %0d", s, room, model.room_limit(s)));
-      if (model.spare_of(s) <= 0 && room != 0) fail($sformatf("session %0d room %0d with no index entry to spare", s, room));
+      if (model.spare_of(s) <= 0 && room != 0)
+        fail($sformatf("session %0d room %0d with no index entry to spare (%0d rows, %0d entries in the newest, %0d frames reserved)", s, room,
+                       model.groups[s].size(), model.groups[s].size() > 0 ? model.groups[s][model.groups[s].size()-1].count : 0,
+                       model.rsv_frames[s]));
     end
   endtask
 
@@ -966,6 +972,7 @@ module otoe_rtx_buf_tb;
 
   function automatic int pick_len();
     int r = urange(0, 99);
+    if (small_frames && r < 90) return urange(1, 64);
     if (r < 35) return urange(1, 64);
     if (r < 65) return urange(65, 400);
     return urange(401, 1460);
@@ -981,7 +988,7 @@ module otoe_rtx_buf_tb;
     // Reservations and frames
     if (wq.size() < 3 && urange(0, 99) < reserve_pct) begin
       int len = pick_len();
-      s = urange(0, SESSIONS - 1);
+      s = (small_frames && urange(0, 99) < 70) ? 0 : urange(0, SESSIONS - 1);
       if (model.cells_for(len) > CELLS / 4) len = urange(1, 64 * (CELLS / 4));
       if (model.quota[s] > 0 && can_reserve(s, len)) begin
         bit commit = urange(0, 99) >= abort_frame_pct;
@@ -1147,8 +1154,16 @@ module otoe_rtx_buf_tb;
     if (int'(cells_avail) != CELLS) fail($sformatf("cells_avail %0d after the refill was acknowledged", cells_avail));
   endtask
 
+  // Small frames mostly on session 0 run it into its index limit while the walker works
+  bit small_frames = 0;
+
   task automatic run_random(int cycles);
-    configure(0);
+    if (small_frames) begin
+      configure(1);
+      ack_pct = 1;
+    end else begin
+      configure(0);
+    end
     w_gaps = 1;
     abort_pct = 10;
     random_on = 1;
@@ -1171,6 +1186,7 @@ module otoe_rtx_buf_tb;
     $display("reads found %0d, not found %0d, timing either way %0d, stale %0d, aborted %0d", reads_found, reads_missing,
              reads_either, reads_stale, reads_aborted);
     $display("response latency %0d to %0d, first word at most %0d", rsp_lat_min, rsp_lat_max, data_lat_max);
+    $display("cycles with a session out of index entries %0d", entry_limit_cycles);
   endtask
 
   // DR-2: read, ACK over it on the response, cells reused by another session, new reads
@@ -1693,7 +1709,7 @@ module otoe_rtx_buf_tb;
     void'($value$plusargs("cycles=%d", cycles));
     void'($urandom(seed));
     test_name = $sformatf("rtx_buf_%s_s%0d_c%0d", test, SESSIONS, CELLS);
-    if (test == "random") cycle_limit = cycles + 200000;
+    if (test == "random" || test == "rsmall") cycle_limit = cycles + 200000;
     else cycle_limit = 300000;
     init_done = 0;
     clear_inputs();
@@ -1735,6 +1751,10 @@ module otoe_rtx_buf_tb;
 
     case (test)
       "random": run_random(cycles);
+      "rsmall": begin
+        small_frames = 1;
+        run_random(cycles);
+      end
       "dr2": run_dr2();
       "dr4": run_dr4();
       "dr15": run_dr15();
