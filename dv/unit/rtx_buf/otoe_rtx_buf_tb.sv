@@ -56,23 +56,23 @@ class rtx_model #(
   rtx_seg ghosts[$];
   int unsigned nsq[SESSIONS];
   int unsigned una[SESSIONS];
-  int gen_m[SESSIONS];
+  int generation[SESSIONS];
   int quota[SESSIONS];
-  int rsv_cells[SESSIONS];
-  int rsv_frames[SESSIONS];
+  int cells_reserved[SESSIONS];
+  int frames_reserved[SESSIONS];
   int live_cells[SESSIONS];
   bit closed[SESSIONS];
-  int pend_cells = 0;
-  int claim_total = 0;
+  int cells_pending = 0;
+  int cells_claimed = 0;
   longint now = 0;
   int version = 0;
 
   function new();
     for (int s = 0; s < SESSIONS; s++) begin
-      gen_m[s] = 0;
+      generation[s] = 0;
       quota[s] = 0;
-      rsv_cells[s] = 0;
-      rsv_frames[s] = 0;
+      cells_reserved[s] = 0;
+      frames_reserved[s] = 0;
       live_cells[s] = 0;
       closed[s] = 0;
     end
@@ -101,11 +101,11 @@ class rtx_model #(
 
   // Entries left with the walker assumed done, so the design never has more
   function int spare_of(int s);
-    return SESSION_ENTRIES - entries_used(s) - rsv_frames[s];
+    return SESSION_ENTRIES - entries_used(s) - frames_reserved[s];
   endfunction
 
   function int room_limit(int s);
-    return clamp_room(quota[s] - live_cells[s] - rsv_cells[s]);
+    return clamp_room(quota[s] - live_cells[s] - cells_reserved[s]);
   endfunction
 
   function int room_exp(int s);
@@ -123,31 +123,31 @@ class rtx_model #(
   endfunction
 
   // Model events
-  task m_reserve(int s, int len);
+  task reserve(int s, int len);
     version++;
-    rsv_cells[s] += cells_for(len);
-    rsv_frames[s]++;
-    claim_total += cells_for(len);
+    cells_reserved[s] += cells_for(len);
+    frames_reserved[s]++;
+    cells_claimed += cells_for(len);
   endtask
 
-  task m_unreserve(int s, int len);
+  task unreserve(int s, int len);
     version++;
-    rsv_cells[s] -= cells_for(len);
-    rsv_frames[s]--;
-    claim_total -= cells_for(len);
+    cells_reserved[s] -= cells_for(len);
+    frames_reserved[s]--;
+    cells_claimed -= cells_for(len);
   endtask
 
-  task m_remove(rtx_seg seg);
+  task retire(rtx_seg seg);
     version++;
     seg.removed_cyc = now;
     live_cells[seg.session] -= seg.cells;
-    claim_total -= seg.cells;
-    pend_cells += seg.cells;
+    cells_claimed -= seg.cells;
+    cells_pending += seg.cells;
     ghosts.push_back(seg);
     if (ghosts.size() > 600) void'(ghosts.pop_front());
   endtask
 
-  task m_enter(rtx_seg seg);
+  task enter(rtx_seg seg);
     int s = seg.session;
     int n = groups[s].size();
     version++;
@@ -163,34 +163,34 @@ class rtx_model #(
     seg.grp = groups[s][n-1];
     live_segs[s].push_back(seg);
     live_cells[s] += seg.cells;
-    claim_total += seg.cells;
+    cells_claimed += seg.cells;
   endtask
 
-  task m_trim_groups(int s);
+  task trim_groups(int s);
     while (groups[s].size() > 0 && groups[s][0].live == 0) void'(groups[s].pop_front());
   endtask
 
-  task m_ack(int s, int unsigned ack);
+  task acknowledge(int s, int unsigned ack);
     version++;
     una[s] = ack;
     for (int i = 0; i < live_segs[s].size(); i++) begin
       rtx_seg seg = live_segs[s][i];
       if (seq_le(seg.seq + seg.len, ack)) begin
         seg.grp.live--;
-        m_remove(seg);
+        retire(seg);
         live_segs[s].delete(i);
         i--;
       end
     end
-    m_trim_groups(s);
+    trim_groups(s);
   endtask
 
-  task m_release(int s);
+  task close_session(int s);
     version++;
-    foreach (live_segs[s][i]) m_remove(live_segs[s][i]);
+    foreach (live_segs[s][i]) retire(live_segs[s][i]);
     live_segs[s].delete();
     groups[s].delete();
-    gen_m[s]++;
+    generation[s]++;
     closed[s] = 1;
     nsq[s] = ($urandom % 4 == 0) ? una[s] + $urandom % 3001 : $urandom;
     una[s] = nsq[s];
@@ -385,7 +385,7 @@ module otoe_rtx_buf_tb;
     rbu_op = RBU_ACK;
     rbu_seq = ack;
     if (trace) $display("[%0d] ACK session %0d to %0h", cyc, s, ack);
-    model.m_ack(s, ack);
+    model.acknowledge(s, ack);
   endtask
 
   task automatic drive_release(int s);
@@ -396,7 +396,7 @@ module otoe_rtx_buf_tb;
     rbu_op = RBU_RELEASE;
     rbu_seq = $urandom;
     if (trace) $display("[%0d] release session %0d", cyc, s);
-    model.m_release(s);
+    model.close_session(s);
   endtask
 
   task automatic drive_hint(int s, int unsigned x);
@@ -407,10 +407,10 @@ module otoe_rtx_buf_tb;
   endtask
 
   // Writer: reserved frames start in order, one streams at a time
-  rtx_frame wq[$];
-  rtx_frame wcur;
-  bit w_fixed = 0;
-  bit w_gaps = 0;
+  rtx_frame queued[$];
+  rtx_frame streaming;
+  bit fixed_timing = 0;
+  bit seq_gaps = 0;
   bit rsv_used;
 
   function automatic bit can_reserve(int s, int len);
@@ -431,46 +431,46 @@ module otoe_rtx_buf_tb;
     rsv_valid = 1;
     rsv_session = SID_W'(s);
     rsv_len = LEN_W'(len);
-    model.m_reserve(s, len);
-    wq.push_back(f);
+    model.reserve(s, len);
+    queued.push_back(f);
     if (trace) $display("[%0d] reserve session %0d, %0d bytes", cyc, s, len);
   endtask
 
   task automatic writer_word();
     logic [WORD256_W-1:0] word = '0;
     for (int b = 0; b < 32; b++) begin
-      if (wcur.sent * 32 + b < wcur.len) word[b*8+:8] = wcur.data[wcur.sent*32+b];
+      if (streaming.sent * 32 + b < streaming.len) word[b*8+:8] = streaming.data[streaming.sent*32+b];
     end
     cw_word_valid = 1;
     cw_word_data = word;
-    wcur.sent++;
+    streaming.sent++;
   endtask
 
   task automatic writer_end();
-    int s = wcur.session;
-    int sent_bytes = (wcur.sent * 32 < wcur.len) ? wcur.sent * 32 : wcur.len;
+    int s = streaming.session;
+    int sent_bytes = (streaming.sent * 32 < streaming.len) ? streaming.sent * 32 : streaming.len;
     cw_end_valid = 1;
-    cw_end_commit = wcur.commit;
-    cw_end_sum = ones_sum(wcur.data, sent_bytes);
-    model.m_unreserve(s, wcur.len);
-    if (wcur.commit && wcur.gen == model.gen_m[s]) begin
+    cw_end_commit = streaming.commit;
+    cw_end_sum = ones_sum(streaming.data, sent_bytes);
+    model.unreserve(s, streaming.len);
+    if (streaming.commit && streaming.gen == model.generation[s]) begin
       rtx_seg seg = new;
       seg.session = s;
-      seg.seq = wcur.seq;
-      seg.len = wcur.len;
+      seg.seq = streaming.seq;
+      seg.len = streaming.len;
       seg.sum = cw_end_sum;
-      seg.data = wcur.data;
-      seg.gen = wcur.gen;
-      seg.cells = model.cells_for(wcur.len);
+      seg.data = streaming.data;
+      seg.gen = streaming.gen;
+      seg.cells = model.cells_for(streaming.len);
       seg.commit_cyc = cyc;
-      model.m_enter(seg);
-      model.nsq[s] = wcur.seq + wcur.len;
+      model.enter(seg);
+      model.nsq[s] = streaming.seq + streaming.len;
     end else begin
-      model.pend_cells += model.cells_for(wcur.len);
+      model.cells_pending += model.cells_for(streaming.len);
     end
-    if (trace) $display("[%0d] end session %0d seq %0h, %s", cyc, s, wcur.seq, wcur.commit ? "commit" : "abort");
-    wcur.end_cyc = cyc;
-    wcur = null;
+    if (trace) $display("[%0d] end session %0d seq %0h, %s", cyc, s, streaming.seq, streaming.commit ? "commit" : "abort");
+    streaming.end_cyc = cyc;
+    streaming = null;
   endtask
 
   function automatic longint planned_end(rtx_frame f);
@@ -482,32 +482,32 @@ module otoe_rtx_buf_tb;
   bit rsv_rel_used;
 
   task automatic step_writer();
-    if (wcur == null && wq.size() > 0 && cyc >= wq[0].rsv_cyc + (w_fixed ? 2 : urange(1, 4))) begin
-      rtx_frame f = wq[0];
+    if (streaming == null && queued.size() > 0 && cyc >= queued[0].rsv_cyc + (fixed_timing ? 2 : urange(1, 4))) begin
+      rtx_frame f = queued[0];
       if (f.cancel) begin
         if (!rsv_rel_used) begin
-          void'(wq.pop_front());
+          void'(queued.pop_front());
           rsv_rel_used = 1;
           rsv_rel_valid = 1;
           rsv_rel_session = SID_W'(f.session);
           rsv_rel_len = LEN_W'(f.len);
-          model.m_unreserve(f.session, f.len);
-          model.pend_cells += model.cells_for(f.len);
+          model.unreserve(f.session, f.len);
+          model.cells_pending += model.cells_for(f.len);
           if (trace) $display("[%0d] return reservation of session %0d, %0d bytes", cyc, f.session, f.len);
         end
         return;
       end
-      void'(wq.pop_front());
-      wcur = f;
-      if (w_gaps && urange(0, 9) == 0 && model.nsq[f.session] - model.una[f.session] < 60000) model.nsq[f.session] += urange(1, 3000);
+      void'(queued.pop_front());
+      streaming = f;
+      if (seq_gaps && urange(0, 9) == 0 && model.nsq[f.session] - model.una[f.session] < 60000) model.nsq[f.session] += urange(1, 3000);
       f.seq = model.nsq[f.session];
-      f.gen = model.gen_m[f.session];
+      f.gen = model.generation[f.session];
       f.data = new[f.len];
       foreach (f.data[i]) f.data[i] = 8'($urandom);
       f.sent = 0;
       f.start_cyc = cyc;
-      f.next_cyc = cyc + (w_fixed ? 2 : urange(1, 6));
-      f.end_cyc = w_fixed ? planned_end(f) : -1;
+      f.next_cyc = cyc + (fixed_timing ? 2 : urange(1, 6));
+      f.end_cyc = fixed_timing ? planned_end(f) : -1;
       cw_start_valid = 1;
       cw_start_session = SID_W'(f.session);
       cw_start_seq = f.seq;
@@ -516,27 +516,27 @@ module otoe_rtx_buf_tb;
                           f.commit ? "commit" : "abort", f.stop);
       return;
     end
-    if (wcur != null && cyc >= wcur.next_cyc) begin
-      if (wcur.sent < wcur.stop) begin
+    if (streaming != null && cyc >= streaming.next_cyc) begin
+      if (streaming.sent < streaming.stop) begin
         writer_word();
-        if (wcur.sent == wcur.stop && cyc - wcur.start_cyc >= 7 && (w_fixed || urange(0, 1) == 1)) begin
+        if (streaming.sent == streaming.stop && cyc - streaming.start_cyc >= 7 && (fixed_timing || urange(0, 1) == 1)) begin
           writer_end();
-        end else if (wcur.sent < wcur.stop) begin
-          wcur.next_cyc = cyc + (w_fixed ? 4 : urange(4, 7));
+        end else if (streaming.sent < streaming.stop) begin
+          streaming.next_cyc = cyc + (fixed_timing ? 4 : urange(4, 7));
         end else begin
-          wcur.next_cyc = w_fixed ? wcur.start_cyc + 7 : cyc + urange(1, 3);
-          if (wcur.next_cyc <= cyc) wcur.next_cyc = cyc + 1;
+          streaming.next_cyc = fixed_timing ? streaming.start_cyc + 7 : cyc + urange(1, 3);
+          if (streaming.next_cyc <= cyc) streaming.next_cyc = cyc + 1;
         end
-      end else if (cyc - wcur.start_cyc >= 7) begin
+      end else if (cyc - streaming.start_cyc >= 7) begin
         writer_end();
       end else begin
-        wcur.next_cyc = wcur.start_cyc + 7;
+        streaming.next_cyc = streaming.start_cyc + 7;
       end
     end
   endtask
 
   function automatic bit writer_idle();
-    return wcur == null && wq.size() == 0;
+    return streaming == null && queued.size() == 0;
   endfunction
 
   // Reader
@@ -723,8 +723,8 @@ module otoe_rtx_buf_tb;
   task automatic check_accounting();
     int used = CELLS - int'(cells_avail);
     if (!acct_on) return;
-    if (used < model.claim_total) fail($sformatf("cells_avail %0d, at most %0d cells may be free", cells_avail, CELLS - model.claim_total));
-    if (used > model.claim_total + model.pend_cells) fail($sformatf("cells_avail %0d, at least %0d cells must be free", cells_avail, CELLS - model.claim_total - model.pend_cells));
+    if (used < model.cells_claimed) fail($sformatf("cells_avail %0d, at most %0d cells may be free", cells_avail, CELLS - model.cells_claimed));
+    if (used > model.cells_claimed + model.cells_pending) fail($sformatf("cells_avail %0d, at least %0d cells must be free", cells_avail, CELLS - model.cells_claimed - model.cells_pending));
 
     for (int s = 0; s < SESSIONS && s < 2; s++) if (model.spare_of(s) <= 0) entry_limit_cycles++;
 
@@ -738,7 +738,7 @@ module otoe_rtx_buf_tb;
       if (model.spare_of(s) <= 0 && room != 0)
         fail($sformatf("session %0d room %0d with no index entry to spare (%0d rows, %0d entries in the newest, %0d frames reserved)", s, room,
                        model.groups[s].size(), model.groups[s].size() > 0 ? model.groups[s][model.groups[s].size()-1].count : 0,
-                       model.rsv_frames[s]));
+                       model.frames_reserved[s]));
     end
   endtask
 
@@ -749,7 +749,7 @@ module otoe_rtx_buf_tb;
       if (room == expect_room) continue;
       if (tolerant && room == 0 && model.spare_of(s) <= 2 * GROUP_SEGS) continue;
       fail($sformatf("session %0d room %0d, expected %0d (quota %0d, used %0d, reserved %0d, entries %0d, frames %0d)", s, room,
-                     expect_room, model.quota[s], model.live_cells[s], model.rsv_cells[s], model.entries_used(s), model.rsv_frames[s]));
+                     expect_room, model.quota[s], model.live_cells[s], model.cells_reserved[s], model.entries_used(s), model.frames_reserved[s]));
     end
   endtask
 
@@ -901,16 +901,16 @@ module otoe_rtx_buf_tb;
   // Wait for every retired cell to come back, then check the counters exactly
   task automatic settle(bit tolerant);
     int guard = 0;
-    while (CELLS - int'(cells_avail) != model.claim_total && guard < SETTLE_TIMEOUT) begin
+    while (CELLS - int'(cells_avail) != model.cells_claimed && guard < SETTLE_TIMEOUT) begin
       next_cycle();
       guard++;
     end
-    if (CELLS - int'(cells_avail) != model.claim_total) begin
-      fail($sformatf("cells_avail %0d after %0d cycles, expected %0d", cells_avail, guard, CELLS - model.claim_total));
+    if (CELLS - int'(cells_avail) != model.cells_claimed) begin
+      fail($sformatf("cells_avail %0d after %0d cycles, expected %0d", cells_avail, guard, CELLS - model.cells_claimed));
       return;
     end
     wait_cycles(2);
-    model.pend_cells = 0;
+    model.cells_pending = 0;
     rooms_check = tolerant ? 2 : 1;
     next_cycle();
   endtask
@@ -979,14 +979,14 @@ module otoe_rtx_buf_tb;
   endfunction
 
   function automatic bit session_queued(int s);
-    foreach (wq[i]) if (wq[i].session == s) return 1;
+    foreach (queued[i]) if (queued[i].session == s) return 1;
     return 0;
   endfunction
 
   task automatic step_random();
     int s;
     // Reservations and frames
-    if (wq.size() < 3 && urange(0, 99) < reserve_pct) begin
+    if (queued.size() < 3 && urange(0, 99) < reserve_pct) begin
       int len = pick_len();
       s = (small_frames && urange(0, 99) < 70) ? 0 : urange(0, SESSIONS - 1);
       if (model.cells_for(len) > CELLS / 4) len = urange(1, 64 * (CELLS / 4));
@@ -1100,7 +1100,7 @@ module otoe_rtx_buf_tb;
     hold_ready = 0;
     ready_pct = 100;
     abort_pct = 0;
-    foreach (wq[i]) wq[i].cancel = 1;
+    foreach (queued[i]) queued[i].cancel = 1;
     wait_writer();
     wait_read();
     while (actions.size() > 0) next_cycle();
@@ -1164,7 +1164,7 @@ module otoe_rtx_buf_tb;
     end else begin
       configure(0);
     end
-    w_gaps = 1;
+    seq_gaps = 1;
     abort_pct = 10;
     random_on = 1;
     for (int i = 0; i < cycles; i++) begin
@@ -1173,7 +1173,7 @@ module otoe_rtx_buf_tb;
       // Quiet points where the counters must match exactly
       if (i % 25000 == 24999) begin
         random_on = 0;
-        foreach (wq[k]) wq[k].cancel = 1;
+        foreach (queued[k]) queued[k].cancel = 1;
         wait_writer();
         wait_read();
         settle(1);
@@ -1196,7 +1196,7 @@ module otoe_rtx_buf_tb;
     int unsigned seq_c;
     int frames = CELLS / 2 < 128 ? CELLS / 2 : 128;
     configure(1);
-    w_fixed = 1;
+    fixed_timing = 1;
     for (int i = 0; i < frames; i++) write_now(2 % SESSIONS, 64 * (CELLS / frames), 1);
     wait_writer();
     release_now(2 % SESSIONS);
@@ -1246,7 +1246,7 @@ module otoe_rtx_buf_tb;
     int unsigned old_frame;
     rtx_frame f;
     configure(1);
-    w_fixed = 1;
+    fixed_timing = 1;
     for (int i = 0; i < 6; i++) write_now(1, urange(1, 150), 1);
     wait_writer();
     wait_cycles(READ_DELAY);
@@ -1266,8 +1266,8 @@ module otoe_rtx_buf_tb;
     old_first = model.live_segs[1][0].seq;
     old_frame = model.nsq[1];
     write_now(1, 300, 1);
-    while (wcur == null) next_cycle();
-    f = wcur;
+    while (streaming == null) next_cycle();
+    f = streaming;
     while (f.sent < 2) next_cycle();
     drive_release(1);
     wait_writer();
@@ -1295,7 +1295,7 @@ module otoe_rtx_buf_tb;
   task automatic run_dr16();
     int n = CELLS / 2 < 200 ? CELLS / 2 : 200;
     configure(1);
-    w_fixed = 1;
+    fixed_timing = 1;
     for (int d = 1; d <= 8; d++) begin
       int s = d % SESSIONS;
       for (int i = 0; i < n / 4; i++) write_now(s, urange(1, 64), 1);
@@ -1341,7 +1341,7 @@ module otoe_rtx_buf_tb;
     int s0 = 0;
     int guard = 0;
     configure(1);
-    w_fixed = 1;
+    fixed_timing = 1;
     for (int s = 0; s < SESSIONS; s++) begin
       for (int i = 0; i < 2 * GROUP_SEGS + 1; i++) write_now(s, urange(1, 64), 1);
       wait_writer();
@@ -1389,7 +1389,7 @@ module otoe_rtx_buf_tb;
   // DR-18: ACK of the last segment at every cycle offset around the next commit
   task automatic run_dr18();
     configure(1);
-    w_fixed = 1;
+    fixed_timing = 1;
     for (int d = -8; d <= 8; d++) begin
       int s = (d + 8) % SESSIONS;
       int unsigned seq_a;
@@ -1399,8 +1399,8 @@ module otoe_rtx_buf_tb;
       wait_cycles(READ_DELAY);
       seq_a = model.live_segs[s][model.live_segs[s].size()-1].seq;
       write_now(s, cap_len(urange(300, 1460)), 1);
-      while (wcur == null) next_cycle();
-      f = wcur;
+      while (streaming == null) next_cycle();
+      f = streaming;
       schedule(f.end_cyc + d, ACT_ACK, s, f.seq);
       while (actions.size() > 0 || !writer_idle()) next_cycle();
       if (f.end_cyc < 0) fail("DR-18 frame end not recorded");
@@ -1450,8 +1450,8 @@ module otoe_rtx_buf_tb;
     wait_cycles(200);
     pinned_cells = seg.cells;
     if (mode % 2 == 1) pinned_cells += third.cells;
-    if (CELLS - int'(cells_avail) != model.claim_total + pinned_cells)
-      fail($sformatf("held read: cells_avail %0d, expected %0d with the segment pinned", cells_avail, CELLS - model.claim_total - pinned_cells));
+    if (CELLS - int'(cells_avail) != model.cells_claimed + pinned_cells)
+      fail($sformatf("held read: cells_avail %0d, expected %0d with the segment pinned", cells_avail, CELLS - model.cells_claimed - pinned_cells));
     while (int'(cells_avail) > 0) begin
       int c = int'(cells_avail) > FILL_CELLS ? FILL_CELLS : int'(cells_avail);
       if (!can_reserve(other, 64 * c)) break;
@@ -1481,7 +1481,7 @@ module otoe_rtx_buf_tb;
 
   task automatic run_dr20();
     configure(1);
-    w_fixed = 1;
+    fixed_timing = 1;
     for (int mode = 0; mode < 4; mode++) held_read(mode);
     refill_verify();
   endtask
@@ -1490,7 +1490,7 @@ module otoe_rtx_buf_tb;
   task automatic run_same();
     int o = 1 % SESSIONS;
     configure(1);
-    w_fixed = 1;
+    fixed_timing = 1;
     foreach (row_fill[k]) begin
       int entries = row_fill[k];
       if (entries + 6 > CELLS) continue;
@@ -1503,8 +1503,8 @@ module otoe_rtx_buf_tb;
         wait_cycles(READ_DELAY);
         old = model.live_segs[0][model.live_segs[0].size() / 2];
         write_now(0, urange(65, 300), 1);
-        while (wcur == null) next_cycle();
-        f = wcur;
+        while (streaming == null) next_cycle();
+        f = streaming;
         wait_req_ready();
         if (f.end_cyc + d <= cyc) begin
           fail("same-cycle case scheduled too late");
@@ -1599,7 +1599,7 @@ module otoe_rtx_buf_tb;
     int data;
     int ack_past = (n * 2) / 3;
     configure(1);
-    w_fixed = 1;
+    fixed_timing = 1;
     ready_pct = 100;
     for (int i = 0; i < n; i++) write_now(0, 1448, 1);
     wait_writer();
@@ -1659,7 +1659,7 @@ module otoe_rtx_buf_tb;
     int count = 0;
     int guard = 0;
     configure(2);
-    w_fixed = 1;
+    fixed_timing = 1;
     while (room_of(0) > 0 && guard < 2 * SESSION_ENTRIES && errors == 0) begin
       if (count == SESSION_ENTRIES - 1) begin
         // One frame reserved and not ended takes the last entry
