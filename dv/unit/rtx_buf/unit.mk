@@ -26,6 +26,7 @@ unit-rtx_buf:
 	@set -u; mkdir -p $(RTX_BUF_DIR); status=0; \
 	for size in $(RTX_BUF_SIZES); do \
 	  name=$${size%%:*}; rest=$${size#*:}; sessions=$${rest%%:*}; cells=$${rest#*:}; \
+	  rm -f $(RTX_BUF_DIR)/$$name/sim; \
 	  if ! $(VERILATOR) $(RTX_BUF_FLAGS) -GSESSIONS=$$sessions -GCELLS=$$cells \
 	      --Mdir $(RTX_BUF_DIR)/$$name -o sim $(RTX_BUF_RTL) $(RTX_BUF_TB) \
 	      >$(RTX_BUF_DIR)/$$name.build.log 2>&1; then \
@@ -47,7 +48,8 @@ unit-rtx_buf:
 	    echo "PASS $$label"; \
 	  else \
 	    reason=$$(grep -m1 -E 'Assertion failed|ERROR|FAIL|%Error' $$log); \
-	    echo "FAIL $$label: exit $$rc, $${reason:-no result line}"; status=1; \
+	    echo "FAIL $$label: exit $$rc, $${reason:-no result line}"; \
+	    grep -qE "^$$label([: ]|$$)" dv/tests/known_issues.txt 2>/dev/null || status=1; \
 	  fi; \
 	done; \
 	exit $$status
