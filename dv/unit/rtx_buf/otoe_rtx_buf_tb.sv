@@ -1025,8 +1025,23 @@ module otoe_rtx_buf_tb;
 
     // Reads
     if (planned_req != null && planned_req.at <= cyc) begin
-      if (reader_idle() && rr_req_ready) drive_request(planned_req.session, planned_req.seq);
-      planned_req = null;
+      if (reader_idle() && rr_req_ready) begin
+        drive_request(planned_req.session, planned_req.seq);
+        planned_req = null;
+      end else if (cyc - planned_req.at > 200) begin
+        planned_req = null;
+      end
+    end else if (planned_req == null && !reader_idle() && urange(0, 99) < 2) begin
+      // The next loss report while a retransmission still streams
+      s = urange(0, SESSIONS - 1);
+      if (model.live_segs[s].size() > 0) begin
+        rtx_seg seg = model.live_segs[s][urange(0, model.live_segs[s].size() - 1)];
+        drive_hint(s, seg.seq);
+        planned_req = new;
+        planned_req.at = cyc;
+        planned_req.session = s;
+        planned_req.seq = seg.seq;
+      end
     end else if (planned_req == null && reader_idle() && rr_req_ready && urange(0, 99) < read_pct) begin
       int kind = urange(0, 99);
       int unsigned x;
