@@ -53,6 +53,7 @@ class rtx_model #(
 
   rtx_seg live_segs[SESSIONS][$];
   rtx_group groups[SESSIONS][$];
+  // Retired segments, which a read racing the ACK or release may still return
   rtx_seg ghosts[$];
   int unsigned nsq[SESSIONS];
   int unsigned una[SESSIONS];
@@ -62,6 +63,7 @@ class rtx_model #(
   int frames_reserved[SESSIONS];
   int live_cells[SESSIONS];
   bit closed[SESSIONS];
+  // The design holds at least the claimed cells and at most the pending ones on top
   int cells_pending = 0;
   int cells_claimed = 0;
   longint now = 0;
@@ -551,6 +553,7 @@ module otoe_rtx_buf_tb;
   longint rd_req_cyc;
   longint rd_rsp_cyc;
   longint rd_first_cyc;
+  // The segment holding the sequence at the request, strict once older than READ_DELAY
   rtx_seg rd_cand;
   bit rd_strict;
   rtx_seg rd_seg;
@@ -1392,6 +1395,14 @@ module otoe_rtx_buf_tb;
     wait_cycles(4);
     if (int'(cells_avail) != 0) fail($sformatf("cells_avail %0d, expected every cell used", cells_avail));
     $display("pool filled: session %0d holds %0d segments in %0d rows", s0, model.live_segs[s0].size(), model.groups[s0].size());
+
+    // Quotas moved around the cells a session holds
+    for (int k = 0; k < 3; k++) begin
+      int q = k == 0 ? GROUP_SEGS / 2 : (k == 1 ? 2 * GROUP_SEGS + 1 : CELLS);
+      configure_session(1, q);
+      wait_cycles(3);
+      if (room_of(1) != model.room_exp(1)) fail($sformatf("quota %0d: session 1 room %0d, expected %0d", q, room_of(1), model.room_exp(1)));
+    end
     wait_cycles(READ_DELAY);
     for (int s = 0; s < SESSIONS; s++) read_expect(s, model.live_segs[s][0].seq, 1);
     foreach (model.live_segs[s0][i]) read_expect(s0, model.live_segs[s0][i].seq + $urandom % model.live_segs[s0][i].len, 1);
