@@ -215,9 +215,10 @@ module otoe_rtx_buf_tb;
   localparam int SESSION_ENTRIES = 16 * GROUP_SEGS;
 
   // Timing the model allows the design. No latency is given from a commit to the index, so a read
-  // within READ_DELAY cycles of its segment's commit may go either way. rr_stale may rise one cycle late.
+  // within READ_DELAY cycles of its segment's commit may go either way. rr_stale must be high in the
+  // cycle after the ACK or release is taken (or from the response, when that comes later).
   localparam int READ_DELAY = 24;
-  localparam int STALE_LAG = 1;
+  localparam int STALE_LAG = 0;
   localparam int RSP_TIMEOUT = 500;
   localparam int SETTLE_TIMEOUT = 30000;
 
@@ -573,6 +574,7 @@ module otoe_rtx_buf_tb;
   int reads_either = 0;
   int reads_stale = 0;
   int reads_aborted = 0;
+  int stale_lag_max = 0;
   int rsp_lat_min = 1 << 30;
   int rsp_lat_max = 0;
   int data_lat_max = 0;
@@ -713,6 +715,7 @@ module otoe_rtx_buf_tb;
     if (rr_stale && !stale_checked) begin
       stale_checked = 1;
       reads_stale++;
+      if (cyc - (due - STALE_LAG) > stale_lag_max) stale_lag_max = int'(cyc - (due - STALE_LAG));
     end
   endtask
 
@@ -1205,6 +1208,7 @@ module otoe_rtx_buf_tb;
              reads_either, reads_stale, reads_aborted);
     $display("response latency %0d to %0d, first word at most %0d", rsp_lat_min, rsp_lat_max, data_lat_max);
     $display("cycles with a session out of index entries %0d", entry_limit_cycles);
+    $display("rr_stale at most %0d cycles after the earliest allowed", stale_lag_max);
   endtask
 
   // DR-2: read, ACK over it on the response, cells reused by another session, new reads
