@@ -114,7 +114,7 @@ module otoe_rtx_buf #(
 
   input wire clk;
   input wire rst;
-  // The buffer needs no init walk, and takes only the quota of the configuration
+  // The index clears its own rows after reset, and only the quota of the configuration is used
   /* verilator lint_off UNUSEDSIGNAL */
   input wire init_done;
 
@@ -785,7 +785,7 @@ module otoe_rtx_buf #(
   end
 
   // Cell and index entry accounting. A frame holds an index entry from its reservation until its
-  // commit enters the index, rather than until its end, so that no cycle counts it in neither.
+  // commit enters the index, rather than until its end, because the entry lands some cycles later.
   wire frame_drop = cq_pop && !cm_desc_done_reg && cq_data[Q_FRAME];
   reg [ACC_W-1:0] load_sum;
   reg [ROOM_W-1:0] room_sum;
