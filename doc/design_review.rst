@@ -47,13 +47,15 @@ First review
        next pointers, and a recovery-ending ACK frees 1,000 segments at two
        accesses each, so a retransmission cannot start within 16 cycles.
      - critical
-     - Per-session pointers at snd_una and at each scoreboard range's right
-       edge, moved as ACK and SACK events arrive. Segments are linked head to
-       head, so a walk goes a segment at a time. Retirement runs behind the
-       head pointer.
-     - loss tests with retransmission latency logged (SACK recovery is not
-       built yet, so the far-hole case has no test yet)
-     - still open
+     - Segments are found through a per-session segment index of fixed depth
+       (summary row, group row, head cell), three reads wherever the hole
+       lies. Freeing runs in the walker behind snd_una and never delays a
+       lookup, which has the metadata port first. See DR-16 to DR-20.
+     - retransmission buffer unit test, ``dr15`` case (lookup latency the same
+       for the first and the 250th segment) and ``random`` runs with holes far
+       above snd_una. The top-level far-hole case needs SACK recovery, which
+       is not built yet
+     - unit test passes, top-level far-hole test not built yet
    * - DR-4
      - An RST or host abort leaves six unacknowledged segments whose cells are
        never freed, and after a reopen the stale segments sit ahead of the
@@ -183,8 +185,99 @@ Second review
        ACK reveals it. The head pointer still names segment 1, and walking
        cell by cell takes about 460 reads, against 3 cycles in the budget.
      - major
-     - Segment head cells are linked to each other, so a walk costs one read
-       a segment. A direct index from sequence to segment for far holes is
-       still open, so this case still misses the budget.
-     - SACK recovery latency test, not built yet
-     - still open
+     - The segment index finds segment 21 in three reads, the same as
+       segment 1 (DR-16 to DR-20).
+     - retransmission buffer unit test, ``dr15`` case. The top-level case
+       with one stretch ACK and SACK blocks needs SACK recovery, which is not
+       built yet
+     - unit test passes, top-level test not built yet
+
+Segment index review
+--------------------
+
+The walker-moved pointers of DR-3 still missed the 16-cycle budget when one
+stretch ACK reveals a hole many segments above the head (the DR-15 case), so
+the buffer was changed to find segments through a per-session segment index,
+and the pipeline's hold rule was changed with it. One reviewer read the
+requirements and the changed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 28 18 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - DR-16
+     - A session in LAST_ACK has one segment left. The ACK of its FIN moves
+       snd_una and enters CLOSED in one write-back, so a release and the
+       walker both free the cells and the group row, and two later frames get
+       the same cell. An RST in the middle of a long retirement leaves the
+       walker on a group row that another session now holds.
+     - critical
+     - The walker is the only releaser of committed segments. A release
+       advances the generation and queues the session to the walker, which
+       checks the generation at each step.
+     - retransmission buffer unit test, ``dr16`` cases (release in the ACK's
+       cycle and in the middle of a long retirement) and the bound checker
+       (every cell and group row freed exactly once). The top-level close and
+       RST tests need active close, which is not built yet
+     - @DR16@
+   * - DR-17
+     - 64 sessions each hold a partly retired oldest group row, a full row
+       and a one-entry row (192 rows, 1,152 cells). Session 0 fills its
+       newest row, and its next order finds no group row while 881 cells are
+       free.
+     - critical
+     - The pool has ``CELLS/16 + 2 * SESSIONS`` rows. Only a session's oldest
+       and newest rows can be partly used, so the pool never runs dry.
+     - retransmission buffer unit test, ``dr17`` case at the unit's sizes,
+       and the checker's assertion that a commit always finds a row
+     - @DR17@
+   * - DR-18
+     - A session's only segment sits in cell 300. Its ACK lets the walker
+       splice 300 onto the free list in the cycle that the session's next
+       commit links 300 to 410, and either order of the two writes corrupts
+       the free list or loses cell 410.
+     - critical
+     - Segments are not linked to each other. Each segment's cells form their
+       own chain, ending at the last cell named in its descriptor, and order
+       comes from the index.
+     - retransmission buffer unit test, ``dr18`` case (the ACK at every cycle
+       offset around the next commit)
+     - @DR18@
+   * - DR-19
+     - Events of one session wait behind each other and the whole front
+       stalls, so a transmit outcome, a timer event and a host read ahead of
+       the third duplicate ACK put the retransmission at 18 to 21 cycles. A
+       SACK-based loss decision needs about five add or compare levels and
+       cannot be made in E1.
+     - major
+     - A held requester waits while other sessions' events pass. Timer, host
+       and register events of a session are not admitted while its receive
+       event is due, so a receive event waits behind at most one event of its
+       own session. The loss is decided by E3, the index lookup runs beside
+       the execute stages from a hint, and lookups have the metadata port
+       first. A segment without payload reaches the pipeline 2 cycles after
+       its last beat.
+     - session table unit test (holds with other sessions passing, at most 3
+       cycles of wait for a receive event), pipeline model (``make model``),
+       top-level tests ``rtx_latency`` and ``rtx_hold``
+     - @DR19@
+   * - DR-20
+     - A retransmission of session 3 is looked up and then loses the final
+       choice to a fast-path frame. A reordered ACK covering the segment
+       arrives, the walker frees its cells, session 8's order is written into
+       them, and the retransmission sends session 8's bytes under session 3's
+       header. An RST of session 3 does the same through the release.
+     - major
+     - A read pins its segment until its last cell has been read, and the
+       walker waits at it. The buffer raises ``rr_stale`` when an ACK covers
+       the segment or the session is released, and the scheduler drops a
+       stale retransmission before the final choice.
+     - retransmission buffer unit test (``dr20``), scheduler unit test (stale
+       cases), top-level test ``rtx_stale``
+     - @DR20@

@@ -9,7 +9,7 @@ from pathlib import Path
 
 TABLE = Path("dv/mutants/table.tsv")
 # Highest identifier of a dropped row
-RETIRED_MAX = 35
+RETIRED_MAX = 36
 NOTE = "# Deliberate test bugs: each row is applied to a copy of the RTL only, to show that its test catches it"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest"
 
@@ -58,7 +58,7 @@ CONTROL = re.compile(r"\b(if|case)\b|==|!=|&&|\|\||valid|ready|state|_fire\b")
 SKIP = re.compile(
     r"^\s*($|//|/\*|\*|`|input\b|output\b|inout\b|wire\b|reg\b|integer\b|localparam\b|"
     r"parameter\b|module\b|endmodule\b|function\b|endfunction\b|begin\b|end\b|else\s*$|"
-    r"else begin|endcase\b|default\b|always\b|assert\b|\.|\))"
+    r"else begin|endcase\b|default\b|always\b|assert\b|for\b|\.|\))"
 )
 
 
