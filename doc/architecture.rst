@@ -859,8 +859,12 @@ frame's chain to the free list instead.
 
 The segment index has two levels. The summary RAM has one row per session
 with up to 16 group entries, each the start sequence of the group's first
-segment and a group id, kept as a ring from the session's oldest group to its
-newest. The group RAM is a shared pool of rows, each listing up to 16 segments
+segment, a group id, the generation of its segments and the index of its last
+entry, kept as a ring from the session's oldest group to its newest. A group
+row holds segments of one generation only, so a commit whose generation differs
+from the newest row's opens a new row. This keeps every lookup's compares in
+one sequence space when a session is reopened before the walker has freed the
+old connection's segments. The group RAM is a shared pool of rows, each listing up to 16 segments
 by start sequence and head cell. Start sequences are kept to 18 bits and
 compared modulo 2^18, which is exact because a session's flight never exceeds
 the buffer (2^17 bytes at full size). An entry is at or below a sequence ``X``
@@ -899,7 +903,11 @@ from the index as it stood at its first read, so a segment that commits in that
 cycle or later is not seen. A hint on ``lk_*`` starts the three reads at once,
 and a request for the same session and sequence that arrives while the hint's
 reads run, or just after, takes their result, after checking it again against
-the generation and snd_una.
+the generation and snd_una. A hint is ignored while an earlier one is still
+waiting for its request, and a hint's result is dropped when a commit of the
+session lands after its first read. A request answers about 8 cycles after it
+is taken when it runs its own lookup, and about 3 cycles after when a finished
+hint matches it. An ``rr_abort`` before the response cancels the response.
 
 The walker is the only thing that frees the cells and group rows of committed
 segments. An update from W (``rbu_*``) marks its session as having work.
@@ -911,7 +919,8 @@ the free list with one metadata write, and returns a group row to the pool once
 every segment entered in it has been freed, clearing its summary entry in the
 same step. It checks the generation at each step, so a release in the middle
 of a long retirement simply turns the rest of the walk into a release. A
-segment that a read has pinned is not freed, and the walker waits at it.
+segment that a read has pinned is not freed. The walker leaves that session for a
+later turn and serves the others meanwhile.
 
 Group rows come from their own free list of ``CELLS/16 + 2 * SESSIONS`` rows.
 Only a session's oldest row (partly retired) and its newest row (partly filled)
@@ -919,8 +928,11 @@ can hold fewer than 16 live segments, and every live segment holds at least one
 cell, so the pool never runs dry. A commit always finds a row, and the bound
 checker asserts it. A session can hold at most 16 groups, so at most 256
 segments. The entries a session may still open, less one for every frame it
-has reserved and not yet ended, are a term of its room, and ``cells_room`` is
-zero for a session with none to spare.
+has reserved whose entry has not yet landed in the index, are a term of its
+room, and ``cells_room`` is zero for a session with none to spare. After a
+release the newest row is counted as full, because the next commit opens a new
+row. The summary RAM is cleared one row a cycle after reset, because no RAM
+relies on initial contents.
 
 A read on ``rr_*`` names a session and a sequence. The reader runs the lookup
 (or takes the hint's result), answers with the descriptor or not found, and
