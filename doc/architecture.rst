@@ -93,10 +93,15 @@ handshake. The pipeline takes at most one event a cycle and never accepts one
 before ``init_done``. A requester whose session was admitted in one of the
 three cycles before sees ``ready`` low, while requesters of other sessions are
 served, so no event ever waits inside the pipeline. rx parse raises
-``rxd_valid`` with ``rxd_session`` from the cycle its four-tuple match is known
-until the segment's event is accepted (or the frame turns out to be dropped),
-and while it is raised no timer, host or register event of that session is
-admitted.
+``rxd_valid`` with ``rxd_session`` for a matched frame from its last beat (or
+from the cycle its four-tuple match is known, if that is later) until the
+segment's event is accepted (or the frame turns out to be dropped), and while it
+is raised no timer, host or register event of that session is admitted. The
+hold starts at the last beat rather than at the match because a full-size frame
+lasts longer than a short delayed-ACK timer. Held from the match, the delayed
+ACK of one segment would wait for the event of the next segment of a
+back-to-back pair, and the session would send one ACK for the pair instead of
+one per segment.
 
 .. list-table::
    :header-rows: 1
@@ -580,8 +585,8 @@ Events reach the pipeline in frame order. A late event is queued ten cycles
 after its frame's last beat, and the next frame can be decided one cycle after
 its own last beat, so the parser holds an early event while the frame before it
 is matched and undecided. The 8-cycle spacing would delay that event anyway.
-``rxd_session`` names the oldest frame between match and acceptance, which is
-the next event to be offered.
+``rxd_session`` names the oldest matched frame between its last beat and
+acceptance, which is the next event to be offered.
 
 .. list-table::
    :header-rows: 1

@@ -1384,10 +1384,17 @@ module otoe_rx_parse #(
 
   // ---------------------------------------------------------------------------
   // Session hold towards the pipeline
-  // We name the oldest frame between match and acceptance, which is the next event the
+  // We name the oldest matched frame up to its acceptance, which is the next event the
   // pipeline will be offered: the queue head if there is one, since queued events are
   // always older than frames still waiting for a verdict. Otherwise the oldest matched
   // frame, searched from the tag after the one being received.
+  // We name a frame only from its last beat, which still comes two cycles before its
+  // earliest event. Named from the match, a full-size frame would keep its session's
+  // timer events out for longer than a short delayed-ACK timer.
+  wire open_now = (beat_reg != 8'd0) && !(in_fire && s_axis_rx_tlast);
+  wire [FTAGS-1:0] open_mask = open_now ? ({{(FTAGS - 1) {1'b0}}, 1'b1} << tag_reg) :
+      {FTAGS{1'b0}};
+  wire [FTAGS-1:0] named_pend = match_pend_reg & ~open_mask;
   reg [FTAG_W-1:0] hold_tag;
   reg [FTAG_W-1:0] hold_probe;
   integer k;
@@ -1396,7 +1403,7 @@ module otoe_rx_parse #(
     hold_tag = tag_reg;
     for (k = FTAGS; k >= 1; k = k - 1) begin
       hold_probe = tag_reg + k[FTAG_W-1:0];
-      if (match_pend_reg[hold_probe]) begin
+      if (named_pend[hold_probe]) begin
         hold_tag = hold_probe;
       end
     end
@@ -1406,10 +1413,11 @@ module otoe_rx_parse #(
   // It can be decided in the same cycle, so waiting for its pending bit would raise the
   // hold together with the event.
   wire evq_busy = (evq_count != {(EVQ_AW + 1) {1'b0}});
-  wire match_now = hdr_word1 && cand_now && !len_bad_now;
+  wire match_now = hdr_word1 && cand_now && !len_bad_now &&
+      !(open_now && (l4_tag_reg == tag_reg));
 
-  assign rxd_valid = evq_busy || (|match_pend_reg) || match_now;
+  assign rxd_valid = evq_busy || (|named_pend) || match_now;
   assign rxd_session = evq_busy ? rxe_session :
-                       (|match_pend_reg) ? da_reg[hold_tag*DA_W+DA_SID+:SID_W] : cam_sid;
+                       (|named_pend) ? da_reg[hold_tag*DA_W+DA_SID+:SID_W] : cam_sid;
 
 endmodule
