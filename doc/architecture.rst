@@ -809,8 +809,10 @@ write to the dynamic shadow in the read cycle is caught and used, because the
 memory would return the old row. For a retransmission it sends a read on
 ``rr_*`` and builds the header while the descriptor comes back, then adds
 sequence, length and the stored payload sum. The frame is offered from the cycle
-in which its second payload word (``RTX_PREFETCH``), or the last word of a
-shorter segment, arrives, so the stream never runs dry. A host message takes its payload from ``hd_*`` as it streams. The beat
+in which its first payload word (``RTX_PREFETCH``) arrives. The stream never
+runs dry, because the header takes at least six beats before the first payload
+byte, and the buffer then delivers a word at least every other cycle while the
+stream takes one every four beats. A host message takes its payload from ``hd_*`` as it streams. The beat
 stream (``otoe_tx_stream``) plays the header and merges payload with a 2- or
 6-byte rotate, and retransmission words wait in an 8-word FIFO.
 

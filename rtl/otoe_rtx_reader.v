@@ -240,7 +240,7 @@ module otoe_rtx_reader #(
   assign pin_valid = pin_reg;
   assign pin_cell = seg_head_reg;
   assign next_addr = cell_reg;
-  assign cell_addr = {cell_reg, wsel_reg};
+  assign cell_addr = state_reg == R_DEC ? {res_cell_reg, 1'b0} : {cell_reg, wsel_reg};
 
   // Descriptor checks
   wire [SEQ_W-1:0] d_seq = res_desc_reg[M_SEQ+:SEQ_W];
@@ -263,6 +263,9 @@ module otoe_rtx_reader #(
   wire more = wsel_reg ? left_reg > {{(WCNT_W - 1) {1'b0}}, 1'b1} :
       left_reg > {{(WCNT_W - 2) {1'b0}}, 2'd2};
   wire last_word = left_reg == {{(WCNT_W - 1) {1'b0}}, 1'b1};
+  wire [WCNT_W-1:0] d_words = {1'b0, d_len[LEN_W-1:5]} + {{(WCNT_W - 1) {1'b0}}, |d_len[4:0]};
+  wire d_one_word = d_words == {{(WCNT_W - 1) {1'b0}}, 1'b1};
+  wire d_first_now = d_found && !cell_busy && out_level == 2'd0 && !issue_d1_reg;
 
   always @* begin
     state_next         = state_reg;
@@ -301,7 +304,12 @@ module otoe_rtx_reader #(
           seq_next     = rr_req_seq;
           stale_next   = 1'b0;
           watch_next   = 1'b0;
-          state_next   = hint_match ? R_HINT : R_LOOK;
+          state_next   = R_HINT;
+          // The lookup starts in the request's cycle unless a hint for it already runs
+          if (!hint_match) begin
+            own_issue  = 1'b1;
+            state_next = R_WAIT;
+          end
         end
       end
 
@@ -343,10 +351,19 @@ module otoe_rtx_reader #(
           watch_next    = 1'b1;
           cell_next     = res_cell_reg;
           wsel_next     = 1'b0;
-          left_next     = {1'b0, d_len[LEN_W-1:5]} + {{(WCNT_W - 1) {1'b0}}, |d_len[4:0]};
+          left_next     = d_words;
           nxt_next      = res_desc_reg[M_NEXT+:CID_W];
           nxt_ok_next   = 1'b1;
           state_next    = R_DATA;
+          // First word read in the answer's cycle, so that the builder can offer a cycle sooner
+          if (d_first_now) begin
+            cell_issue         = 1'b1;
+            issue_d1_next      = 1'b1;
+            issue_last_d1_next = d_one_word;
+            left_next          = d_words - 1'b1;
+            wsel_next          = 1'b1;
+            pin_next           = !d_one_word;
+          end
         end else begin
           state_next = R_IDLE;
         end
@@ -422,9 +439,9 @@ module otoe_rtx_reader #(
       !(commit_done && commit_session == lk_session);
 
   assign lk_req_valid   = own_issue || hint_issue;
-  assign lk_req_tag     = own_issue ? {1'b0, epoch_reg} : {1'b1, hint_epoch_reg + 1'b1};
-  assign lk_req_session = own_issue ? session_reg : lk_session;
-  assign lk_req_key     = own_issue ? seq_reg[KEY_W-1:0] : lk_seq[KEY_W-1:0];
+  assign lk_req_tag     = own_issue ? {1'b0, epoch_next} : {1'b1, hint_epoch_reg + 1'b1};
+  assign lk_req_session = own_issue ? session_next : lk_session;
+  assign lk_req_key     = own_issue ? seq_next[KEY_W-1:0] : lk_seq[KEY_W-1:0];
 
   always @* begin
     hint_state_next   = hint_state_reg;

@@ -7,7 +7,7 @@
 // the beats themselves come from otoe_tx_stream.
 module otoe_tx_builder #(
     parameter SESSIONS     = 64,
-    parameter RTX_PREFETCH = 2
+    parameter RTX_PREFETCH = 1
 ) (
     clk,
     rst,
