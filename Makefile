@@ -9,7 +9,14 @@ BUILD     := build
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
-JOBS      ?= 4
+
+# Verilator builds go through ccache where it is installed. Mutant copies
+# differ from the tree in one line, so their builds reuse almost every object.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+endif
 
 # Units whose mutant rows run in CI
 MUTANT_UNITS := host_dma rx_path tx_sched fast_path rtx_buf sess_exec regs
@@ -46,10 +53,11 @@ include $(UNIT_MK)
 -include dv/top.mk
 -include syn/synth.mk
 
-test-unit: $(UNIT_TARGETS)
+test-unit:
+	@TEST_LOGS=$(BUILD)/logs/unit bash dv/scripts/run_tests.sh $(UNIT_TARGETS)
 
 test:
-	@bash dv/scripts/run_tests.sh $(UNIT_TARGETS) $(if $(wildcard dv/top.mk),test-top)
+	@bash dv/scripts/run_tests.sh $(if $(wildcard dv/top.mk),test-top) $(UNIT_TARGETS)
 
 mutants:
 	@bash dv/scripts/run_mutants.sh

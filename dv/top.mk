@@ -1,21 +1,41 @@
 # Top-level testbench: make test-top
 
 TOP_BUILD := $(BUILD)/top
+TOP_OBJ   := $(TOP_BUILD)/obj
+TOP_BIN   := $(TOP_OBJ)/otoe_tb
 TOP_TB    := dv/tb/otoe_tb_if.sv dv/tb/otoe_tb_pkg.sv dv/tb/otoe_tb.sv
 TOP_BINDS := $(wildcard dv/tb/otoe_binds.sv)
 TOP_CHK   := $(if $(TOP_BINDS),$(wildcard rtl/*_chk.sv) $(TOP_BINDS))
 TOP_DEPS  := $(wildcard rtl/*.v rtl/*.vh rtl/*.sv dv/tb/*.sv dv/tb/*.svh) $(RTL_F)
+TOP_JOBS  ?= $(shell nproc)
+
+# Small C++ files, so that the compile spreads over every core
+TOP_SPLIT ?= --output-split 5000 --output-split-cfuncs 5000
+
 # The tests are short, so a light C++ optimization level saves more build time than it costs.
 TOP_OPT   ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-.PHONY: test-top
+.PHONY: top-build test-top
 
-$(TOP_BUILD)/obj/otoe_tb: $(TOP_DEPS)
+top-build: $(TOP_BIN)
+
+# Verilator cannot split the test program, which is one coroutine of about
+# 60,000 lines. Its file is compiled like the cold code, at -O0 with the slow
+# precompiled header, because at -O1 it alone takes over ten minutes.
+$(TOP_BIN): $(TOP_DEPS)
 	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb -f $(RTL_F) $(TOP_CHK) $(TOP_TB) \
-	  --top-module otoe_tb -Mdir $(TOP_BUILD)/obj -o otoe_tb -j 4 -MAKEFLAGS "$(TOP_OPT)" >$(TOP_BUILD)/build.log 2>&1 \
+	@{ $(VERILATOR) --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
+	    -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb -f $(RTL_F) $(TOP_CHK) $(TOP_TB) \
+	    --top-module otoe_tb -Mdir $(TOP_OBJ) -o otoe_tb $(TOP_SPLIT) -j $(TOP_JOBS) && \
+	  unsplit=(); \
+	  for file in $$(find $(TOP_OBJ) -maxdepth 1 -name '*.cpp' -size +2M -printf '%f\n'); do \
+	    unsplit+=(--eval="$${file%.cpp}.o: override OPT_FAST = \$$(OPT_SLOW)" \
+	              --eval="$${file%.cpp}.o: VK_PCH_I_FAST = \$$(VK_PCH_I_SLOW)" \
+	              --eval="$${file%.cpp}.o: Votoe_tb__pch.h.slow.gch"); \
+	  done; \
+	  $(MAKE) --no-print-directory -C $(TOP_OBJ) -f Votoe_tb.mk -j $(TOP_JOBS) $(TOP_OPT) "$${unsplit[@]}" otoe_tb; \
+	} >$(TOP_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(TOP_BUILD)/build.log; echo "FAIL test-top: testbench build failed"; exit 1; }
 
-test-top: $(TOP_BUILD)/obj/otoe_tb
-	@bash dv/scripts/run_top $(TOP_BUILD)/obj/otoe_tb $(TOP_BUILD)/run
+test-top: $(TOP_BIN)
+	@bash dv/scripts/run_top $(TOP_BIN) $(TOP_BUILD)/run

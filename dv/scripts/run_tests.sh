@@ -1,24 +1,26 @@
 #!/usr/bin/env bash
 # Runs make targets in parallel, collects their PASS/FAIL lines and prints the totals
 set -u
-rm -rf build/logs
-mkdir -p build/logs
+logs=${TEST_LOGS:-build/logs}
+rm -rf "$logs"
+mkdir -p "$logs"
 known=dv/tests/known_issues.txt
-jobs=${TEST_JOBS:-4}
+jobs=${TEST_JOBS:-$(nproc)}
 
 run_target() {
-  local target=$1 log=build/logs/$1.log rc=0
+  local target=$1 log=$logs/$1.log rc=0
   make --no-print-directory "$target" >"$log" 2>&1 || rc=$?
-  echo "$rc" >"build/logs/$target.rc"
+  echo "$rc" >"$logs/$target.rc"
 }
 export -f run_target
+export logs
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_target {}'
 
 status=0
-: >build/logs/results.txt
+: >"$logs/results.txt"
 for target in "$@"; do
-  log=build/logs/$target.log
-  rc=$(cat "build/logs/$target.rc" 2>/dev/null || echo 1)
+  log=$logs/$target.log
+  rc=$(cat "$logs/$target.rc" 2>/dev/null || echo 1)
   # A listed known issue reports KNOWN and does not count as a failure
   while read -r line; do
     name=${line#* }
@@ -26,17 +28,17 @@ for target in "$@"; do
     if [[ $line == FAIL* ]] && [ -f "$known" ] && grep -qE "^${name}([: ]|$)" "$known"; then
       line="KNOWN ${line#FAIL }"
     fi
-    echo "$line" | tee -a build/logs/results.txt
+    echo "$line" | tee -a "$logs/results.txt"
   done < <(grep -E '^(PASS|FAIL|KNOWN)' "$log")
   if [ "$rc" -ne 0 ]; then
-    echo "FAIL $target: make exited with $rc (log $log)" | tee -a build/logs/results.txt
+    echo "FAIL $target: make exited with $rc (log $log)" | tee -a "$logs/results.txt"
     tail -n 20 "$log"
   elif ! grep -qE '^(PASS|KNOWN)' "$log"; then
-    echo "FAIL $target: no test reported a result" | tee -a build/logs/results.txt
+    echo "FAIL $target: no test reported a result" | tee -a "$logs/results.txt"
   fi
 done
-passed=$(grep -cE '^PASS' build/logs/results.txt || true)
-failed=$(grep -cE '^FAIL' build/logs/results.txt || true)
+passed=$(grep -cE '^PASS' "$logs/results.txt" || true)
+failed=$(grep -cE '^FAIL' "$logs/results.txt" || true)
 [ "$failed" -eq 0 ] || status=1
 echo "$passed passed, $failed failed"
 exit $status
