@@ -4,10 +4,24 @@
 set -u
 table=dv/mutants/table.tsv
 out=build/mutants
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-2400}
 mkdir -p "$out"
 [ -f "$table" ] || { echo "FAIL mutants: no table"; exit 1; }
+
+# Tests in order of their usual run time, longest first. A row whose test is
+# not listed starts first, so that a new slow test is never left to the end.
+slow_first="test-top unit-fast_path unit-rtx_buf unit-host_dma unit-rx_parse unit-sess_table
+  unit-tx_sched unit-sess_exec unit-ram_map"
+
+rank() {
+  local position=0 name
+  for name in $slow_first; do
+    position=$((position + 1))
+    [ "$name" = "$1" ] && { echo "$position"; return; }
+  done
+  echo 0
+}
 
 run_one() {
   local id=$1 unit=$2 test=$3
@@ -21,14 +35,19 @@ run_one() {
   fi
   timeout "$limit" make --no-print-directory -C "$dir" "$test" >"$dir.log" 2>&1
   local rc=$?
-  # A Verilator error means the mutant did not build, even where the test
-  # target then prints its own FAIL line for the failed build
-  if grep -q "Exiting due to" "$dir.log"; then
+  local fails real
+  fails=$(grep -E '^FAIL' "$dir.log")
+  real=$(grep -vE 'wall-clock time-out|: exit 124[,:]' <<<"$fails")
+  # Some unit targets keep the Verilator output in their own build logs and
+  # print only a FAIL line, so those logs are searched for the error as well
+  if grep -qsE 'Exiting due to ([0-9]|too many)' "$dir.log" $(find "$dir/build" -name '*.log' 2>/dev/null); then
     echo "NOBUILD $id $unit: mutant does not build"
   elif [ "$rc" -eq 124 ]; then
     echo "TIMEOUT $id $unit: no result within ${limit} s, not a kill"
-  elif [ "$rc" -ne 0 ] || grep -qE '^FAIL' "$dir.log"; then
+  elif [ -n "$real" ] || { [ "$rc" -ne 0 ] && [ -z "$fails" ]; }; then
     echo "KILLED $id $unit: $test"
+  elif [ -n "$fails" ]; then
+    echo "TIMEOUT $id $unit: a run of $test hit its wall-clock limit, not a kill"
   elif grep -qE "^$id:" dv/mutants/waivers.txt 2>/dev/null; then
     echo "WAIVED $id $unit: survives $test, waived in dv/mutants/waivers.txt"
   elif grep -qE "^$id:" dv/tests/known_issues.txt 2>/dev/null; then
@@ -44,14 +63,17 @@ export out limit
 units=" $* "
 grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line kind old new test; do
   if [ $# -eq 0 ] || [[ $units == *" $unit "* ]]; then
-    printf '%s\t%s\t%s\n' "$id" "$unit" "$test"
+    printf '%s\t%s\t%s\t%s\n' "$(rank "$test")" "$id" "$unit" "$test"
   fi
-done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' | sort | tee "$out/results.txt"
+done | sort -s -n -k1,1 | cut -f2- \
+  | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' | sort | tee "$out/results.txt"
 
 killed=$(grep -c '^KILLED' "$out/results.txt" || true)
 known=$(grep -c '^KNOWN' "$out/results.txt" || true)
 waived=$(grep -c '^WAIVED' "$out/results.txt" || true)
 survived=$(grep -c '^SURVIVED' "$out/results.txt" || true)
 timeouts=$(grep -c '^TIMEOUT' "$out/results.txt" || true)
-echo "mutants: $killed killed, $survived survived, $waived waived, $known known survivors, $timeouts timed out"
+nobuild=$(grep -c '^NOBUILD' "$out/results.txt" || true)
+gone=$(grep -c '^GONE' "$out/results.txt" || true)
+echo "mutants: $killed killed, $survived survived, $waived waived, $known known survivors, $timeouts timed out, $nobuild not built, $gone gone"
 [ "$survived" -eq 0 ] && [ "$timeouts" -eq 0 ]
