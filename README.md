@@ -75,20 +75,30 @@ missing test, is in the known-issues and not-built sections of
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, tshark
-and scapy (Debian packages `tshark` and `python3-scapy`), and rumur for the
-models.
+and scapy (Debian packages `tshark` and `python3-scapy`), ccache, and rumur for
+the models.
 
 | Command | What it does |
 |---|---|
-| `make ci` | the CI run: `lint`, `elab`, `mutants-ci` and `test` |
+| `make ci` | `lint`, `elab`, `mutants-ci` and `test`, one after another |
 | `make lint` | Verilator `-Wall` and slang on the full-size and the reduced build |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
+| `make top-build` | the top-level testbench, compiled on every core |
 | `make test` | every unit test and the top-level tests, ending with a pass and fail count |
+| `make test-unit` | the unit tests alone |
 | `make mutants` | every row of the mutant table |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | ASAP7 synthesis and a pre-layout timing check (outside CI) |
 
-CI runs `bash .ci/run`, which installs the Debian packages and calls `make ci`.
+The top-level testbench is built once per run from small C++ files compiled
+in parallel, and its tests run side by side from that one binary. Every
+Verilator build goes through ccache, so a mutant copy recompiles only the
+compile units that its changed line alters.
+
+CI runs `bash .ci/run`, which installs the Debian packages and runs the targets
+of `make ci`, with lint, elaboration and the unit tests beside the testbench
+build and the mutant rows beside the top-level tests. It ends with the
+wall-clock time of each phase.
 
 ## Measured results
 
