@@ -11,8 +11,8 @@ mkdir -p "$out"
 
 # Tests in order of their usual run time, longest first. A row whose test is
 # not listed starts first, so that a new slow test is never left to the end.
-slow_first="test-top unit-fast_path unit-rtx_buf unit-host_dma unit-rx_parse unit-sess_table
-  unit-tx_sched unit-sess_exec unit-ram_map"
+slow_first="unit-rtx_buf unit-sess_exec unit-fast_path unit-tx_sched unit-sess_table test-top
+  unit-host_dma unit-ram_map unit-rx_parse"
 
 rank() {
   local position=0 name

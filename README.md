@@ -96,9 +96,8 @@ Verilator build goes through ccache, so a mutant copy recompiles only the
 compile units that its changed line alters.
 
 CI runs `bash .ci/run`, which installs the Debian packages and runs the targets
-of `make ci`, with lint, elaboration and the unit tests beside the testbench
-build and the mutant rows beside the top-level tests. It ends with the
-wall-clock time of each phase.
+of `make ci` side by side, the top-level testbench build at a higher priority
+than the rest. It ends with the wall-clock time of each phase.
 
 ## Measured results
 
