@@ -24,9 +24,9 @@ top-build: $(TOP_BIN)
 # precompiled header, because at -O1 it alone takes over ten minutes.
 $(TOP_BIN): $(TOP_DEPS)
 	@mkdir -p $(TOP_BUILD)
-	@{ $(VERILATOR) --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
+	@( $(VERILATOR) --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
 	    -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb -f $(RTL_F) $(TOP_CHK) $(TOP_TB) \
-	    --top-module otoe_tb -Mdir $(TOP_OBJ) -o otoe_tb $(TOP_SPLIT) -j $(TOP_JOBS) && \
+	    --top-module otoe_tb -Mdir $(TOP_OBJ) -o otoe_tb $(TOP_SPLIT) -j $(TOP_JOBS) || exit; \
 	  unsplit=(); \
 	  for file in $$(find $(TOP_OBJ) -maxdepth 1 -name '*.cpp' -size +2M -printf '%f\n'); do \
 	    unsplit+=(--eval="$${file%.cpp}.o: override OPT_FAST = \$$(OPT_SLOW)" \
@@ -34,7 +34,7 @@ $(TOP_BIN): $(TOP_DEPS)
 	              --eval="$${file%.cpp}.o: Votoe_tb__pch.h.slow.gch"); \
 	  done; \
 	  $(MAKE) --no-print-directory -C $(TOP_OBJ) -f Votoe_tb.mk -j $(TOP_JOBS) $(TOP_OPT) "$${unsplit[@]}" otoe_tb; \
-	} >$(TOP_BUILD)/build.log 2>&1 \
+	) >$(TOP_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(TOP_BUILD)/build.log; echo "FAIL test-top: testbench build failed"; exit 1; }
 
 test-top: $(TOP_BIN)
