@@ -31,7 +31,8 @@ UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(UNIT_MK))
 
 all: ci
 
-ci: lint elab mutants-ci test
+ci:
+	@bash dv/scripts/run_ci.sh
 
 lint:
 	@set -e; for b in $(BUILD_PARAMS); do \

@@ -80,7 +80,7 @@ the models.
 
 | Command | What it does |
 |---|---|
-| `make ci` | `lint`, `elab`, `mutants-ci` and `test`, one after another |
+| `make ci` | the CI run: `lint`, `elab`, the unit tests, `mutants-ci` and the top-level tests side by side, ending with the wall-clock time of each phase |
 | `make lint` | Verilator `-Wall` and slang on the full-size and the reduced build |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make top-build` | the top-level testbench, compiled on every core |
@@ -95,9 +95,8 @@ in parallel, and its tests run side by side from that one binary. Every
 Verilator build goes through ccache, so a mutant copy recompiles only the
 compile units that its changed line alters.
 
-CI runs `bash .ci/run`, which installs the Debian packages and runs the targets
-of `make ci` side by side, the top-level testbench build at a higher priority
-than the rest. It ends with the wall-clock time of each phase.
+CI runs `bash .ci/run`, which installs the Debian packages and calls `make ci`.
+The top-level testbench build runs at a higher priority than the other phases.
 
 ## Measured results
 
