@@ -48,10 +48,14 @@ models at the falling edge.
        window scale, keeps its own sequence and timestamp state, takes only
        in-order data and ACKs it at once or after a delay. It sends its own
        data within the engine's window and goes back to ``snd_una`` when no
-       ACK comes
+       ACK comes. In the loss tests it keeps out-of-order data for
+       reassembly, and it can owe its duplicate ACKs to the test, which
+       releases each one at a chosen cycle with a current timestamp
    * - Channel (``otoe_channel``)
      - between the MAC models and the peer, in each direction: drop (random or
-       the n-th data segment), duplicate and delay. Off by default
+       the n-th data segment), duplicate and delay. Off by default. Towards
+       the peer it can also drop the n-th data segment of one session, or keep
+       it back until the test delivers it
    * - Strategy driver and fast-path model (``otoe_trig_drv``)
      - triggers, late fields and decisions at chosen cycles, the template
        store as loaded, and the expected result of every accepted trigger
@@ -122,6 +126,45 @@ must be presented exactly 3 cycles after the trigger. Otherwise it must be
 presented no later than 3 cycles after the last transfer of the frame ahead of
 it, and a frame that starts more than 2 cycles after the trigger and ahead of
 it must itself be a fast-path frame.
+
+Retransmission latency
+~~~~~~~~~~~~~~~~~~~~~~
+
+The loss tests measure every fast retransmission from the cycle ``D``, in
+which the last beat of the third duplicate ACK transfers on ``s_axis_rx``, to
+the cycle ``R``, in which the first beat of the resent segment is first
+presented on ``m_axis_tx``. The resend is recognised by its session and
+sequence number. The specification gives the budget as 16 cycles on an idle
+port, 3 cycles after the last beat of a frame already on the wire, and queued
+fast-path frames ahead of the resend. It does not say when a frame counts as
+on the wire, so the tests take the strictest reading: a frame is on the wire
+when its first beat was presented by cycle ``D``. The check is then as
+follows.
+
+* ``R`` no later than ``D + 16`` always passes.
+* Otherwise every frame that started after ``D`` and before ``R`` must be a
+  fast-path frame, and ``R`` must be no later than ``D + 16`` plus the cycles
+  those frames occupied the port, or no later than 3 cycles after the last
+  transfer of the frame just ahead of the resend.
+
+A builder frame (a host message or a pure ACK) that starts between ``D`` and
+the resend therefore fails the check unless the resend still meets ``D + 16``.
+A resend of the segment before ``D`` is an error too, because it came before
+the third duplicate ACK.
+
+A segment that lies wholly below the peer's cumulative ACK must not be resent
+after that ACK has been processed. The ports do not show when the pipeline has
+processed an ACK, so the tests allow the same 16 cycles that the latency
+budget gives an ACK to take effect: a resend of such a segment whose first
+beat is presented more than 16 cycles after the last beat of the covering ACK
+is an error. Resends inside the tolerance are counted and printed.
+
+After a host ABORT, the session may send exactly one RST, with the sequence
+number of the next new byte. Any other frame of the session whose first beat
+is presented after the RST, or after the host has seen the ABORT's completion
+record, is an error, and the peer closes on the RST, so any later segment is
+an error there as well. The peer's stream of the aborted session must be the
+start of what was committed.
 
 Refusals are predicted by the model for reasons 1 (from ``s_axis_rx_tready``,
 which is high exactly when init has finished), 2, 7 and 6. Directed tests set
@@ -222,6 +265,34 @@ is not listed in ``dv/tests/known_issues.txt``. A single test runs as
      - the reset value and the read-back of every read-write register of the
        register table, read-only registers after a write, an unmapped address,
        then a handshake for the pcap check
+   * - ``rtx_latency``
+     - four sessions, 46 trials of five to eight segments (host messages and
+       in some trials fast-path orders) with one segment dropped at a random
+       position. The peer owes a duplicate ACK for every later segment, the
+       test releases the first two at once and the third against one of four
+       backgrounds: an idle port, the last beat of a host frame of another
+       session from 8 cycles before to 5 after, one or two fast-path orders
+       of other sessions whose frames queue from 14 cycles before the ACK's
+       end, and a host frame with orders behind it. The retransmission
+       latency rule is checked for every resend and the largest latency is
+       printed as ``rtx_latency max N cycles``
+   * - ``rtx_hold``
+     - 40 trials on an idle port in which, just before the third duplicate
+       ACK's last beat, a fast-path frame of the same session ends (0 to 4
+       cycles before), a delayed-ACK deadline of the same session falls due
+       (peer data sent ahead of the duplicate ACKs, with the deadline spread around the third one) and a
+       status read of the same session is written to ``SESS_CMD``. The
+       latency rule must hold, the status read must complete, and the
+       largest latency is printed
+   * - ``rtx_stale``
+     - six cases in which the dropped segment is only late. The third
+       duplicate ACK is released while both fast-path slots are kept busy by
+       other sessions, then the late segment reaches the peer 0 to 20 cycles
+       later and the peer's cumulative ACK arrives while the resend waits.
+       Then a case in which the host ABORTs a session right after its third
+       duplicate ACK, with its resend waiting behind fast-path frames. The
+       stale and abort rules above are checked, with the stream and tshark
+       checks
 
 Cover points
 ------------
@@ -244,6 +315,13 @@ checks, not by a coverage database yet.
 * Receive: message across segments, several messages in one segment,
   out-of-order segment, overlapping segment, back-to-back 64-byte frames.
 * Reset in mid-frame on both MAC ports and with AXI4 bursts outstanding.
+* Third duplicate ACK on an idle port, ending at every offset from 8 before
+  to 5 after the last beat of a host frame, and with fast-path frames queued
+  ahead of the resend.
+* Transmit outcome and status read of the same session in the 8 cycles before
+  the third duplicate ACK's last beat.
+* Covering ACK while a resend waits behind fast-path frames, and a host abort
+  while a resend waits.
 
 Known issues
 ------------
@@ -284,7 +362,8 @@ These are listed so that they are not lost. None of them fails a test today.
 * The retransmission buffer's head pointer is moved by a background walker at
   3 cycles a segment, and a read far from snd_una walks one segment at a time.
   A retransmission takes 7 to 8 cycles from the loss report to the builder's
-  offer on an idle port, and the 16-cycle budget is not measured yet.
+  offer on an idle port. The 16-cycle budget is measured at the ports by
+  ``rtx_latency``.
 * The connection generation is 4 bits, so 16 releases of one session while its
   old cells are still being freed would alias.
 * A SEND whose payload read returns an error keeps its reserved bytes, token
@@ -318,9 +397,9 @@ Not built yet
 
 * The sustained-traffic test of 98% beat fill with at least 8 sessions, and its
   measurement.
-* Loss tests at 1% random loss with fast retransmit, SACK recovery,
-  zero-window probes and keepalives, and the 16-cycle retransmission latency
-  measurement. The channel model supports them.
+* Loss tests at 1% random loss, SACK recovery, zero-window probes and
+  keepalives. The channel model supports them. The fast retransmission
+  latency of a partial ACK and of an RTO is not measured.
 * scapy-built edge-case receive frames (bad checksums, wrong ports, odd
   options), VLAN, sequence wrap at 2^32 with window scale 14, the timestamp
   clock near wrap under PAWS, RST and FIN handling.
@@ -358,3 +437,13 @@ counted.
 #. What "port idle" means when the scheduler has chosen a builder frame that
    starts one or two cycles after the trigger. The model treats that frame as
    on the wire.
+#. When a frame counts as on the wire for the retransmission budget. The loss
+   tests take a frame whose first beat was presented by the third duplicate
+   ACK's last beat, so a frame started in the cycles the engine needs to
+   parse that ACK counts against the budget.
+#. When a timer expiry reaches the pipeline. A deadline falls due on a tick
+   of the timestamp clock and the sweep reaches a session's row once every
+   ``SESSIONS`` cycles, and neither is visible at the ports. ``rtx_hold``
+   spreads the delayed-ACK deadlines around the third duplicate ACK and prints
+   when the delayed ACKs left, so its timer case is covered by chance, not by
+   construction.

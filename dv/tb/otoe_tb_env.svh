@@ -1,5 +1,15 @@
 // Environment: every model stepped once a cycle, plus the scoreboard
 
+// A frame on the transmit port with the fields the loss tests look at
+class otoe_tx_rec;
+  otoe_tx_frame f;
+  int           session = -1;
+  bit    [31:0] seq;
+  int           len;
+  bit    [ 7:0] flags;
+  bit           resend;  // data below the next new byte
+endclass
+
 class otoe_env;
   virtual otoe_tb_if vif;
   longint cycle = 0;
@@ -26,6 +36,10 @@ class otoe_env;
   bit rx_framing[int];
   int rx_msg_sess[$];  // messages the peer sends, in order
   int rx_msg_len[$];
+  otoe_tx_rec tx_hist[$];  // recent transmit frames
+  otoe_tx_rec resends[$];  // every resent data segment
+  otoe_rx_item rx_log[$];  // recent peer frames handed to the receive MAC
+  bit aborted[int];  // sessions whose connection the host aborted
 
   function new(virtual otoe_tb_if vif, longint unsigned seed);
     this.vif    = vif;
@@ -47,6 +61,8 @@ class otoe_env;
     otoe_peer_sess ps = null;
     string         kind = "";
     bit            is_data = 0;
+    otoe_tx_rec    rec = new();
+    rec.f = f;
     tx_frames++;
     if (f.bad) tx_aborted++;
     if (f.bad) begin
@@ -56,6 +72,8 @@ class otoe_env;
       bad_frames.push_back(f);
       if (otoe_peek_seq(f.bytes, sp, dp, sq)) begin
         otoe_peer_sess bs = peer.find_ports(dp, sp);
+        if (bs != null) rec.session = bs.index;
+        rec.seq = sq;
         if (bs != null && trig.ms.exists(bs.index) && sq != trig.ms[bs.index].wire_nxt)
           otoe_log::error($sformatf(
                           "tx: aborted frame of session %0d at seq %0d, next new byte %0d",
@@ -71,6 +89,10 @@ class otoe_env;
     end else if (g.parse(f.bytes)) ps = peer.find(g.dst_ip, g.dst_port, g.src_port);
     if (ps != null) begin
       otoe_model_sess m;
+      rec.session = ps.index;
+      rec.seq     = g.seq;
+      rec.len     = g.payload.size();
+      rec.flags   = g.flags;
       if (!trig.ms.exists(ps.index)) trig.ms[ps.index] = new();
       m = trig.ms[ps.index];
       if (g.payload.size() == 0 && !(g.flags & (TCP_SYN | TCP_FIN | TCP_RST))) begin
@@ -99,6 +121,8 @@ class otoe_env;
                 "tx: session %0d resent seq %0d below %0d without loss", ps.index, g.seq, m.wire_nxt
                 ));
           kind = "retrans";
+          rec.resend = 1;
+          resends.push_back(rec);
         end else
           otoe_log::error(
               $sformatf("tx: session %0d seq %0d skips ahead of %0d", ps.index, g.seq, m.wire_nxt));
@@ -106,6 +130,8 @@ class otoe_env;
       if ((g.flags & TCP_FIN) && !f.bad && g.seq + 32'(g.payload.size()) == m.wire_nxt)
         m.wire_nxt += 1;
     end
+    tx_hist.push_back(rec);
+    if (tx_hist.size() > 512) void'(tx_hist.pop_front());
     pcap.write(f.bytes, f.bad, cycle, kind);
     if (!f.bad) to_peer.put(f.bytes, is_data, cycle);
     trig.frames.push_back(f);
@@ -196,7 +222,10 @@ class otoe_env;
     frames = {};
     kinds  = {};
     to_engine.take(cycle, frames, kinds);
-    foreach (frames[i]) mac_rx.send(frames[i], 0, peer_kind(frames[i], kinds[i]));
+    foreach (frames[i]) begin
+      rx_log.push_back(mac_rx.send_item(frames[i], 0, peer_kind(frames[i], kinds[i])));
+      if (rx_log.size() > 256) void'(rx_log.pop_front());
+    end
 
     mac_rx.step(cycle);
     mem.step(cycle);
@@ -217,7 +246,8 @@ class otoe_env;
     end
   endfunction
 
-  function void check_stream(int s);
+  // With prefix set the peer may hold only the start (an aborted connection).
+  function void check_stream(int s, bit prefix = 0);
     otoe_peer_sess  ps = peer.by_index(s);
     otoe_model_sess m = trig.ms[s];
     int             off = 0;
@@ -236,6 +266,7 @@ class otoe_env;
         otoe_trig t = at_off[off];
         otoe_tpl  p = trig.tpls[t.tpl];
         for (int j = 0; j < p.len; j++) begin
+          if (prefix && off + j >= ps.stream.size()) return;
           if (off + j >= ps.stream.size() || ps.stream[off+j] != t.seg.payload[j]) begin
             otoe_log::error($sformatf(
                             "stream %0d: trigger %0d differs at offset %0d", s, t.id, off + j));
@@ -246,11 +277,13 @@ class otoe_env;
         placed++;
       end else if (hi < m.host_msgs.size()) begin
         bytes_t msg = m.host_msgs[hi];
-        foreach (msg[j])
-        if (off + j >= ps.stream.size() || ps.stream[off+j] != msg[j]) begin
-          otoe_log::error($sformatf(
-                          "stream %0d: host message %0d differs at offset %0d", s, hi, off + j));
-          return;
+        foreach (msg[j]) begin
+          if (prefix && off + j >= ps.stream.size()) return;
+          if (off + j >= ps.stream.size() || ps.stream[off+j] != msg[j]) begin
+            otoe_log::error($sformatf(
+                            "stream %0d: host message %0d differs at offset %0d", s, hi, off + j));
+            return;
+          end
         end
         off += msg.size();
         hi++;
@@ -264,6 +297,7 @@ class otoe_env;
         return;
       end
     end
+    if (prefix) return;
     if (placed != m.commits.size())
       otoe_log::error(
           $sformatf(

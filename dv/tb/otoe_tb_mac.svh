@@ -159,6 +159,7 @@ class otoe_rx_item;
   bytes_t bytes;
   bit     bad;
   string  kind;
+  longint end_cycle = -1;  // cycle of the last beat transfer
 endclass
 
 class otoe_mac_rx;
@@ -179,12 +180,17 @@ class otoe_mac_rx;
   endfunction
 
   function void send(bytes_t bytes, bit bad = 0, string kind = "");
+    void'(send_item(bytes, bad, kind));
+  endfunction
+
+  function otoe_rx_item send_item(bytes_t bytes, bit bad = 0, string kind = "");
     otoe_rx_item it = new();
     while (bytes.size() < 60) bytes.push_back(8'h00);
     it.bytes = bytes;
     it.bad   = bad;
     it.kind  = kind;
     queue.push_back(it);
+    return it;
   endfunction
 
   function bit idle();
@@ -207,6 +213,7 @@ class otoe_mac_rx;
     if (driving && vif.s_axis_rx_tvalid && vif.s_axis_rx_tready) begin
       pos += 8;
       if (pos >= cur.bytes.size()) begin
+        cur.end_cycle = cycle;
         if (pcap != null) pcap.write(cur.bytes, cur.bad, cycle, cur.kind);
         sent++;
         cur     = null;

@@ -188,6 +188,13 @@ class otoe_trig_drv;
     return actions.size() + driven.size() + outstanding.size();
   endfunction
 
+  // Triggers not yet answered, and accepted frames without an outcome
+  function int slots_claimed();
+    int n = outstanding.size() + (cur_trig != null ? 1 : 0);
+    foreach (actions[i]) if (actions[i].kind == ACT_TRIG) n++;
+    return n;
+  endfunction
+
   function bit tag_live(int tag);
     foreach (outstanding[i]) if (outstanding[i].tag == tag) return 1;
     return 0;

@@ -7,6 +7,12 @@ typedef enum int {
   PEER_ESTABLISHED
 } otoe_peer_state_e;
 
+class otoe_chan_item;
+  bytes_t bytes;
+  longint due;
+  string  kind;
+endclass
+
 class otoe_peer_sess;
   int index;
   otoe_peer_state_e state = PEER_CLOSED;
@@ -27,6 +33,8 @@ class otoe_peer_sess;
   int rcv_wnd = 65535 * 16;  // bytes
   bit zero_window = 0;
   bit hold = 0;  // the peer sends no new data of its own
+  bit hold_dupacks = 0;  // count duplicate ACKs for the test instead of sending them
+  int dupacks_owed = 0;
 
   // negotiated
   bit ts_on;
@@ -47,6 +55,7 @@ class otoe_peer_sess;
   bit ack_pending = 0;
   longint ack_due;
   int unacked_segs = 0;
+  otoe_chan_item ooo[$];  // out-of-order segments kept for reassembly
 
   // send side
   bit [31:0] iss;
@@ -56,12 +65,6 @@ class otoe_peer_sess;
   bytes_t out;  // peer data, offset 0 is iss + 1
   longint progress_cycle;
   bit [31:0] ts_sent[$];
-endclass
-
-class otoe_chan_item;
-  bytes_t bytes;
-  longint due;
-  string  kind;
 endclass
 
 // Drop, duplicate and delay (which reorders) frames in one direction.
@@ -75,6 +78,16 @@ class otoe_channel;
   int            data_frames                                        = 0;
   int            dropped                                            = 0;
 
+  // the n-th data segment to one peer port, dropped or kept back for the test
+  int            pick_port                                          = -1;
+  int            pick_nth                                           = 0;
+  int            pick_count                                         = 0;
+  bit            pick_keep                                          = 0;
+  bit            picked                                             = 0;
+  bit            [31:0] picked_seq;
+  int            picked_len;
+  bytes_t        kept;
+
   function new(longint unsigned seed);
     rng = new(seed);
   endfunction
@@ -82,6 +95,21 @@ class otoe_channel;
   function void put(bytes_t bytes, bit is_data, longint cycle, string kind = "");
     otoe_chan_item it;
     int copies = 1;
+    if (is_data && pick_port >= 0 && otoe_get16(bytes, 36) == 16'(pick_port)) begin
+      if (pick_count == pick_nth) begin
+        otoe_seg g = new();
+        void'(g.parse(bytes));
+        picked     = 1;
+        picked_seq = g.seq;
+        picked_len = g.payload.size();
+        pick_port  = -1;
+        data_frames++;
+        if (pick_keep) kept = bytes;
+        else dropped++;
+        return;
+      end
+      pick_count++;
+    end
     if (is_data) begin
       foreach (drop_list[i])
       if (drop_list[i] == data_frames) begin
@@ -130,6 +158,7 @@ class otoe_peer;
   bytes_t               raw_frames[$];
   int                   tx_bad         = 0;
   bit                   ack_hold       = 0;  // no ACKs at all
+  bit                   reassemble     = 0;  // keep out-of-order data instead of dropping it
 
   function new(otoe_mac_rx mac_rx, otoe_channel to_engine);
     this.mac_rx    = mac_rx;
@@ -217,6 +246,12 @@ class otoe_peer;
 
   function void send_ack(otoe_peer_sess s, longint cycle, string kind = "");
     if (ack_hold) return;
+    if (s.hold_dupacks && kind == "dupack") begin
+      s.dupacks_owed++;
+      s.ack_pending  = 0;
+      s.unacked_segs = 0;
+      return;
+    end
     emit(make(s, TCP_ACK, cycle), cycle, kind);
     s.ack_pending  = 0;
     s.unacked_segs = 0;
@@ -402,6 +437,7 @@ class otoe_peer;
       s.rcv_nxt += 32'(len);
       if (g.flags & TCP_FIN) s.rcv_nxt += 1;
       s.segments++;
+      if (reassemble) drain_ooo(s);
       if (s.ts_on && g.has_ts) s.ts_recent = g.tsval;
       s.unacked_segs++;
       if (!s.ack_pending) s.ack_due = cycle + ack_delay;
@@ -412,8 +448,48 @@ class otoe_peer;
         otoe_log::error(
             $sformatf("peer %0d: seq %0d but rcv_nxt %0d (len %0d)", s.index, g.seq, s.rcv_nxt, len
             ));
+      if (reassemble && seq_lt(s.rcv_nxt, g.seq)) begin
+        otoe_chan_item it = new();
+        it.bytes = g.payload;
+        it.due   = longint'(g.seq);
+        s.ooo.push_back(it);
+      end
       send_ack(s, cycle, "dupack");
     end
+  endfunction
+
+  // Appends kept segments that now continue the stream; the due field holds
+  // the start sequence.
+  function void drain_ooo(otoe_peer_sess s);
+    bit moved = 1;
+    while (moved) begin
+      moved = 0;
+      for (int i = 0; i < s.ooo.size(); i++) begin
+        bit [31:0] lo = 32'(s.ooo[i].due);
+        bit [31:0] hi = lo + 32'(s.ooo[i].bytes.size());
+        if (seq_le(hi, s.rcv_nxt)) begin
+          s.ooo.delete(i);
+          moved = 1;
+          break;
+        end
+        if (seq_le(lo, s.rcv_nxt)) begin
+          for (int b = int'(s.rcv_nxt - lo); b < s.ooo[i].bytes.size(); b++)
+            s.stream.push_back(s.ooo[i].bytes[b]);
+          s.rcv_nxt = hi;
+          s.segments++;
+          s.ooo.delete(i);
+          moved = 1;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // A duplicate ACK owed to the engine, built now so that its timestamp is current.
+  function bytes_t owed_dupack(otoe_peer_sess s, longint cycle);
+    otoe_seg g = make(s, TCP_ACK, cycle);
+    if (s.dupacks_owed > 0) s.dupacks_owed--;
+    return g.build();
   endfunction
 
   function void step(longint cycle);

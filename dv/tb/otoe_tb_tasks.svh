@@ -364,7 +364,7 @@ endtask
 // End-of-test checks against the reference model.
 task automatic final_checks(bit counters = 1);
   env.collect_host_msgs();
-  foreach (env.trig.ms[s]) env.check_stream(s);
+  foreach (env.trig.ms[s]) env.check_stream(s, env.aborted.exists(s));
   begin
     bit seen[int];
     foreach (env.rx_msg_sess[i]) seen[env.rx_msg_sess[i]] = 1;

@@ -842,8 +842,13 @@ task automatic t_regs_rw();
   final_checks();
 endtask
 
+`include "otoe_tests_rtx.svh"
+
 task automatic run_test(string name);
   case (name)
+    "rtx_latency": t_rtx_latency();
+    "rtx_hold": t_rtx_hold();
+    "rtx_stale": t_rtx_stale();
     "selftest_pcap": t_selftest_pcap();
     "dupack_data": t_dupack_data();
     "e2e_basic": t_e2e_basic();

@@ -1,0 +1,515 @@
+// Loss tests: fast retransmission latency, pipeline holds, stale and aborted resends
+
+localparam int DUPACK_BEATS = 9;  // 66-byte ACK with timestamps
+localparam int DACK_TICKS = 3;  // delayed-ACK timeout in rtx_hold, 64 cycles a tick
+
+typedef enum int {
+  BG_IDLE,
+  BG_HOST,
+  BG_FAST,
+  BG_BOTH
+} otoe_bg_e;
+
+// Figures kept across the trials of one test
+int rtx_max = -1;
+int rtx_count = 0;
+int rtx_over = 0;  // resends that broke the rule
+int bg_host_lo = 1000;
+int bg_host_hi = -1000;
+int fp_ahead = 0;  // trials with fast-path frames between the ACK and the resend
+int hook_lo[3] = '{1000, 1000, 1000};  // outcome, delayed ACK, status read, against D
+int hook_hi[3] = '{-1000, -1000, -1000};
+int hook_near[3] = '{0, 0, 0};  // within 8 cycles before D
+
+function automatic void note_hook(int k, longint at, longint d);
+  int o = int'(at - d);
+  if (o < hook_lo[k]) hook_lo[k] = o;
+  if (o > hook_hi[k]) hook_hi[k] = o;
+  if (o >= -8 && o <= 0) hook_near[k]++;
+endfunction
+
+function automatic int session_of_cur(otoe_tx_frame f);
+  if (f == null || f.bytes.size() < 36) return -1;
+  return int'({f.bytes[34], f.bytes[35]}) - 10000;
+endfunction
+
+// First resend of (s, seq) first presented after cycle "after"
+function automatic otoe_tx_rec find_resend(int s, bit [31:0] seq, longint after);
+  foreach (env.resends[i])
+  if (env.resends[i].session == s && env.resends[i].seq == seq &&
+      env.resends[i].f.present[0] > after)
+    return env.resends[i];
+  return null;
+endfunction
+
+// Retransmission latency rule, checked for the resend r of a loss revealed by
+// an ACK whose last beat transferred in cycle d. Returns the latency.
+function automatic int rtx_rule(string what, longint d, otoe_tx_rec r);
+  longint     start = r.f.present[0];
+  longint     fp_cycles = 0;
+  longint     bound;
+  bit         other = 0;
+  otoe_tx_rec ahead = null;
+  foreach (env.tx_hist[i]) begin
+    otoe_tx_rec o = env.tx_hist[i];
+    if (o == r || o.f.present[0] >= start || o.f.last_xfer < d) continue;
+    if (o.f.present[0] > d) begin
+      if (env.trig.frame_fast.exists(o.f.index)) fp_cycles += o.f.last_xfer - o.f.present[0] + 1;
+      else other = 1;
+    end
+    if (ahead == null || o.f.last_xfer > ahead.f.last_xfer) ahead = o;
+  end
+  if (fp_cycles != 0) fp_ahead++;
+  bound = d + 16 + fp_cycles;
+  if (!other && ahead != null && ahead.f.last_xfer + 3 > bound) bound = ahead.f.last_xfer + 3;
+  if (other) bound = d + 16;
+  if (start > bound) rtx_over++;
+  if (start > bound)
+    fail_now($sformatf(
+             "%s: resend of session %0d seq %0d took %0d cycles, rule allows %0d (16 after the third duplicate ACK, 3 after the last beat of a frame on the wire, queued fast-path frames not counted)%s",
+             what,
+             r.session,
+             r.seq,
+             start - d,
+             bound - d,
+             other ? ", and a frame of another kind started ahead of it" : ""
+             ));
+  return int'(start - d);
+endfunction
+
+function automatic bit trial_idle();
+  return env.trig.pending() == 0 && all_complete() && peers_settled() && !env.mac_tx.busy();
+endfunction
+
+// Keeps both fast-path slots busy with orders of sessions other than skip.
+function automatic void burst_step(otoe_rng rng, int sessions, int skip);
+  int s;
+  if (env.trig.slots_claimed() >= 2) return;
+  do s = rng.range(0, sessions - 1); while (s == skip);
+  void'(fire(rng, env.cycle + 2, s, rng.range(0, 3)));
+endfunction
+
+// Sends n segments on session s, of which the lost-th is dropped (or kept back
+// when keep is set), and waits until the peer owes a duplicate ACK for every
+// later one. Returns 0 on a time-out.
+task automatic lossy_burst(otoe_rng rng, int s, int n, int lost, int n_trig, bit keep,
+                           output bit ok);
+  otoe_peer_sess ps = env.peer.by_index(s);
+  ok = 0;
+  `OTOE_WAIT(trial_idle(), 40000, {"quiet before a loss trial:", not_settled()})
+  ps.hold_dupacks         = 1;
+  ps.dupacks_owed         = 0;
+  env.to_peer.pick_port   = remote_port(s);
+  env.to_peer.pick_nth    = lost;
+  env.to_peer.pick_count  = 0;
+  env.to_peer.pick_keep   = keep;
+  env.to_peer.picked      = 0;
+  env.to_peer.kept        = {};
+  for (int k = 0; k < n - n_trig; k++) host_send(s, random_bytes(rng, 40 + rng.range(0, 360)));
+  for (int k = 0; k < n_trig; k++) void'(fire(rng, env.cycle + 2 + 12 * k + rng.range(0, 8), s,
+                                              rng.range(0, 3)));
+  `OTOE_WAIT(env.to_peer.picked && ps.dupacks_owed >= n - lost - 1 && env.trig.pending() == 0,
+             20000, $sformatf("session %0d: %0d segments after the lost one at the peer", s,
+                              n - lost - 1))
+  ok = env.to_peer.picked && ps.dupacks_owed >= n - lost - 1;
+endtask
+
+function automatic otoe_rx_item send_dupack(otoe_peer_sess ps);
+  return env.mac_rx.send_item(env.peer.owed_dupack(ps, env.cycle), 0, "dupack");
+endfunction
+
+// The rest of the owed duplicate ACKs, and no more holding.
+function automatic void flush_dupacks(otoe_peer_sess ps);
+  ps.hold_dupacks = 0;
+  while (ps.dupacks_owed > 0) void'(send_dupack(ps));
+endfunction
+
+// One fast-retransmission trial. The third duplicate ACK is released against
+// the chosen background; with hooks, an outcome, a delayed-ACK expiry and a
+// status read of the same session fall due just before its last beat.
+task automatic rtx_trial(otoe_rng rng, string what, int sessions, int s, int bg, int off,
+                         bit hooks, output int lat);
+  otoe_peer_sess ps = env.peer.by_index(s);
+  int            n = 5 + rng.range(0, 3);
+  int            lost = rng.range(0, n - 4);
+  int            n_trig = rng.chance(30) ? rng.range(1, 2) : 0;
+  bit            ok;
+  bit     [31:0] seq;
+  longint        rl;
+  longint        d;
+  longint        host_end = -1;
+  otoe_rx_item   third;
+  otoe_tx_rec    r;
+  otoe_trig      hook_trig = null;
+  otoe_reg_op    hook_rd = null;
+  otoe_rx_item   data_item = null;
+  lat = -1;
+  if (hooks) n_trig = 0;
+  if (hooks) reg_wr(R_SESS_SEL, s);
+  lossy_burst(rng, s, n, lost, n_trig, 0, ok);
+  if (!ok) return;
+  seq = env.to_peer.picked_seq;
+
+  // Peer data ahead of the duplicate ACKs arms the delayed ACK. It goes first
+  // so that it cannot reset the engine's duplicate ACK count.
+  if (hooks) begin
+    otoe_seg g = env.peer.make(ps, TCP_ACK | TCP_PSH, env.cycle);
+    int      len = 20 + rng.range(0, 80);
+    for (int j = 0; j < len; j++) begin
+      byte unsigned v = 8'(rng.next32());
+      g.payload.push_back(v);
+      ps.out.push_back(v);
+    end
+    ps.snd_nxt += 32'(len);
+    env.add_rx_msg(s, len);
+    data_item = env.mac_rx.send_item(g.build());
+  end
+
+  // first two duplicate ACKs
+  void'(send_dupack(ps));
+  void'(send_dupack(ps));
+  `OTOE_WAIT(env.mac_rx.idle(), 2000, "first duplicate ACKs")
+  wait_cycles(rng.range(0, 20));
+  if (find_resend(s, seq, 0) != null)
+    fail_now($sformatf("%s: session %0d seq %0d resent after two duplicate ACKs", what, s, seq));
+
+  // background and the release cycle of the third
+  rl = env.cycle + (bg == BG_FAST ? 30 : 2);
+  if (hooks) begin
+    rl = data_item.end_cycle + 64 * DACK_TICKS - DUPACK_BEATS + rng.range(-40, 120);
+    if (rl < env.cycle + 30) rl = env.cycle + 30;
+  end
+  if (bg == BG_HOST || bg == BG_BOTH) begin
+    int     b = (s + 1 + rng.range(0, sessions - 2)) % sessions;
+    longint limit = env.cycle + 20000;
+    host_send(b, random_bytes(rng, 300 + rng.range(0, 1100)));
+    while (host_end < 0 && env.cycle < limit) begin
+      @(negedge clk);
+      if (env.mac_tx.cur != null && session_of_cur(env.mac_tx.cur) == b &&
+          env.mac_tx.cur.bytes.size() >= 36 && !env.trig.frame_fast.exists(env.mac_tx.cur.index)) begin
+        int total = 14 + int'({env.mac_tx.cur.bytes[16], env.mac_tx.cur.bytes[17]});
+        host_end = env.mac_tx.cur.present[0] + (total + 7) / 8 - 1;
+      end
+    end
+    if (host_end < 0) begin
+      fail_now($sformatf("%s: no host frame of session %0d", what, b));
+      return;
+    end
+    rl = host_end + off - DUPACK_BEATS;
+    if (rl < env.cycle + 2) rl = env.cycle + 2;
+  end
+  if (bg == BG_FAST || bg == BG_BOTH) begin
+    int k = (bg == BG_FAST) ? off : rng.range(-6, 0);
+    int orders = 1 + rng.range(0, 1);
+    for (int j = 0; j < orders; j++) begin
+      int     b = (s + 1 + rng.range(0, sessions - 2)) % sessions;
+      longint at = rl + DUPACK_BEATS + k - 3 + 4 * j;
+      if (at < env.cycle + 2) at = env.cycle + 2 + j;
+      void'(fire(rng, at, b, rng.range(0, 3)));
+    end
+  end
+
+  // Same-session events aimed just before the last beat of the third. A frame
+  // released at the negedge of cycle rl-1 ends DUPACK_BEATS cycles after rl.
+  if (hooks) begin
+    longint d_aim = rl + DUPACK_BEATS;
+    longint trig_at = d_aim - rng.range(0, 4) - 19;  // 64-byte template, 17 beats
+    longint rd_at = d_aim - 2 - rng.range(0, 8);
+    longint last = rd_at > rl - 1 ? rd_at : rl - 1;
+    hook_trig = fire(rng, trig_at, s, 1);
+    while (env.cycle < last) begin
+      @(negedge clk);
+      if (env.cycle == rl - 1) begin
+        third = send_dupack(ps);
+        flush_dupacks(ps);
+      end
+      if (env.cycle == rd_at) hook_rd = env.axil.write(R_SESS_CMD, 2);
+    end
+  end else begin
+    while (env.cycle < rl - 1) @(negedge clk);
+    third = send_dupack(ps);
+    flush_dupacks(ps);
+  end
+  `OTOE_WAIT(third.end_cycle >= 0, 3000, "third duplicate ACK on the receive port")
+  d = third.end_cycle;
+  if (host_end >= 0) begin
+    if (int'(d - host_end) < bg_host_lo) bg_host_lo = int'(d - host_end);
+    if (int'(d - host_end) > bg_host_hi) bg_host_hi = int'(d - host_end);
+  end
+
+  // the resend, recognised by its sequence number
+  `OTOE_WAIT(find_resend(s, seq, 0) != null, 8000,
+             $sformatf("%s: resend of session %0d seq %0d", what, s, seq))
+  r = find_resend(s, seq, 0);
+  if (r == null) return;
+  if (r.f.present[0] <= d) begin
+    fail_now($sformatf("%s: session %0d seq %0d resent at %0d, before the third duplicate ACK ended at %0d",
+                       what, s, seq, r.f.present[0], d));
+    return;
+  end
+  lat = rtx_rule(what, d, r);
+  rtx_count++;
+  if (lat > rtx_max) rtx_max = lat;
+  otoe_log::info($sformatf("%s: session %0d seq %0d lost %0d of %0d, latency %0d", what, s, seq,
+                           lost, n, lat));
+
+  if (hooks) begin
+    if (hook_trig.outcome_seen) note_hook(0, hook_trig.outcome_cycle, d);
+    foreach (env.tx_hist[i]) begin
+      otoe_tx_rec o = env.tx_hist[i];
+      if (data_item != null && data_item.end_cycle >= 0 && o.session == s && o.len == 0 &&
+          !(o.flags & (TCP_SYN | TCP_RST)) && o.f.present[0] > data_item.end_cycle &&
+          o.f.present[0] < data_item.end_cycle + 1000) begin
+        note_hook(1, o.f.present[0], d);
+        break;
+      end
+    end
+    if (hook_rd != null) begin
+      bit [31:0] v;
+      `OTOE_WAIT(hook_rd.done, 2000, "status read command")
+      note_hook(2, hook_rd.accept_cycle, d);
+      begin
+        int tries = 0;
+        do begin
+          reg_rd(R_SESS_CMD, v);
+          tries++;
+        end while (v[0] && tries < 50);
+        if (v[0]) fail_now($sformatf("%s: status read of session %0d stays busy", what, s));
+      end
+    end
+  end
+endtask
+
+// Fast retransmission latency on an idle port, behind host frames and
+// behind queued fast-path frames
+task automatic t_rtx_latency();
+  otoe_rng rng = new(64'(seed));
+  int      lens [4] = '{20, 64, 100, 128};
+  int      lat;
+  int      trial = 0;
+  bring_up(4);
+  for (int i = 0; i < 4; i++) load_template(make_template(rng, i, lens[i], 1 + i % 3));
+  env.loss_mode          = 1;
+  env.peer.loss_mode     = 1;
+  env.peer.reassemble    = 1;
+
+  for (int k = 0; k < 12; k++) begin
+    rtx_trial(rng, "idle", 4, trial % 4, BG_IDLE, 0, 0, lat);
+    trial++;
+  end
+  for (int off = -8; off <= 5; off++) begin
+    rtx_trial(rng, "host", 4, trial % 4, BG_HOST, off, 0, lat);
+    trial++;
+  end
+  for (int off = -14; off <= 0; off++) begin
+    rtx_trial(rng, "fast", 4, trial % 4, BG_FAST, off, 0, lat);
+    trial++;
+  end
+  for (int off = -8; off <= 0; off += 2) begin
+    rtx_trial(rng, "host+fast", 4, trial % 4, BG_BOTH, off, 0, lat);
+    trial++;
+  end
+  wait_quiet();
+  $display("rtx_latency max %0d cycles (%0d resends, %0d over the rule, %0d behind fast-path frames, third ACK %0d to %0d cycles from a host frame's end)",
+           rtx_max, rtx_count, rtx_over, fp_ahead, bg_host_lo, bg_host_hi);
+  if (rtx_count != trial) fail_now($sformatf("%0d of %0d trials measured", rtx_count, trial));
+  final_checks();
+endtask
+
+// The latency rule with an outcome, a timer expiry and a status read of the
+// same session arriving just before the third duplicate ACK
+task automatic t_rtx_hold();
+  otoe_rng rng = new(64'(seed));
+  int      lens [4] = '{20, 64, 100, 128};
+  int      lat;
+  int      trials = 40;
+  bring_up(4);
+  for (int i = 0; i < 4; i++) load_template(make_template(rng, i, lens[i], 1 + i % 3));
+  reg_wr(R_DACK_TICKS, DACK_TICKS);
+  env.loss_mode       = 1;
+  env.peer.loss_mode  = 1;
+  env.peer.reassemble = 1;
+  for (int k = 0; k < trials; k++) rtx_trial(rng, "hold", 4, k % 4, BG_IDLE, 0, 1, lat);
+  wait_quiet();
+  $display("rtx_hold max %0d cycles (%0d resends, %0d over the rule)", rtx_max, rtx_count, rtx_over);
+  $display("rtx_hold: from D, outcome %0d..%0d (%0d within 8 before), delayed ACK sent %0d..%0d, status read accepted %0d..%0d (%0d within 8 before)",
+           hook_lo[0], hook_hi[0], hook_near[0], hook_lo[1], hook_hi[1], hook_lo[2], hook_hi[2],
+           hook_near[2]);
+  if (rtx_count != trials) fail_now($sformatf("%0d of %0d trials measured", rtx_count, trials));
+  if (hook_near[0] == 0 || hook_near[2] == 0)
+    fail_now("no trial had the outcome and the status read within 8 cycles before the third ACK");
+  final_checks();
+endtask
+
+// A resend held behind fast-path frames while the ACK that covers it arrives,
+// then a host abort while a resend waits
+task automatic t_rtx_stale();
+  otoe_rng       rng = new(64'(seed));
+  int            lens                        [4] = '{20, 64, 100, 128};
+  int            waited = 0;
+  int            spurious = 0;
+  int            cases = 6;
+  bring_up(4);
+  for (int i = 0; i < 4; i++) load_template(make_template(rng, i, lens[i], 1 + i % 3));
+  env.loss_mode       = 1;
+  env.peer.loss_mode  = 1;
+  env.peer.reassemble = 1;
+
+  // covering ACK: the segment was only late, and the peer's cumulative ACK
+  // arrives while the resend waits
+  for (int c = 0; c < cases; c++) begin
+    int            s = c % 2;
+    otoe_peer_sess ps = env.peer.by_index(s);
+    int            n = 5 + rng.range(0, 2);
+    int            lost = rng.range(0, n - 4);
+    bit            ok;
+    bit     [31:0] seq;
+    bit     [31:0] covered;
+    longint        rl;
+    longint        d = -1;
+    longint        a = -1;
+    longint        ack_at = -1;
+    longint        stop;
+    otoe_rx_item   third = null;
+    lossy_burst(rng, s, n, lost, 0, 1, ok);
+    if (!ok) break;
+    seq = env.to_peer.picked_seq;
+    void'(send_dupack(ps));
+    void'(send_dupack(ps));
+    rl   = env.cycle + 40;
+    stop = env.cycle + 3000;
+    while (env.cycle < stop) begin
+      @(negedge clk);
+      if (a < 0 || env.cycle < a + 80) burst_step(rng, 4, s);
+      else if (env.trig.slots_claimed() == 0) break;
+      if (env.cycle == rl) begin
+        third = send_dupack(ps);
+        flush_dupacks(ps);
+      end
+      if (third != null && d < 0 && third.end_cycle >= 0) begin
+        d      = third.end_cycle;
+        ack_at = d + 4 * c;
+      end
+      if (env.cycle == ack_at) begin
+        env.peer.receive(env.to_peer.kept, env.cycle);
+        covered = ps.rcv_nxt;
+      end
+      if (ack_at >= 0 && env.cycle > ack_at && a < 0)
+        foreach (env.rx_log[i]) begin
+          otoe_seg g = new();
+          if (env.rx_log[i].end_cycle < 0 || !g.parse(env.rx_log[i].bytes)) continue;
+          if (g.src_port == remote_port(s) && g.ack == covered && g.payload.size() == 0) begin
+            a = env.rx_log[i].end_cycle;
+            break;
+          end
+        end
+    end
+    if (d < 0 || a < 0) begin
+      fail_now($sformatf("stale case %0d: third duplicate ACK %0d, covering ACK %0d", c, d, a));
+      break;
+    end
+    wait_cycles(3000);
+
+    // nothing wholly below the covering ACK resent once it has been processed
+    foreach (env.resends[i]) begin
+      otoe_tx_rec o = env.resends[i];
+      if (o.session != s || o.f.present[0] <= d) continue;
+      if (!seq_le(o.seq + 32'(o.len), covered)) continue;
+      if (o.f.present[0] > a + 16)
+        fail_now($sformatf(
+                 "stale case %0d: session %0d seq %0d resent %0d cycles after the ACK covering it to %0d (tolerance 16)",
+                 c,
+                 s,
+                 o.seq,
+                 o.f.present[0] - a,
+                 covered
+                 ));
+      else spurious++;
+    end
+    begin
+      bit only_fast = 1;
+      foreach (env.tx_hist[i]) begin
+        otoe_tx_rec o = env.tx_hist[i];
+        if (o.f.present[0] > d && o.f.present[0] <= a + 16 &&
+            !env.trig.frame_fast.exists(o.f.index))
+          only_fast = 0;
+      end
+      if (only_fast) waited++;
+    end
+  end
+
+  // host abort while the resend waits behind fast-path frames
+  begin
+    int            s = 3;
+    otoe_peer_sess ps = env.peer.by_index(s);
+    int            n = 6;
+    bit            ok;
+    bit     [31:0] seq;
+    bit     [31:0] next_new;
+    longint        rl;
+    longint        d = -1;
+    longint        done_at = -1;
+    longint        stop;
+    otoe_rx_item   third = null;
+    otoe_sq_entry  abort_entry = null;
+    otoe_tx_rec    rst = null;
+    int            rsts = 0;
+    lossy_burst(rng, s, n, 1, 0, 0, ok);
+    if (ok) begin
+      seq      = env.to_peer.picked_seq;
+      next_new = env.trig.ms[s].wire_nxt;
+      void'(send_dupack(ps));
+      void'(send_dupack(ps));
+      rl   = env.cycle + 40;
+      stop = env.cycle + 10000;
+      while (env.cycle < stop) begin
+        @(negedge clk);
+        if (done_at < 0 || env.cycle < done_at + 100) burst_step(rng, 3, s);
+        else if (env.trig.slots_claimed() == 0) break;
+        if (env.cycle == rl) begin
+          third = send_dupack(ps);
+          flush_dupacks(ps);
+        end
+        if (third != null && d < 0 && third.end_cycle >= 0) begin
+          d = third.end_cycle;
+          abort_entry = env.host.submit(OP_ABORT, s, no_bytes);
+          abort_entry.exp_status = 0;
+          env.aborted[s] = 1;
+        end
+        if (abort_entry != null && done_at < 0 && abort_entry.completions != 0) done_at = env.cycle;
+      end
+      if (done_at < 0) fail_now("abort case: ABORT did not complete");
+      env.trig.ms[s].established = 0;
+      wait_cycles(4000);
+      foreach (env.tx_hist[i]) begin
+        otoe_tx_rec o = env.tx_hist[i];
+        if (o.session != s || o.f.present[0] <= d) continue;
+        if (o.flags & TCP_RST) begin
+          rsts++;
+          if (rst == null) rst = o;
+          if (o.seq != next_new)
+            fail_now($sformatf("abort case: RST seq %0d, next new byte %0d", o.seq, next_new));
+        end else if ((done_at >= 0 && o.f.present[0] > done_at) ||
+                     (rst != null && o.f.present[0] > rst.f.present[0]))
+          fail_now($sformatf(
+                   "abort case: session %0d sent seq %0d len %0d flags %02x at %0d after the abort (completion seen at %0d)",
+                   s,
+                   o.seq,
+                   o.len,
+                   o.flags,
+                   o.f.present[0],
+                   done_at
+                   ));
+      end
+      if (rsts != 1) fail_now($sformatf("abort case: %0d RST frames, expected 1", rsts));
+      $display("rtx_stale: ABORT submitted at %0d (third duplicate ACK), completion seen at %0d, RST at %0d",
+               d, done_at, rst != null ? rst.f.present[0] : -1);
+    end
+  end
+
+  wait_quiet();
+  $display("rtx_stale: %0d covering-ACK cases, %0d with only fast-path frames from the third duplicate ACK to 16 cycles after the covering ACK, %0d resends within the tolerance",
+           cases, waited, spurious);
+  if (waited == 0) fail_now("no covering-ACK case held the resend behind fast-path frames");
+  final_checks();
+endtask
