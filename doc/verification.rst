@@ -155,9 +155,11 @@ the third duplicate ACK.
 A segment that lies wholly below the peer's cumulative ACK must not be resent
 after that ACK has been processed. The ports do not show when the pipeline has
 processed an ACK, so the tests allow the same 16 cycles that the latency
-budget gives an ACK to take effect: a resend of such a segment whose first
+budget gives an ACK to take effect. A resend of such a segment whose first
 beat is presented more than 16 cycles after the last beat of the covering ACK
-is an error. Resends inside the tolerance are counted and printed.
+is an error. Resends inside the tolerance are counted and printed. The segment
+that the test delivers late carries an older TSval than the segments the
+engine sent after it, so the peer does not hold it to the TSval order.
 
 After a host ABORT, the session may send exactly one RST, with the sequence
 number of the next new byte. Any other frame of the session whose first beat
@@ -266,18 +268,18 @@ is not listed in ``dv/tests/known_issues.txt``. A single test runs as
        register table, read-only registers after a write, an unmapped address,
        then a handshake for the pcap check
    * - ``rtx_latency``
-     - four sessions, 46 trials of five to eight segments (host messages and
+     - four sessions, 53 trials of five to eight segments (host messages and
        in some trials fast-path orders) with one segment dropped at a random
        position. The peer owes a duplicate ACK for every later segment, the
        test releases the first two at once and the third against one of four
        backgrounds: an idle port, the last beat of a host frame of another
-       session from 8 cycles before to 5 after, one or two fast-path orders
-       of other sessions whose frames queue from 14 cycles before the ACK's
-       end, and a host frame with orders behind it. The retransmission
+       session from 60 cycles before to 5 after (every offset from 8 before),
+       one or two fast-path orders of other sessions whose frames queue from
+       14 cycles before the ACK's end, and a host frame with orders behind it. The retransmission
        latency rule is checked for every resend and the largest latency is
        printed as ``rtx_latency max N cycles``
    * - ``rtx_hold``
-     - 40 trials on an idle port in which, just before the third duplicate
+     - 80 trials on an idle port in which, just before the third duplicate
        ACK's last beat, a fast-path frame of the same session ends (0 to 4
        cycles before), a delayed-ACK deadline of the same session falls due
        (peer data sent ahead of the duplicate ACKs, with the deadline spread around the third one) and a
@@ -285,9 +287,9 @@ is not listed in ``dv/tests/known_issues.txt``. A single test runs as
        latency rule must hold, the status read must complete, and the
        largest latency is printed
    * - ``rtx_stale``
-     - six cases in which the dropped segment is only late. The third
+     - ten cases in which the dropped segment is only late. The third
        duplicate ACK is released while both fast-path slots are kept busy by
-       other sessions, then the late segment reaches the peer 0 to 20 cycles
+       other sessions, then the late segment reaches the peer 0 to 18 cycles
        later and the peer's cumulative ACK arrives while the resend waits.
        Then a case in which the host ABORTs a session right after its third
        duplicate ACK, with its resend waiting behind fast-path frames. The
@@ -326,9 +328,23 @@ checks, not by a coverage database yet.
 Known issues
 ------------
 
-The list that the test target reads is ``dv/tests/known_issues.txt``. No
-top-level test is on it today. Two checks depend on the seed, and CI runs
-seed 1, where both pass:
+The list that the test target reads is ``dv/tests/known_issues.txt``. The
+three loss tests fail on today's design and are on it, together with one pcap
+check:
+
+* ``rtx_latency``: the fast retransmission starts 25 cycles after the third
+  duplicate ACK on an idle port (34 in two trials), against the budget of 16,
+  and 37 of the 53 resends break the rule.
+* ``rtx_hold``: the same 25 cycles in all 80 trials, so the holds of the
+  pipeline are not yet what limits the latency.
+* ``rtx_stale``: a resend that waits behind fast-path frames is not dropped
+  when the ACK that covers it arrives, and goes out 94 to 124 cycles after
+  that ACK, once the fast-path frames end. After a host ABORT has completed,
+  a waiting resend of the old connection is sent before the RST.
+* ``pcap_rtx_stale``: tshark reports the RST of the aborted session as a
+  warning, and the pcap check has no mark for an RST that the test expects.
+
+Two checks depend on the seed, and CI runs seed 1, where both pass:
 
 * ``reset_traffic`` at seed 9 reports a register read accepted in the first
   cycle after init that is not the test's read. The host model queues a poll
@@ -387,10 +403,40 @@ These are listed so that they are not lost. None of them fails a test today.
 Results
 -------
 
-The latest run of ``make test-top`` (seed 1 for every test, full size) passed
-every test and every pcap check.
-``trig_latency`` checked 374 trigger latencies, and the largest was 27 cycles,
-for a trigger that waited behind a frame already on the wire, within the rule.
+The latest run of ``dv/scripts/run_top`` (seed 1 for every test, full size)
+passed the eleven earlier tests and their pcap checks. The three loss tests
+and ``pcap_rtx_stale`` failed as listed under Known issues, and the target
+passed because all four are on the list.
+``trig_latency`` checked 374 trigger latencies in an earlier run, and the
+largest was 27 cycles, for a trigger that waited behind a frame already on
+the wire, within the rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``rtx_latency``
+     - 53 resends, ``rtx_latency max 61 cycles``. The 61 cycles were behind a
+       host frame on the wire and within the rule. On an idle port 25 cycles
+       (34 in two trials), behind host frames 24 to 41 cycles, behind
+       fast-path frames 25 to 49 cycles. 37 resends break the rule, and 12
+       had fast-path frames ahead of them. The third ACK ended from 60 cycles
+       before to 5 after the host frame's last beat
+   * - ``rtx_hold``
+     - 80 resends, ``rtx_hold max 25 cycles``, all 80 over the rule. The
+       same-session outcome came 0 to 4 cycles and the status read was
+       accepted 0 to 8 cycles before ``D`` in every trial. No delayed ACK
+       left in any trial, because the same-session fast-path frame carried
+       the ACK first, so the timer case was not reached (see Open questions)
+   * - ``rtx_stale``
+     - 10 covering-ACK cases, all with only fast-path frames on the port
+       from ``D`` to 16 cycles after the covering ACK. Every one resent the
+       covered segment 94 to 124 cycles after the ACK, and none inside the
+       tolerance. In the abort case the ABORT was submitted at the third
+       duplicate ACK, its completion was seen 147 cycles later, the resend of
+       the dropped segment started 119 cycles after that, and the RST 33
+       cycles after the resend
 
 Not built yet
 -------------
@@ -446,4 +492,8 @@ counted.
    ``SESSIONS`` cycles, and neither is visible at the ports. ``rtx_hold``
    spreads the delayed-ACK deadlines around the third duplicate ACK and prints
    when the delayed ACKs left, so its timer case is covered by chance, not by
-   construction.
+   construction. In the latest run no delayed ACK left at all, because the
+   same-session fast-path frame that the test places before ``D`` carries
+   the ACK first, so the timer case was not reached. A keepalive deadline,
+   which only received segments re-arm, would avoid this and is the next
+   step.

@@ -129,6 +129,7 @@ class otoe_env;
       end
       if ((g.flags & TCP_FIN) && !f.bad && g.seq + 32'(g.payload.size()) == m.wire_nxt)
         m.wire_nxt += 1;
+      if ((g.flags & TCP_RST) && aborted.exists(ps.index)) kind = "rst";
     end
     tx_hist.push_back(rec);
     if (tx_hist.size() > 512) void'(tx_hist.pop_front());

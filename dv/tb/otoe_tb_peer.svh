@@ -304,8 +304,10 @@ class otoe_peer;
       otoe_log::error($sformatf("peer %0d: SYN options [%s ] expected [%s ]", s.index, got, exp));
   endfunction
 
-  // An engine frame that the MAC sent with a good FCS.
-  function void receive(bytes_t f, longint cycle);
+  // An engine frame that the MAC sent with a good FCS. A frame that the test
+  // delivers late arrives after newer ones, so its TSval is not compared
+  // with theirs.
+  function void receive(bytes_t f, longint cycle, bit late = 0);
     otoe_seg       g = new();
     otoe_peer_sess s;
     bit            ok;
@@ -328,10 +330,10 @@ class otoe_peer;
     end
     if (g.dst_mac != s.mac)
       otoe_log::error($sformatf("peer %0d: destination MAC %h", s.index, g.dst_mac));
-    segment(s, g, cycle);
+    segment(s, g, cycle, late);
   endfunction
 
-  function void segment(otoe_peer_sess s, otoe_seg g, longint cycle);
+  function void segment(otoe_peer_sess s, otoe_seg g, longint cycle, bit late = 0);
     int len = g.payload.size();
 
     if (g.flags & TCP_RST) begin
@@ -390,10 +392,10 @@ class otoe_peer;
       bit known = 0;
       if (!g.has_ts) otoe_log::error($sformatf("peer %0d: segment without timestamps", s.index));
       else begin
-        if (seq_lt(g.tsval, s.last_engine_ts))
+        if (!late && seq_lt(g.tsval, s.last_engine_ts))
           otoe_log::error(
               $sformatf("peer %0d: TSval went back %0d < %0d", s.index, g.tsval, s.last_engine_ts));
-        s.last_engine_ts = g.tsval;
+        if (!late) s.last_engine_ts = g.tsval;
         foreach (s.ts_sent[i]) if (s.ts_sent[i] == g.tsecr) known = 1;
         if (!known)
           otoe_log::error($sformatf("peer %0d: TSecr %0d was never sent", s.index, g.tsecr));

@@ -1,4 +1,4 @@
-// Loss tests: fast retransmission latency, pipeline holds, stale and aborted resends
+// Loss tests for the fast retransmission latency, the pipeline holds and stale resends
 
 localparam int DUPACK_BEATS = 9;  // 66-byte ACK with timestamps
 localparam int DACK_TICKS = 3;  // delayed-ACK timeout in rtx_hold, 64 cycles a tick
@@ -20,6 +20,7 @@ int fp_ahead = 0;  // trials with fast-path frames between the ACK and the resen
 int hook_lo[3] = '{1000, 1000, 1000};  // outcome, delayed ACK, status read, against D
 int hook_hi[3] = '{-1000, -1000, -1000};
 int hook_near[3] = '{0, 0, 0};  // within 8 cycles before D
+int dack_after = 0;  // delayed ACKs that left 0 to 24 cycles after D
 
 function automatic void note_hook(int k, longint at, longint d);
   int o = int'(at - d);
@@ -49,6 +50,7 @@ function automatic int rtx_rule(string what, longint d, otoe_tx_rec r);
   longint     fp_cycles = 0;
   longint     bound;
   bit         other = 0;
+  string      note = "";
   otoe_tx_rec ahead = null;
   foreach (env.tx_hist[i]) begin
     otoe_tx_rec o = env.tx_hist[i];
@@ -62,7 +64,10 @@ function automatic int rtx_rule(string what, longint d, otoe_tx_rec r);
   if (fp_cycles != 0) fp_ahead++;
   bound = d + 16 + fp_cycles;
   if (!other && ahead != null && ahead.f.last_xfer + 3 > bound) bound = ahead.f.last_xfer + 3;
-  if (other) bound = d + 16;
+  if (other) begin
+    bound = d + 16;
+    note  = ", and a frame of another kind started ahead of it";
+  end
   if (start > bound) rtx_over++;
   if (start > bound)
     fail_now($sformatf(
@@ -72,7 +77,7 @@ function automatic int rtx_rule(string what, longint d, otoe_tx_rec r);
              r.seq,
              start - d,
              bound - d,
-             other ? ", and a frame of another kind started ahead of it" : ""
+             note
              ));
   return int'(start - d);
 endfunction
@@ -176,13 +181,13 @@ task automatic rtx_trial(otoe_rng rng, string what, int sessions, int s, int bg,
   // background and the release cycle of the third
   rl = env.cycle + (bg == BG_FAST ? 30 : 2);
   if (hooks) begin
-    rl = data_item.end_cycle + 64 * DACK_TICKS - DUPACK_BEATS + rng.range(-40, 120);
+    rl = data_item.end_cycle + 64 * DACK_TICKS - DUPACK_BEATS + rng.range(-120, 40);
     if (rl < env.cycle + 30) rl = env.cycle + 30;
   end
   if (bg == BG_HOST || bg == BG_BOTH) begin
     int     b = (s + 1 + rng.range(0, sessions - 2)) % sessions;
     longint limit = env.cycle + 20000;
-    host_send(b, random_bytes(rng, 300 + rng.range(0, 1100)));
+    host_send(b, random_bytes(rng, (off < -8 ? 900 : 300) + rng.range(0, 500)));
     while (host_end < 0 && env.cycle < limit) begin
       @(negedge clk);
       if (env.mac_tx.cur != null && session_of_cur(env.mac_tx.cur) == b &&
@@ -261,6 +266,7 @@ task automatic rtx_trial(otoe_rng rng, string what, int sessions, int s, int bg,
           !(o.flags & (TCP_SYN | TCP_RST)) && o.f.present[0] > data_item.end_cycle &&
           o.f.present[0] < data_item.end_cycle + 1000) begin
         note_hook(1, o.f.present[0], d);
+        if (o.f.present[0] >= d && o.f.present[0] <= d + 24) dack_after++;
         break;
       end
     end
@@ -287,6 +293,7 @@ task automatic t_rtx_latency();
   int      lens [4] = '{20, 64, 100, 128};
   int      lat;
   int      trial = 0;
+  int      host_far [7] = '{-60, -40, -30, -24, -20, -16, -12};
   bring_up(4);
   for (int i = 0; i < 4; i++) load_template(make_template(rng, i, lens[i], 1 + i % 3));
   env.loss_mode          = 1;
@@ -295,6 +302,10 @@ task automatic t_rtx_latency();
 
   for (int k = 0; k < 12; k++) begin
     rtx_trial(rng, "idle", 4, trial % 4, BG_IDLE, 0, 0, lat);
+    trial++;
+  end
+  foreach (host_far[i]) begin
+    rtx_trial(rng, "host", 4, trial % 4, BG_HOST, host_far[i], 0, lat);
     trial++;
   end
   for (int off = -8; off <= 5; off++) begin
@@ -322,7 +333,7 @@ task automatic t_rtx_hold();
   otoe_rng rng = new(64'(seed));
   int      lens [4] = '{20, 64, 100, 128};
   int      lat;
-  int      trials = 40;
+  int      trials = 80;
   bring_up(4);
   for (int i = 0; i < 4; i++) load_template(make_template(rng, i, lens[i], 1 + i % 3));
   reg_wr(R_DACK_TICKS, DACK_TICKS);
@@ -332,9 +343,9 @@ task automatic t_rtx_hold();
   for (int k = 0; k < trials; k++) rtx_trial(rng, "hold", 4, k % 4, BG_IDLE, 0, 1, lat);
   wait_quiet();
   $display("rtx_hold max %0d cycles (%0d resends, %0d over the rule)", rtx_max, rtx_count, rtx_over);
-  $display("rtx_hold: from D, outcome %0d..%0d (%0d within 8 before), delayed ACK sent %0d..%0d, status read accepted %0d..%0d (%0d within 8 before)",
-           hook_lo[0], hook_hi[0], hook_near[0], hook_lo[1], hook_hi[1], hook_lo[2], hook_hi[2],
-           hook_near[2]);
+  $display("rtx_hold: from D, outcome %0d..%0d (%0d within 8 before), delayed ACK sent %0d..%0d (%0d within 24 after), status read accepted %0d..%0d (%0d within 8 before)",
+           hook_lo[0], hook_hi[0], hook_near[0], hook_lo[1], hook_hi[1], dack_after, hook_lo[2],
+           hook_hi[2], hook_near[2]);
   if (rtx_count != trials) fail_now($sformatf("%0d of %0d trials measured", rtx_count, trials));
   if (hook_near[0] == 0 || hook_near[2] == 0)
     fail_now("no trial had the outcome and the status read within 8 cycles before the third ACK");
@@ -348,7 +359,7 @@ task automatic t_rtx_stale();
   int            lens                        [4] = '{20, 64, 100, 128};
   int            waited = 0;
   int            spurious = 0;
-  int            cases = 6;
+  int            cases = 10;
   bring_up(4);
   for (int i = 0; i < 4; i++) load_template(make_template(rng, i, lens[i], 1 + i % 3));
   env.loss_mode       = 1;
@@ -388,10 +399,10 @@ task automatic t_rtx_stale();
       end
       if (third != null && d < 0 && third.end_cycle >= 0) begin
         d      = third.end_cycle;
-        ack_at = d + 4 * c;
+        ack_at = d + 2 * c;
       end
       if (env.cycle == ack_at) begin
-        env.peer.receive(env.to_peer.kept, env.cycle);
+        env.peer.receive(env.to_peer.kept, env.cycle, 1);
         covered = ps.rcv_nxt;
       end
       if (ack_at >= 0 && env.cycle > ack_at && a < 0)
