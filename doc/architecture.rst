@@ -264,6 +264,11 @@ reserved.
      - in
      - lookup hint, a one-cycle pulse (the execute stages' ``rtq_*``). The
        buffer may start the index reads for it and may ignore it
+   * - ``ah_valid``, ``ah_session``, ``ah_seq``
+     - in
+     - a second lookup hint from rx parse (``rxh_*``): the ACK number of a
+       segment without payload, one cycle after its early event is queued.
+       ``lk_*`` wins when both come in one cycle
    * - ``rr_req_valid``, ``rr_req_ready``, ``rr_req_session``, ``rr_req_seq``
      - in, out
      - read of the stored segment that contains ``rr_req_seq``
@@ -907,7 +912,10 @@ a hole at snd_una after a stretch ACK and for one far above it, and no read
 ever walks a chain of segments. Lookups have first use of the metadata port,
 ahead of the reader's next-cell reads, the walker and commits. A lookup answers
 from the index as it stood at its first read, so a segment that commits in that
-cycle or later is not seen. A hint on ``lk_*`` starts the three reads at once,
+cycle or later is not seen. A duplicate or partial ACK resends from its own ACK number, so rx parse
+offers that number as a hint (``ah_*``) for every segment without payload, about
+three cycles before the execute stages can report the loss. A hint on ``lk_*``
+or ``ah_*`` starts the three reads at once,
 and a request for the same session and sequence that arrives while the hint's
 reads run, or just after, takes their result, after checking it again against
 the generation and snd_una. A hint is ignored while an earlier one is still

@@ -196,6 +196,13 @@ later than 3 cycles after the cycle in which the last beat of that frame
 transfers. A queued fast-path frame always goes before any other frame. The
 second slot's frame follows the first slot's frame.
 
+Retransmission timing. A fast retransmission starts no later than 16 cycles
+after the cycle in which the last beat of the third duplicate ACK (or of a
+NewReno partial ACK) transfers on ``s_axis_rx``. A frame already on the wire
+at that cycle is finished first, and the retransmission then starts no later
+than 3 cycles after its last beat. Queued fast-path frames go first, and the
+cycles they occupy the port are added to the bound.
+
 Late fields. Each template has up to four late fields (index 0 to 3). Byte
 ``i`` of a late field is ``s_late_data[8*i+7:8*i]``, and the field's width (1
 to 8 bytes) comes from the template descriptor. A late field whose first byte

@@ -39,6 +39,9 @@ module otoe_rtx_buf #(
     lk_valid,
     lk_session,
     lk_seq,
+    ah_valid,
+    ah_session,
+    ah_seq,
     rr_req_valid,
     rr_req_ready,
     rr_req_session,
@@ -150,6 +153,9 @@ module otoe_rtx_buf #(
   input wire lk_valid;
   input wire [SID_W-1:0] lk_session;
   input wire [SEQ_W-1:0] lk_seq;
+  input wire ah_valid;
+  input wire [SID_W-1:0] ah_session;
+  input wire [SEQ_W-1:0] ah_seq;
   input wire rr_abort;
   output wire rr_stale;
   input wire rr_req_valid;
@@ -960,15 +966,20 @@ module otoe_rtx_buf #(
       .pin_cell          (pin_cell)
   );
 
+  // Lookup hints: the loss report first, else the ACK number of a segment without payload
+  wire hint_valid = lk_valid || ah_valid;
+  wire [SID_W-1:0] hint_session = lk_valid ? lk_session : ah_session;
+  wire [SEQ_W-1:0] hint_seq = lk_valid ? lk_seq : ah_seq;
+
   otoe_rtx_reader #(
       .SESSIONS(SESSIONS),
       .CELLS   (CELLS)
   ) u_reader (
       .clk           (clk),
       .rst           (rst),
-      .lk_valid      (lk_valid),
-      .lk_session    (lk_session),
-      .lk_seq        (lk_seq),
+      .lk_valid      (hint_valid),
+      .lk_session    (hint_session),
+      .lk_seq        (hint_seq),
       .rr_req_valid  (rr_req_valid),
       .rr_req_ready  (rr_req_ready),
       .rr_req_session(rr_req_session),

@@ -31,6 +31,9 @@ module otoe_rx_parse #(
     rxe_data,
     rxd_valid,
     rxd_session,
+    rxh_valid,
+    rxh_session,
+    rxh_seq,
     pb_frame_start,
     pbw_valid,
     pbw_data,
@@ -83,6 +86,9 @@ module otoe_rx_parse #(
   output wire [RXE_W-1:0] rxe_data;
   output wire rxd_valid;
   output wire [SID_W-1:0] rxd_session;
+  output wire rxh_valid;
+  output wire [SID_W-1:0] rxh_session;
+  output wire [SEQ_W-1:0] rxh_seq;
   output wire pb_frame_start;
   output wire pbw_valid;
   output wire [63:0] pbw_data;
@@ -1381,6 +1387,37 @@ module otoe_rx_parse #(
   );
 
   assign cnt_rxp = cnt_reg;
+
+  // Lookup hint for the retransmission buffer
+  // A segment without payload names in its ACK number the segment that a duplicate or partial
+  // ACK would have resent, so the buffer's index reads can start while its event is still ahead
+  // of the pipeline.
+  reg rxh_valid_reg;
+  reg rxh_valid_next;
+  reg [SID_W-1:0] rxh_session_reg;
+  reg [SID_W-1:0] rxh_session_next;
+  reg [SEQ_W-1:0] rxh_seq_reg;
+  reg [SEQ_W-1:0] rxh_seq_next;
+
+  always @* begin
+    rxh_valid_next   = early_fire;
+    rxh_session_next = early_sid;
+    rxh_seq_next     = early_body[RXE_ACK+:SEQ_W];
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rxh_valid_reg <= 1'b0;
+    end else begin
+      rxh_valid_reg <= rxh_valid_next;
+    end
+    rxh_session_reg <= rxh_session_next;
+    rxh_seq_reg     <= rxh_seq_next;
+  end
+
+  assign rxh_valid   = rxh_valid_reg;
+  assign rxh_session = rxh_session_reg;
+  assign rxh_seq     = rxh_seq_reg;
 
   // ---------------------------------------------------------------------------
   // Session hold towards the pipeline

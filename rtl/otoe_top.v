@@ -323,6 +323,9 @@ module otoe_top #(
   wire                           rr_stale;
   wire                           rr_abort;
   wire                           rxd_valid;
+  wire                           rxh_valid;
+  wire [              SID_W-1:0] rxh_session;
+  wire [                   31:0] rxh_seq;
   wire [              SID_W-1:0] rxd_session;
 
   // Host messages from staging
@@ -591,6 +594,9 @@ module otoe_top #(
       .rxe_data        (rxe_data),
       .rxd_valid       (rxd_valid),
       .rxd_session     (rxd_session),
+      .rxh_valid       (rxh_valid),
+      .rxh_session     (rxh_session),
+      .rxh_seq         (rxh_seq),
       .pb_frame_start  (pb_frame_start),
       .pbw_valid       (pbw_valid),
       .pbw_data        (pbw_data),
@@ -870,6 +876,9 @@ module otoe_top #(
       .lk_valid        (rtq_valid),
       .lk_session      (rtq_session),
       .lk_seq          (rtq_seq),
+      .ah_valid        (rxh_valid),
+      .ah_session      (rxh_session),
+      .ah_seq          (rxh_seq),
       .rr_req_valid    (rr_req_valid),
       .rr_req_ready    (rr_req_ready),
       .rr_req_session  (rr_req_session),
