@@ -397,10 +397,13 @@ and F never stalls. The held requester keeps its event and its place in its
 own queue, so events of one session are applied strictly in the order each
 requester offers them. A receive event has first priority at A. Timer, host
 and register events of a session are not admitted while ``rxd_valid`` names
-that session, so a receive event waits behind at most one event of its own
-session (a transmit outcome), which costs at most three cycles. Receive events
-come at most once every 8 cycles and transmit outcomes at most once per frame,
-so the lower requesters still find free cycles.
+that session. A receive event therefore waits at most three cycles, behind a
+transmit outcome of its session or behind a timer, host or register event
+admitted just before ``rxd_valid`` rose. Receive events come at most once every
+8 cycles and transmit outcomes at most once per frame, so the lower requesters
+still find free cycles. Note that fixed priority has no aging: a session that
+keeps receiving segments back to back can hold its own timer, host and register
+events back for as long as the burst lasts.
 
 F takes its record from one of three places, in this order: W's record when W
 writes F's session in this cycle, a held copy when W wrote the session while the

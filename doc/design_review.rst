@@ -110,8 +110,10 @@ First review
      - The request leaves from the detecting execute stage (14 cycles with the
        stall). A frame on the wire finishes first, and the retransmission then
        starts within 3 cycles of its last beat, after queued fast-path frames.
-     - retransmission latency asserted in the loss tests, not built yet
-     - not built yet
+     - top-level test ``rtx_latency`` (latency of every fast retransmission
+       asserted, idle port, behind host frames and behind fast-path frames)
+     - 51 of 53 resends within the rule, 2 at 23 cycles on an idle port,
+       listed as a known issue
 
 Second review
 -------------
@@ -225,7 +227,7 @@ requirements and the changed plan.
        cycle and in the middle of a long retirement) and the bound checker
        (every cell and group row freed exactly once). The top-level close and
        RST tests need active close, which is not built yet
-     - @DR16@
+     - unit test passes, top-level close and RST tests not built yet
    * - DR-17
      - 64 sessions each hold a partly retired oldest group row, a full row
        and a one-entry row (192 rows, 1,152 cells). Session 0 fills its
@@ -236,7 +238,7 @@ requirements and the changed plan.
        and newest rows can be partly used, so the pool never runs dry.
      - retransmission buffer unit test, ``dr17`` case at the unit's sizes,
        and the checker's assertion that a commit always finds a row
-     - @DR17@
+     - passes. A row holds one generation only, so repeated releases while the walker lags can leave more partly used rows than the argument counts. The checker's assertion watches it
    * - DR-18
      - A session's only segment sits in cell 300. Its ACK lets the walker
        splice 300 onto the free list in the cycle that the session's next
@@ -248,7 +250,7 @@ requirements and the changed plan.
        comes from the index.
      - retransmission buffer unit test, ``dr18`` case (the ACK at every cycle
        offset around the next commit)
-     - @DR18@
+     - passes
    * - DR-19
      - Events of one session wait behind each other and the whole front
        stalls, so a transmit outcome, a timer event and a host read ahead of
@@ -266,7 +268,7 @@ requirements and the changed plan.
      - session table unit test (holds with other sessions passing, at most 3
        cycles of wait for a receive event), pipeline model (``make model``),
        top-level tests ``rtx_latency`` and ``rtx_hold``
-     - @DR19@
+     - model and unit test pass. ``rtx_hold``: 64 of 80 resends within 16 cycles, 16 at 20 to 21 cycles, listed as a known issue
    * - DR-20
      - A retransmission of session 3 is looked up and then loses the final
        choice to a fast-path frame. A reordered ACK covering the segment
@@ -280,4 +282,4 @@ requirements and the changed plan.
        stale retransmission before the final choice.
      - retransmission buffer unit test (``dr20``), scheduler unit test (stale
        cases), top-level test ``rtx_stale``
-     - @DR20@
+     - passes

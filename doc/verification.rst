@@ -328,21 +328,23 @@ checks, not by a coverage database yet.
 Known issues
 ------------
 
-The list that the test target reads is ``dv/tests/known_issues.txt``. The
-three loss tests fail on today's design and are on it, together with one pcap
-check:
+The list that the test target reads is ``dv/tests/known_issues.txt``. These
+tests fail on today's design and are on it:
 
-* ``rtx_latency``: the fast retransmission starts 25 cycles after the third
-  duplicate ACK on an idle port (34 in two trials), against the budget of 16,
-  and 37 of the 53 resends break the rule.
-* ``rtx_hold``: the same 25 cycles in all 80 trials, so the holds of the
-  pipeline are not yet what limits the latency.
-* ``rtx_stale``: a resend that waits behind fast-path frames is not dropped
-  when the ACK that covers it arrives, and goes out 94 to 124 cycles after
-  that ACK, once the fast-path frames end. After a host ABORT has completed,
-  a waiting resend of the old connection is sent before the RST.
-* ``pcap_rtx_stale``: tshark reports the RST of the aborted session as a
-  warning, and the pcap check has no mark for an RST that the test expects.
+* ``rtx_latency``: 51 of the 53 fast retransmissions meet the rule, and the
+  first loss of sessions 1 and 2 on an idle port takes 23 cycles against the
+  budget of 16. The cause of these two is not yet found.
+* ``rtx_hold``: 64 of the 80 resends meet the rule, and 16 take 20 or 21
+  cycles. In these the same-session fast-path frame ends just before the third
+  duplicate ACK, its commit lands in the segment index while the lookup hint
+  of the duplicate ACK runs, the buffer drops the hint, and the request runs
+  its own lookup.
+* ``rtx_buf_rsmall_s64_c2048_seed7`` (unit test): near a session's limit of 16
+  group rows the testbench's model expects ``cells_room`` to be zero while
+  the design still reports room. The model places group-row boundaries where
+  the design may not, after the walker frees a session's only row just before
+  a commit, so it is not settled whether the model or the design is wrong.
+  Seed 2 fails the same way with other timing.
 
 Two checks depend on the seed, and CI runs seed 1, where both pass:
 
@@ -375,11 +377,23 @@ These are listed so that they are not lost. None of them fails a test today.
 * The scheduler waits 16 cycles after a session's fast-path frame ends before
   it serves that session again, which relies on the outcome's write-back
   arriving within that time (see the architecture, tx scheduler).
-* The retransmission buffer's head pointer is moved by a background walker at
-  3 cycles a segment, and a read far from snd_una walks one segment at a time.
-  A retransmission takes 7 to 8 cycles from the loss report to the builder's
-  offer on an idle port. The 16-cycle budget is measured at the ports by
-  ``rtx_latency``.
+* The segment index answers a request about 7 cycles after it is taken when
+  no hint has run for it, so the retransmission budget depends on the lookup
+  hints from rx parse and from the loss report.
+* A lookup hint is dropped when a commit of its session lands while it runs.
+  Keeping a hint that found its segment would bring ``rtx_hold`` within the
+  rule (tried: all 80 resends within 16 cycles), but that version lost cells
+  in the buffer's unit test (random traffic at full size, seeds 2 and 4), so it
+  is not in the design.
+* When a session's ring of 16 group rows is full of rows of an old generation
+  and a frame of the new generation commits, the index sequencer waits for a
+  row with the commit at its head, which also stops the walker that would free
+  one. This needs a frame reserved before a release that starts after it. The
+  checker flags it (``a_ring_room``), and the design has no way out yet.
+* Fixed priority at the session table has no aging, so a burst of receive
+  events and outcomes of one session holds its timer, host and register events
+  for as long as it lasts. A held timer hint also holds the timer wheel's one
+  waiting slot.
 * The connection generation is 4 bits, so 16 releases of one session while its
   old cells are still being freed would alias.
 * A SEND whose payload read returns an error keeps its reserved bytes, token
@@ -394,8 +408,8 @@ These are listed so that they are not lost. None of them fails a test today.
 * The receive window advertised is always ``RCV_WND`` and does not shrink as
   the receive buffer fills.
 * Two sessions configured with the same four-tuple are not refused.
-* ``otoe_rtx_buf`` has about 700 lines of logic in one module, above the team's
-  600-line split.
+* ``otoe_rx_parse`` has grown to about 1,400 lines with the early receive
+  events, above the team's 600-line split, and about 41,000 cells at 8 sessions.
 * The execute stages and their unit-test model were written from the same
   reading of the RFCs. The top-level peer model is an independent check of the
   parts the top-level tests reach.
@@ -403,13 +417,10 @@ These are listed so that they are not lost. None of them fails a test today.
 Results
 -------
 
-The latest run of ``dv/scripts/run_top`` (seed 1 for every test, full size)
-passed the eleven earlier tests and their pcap checks. The three loss tests
-and ``pcap_rtx_stale`` failed as listed under Known issues, and the target
-passed because all four are on the list.
-``trig_latency`` checked 374 trigger latencies in an earlier run, and the
-largest was 27 cycles, for a trigger that waited behind a frame already on
-the wire, within the rule.
+The latest run of ``make test-top`` (seed 1 for every test, full size) passed
+the eleven earlier tests, ``rtx_stale`` and every pcap check. ``rtx_latency``
+and ``rtx_hold`` failed as listed under Known issues, and the target passed
+because both are on the list.
 
 .. list-table::
    :header-rows: 1
@@ -417,26 +428,21 @@ the wire, within the rule.
    * - Test
      - Result
    * - ``rtx_latency``
-     - 53 resends, ``rtx_latency max 61 cycles``. The 61 cycles were behind a
-       host frame on the wire and within the rule. On an idle port 25 cycles
-       (34 in two trials), behind host frames 24 to 41 cycles, behind
-       fast-path frames 25 to 49 cycles. 37 resends break the rule, and 12
-       had fast-path frames ahead of them. The third ACK ended from 60 cycles
-       before to 5 after the host frame's last beat
+     - 53 resends, 2 over the rule (23 cycles on an idle port). The largest
+       figure, 61 cycles, was behind a host frame on the wire and within the
+       rule
    * - ``rtx_hold``
-     - 80 resends, ``rtx_hold max 25 cycles``, all 80 over the rule. The
-       same-session outcome came 0 to 4 cycles and the status read was
-       accepted 0 to 8 cycles before ``D`` in every trial. No delayed ACK
-       left in any trial, because the same-session fast-path frame carried
-       the ACK first, so the timer case was not reached (see Open questions)
+     - 80 resends, largest 21 cycles, 16 over the rule. The same-session
+       outcome came 0 to 4 cycles and the status read was accepted 0 to 8
+       cycles before ``D`` in every trial. No delayed ACK left in any trial,
+       because the same-session fast-path frame carried the ACK first, so the
+       timer case was not reached
    * - ``rtx_stale``
-     - 10 covering-ACK cases, all with only fast-path frames on the port
-       from ``D`` to 16 cycles after the covering ACK. Every one resent the
-       covered segment 94 to 124 cycles after the ACK, and none inside the
-       tolerance. In the abort case the ABORT was submitted at the third
-       duplicate ACK, its completion was seen 147 cycles later, the resend of
-       the dropped segment started 119 cycles after that, and the RST 33
-       cycles after the resend
+     - 10 covering-ACK cases, all with only fast-path frames on the port from
+       ``D`` to 16 cycles after the covering ACK, and no covered segment
+       resent at all. In the ABORT case the completion was seen 147 cycles
+       after ``D`` and the RST 119 cycles after that, with no other frame of
+       the session
 
 Not built yet
 -------------
