@@ -49,7 +49,15 @@ that walks a submission ring and a receive ring.
 - RFC 9293 sequence and ACK checks, PAWS, RFC 5961 RST and SYN handling, window
   update, delayed ACK, RFC 5681 congestion control with byte counting,
   NewReno fast retransmit, RFC 6298 RTO from timestamps, persist and keepalive
-  probes, retransmission from the shared cell buffer.
+  probes.
+- Retransmission from the shared cell buffer through a per-session segment
+  index: any stored segment is found in three RAM reads wherever it lies, a
+  read pins its segment, and a retransmission whose segment is acknowledged or
+  released while it waits is dropped before it is sent.
+- A session-table pipeline that holds an event only while an event of its own
+  session is three cycles ahead, lets other sessions pass, and serves receive
+  events first. Segments without payload reach it 2 cycles after their last
+  beat.
 - Abort of a session (RST), registers, counters, interrupts with moderation.
 
 Not built yet: SACK recovery (RFC 6675 scoreboard), active close (CLOSE
@@ -104,12 +112,16 @@ The top-level testbench build runs at a higher priority than the other phases.
 |---|---|---|---|
 | Trigger to first beat, idle port | 3 cycles on every trigger checked | 3 cycles | `make test` (`trig_latency`) |
 | Trigger to first beat behind a frame on the wire | within 3 cycles of its last beat on every trigger checked | 3 cycles | `make test` (`trig_latency`) |
-| Top-level tests (11 tests, each with a tshark check) | all pass on seed 1 | all pass | `make test` |
-| Mutant rows of the units whose tests pass | 27 of 29 killed, 2 waived with their reasons (M10, M15); the register row (M12) joins with the register test | every row killed, at most two waived | `make mutants-ci` |
-| Message model | 1,208,192 states, no error, 38 s | no error | `make model` |
-| Pipeline model | 2,830,022 states, no error, 99 s | no error | `make model` |
-| Worst pre-layout slack, top at 8 sessions | no failing endpoint, 170 endpoints within 512 ps | 2.56 ns | `make synth` |
-| Cells of the top at 8 sessions and 256 cells, RAMs excluded | 240,491 | | `make synth` |
+| Fast retransmission, third duplicate ACK to first beat | 51 of 53 resends within the rule, 2 at 23 cycles on an idle port | 16 cycles | `make test` (`rtx_latency`) |
+| The same with a same-session outcome and status read just ahead | 64 of 80 within the rule, largest 21 cycles | 16 cycles | `make test` (`rtx_hold`) |
+| Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
+| Top-level tests (14 tests, each with a tshark check) | 12 pass and their pcap checks pass on seed 1; `rtx_latency` and `rtx_hold` are known issues | all pass | `make test` |
+| Mutant rows of the units whose tests pass | 29 of 30 killed, 1 waived with its reason (M10) | every row killed, at most two waived | `make mutants-ci` |
+| Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
+| Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
+| Worst pre-layout slack, top at 8 sessions | no failing endpoint, 522 endpoints within 512 ps, worst path 2.34 ns (retransmission buffer room) | 2.56 ns | `make synth` |
+| Cells of the top at 8 sessions and 256 cells, RAMs excluded | 261,647 cells, 46,792 flops | | `make synth` |
+| CI wall-clock time on this machine, shared with a synthesis run | 676 s | 10 minutes | `bash .ci/run` |
 
-Not measured yet: the 98% beat fill with 8 or more sessions, the 16-cycle
-retransmission latency, delivery at 1% loss, and timing after layout.
+Not measured yet: the 98% beat fill with 8 or more sessions, delivery at 1%
+loss, the full-size synthesis, and timing after layout.
