@@ -270,6 +270,10 @@ module otoe_rtx_buf #(
   // Commit path
   reg                         cm_desc_done_reg;
   reg                         cm_desc_done_next;
+  reg  [           SEQ_W-1:0] cm_seq_reg;
+  reg  [           SEQ_W-1:0] cm_seq_next;
+  reg  [           LEN_W-1:0] cm_len_reg;
+  reg  [           LEN_W-1:0] cm_len_next;
 
   // Queue levels, handshakes and events that only the checker watches
   /* verilator lint_off UNUSEDSIGNAL */
@@ -604,6 +608,8 @@ module otoe_rtx_buf #(
 
   always @* begin
     cm_desc_done_next = cm_desc_done_reg;
+    cm_seq_next       = cm_seq_reg;
+    cm_len_next       = cm_len_reg;
     cq_pop            = 1'b0;
     desc_wr_req       = 1'b0;
     drop_req          = 1'b0;
@@ -615,6 +621,8 @@ module otoe_rtx_buf #(
         if (op_ready) begin
           cq_pop            = 1'b1;
           cm_desc_done_next = 1'b0;
+          cm_seq_next       = cq_data[Q_SEQ+:SEQ_W];
+          cm_len_next       = cq_data[Q_LEN+:LEN_W];
         end
       end else if (cq_empty) begin
         cq_pop = 1'b1;
@@ -752,6 +760,11 @@ module otoe_rtx_buf #(
     end
   end
 
+  // The segment entered by a commit already lies wholly below snd_una
+  wire [SEQ_W-1:0] cm_gap = ack_reg[commit_session*SEQ_W+:SEQ_W] - cm_seq_reg;
+  wire cm_below = acked_reg[commit_session] && !cm_gap[SEQ_W-1] &&
+      cm_gap >= {{(SEQ_W - LEN_W) {1'b0}}, cm_len_reg};
+
   // Updates from the pipeline, and work for the walker
   always @* begin
     gen_next   = gen_reg;
@@ -772,8 +785,10 @@ module otoe_rtx_buf #(
       work_set[rbu_session]              = 1'b1;
     end
 
-    // A commit that lands after its session's release leaves an old-generation segment behind
-    if (commit_done && commit_gen != gen_reg[commit_session*GEN_W+:GEN_W]) begin
+    // A commit that lands after its session's release leaves an old-generation segment behind.
+    // One that lands after an ACK covering it does too, because the walker may have found the
+    // session empty and cleared its work before the entry was in the index.
+    if (commit_done && (commit_gen != gen_reg[commit_session*GEN_W+:GEN_W] || cm_below)) begin
       work_set[commit_session] = 1'b1;
     end
 
@@ -1041,6 +1056,8 @@ module otoe_rtx_buf #(
     wf_prev_reg    <= wf_prev_next;
     link_from_reg  <= link_from_next;
     link_to_reg    <= link_to_next;
+    cm_seq_reg     <= cm_seq_next;
+    cm_len_reg     <= cm_len_next;
 
     if (rst) begin
       gen_reg          <= {SESSIONS * GEN_W{1'b0}};

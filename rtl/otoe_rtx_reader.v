@@ -180,6 +180,8 @@ module otoe_rtx_reader #(
   reg [CID_W-1:0] hint_cell_next;
   reg [META_W-1:0] hint_desc_reg;
   reg [META_W-1:0] hint_desc_next;
+  reg hint_dirty_reg;
+  reg hint_dirty_next;
 
   // Found segment
   reg pin_reg;
@@ -260,6 +262,14 @@ module otoe_rtx_reader #(
   wire s_event = rbu_valid && rbu_session == session_reg && (rbu_op == RBU_RELEASE ||
       (rbu_op == RBU_ACK && !s_gap[SEQ_W-1] && s_gap >= {{(SEQ_W - LEN_W) {1'b0}}, s_len}));
 
+  // A segment that commits after the hint's first read starts above every sequence held by older
+  // segments of its generation. So a commit only spoils a hint that did not find its sequence
+  // inside a segment of the session's current generation.
+  wire [SEQ_W-1:0] h_off = hint_seq_reg - hint_desc_reg[M_SEQ+:SEQ_W];
+  wire hint_keep = hint_hit_reg && hint_desc_reg[M_SESSION+:SID_W] == hint_session_reg &&
+      hint_desc_reg[M_GEN+:GEN_W] == gen[hint_session_reg*GEN_W+:GEN_W] &&
+      h_off < {{(SEQ_W - LEN_W) {1'b0}}, hint_desc_reg[M_LEN+:LEN_W]};
+
   wire more = wsel_reg ? left_reg > {{(WCNT_W - 1) {1'b0}}, 1'b1} :
       left_reg > {{(WCNT_W - 2) {1'b0}}, 2'd2};
   wire last_word = left_reg == {{(WCNT_W - 1) {1'b0}}, 1'b1};
@@ -328,7 +338,9 @@ module otoe_rtx_reader #(
       end
 
       R_HINT: begin
-        if (hint_state_reg == H_DONE) begin
+        if (hint_state_reg == H_DONE && hint_dirty_reg && !hint_keep) begin
+          state_next = R_LOOK;
+        end else if (hint_state_reg == H_DONE) begin
           res_hit_next  = hint_hit_reg;
           res_cell_next = hint_cell_reg;
           res_desc_next = hint_desc_reg;
@@ -431,12 +443,10 @@ module otoe_rtx_reader #(
     end
   end
 
-  // Lookup hint: taken when the reader leaves the index ports free and waits on no earlier hint,
-  // and dropped when a commit of its session lands from its first read on, because the hint
-  // would then miss that segment
+  // Lookup hint: taken when the reader leaves the index ports free and waits on no earlier hint.
+  // A commit of its session from its first read on marks it, because it may miss that segment
   wire hint_held = state_reg == R_HINT || (take && hint_match);
-  wire hint_issue = lk_valid && !own_issue && !hint_held &&
-      !(commit_done && commit_session == lk_session);
+  wire hint_issue = lk_valid && !own_issue && !hint_held;
 
   assign lk_req_valid   = own_issue || hint_issue;
   assign lk_req_tag     = own_issue ? {1'b0, epoch_next} : {1'b1, hint_epoch_reg + 1'b1};
@@ -451,6 +461,7 @@ module otoe_rtx_reader #(
     hint_hit_next     = hint_hit_reg;
     hint_cell_next    = hint_cell_reg;
     hint_desc_next    = hint_desc_reg;
+    hint_dirty_next   = hint_dirty_reg;
 
     if (hint_state_reg == H_BUSY && hint_out) begin
       hint_state_next = H_DONE;
@@ -460,7 +471,7 @@ module otoe_rtx_reader #(
     end
 
     if (commit_done && commit_session == hint_session_reg) begin
-      hint_state_next = H_NONE;
+      hint_dirty_next = 1'b1;
     end
 
     if (hint_issue) begin
@@ -468,6 +479,7 @@ module otoe_rtx_reader #(
       hint_epoch_next   = hint_epoch_reg + 1'b1;
       hint_session_next = lk_session;
       hint_seq_next     = lk_seq;
+      hint_dirty_next   = commit_done && commit_session == lk_session;
     end
   end
 
@@ -524,6 +536,7 @@ module otoe_rtx_reader #(
       state_reg      <= R_IDLE;
       epoch_reg      <= {EPOCH_W{1'b0}};
       hint_state_reg <= H_NONE;
+      hint_dirty_reg <= 1'b0;
       hint_epoch_reg <= {EPOCH_W{1'b0}};
       pin_reg        <= 1'b0;
       stale_reg      <= 1'b0;
@@ -536,6 +549,7 @@ module otoe_rtx_reader #(
       state_reg      <= state_next;
       epoch_reg      <= epoch_next;
       hint_state_reg <= hint_state_next;
+      hint_dirty_reg <= hint_dirty_next;
       hint_epoch_reg <= hint_epoch_next;
       pin_reg        <= pin_next;
       stale_reg      <= stale_next;
