@@ -922,13 +922,20 @@ or ``ah_*`` starts the three reads at once,
 and a request for the same session and sequence that arrives while the hint's
 reads run, or just after, takes their result, after checking it again against
 the generation and snd_una. A hint is ignored while an earlier one is still
-waiting for its request, and a hint's result is dropped when a commit of the
-session lands after its first read. A request answers about 8 cycles after it
+waiting for its request. When a commit of the session lands after the hint's
+first read, the request still takes the hint's result if it found the sequence
+inside a segment of the session's current generation, because a later commit of
+that generation holds only higher sequences. Otherwise the request runs its own
+lookup. A request answers about 8 cycles after it
 is taken when it runs its own lookup, and about 3 cycles after when a finished
 hint matches it. An ``rr_abort`` before the response cancels the response.
 
 The walker is the only thing that frees the cells and group rows of committed
-segments. An update from W (``rbu_*``) marks its session as having work.
+segments. An update from W (``rbu_*``) marks its session as having work, and
+so does a commit that lands in an old generation or wholly below snd_una. The
+walker may have found the session empty before such an entry landed, for
+example when an ACK follows the frame's end while lookups hold the index and
+metadata ports.
 ``RBU_ACK`` records the new snd_una, and ``RBU_RELEASE`` (the session entered
 CLOSED) advances the session's generation. The walker serves sessions with work
 in turn. It takes the session's oldest live segment, frees it when it lies
