@@ -112,8 +112,7 @@ First review
        starts within 3 cycles of its last beat, after queued fast-path frames.
      - top-level test ``rtx_latency`` (latency of every fast retransmission
        asserted, idle port, behind host frames and behind fast-path frames)
-     - 51 of 53 resends within the rule, 2 at 23 cycles on an idle port,
-       listed as a known issue
+     - passes (53 resends within the rule)
 
 Second review
 -------------
@@ -268,7 +267,7 @@ requirements and the changed plan.
      - session table unit test (holds with other sessions passing, at most 3
        cycles of wait for a receive event), pipeline model (``make model``),
        top-level tests ``rtx_latency`` and ``rtx_hold``
-     - model and unit test pass. ``rtx_hold``: 64 of 80 resends within 16 cycles, 16 at 20 to 21 cycles, listed as a known issue
+     - ``rtx_hold`` passes (all 80 resends within 16 cycles), but the timer expiry of the case was not reached in the run, only the outcome and the register read
    * - DR-20
      - A retransmission of session 3 is looked up and then loses the final
        choice to a fast-path frame. A reordered ACK covering the segment

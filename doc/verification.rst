@@ -150,7 +150,11 @@ follows.
 A builder frame (a host message or a pure ACK) that starts between ``D`` and
 the resend therefore fails the check unless the resend still meets ``D + 16``.
 A resend of the segment before ``D`` is an error too, because it came before
-the third duplicate ACK.
+the third duplicate ACK. An ACK counts as a duplicate only as RFC 5681 defines
+it, so it must also repeat the window of the ACK before it. The first ACK
+after the SYN-ACK moves the window (the SYN-ACK's field is not scaled), so a
+test that loses a session's first segment sends one uncounted ACK ahead of the
+duplicates.
 
 A segment that lies wholly below the peer's cumulative ACK must not be resent
 after that ACK has been processed. The ports do not show when the pipeline has
@@ -331,20 +335,14 @@ Known issues
 The list that the test target reads is ``dv/tests/known_issues.txt``. These
 tests fail on today's design and are on it:
 
-* ``rtx_latency``: 51 of the 53 fast retransmissions meet the rule, and the
-  first loss of sessions 1 and 2 on an idle port takes 23 cycles against the
-  budget of 16. The cause of these two is not yet found.
-* ``rtx_hold``: 64 of the 80 resends meet the rule, and 16 take 20 or 21
-  cycles. In these the same-session fast-path frame ends just before the third
-  duplicate ACK, its commit lands in the segment index while the lookup hint
-  of the duplicate ACK runs, the buffer drops the hint, and the request runs
-  its own lookup.
-* ``rtx_buf_rsmall_s64_c2048_seed7`` (unit test): near a session's limit of 16
-  group rows the testbench's model expects ``cells_room`` to be zero while
-  the design still reports room. The model places group-row boundaries where
-  the design may not, after the walker frees a session's only row just before
-  a commit, so it is not settled whether the model or the design is wrong.
-  Seed 2 fails the same way with other timing.
+* ``rtx_buf_rsmall_s64_c2048`` at seeds 2 and 7 (unit test): near a
+  session's limit of 16 group rows the testbench's model expects
+  ``cells_room`` to be zero while the design still reports room. The model
+  drops a session's groups as soon as an ACK retires their segments and opens
+  a new group for the next commit, while the design may append that commit to
+  a newest row that the walker has not yet freed, so the row boundaries
+  differ. Which of the two the specification wants is not settled. Which seed
+  fails depends on the timing of the lookup hints.
 
 Two checks depend on the seed, and CI runs seed 1, where both pass:
 
@@ -380,11 +378,11 @@ These are listed so that they are not lost. None of them fails a test today.
 * The segment index answers a request about 7 cycles after it is taken when
   no hint has run for it, so the retransmission budget depends on the lookup
   hints from rx parse and from the loss report.
-* A lookup hint is dropped when a commit of its session lands while it runs.
-  Keeping a hint that found its segment would bring ``rtx_hold`` within the
-  rule (tried: all 80 resends within 16 cycles), but that version lost cells
-  in the buffer's unit test (random traffic at full size, seeds 2 and 4), so it
-  is not in the design.
+* A commit whose segment snd_una had already passed when it landed in the
+  index left its cells unfreed until the session's next ACK, because the
+  walker had found the session empty just before. This was found through a
+  cell count in the buffer's random unit test and is fixed (the landing commit
+  wakes the walker), but no directed test covers it yet.
 * When a session's ring of 16 group rows is full of rows of an old generation
   and a frame of the new generation commits, the index sequencer waits for a
   row with the commit at its head, which also stops the walker that would free
@@ -418,9 +416,7 @@ Results
 -------
 
 The latest run of ``make test-top`` (seed 1 for every test, full size) passed
-the eleven earlier tests, ``rtx_stale`` and every pcap check. ``rtx_latency``
-and ``rtx_hold`` failed as listed under Known issues, and the target passed
-because both are on the list.
+all fourteen tests and every pcap check.
 
 .. list-table::
    :header-rows: 1
@@ -428,11 +424,10 @@ because both are on the list.
    * - Test
      - Result
    * - ``rtx_latency``
-     - 53 resends, 2 over the rule (23 cycles on an idle port). The largest
-       figure, 61 cycles, was behind a host frame on the wire and within the
-       rule
+     - 53 resends, none over the rule. The largest figure, 61 cycles, was
+       behind a host frame on the wire and within the rule
    * - ``rtx_hold``
-     - 80 resends, largest 21 cycles, 16 over the rule. The same-session
+     - 80 resends, largest 16 cycles, none over the rule. The same-session
        outcome came 0 to 4 cycles and the status read was accepted 0 to 8
        cycles before ``D`` in every trial. No delayed ACK left in any trial,
        because the same-session fast-path frame carried the ACK first, so the

@@ -35,6 +35,7 @@ class otoe_peer_sess;
   bit hold = 0;  // the peer sends no new data of its own
   bit hold_dupacks = 0;  // count duplicate ACKs for the test instead of sending them
   int dupacks_owed = 0;
+  int last_wnd_bytes = -1;  // window of the last segment sent, scaled
 
   // negotiated
   bit ts_on;
@@ -207,6 +208,14 @@ class otoe_peer;
     return s.zero_window ? 0 : s.rcv_wnd;
   endfunction
 
+  // Whether an ACK sent now would advertise another window than the last segment
+  function bit window_moves(otoe_peer_sess s);
+    int wnd = adv_window(s);
+    int field = s.ws_on ? (wnd >> s.ws_offer) : wnd;
+    if (field > 65535) field = 65535;
+    return (s.ws_on ? field << s.ws_offer : field) != s.last_wnd_bytes;
+  endfunction
+
   // A segment from the peer with its current state; the caller sets payload.
   function otoe_seg make(otoe_peer_sess s, bit [7:0] flags, longint cycle);
     otoe_seg g = new();
@@ -230,6 +239,7 @@ class otoe_peer;
       if (seq_lt(s.right_edge, s.rcv_nxt + 32'(s.ws_on ? int'(g.window) << s.ws_offer : g.window)))
         s.right_edge = s.rcv_nxt + 32'(s.ws_on ? int'(g.window) << s.ws_offer : g.window);
     end
+    s.last_wnd_bytes = (flags & TCP_SYN) || !s.ws_on ? int'(g.window) : int'(g.window) << s.ws_offer;
     if (s.ts_on || (flags & TCP_SYN) && s.ts_offer && s.ts_seen) begin
       bit [31:0] v = now_ts(cycle);
       g.set_ts(v, s.ts_recent);

@@ -119,6 +119,14 @@ task automatic lossy_burst(otoe_rng rng, int s, int n, int lost, int n_trig, bit
   ok = env.to_peer.picked && ps.dupacks_owed >= n - lost - 1;
 endtask
 
+// RFC 5681 counts an ACK as a duplicate only when it repeats the window of the
+// last ACK, so an ACK that moves the window (the first after the SYN-ACK) goes
+// ahead of the counted ones.
+function automatic void send_window_ack(otoe_peer_sess ps);
+  if (env.peer.window_moves(ps))
+    void'(env.mac_rx.send_item(env.peer.make(ps, TCP_ACK, env.cycle).build(), 0, "dupack"));
+endfunction
+
 function automatic otoe_rx_item send_dupack(otoe_peer_sess ps);
   return env.mac_rx.send_item(env.peer.owed_dupack(ps, env.cycle), 0, "dupack");
 endfunction
@@ -171,6 +179,7 @@ task automatic rtx_trial(otoe_rng rng, string what, int sessions, int s, int bg,
   end
 
   // first two duplicate ACKs
+  send_window_ack(ps);
   void'(send_dupack(ps));
   void'(send_dupack(ps));
   `OTOE_WAIT(env.mac_rx.idle(), 2000, "first duplicate ACKs")
@@ -385,6 +394,7 @@ task automatic t_rtx_stale();
     lossy_burst(rng, s, n, lost, 0, 1, ok);
     if (!ok) break;
     seq = env.to_peer.picked_seq;
+    send_window_ack(ps);
     void'(send_dupack(ps));
     void'(send_dupack(ps));
     rl   = env.cycle + 40;

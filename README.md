@@ -112,10 +112,10 @@ The top-level testbench build runs at a higher priority than the other phases.
 |---|---|---|---|
 | Trigger to first beat, idle port | 3 cycles on every trigger checked | 3 cycles | `make test` (`trig_latency`) |
 | Trigger to first beat behind a frame on the wire | within 3 cycles of its last beat on every trigger checked | 3 cycles | `make test` (`trig_latency`) |
-| Fast retransmission, third duplicate ACK to first beat | 51 of 53 resends within the rule, 2 at 23 cycles on an idle port | 16 cycles | `make test` (`rtx_latency`) |
-| The same with a same-session outcome and status read just ahead | 64 of 80 within the rule, largest 21 cycles | 16 cycles | `make test` (`rtx_hold`) |
+| Fast retransmission, third duplicate ACK to first beat | all 53 resends within the rule (idle port, behind host frames, behind fast-path frames) | 16 cycles | `make test` (`rtx_latency`) |
+| The same with a same-session outcome and status read just ahead | all 80 within the rule, largest 16 cycles | 16 cycles | `make test` (`rtx_hold`) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
-| Top-level tests (14 tests, each with a tshark check) | 12 pass and their pcap checks pass on seed 1; `rtx_latency` and `rtx_hold` are known issues | all pass | `make test` |
+| Top-level tests (14 tests, each with a tshark check) | all pass on seed 1 | all pass | `make test` |
 | Mutant rows of the units whose tests pass | 29 of 30 killed, 1 waived with its reason (M10) | every row killed, at most two waived | `make mutants-ci` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
@@ -124,4 +124,5 @@ The top-level testbench build runs at a higher priority than the other phases.
 | CI wall-clock time on this machine, shared with a synthesis run | 676 s | 10 minutes | `bash .ci/run` |
 
 Not measured yet: the 98% beat fill with 8 or more sessions, delivery at 1%
-loss, the full-size synthesis, and timing after layout.
+loss, the retransmission latency of SACK recovery, the full-size synthesis, and
+timing after layout.
