@@ -121,7 +121,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Worst pre-layout slack, top at 8 sessions | no failing endpoint, 522 endpoints within 512 ps, worst path 2.34 ns (retransmission buffer room) | 2.56 ns | `make synth` |
 | Cells of the top at 8 sessions and 256 cells, RAMs excluded | 261,647 cells, 46,792 flops | | `make synth` |
-| CI wall-clock time on this machine, shared with a synthesis run | 676 s | 10 minutes | `bash .ci/run` |
+| CI wall-clock time on this machine | 676 s in each of two runs, one beside a synthesis run | 10 minutes | `bash .ci/run` |
 
 Not measured yet: the 98% beat fill with 8 or more sessions, delivery at 1%
 loss, the retransmission latency of SACK recovery, the full-size synthesis, and
