@@ -63,30 +63,19 @@ module otoe_rtx_buf #(
 
   localparam SID_W = $clog2(SESSIONS);
   localparam CID_W = $clog2(CELLS);
+  `include "otoe_rtx_meta.vh"
   localparam CCNT_W = CID_W + 1;
-  localparam GEN_W = 4;
   localparam QUOTA_W = 12;
   localparam FC_W = LEN_W - 5;
   localparam WCNT_W = LEN_W - 4;
   localparam ACC_W = (CCNT_W > FC_W ? CCNT_W : FC_W) + 2;
   localparam ROOM_W = (CCNT_W > QUOTA_W ? CCNT_W : QUOTA_W) + 1;
   localparam [ROOM_W-1:0] ROOM_MAX = (1 << CCNT_W) - 1;
-  localparam KEY_W = 18;
   localparam LTAG_W = 4;
   localparam GROUPS = CELLS / 16 + 2 * SESSIONS;
   localparam GID_W = $clog2(GROUPS);
   localparam ENT_W = 10;
   localparam [ENT_W-1:0] ENTRIES = 256;
-
-  // Metadata row
-  localparam M_NEXT = 0;
-  localparam M_LAST = M_NEXT + CID_W;
-  localparam M_SEQ = M_LAST + CID_W;
-  localparam M_LEN = M_SEQ + SEQ_W;
-  localparam M_SUM = M_LEN + LEN_W;
-  localparam M_SESSION = M_SUM + 16;
-  localparam M_GEN = M_SESSION + SID_W;
-  localparam META_W = M_GEN + GEN_W;
 
   // Frame control queue entry, a start or an end
   localparam C_END = 0;

@@ -47,13 +47,14 @@ module otoe_rtx_index #(
     ring_full
 );
 
+  `include "otoe_defs.vh"
+
   localparam SID_W = $clog2(SESSIONS);
   localparam CID_W = $clog2(CELLS);
+  `include "otoe_rtx_meta.vh"
   localparam GROUPS = CELLS / 16 + 2 * SESSIONS;
   localparam GID_W = $clog2(GROUPS);
   localparam GCNT_W = $clog2(GROUPS + 1);
-  localparam KEY_W = 18;
-  localparam GEN_W = 4;
   localparam LTAG_W = 4;
 
   // Summary row: ring state, then 16 entries of {start, group, generation, last entry}

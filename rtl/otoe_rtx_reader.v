@@ -62,21 +62,10 @@ module otoe_rtx_reader #(
 
   localparam SID_W = $clog2(SESSIONS);
   localparam CID_W = $clog2(CELLS);
-  localparam GEN_W = 4;
-  localparam KEY_W = 18;
+  `include "otoe_rtx_meta.vh"
   localparam EPOCH_W = 3;
   localparam LTAG_W = EPOCH_W + 1;
   localparam WCNT_W = LEN_W - 4;
-
-  // Metadata row
-  localparam M_NEXT = 0;
-  localparam M_LAST = M_NEXT + CID_W;
-  localparam M_SEQ = M_LAST + CID_W;
-  localparam M_LEN = M_SEQ + SEQ_W;
-  localparam M_SUM = M_LEN + LEN_W;
-  localparam M_SESSION = M_SUM + 16;
-  localparam M_GEN = M_SESSION + SID_W;
-  localparam META_W = M_GEN + GEN_W;
 
   // Reader states
   localparam R_IDLE = 3'd0;

@@ -41,18 +41,8 @@ module otoe_rtx_walker #(
 
   localparam SID_W = $clog2(SESSIONS);
   localparam CID_W = $clog2(CELLS);
-  localparam GEN_W = 4;
+  `include "otoe_rtx_meta.vh"
   localparam FC_W = LEN_W - 5;
-
-  // Metadata row
-  localparam M_NEXT = 0;
-  localparam M_LAST = M_NEXT + CID_W;
-  localparam M_SEQ = M_LAST + CID_W;
-  localparam M_LEN = M_SEQ + SEQ_W;
-  localparam M_SUM = M_LEN + LEN_W;
-  localparam M_SESSION = M_SUM + 16;
-  localparam M_GEN = M_SESSION + SID_W;
-  localparam META_W = M_GEN + GEN_W;
 
   localparam OP_PEEK = 2'd1;
   localparam OP_RETIRE = 2'd2;
