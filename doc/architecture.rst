@@ -789,12 +789,11 @@ pick goes to the builder.
      - staged SEND message or raw frame
 
 Apart from retransmissions, a session is not picked while it has a frame in a
-fast-path slot and for 16 cycles after (``OUTCOME_QUIET``), so that the
-fast-path frame's outcome is written back first. It is also held while a
-builder frame of its own is picked, prepared or streaming, or has ended without
-its outcome written back, because its request stays set in the mirror until W
-clears it. Host messages have looser rules and may run up to five builder
-frames ahead of their write-backs.
+fast-path slot or any transmit outcome that W has not yet written back. It is
+also held while a builder frame of its own is picked, prepared or streaming,
+because its request stays set in the mirror until W clears it. Host messages
+have looser rules. They wait for the session's fast-path outcomes but may run
+up to five builder frames ahead of their own write-backs.
 
 The scheduler owns the next-sequence table. Beside ``nsq`` it keeps a projected
 value that already includes a builder frame that has been taken but not yet
@@ -844,13 +843,49 @@ output stage but has not yet advanced the table, because the fast path reads the
 sequence when its own first beat is presented, which can come before that
 advance.
 
-After ``sess_busy`` of a session falls, the scheduler waits 16 cycles before it
-picks or offers that session again, and drops a frame it prepared in that
-window. This rests on two properties of the other units: every fast-path
-outcome is written back within 16 cycles, and a fast-path frame aborted before
-it started produces no outcome. An older outcome's write-back could otherwise
-unmask a request early and send it twice. A bit on ``wb_*`` that tells builder
-outcomes from fast-path outcomes would remove the wait, and is not built.
+Outcomes are tracked per session from the frame's end at the MAC to its
+write-back, with no fixed wait. The scheduler watches the MAC port for frame
+ends (``tx_end``). The first frame end after the builder's last beat belongs to
+that builder frame, because frames leave the output register in the order they
+were loaded, and any other frame end is a fast-path frame's, whose session comes
+with the trigger outcome on ``fo_*`` in the same cycle. Each session has an
+owed count, raised at each frame end that will produce a transmit outcome (raw
+frames do not) and lowered by each ``wb_*`` pulse of source ``EVS_TX``. A
+second count, ``fp_mark``, is loaded with the owed count at a fast-path frame
+end and counts down with the session's write-backs. Because one session's
+outcomes pass the output FIFO and the pipeline in wire order, ``fp_mark``
+reaches zero exactly when the last fast-path outcome has been applied. A
+fast-path frame aborted before it started has no frame end and costs nothing.
+
+As an example, take session 9 with a committed fast-path frame that ends at
+cycle 100 while a FIN request is pending. ``sess_busy`` falls at cycle 101 and
+the owed count is already one, so the FIN stays masked. If W writes the outcome
+back at cycle 160, because the pipeline was busy or stalled on the session, the
+count is zero at cycle 161, the request is registered at cycle 162, and the FIN
+is picked then, with the ACK number and mirrors that include the fast-path
+frame. A frame the builder prepared before the fast-path frame ran is dropped
+while ``fp_mark`` is not zero, and its request comes back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - From
+     - Meaning
+   * - ``tx_end``
+     - top level
+     - ``tvalid``, ``tready`` and ``tlast`` of the MAC transmit port in one
+       cycle
+   * - ``fo_valid``, ``fo_session``
+     - fast path
+     - the trigger outcome port (``m_outcome_*``). At a fast-path frame end
+       it is always valid and names the frame's session
+
+The owed count is 4 bits wide. The checker asserts that it never wraps, that
+every transmit write-back finds a counted frame end, that every frame end not
+claimed by the builder comes with ``fo_valid``, and that no frame other than a
+retransmission or a raw frame is taken for a session whose last fast-path
+outcome is still owed.
 
 Retransmission buffer
 ~~~~~~~~~~~~~~~~~~~~~

@@ -254,6 +254,7 @@ module otoe_top #(
   wire                           tb_take_valid;
   wire [              SID_W-1:0] tb_take_session;
   wire [           SESSIONS-1:0] sess_busy;
+  wire                           tx_end = m_axis_tx_tvalid && m_axis_tx_tready && m_axis_tx_tlast;
   wire [             CCNT_W-1:0] cells_avail;
   wire [    SESSIONS*CCNT_W-1:0] cells_room;
   wire                           rsv_valid;
@@ -781,6 +782,9 @@ module otoe_top #(
       .wb_valid       (wb_valid),
       .wb_session     (wb_session),
       .wb_src         (wb_src),
+      .tx_end         (tx_end),
+      .fo_valid       (m_outcome_valid),
+      .fo_session     (m_outcome_session),
       .rtq_valid      (rtq_valid),
       .rtq_session    (rtq_session),
       .rtq_seq        (rtq_seq),

@@ -3,10 +3,11 @@
 // round robin within the highest class that has one: retransmission (with
 // probes and keepalives), control frames, pure ACKs and host messages. The
 // pick goes to the builder, and the session's request stays masked until the
-// pipeline has written back the outcome of the frame that served it.
+// pipeline has written back the outcome of the frame that served it. Outcomes
+// are counted per session from the frame's end on the wire to its write-back,
+// so a session waits exactly as long as its last outcome takes.
 module otoe_tx_sched #(
-    parameter SESSIONS      = 64,
-    parameter OUTCOME_QUIET = 16
+    parameter SESSIONS = 64
 ) (
     clk,
     rst,
@@ -30,6 +31,9 @@ module otoe_tx_sched #(
     wb_valid,
     wb_session,
     wb_src,
+    tx_end,
+    fo_valid,
+    fo_session,
     rtq_valid,
     rtq_session,
     rtq_seq,
@@ -97,10 +101,8 @@ module otoe_tx_sched #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SID_W = $clog2(SESSIONS);
-  localparam CNT_W = 3;
-  localparam [CNT_W-1:0] HOST_CNT_LIMIT = 3'd5;
-  localparam QUIET_W = $clog2(OUTCOME_QUIET + 1);
-  localparam [QUIET_W-1:0] QUIET_START = OUTCOME_QUIET[QUIET_W-1:0];
+  localparam OWED_W = 4;
+  localparam [OWED_W-1:0] HOST_CNT_LIMIT = 4'd5;
 
   // Frame types, shared with otoe_tx_builder
   localparam FT_RTX = 3'd0;
@@ -146,6 +148,15 @@ module otoe_tx_sched #(
   input wire wb_valid;
   input wire [SID_W-1:0] wb_session;
   input wire [EVS_W-1:0] wb_src;
+
+  // Frame ends at the MAC and fast-path outcomes
+  input wire tx_end;
+  // Only the checker looks at the valid, because every fast-path frame end carries one
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire fo_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SID_W-1:0] fo_session;
+
   input wire rtq_valid;
   input wire [SID_W-1:0] rtq_session;
   input wire [SEQ_W-1:0] rtq_seq;
@@ -283,15 +294,21 @@ module otoe_tx_sched #(
   reg [SEQ_W-1:0] rtx_seq_next[0:SESSIONS-1];
 
   // Outcome tracking
-  reg [CNT_W-1:0] pend_cnt_reg[0:SESSIONS-1];
-  reg [CNT_W-1:0] pend_cnt_next[0:SESSIONS-1];
+  reg [OWED_W-1:0] owed_reg[0:SESSIONS-1];
+  reg [OWED_W-1:0] owed_next[0:SESSIONS-1];
+  reg [OWED_W-1:0] fp_mark_reg[0:SESSIONS-1];
+  reg [OWED_W-1:0] fp_mark_next[0:SESSIONS-1];
+  reg [SESSIONS-1:0] fp_wait;
   reg [SESSIONS-1:0] adv_wait_reg;
   reg [SESSIONS-1:0] adv_wait_next;
 
-  // Quiet time after a fast-path frame, so that its outcome is written back first
-  reg [QUIET_W-1:0] quiet_reg[0:SESSIONS-1];
-  reg [QUIET_W-1:0] quiet_next[0:SESSIONS-1];
-  reg [SESSIONS-1:0] quiet;
+  // Builder frame whose last beat has left the stream but not the MAC port
+  reg tail_reg;
+  reg tail_next;
+  reg tail_count_reg;
+  reg tail_count_next;
+  reg [SID_W-1:0] tail_session_reg;
+  reg [SID_W-1:0] tail_session_next;
 
   // Registered requests
   reg [SESSIONS-1:0] rq_rtx_reg;
@@ -378,15 +395,10 @@ module otoe_tx_sched #(
 
   always @* begin
     for (s = 0; s < SESSIONS; s = s + 1) begin
-      quiet[s] = quiet_reg[s] != {QUIET_W{1'b0}};
-      quiet_next[s] = quiet_reg[s];
-      if (sess_busy[s]) begin
-        quiet_next[s] = QUIET_START;
-      end else if (quiet[s]) begin
-        quiet_next[s] = quiet_reg[s] - 1'b1;
-      end
+      fp_wait[s] = fp_mark_reg[s] != {OWED_W{1'b0}};
 
-      blocked[s] = sess_busy[s] || quiet[s] || (pend_cnt_reg[s] != {CNT_W{1'b0}}) || adv_wait_reg[s] ||
+      blocked[s] = sess_busy[s] || (owed_reg[s] != {OWED_W{1'b0}}) || adv_wait_reg[s] ||
+          (tail_reg && tail_count_reg && tail_session_reg == s[SID_W-1:0]) ||
           (pick_valid_reg && pick_session_reg == s[SID_W-1:0]) ||
           (slot_valid && slot_session == s[SID_W-1:0]) ||
           (stream_active && stream_count && stream_session == s[SID_W-1:0]);
@@ -408,8 +420,10 @@ module otoe_tx_sched #(
   wire [SID_W:0] pick_ack = rr_pick(rq_ack_reg, last_ack_reg);
   wire [SID_W-1:0] sel_rtx = pick_rtx[SID_W-1:0];
   wire [SID_W-1:0] sel_ctl = pick_ctl[SID_W-1:0];
-  wire host_ok = hm_valid && (hm_raw || (!sess_busy[hm_session] && !quiet[hm_session] && !adv_wait_reg[hm_session] &&
-                                         pend_cnt_reg[hm_session] < HOST_CNT_LIMIT));
+  wire host_tail = tail_reg && tail_count_reg && tail_session_reg == hm_session;
+  wire [OWED_W-1:0] host_owed = owed_reg[hm_session] + {{(OWED_W - 1) {1'b0}}, host_tail};
+  wire host_ok = hm_valid && (hm_raw || (!sess_busy[hm_session] && !fp_wait[hm_session] && !adv_wait_reg[hm_session] &&
+                                         host_owed < HOST_CNT_LIMIT));
   wire pick_free = init_done && !pick_valid_reg && !slot_valid;
 
   // A loss report with no other retransmission waiting is picked as it
@@ -488,19 +502,46 @@ module otoe_tx_sched #(
   end
 
   // Outcome tracking
+  // Frames leave the MAC in the order they were loaded, so the first frame end
+  // after the builder's last beat is that frame's own, and any other frame end
+  // is a fast-path frame's. A session's outcomes are written back in wire order,
+  // so fp_mark counts down to the write-back of its last fast-path outcome.
+  wire tail_end = tx_end && tail_reg;
+  wire fp_end = tx_end && !tail_reg;
+  wire tx_wb = wb_valid && wb_src == EVS_TX;
+
+  always @* begin
+    tail_next         = tail_reg;
+    tail_count_next   = tail_count_reg;
+    tail_session_next = tail_session_reg;
+    if (tail_end) begin
+      tail_next = 1'b0;
+    end
+    if (last_fire) begin
+      tail_next         = 1'b1;
+      tail_count_next   = stream_count;
+      tail_session_next = stream_session;
+    end
+  end
+
   always @* begin
     for (s = 0; s < SESSIONS; s = s + 1) begin
-      pend_cnt_next[s] = pend_cnt_reg[s];
+      owed_next[s] = owed_reg[s];
+      fp_mark_next[s] = fp_mark_reg[s];
       adv_wait_next[s] = adv_wait_reg[s];
 
-      if (last_fire && stream_count && stream_session == s[SID_W-1:0]) begin
-        if (!(wb_valid && wb_src == EVS_TX && wb_session == s[SID_W-1:0] &&
-              pend_cnt_reg[s] != {CNT_W{1'b0}})) begin
-          pend_cnt_next[s] = pend_cnt_reg[s] + 1'b1;
+      if ((tail_end && tail_count_reg && tail_session_reg == s[SID_W-1:0]) ||
+          (fp_end && fo_session == s[SID_W-1:0])) begin
+        owed_next[s] = owed_next[s] + 1'b1;
+      end
+      if (tx_wb && wb_session == s[SID_W-1:0]) begin
+        owed_next[s] = owed_next[s] - 1'b1;
+        if (fp_wait[s]) begin
+          fp_mark_next[s] = fp_mark_reg[s] - 1'b1;
         end
-      end else if (wb_valid && wb_src == EVS_TX && wb_session == s[SID_W-1:0] &&
-                   pend_cnt_reg[s] != {CNT_W{1'b0}}) begin
-        pend_cnt_next[s] = pend_cnt_reg[s] - 1'b1;
+      end
+      if (fp_end && fo_session == s[SID_W-1:0]) begin
+        fp_mark_next[s] = owed_next[s];
       end
 
       // Builder frames are never aborted at the output, so the advance always comes
@@ -528,11 +569,12 @@ module otoe_tx_sched #(
       last_ctl_reg   <= {SID_W{1'b0}};
       last_ack_reg   <= {SID_W{1'b0}};
       pick_valid_reg <= 1'b0;
+      tail_reg       <= 1'b0;
       for (s = 0; s < SESSIONS; s = s + 1) begin
-        nsq_reg[s]      <= {SEQ_W{1'b0}};
-        proj_reg[s]     <= {SEQ_W{1'b0}};
-        pend_cnt_reg[s] <= {CNT_W{1'b0}};
-        quiet_reg[s]    <= {QUIET_W{1'b0}};
+        nsq_reg[s]     <= {SEQ_W{1'b0}};
+        proj_reg[s]    <= {SEQ_W{1'b0}};
+        owed_reg[s]    <= {OWED_W{1'b0}};
+        fp_mark_reg[s] <= {OWED_W{1'b0}};
       end
     end else begin
       rtx_pend_reg   <= rtx_pend_next;
@@ -548,11 +590,12 @@ module otoe_tx_sched #(
       last_ctl_reg   <= last_ctl_next;
       last_ack_reg   <= last_ack_next;
       pick_valid_reg <= pick_valid_next;
+      tail_reg       <= tail_next;
       for (s = 0; s < SESSIONS; s = s + 1) begin
-        nsq_reg[s]      <= nsq_next[s];
-        proj_reg[s]     <= proj_next[s];
-        pend_cnt_reg[s] <= pend_cnt_next[s];
-        quiet_reg[s]    <= quiet_next[s];
+        nsq_reg[s]     <= nsq_next[s];
+        proj_reg[s]    <= proj_next[s];
+        owed_reg[s]    <= owed_next[s];
+        fp_mark_reg[s] <= fp_mark_next[s];
       end
     end
   end
@@ -562,6 +605,8 @@ module otoe_tx_sched #(
     pick_type_reg    <= pick_type_next;
     pick_session_reg <= pick_session_next;
     pick_seq_reg     <= pick_seq_next;
+    tail_count_reg   <= tail_count_next;
+    tail_session_reg <= tail_session_next;
     for (s = 0; s < SESSIONS; s = s + 1) begin
       rtx_seq_reg[s] <= rtx_seq_next[s];
     end
@@ -607,7 +652,7 @@ module otoe_tx_sched #(
       .slot_valid    (slot_valid),
       .slot_session  (slot_session),
       .slot_nsq      (nsq_reg[slot_session]),
-      .slot_quiet    (quiet[slot_session]),
+      .slot_quiet    (fp_wait[slot_session]),
       .take_fire     (take_fire),
       .take_session  (take_session),
       .take_adv      (take_adv),

@@ -37,10 +37,21 @@ module otoe_tx_sched_chk #(
     input logic                        hm_valid,
     input logic                        hm_ready,
     input logic                        hd_valid,
-    input logic                        hd_ready
+    input logic                        hd_ready,
+    input logic                        last_fire,
+    input logic                        stream_count,
+    input logic [$clog2(SESSIONS)-1:0] stream_session,
+    input logic                        tx_end,
+    input logic                        fo_valid,
+    input logic [$clog2(SESSIONS)-1:0] fo_session,
+    input logic                        wb_valid,
+    input logic [$clog2(SESSIONS)-1:0] wb_session,
+    input logic [                 2:0] wb_src
 );
 
   localparam logic [2:0] TXK_RTX = 3'd6;
+  localparam logic [2:0] EVS_TX = 3'd0;
+  localparam int OWED_MAX = 15;
 
   localparam int DESC_W = 3 + 1 + $clog2(SESSIONS) + 32 + 16 + 16 + 32 + 32 + 1 + 1 + 7;
 
@@ -149,5 +160,70 @@ module otoe_tx_sched_chk #(
   a_hd_in_frame :
   assert property (hd_ready && hd_valid |-> stream_active && bf_beat_ready && bf_beat_valid)
   else $error("host beat taken outside a transfer");
+
+  // Outcome handshake, counted here from the frame ends at the MAC. A session's
+  // outcomes are written back in wire order, so fp_left is the number of
+  // write-backs still due up to and including its last fast-path outcome.
+  logic tail;
+  logic tail_count;
+  logic [$clog2(SESSIONS)-1:0] tail_session;
+  int owed[SESSIONS];
+  int fp_left[SESSIONS];
+
+  wire builder_end = tx_end && tail;
+  wire fast_end = tx_end && !tail;
+  wire outcome_wb = wb_valid && wb_src == EVS_TX;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tail <= 1'b0;
+      for (int i = 0; i < SESSIONS; i++) begin
+        owed[i] <= 0;
+        fp_left[i] <= 0;
+      end
+    end else begin
+      for (int i = 0; i < SESSIONS; i++) begin
+        automatic int count = owed[i];
+        automatic int left = fp_left[i];
+        if (outcome_wb && int'(wb_session) == i) begin
+          count--;
+          if (left > 0) left--;
+        end
+        if (builder_end && tail_count && int'(tail_session) == i) count++;
+        if (fast_end && int'(fo_session) == i) begin
+          count++;
+          left = count;
+        end
+        owed[i] <= count;
+        fp_left[i] <= left;
+      end
+      if (builder_end) tail <= 1'b0;
+      if (last_fire) begin
+        tail <= 1'b1;
+        tail_count <= stream_count;
+        tail_session <= stream_session;
+      end
+    end
+  end
+
+  a_fast_end_outcome :
+  assert property (fast_end |-> fo_valid)
+  else $error("frame end at the MAC that is neither the builder's nor a fast-path outcome");
+
+  a_outcome_counted :
+  assert property (outcome_wb |-> owed[wb_session] > 0)
+  else $error("transmit write-back of s%0d without a frame end", wb_session);
+
+  a_owed_bound :
+  assert property (fast_end |-> owed[fo_session] < OWED_MAX)
+  else $error("outcomes owed to s%0d exceed the counter", fo_session);
+
+  a_owed_bound_builder :
+  assert property (builder_end && tail_count |-> owed[tail_session] < OWED_MAX)
+  else $error("outcomes owed to s%0d exceed the counter", tail_session);
+
+  a_take_after_outcome :
+  assert property (bf_valid && bf_take && !bf_raw && bf_kind != TXK_RTX |-> fp_left[bf_session] == 0)
+  else $error("frame of s%0d taken before its fast-path outcome was written back", bf_session);
 
 endmodule

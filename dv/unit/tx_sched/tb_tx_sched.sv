@@ -155,6 +155,9 @@ module tb_tx_sched;
   logic [63:0] bf_beat_data;
   logic [7:0] bf_beat_keep;
   logic bf_beat_last;
+  logic tx_end;
+  logic fo_valid;
+  logic [SID_W-1:0] fo_session;
 
   otoe_tx_sched #(
       .SESSIONS(SESSIONS)
@@ -181,6 +184,9 @@ module tb_tx_sched;
       .wb_valid       (wb_valid),
       .wb_session     (wb_session),
       .wb_src         (wb_src),
+      .tx_end         (tx_end),
+      .fo_valid       (fo_valid),
+      .fo_session     (fo_session),
       .rtq_valid      (rtq_valid),
       .rtq_session    (rtq_session),
       .rtq_seq        (rtq_seq),
@@ -380,9 +386,32 @@ module tb_tx_sched;
     int session;
     longint due;
     int rq;
+    bit fp;
   } outcome_t;
   outcome_t oc_q[$];
   int wb_rq;
+
+  // Frame ends at the MAC, one a cycle. The builder's end goes first, because
+  // the scheduler takes the first end after its last beat as that frame's own.
+  // A write-back waits until its session has had a frame end for it.
+  bit bend_pending = 0;
+  int bend_session;
+  bit bend_count;
+  int fend_q[$];
+  int busy_drop_q[$];
+  int ends_done[SESSIONS];
+  int wbs_done[SESSIONS];
+
+  // Held write-backs: every outcome, or those of one session, come late
+  bit slow_wb = 0;
+  int hold_session = -1;
+  int hold_cycles = 0;
+  longint hold_wb_cyc = -1;
+  longint hold_end_cyc = -1;
+  int held_frames = 0;
+  longint fin_take_cyc[SESSIONS];
+  int dir_fp[$];
+  int fp_acks = 0;
 
   // Next-sequence advances, in wire order
   typedef struct {
@@ -752,6 +781,10 @@ module tb_tx_sched;
           check_frame(cur);
           if (cur.rq == RQ_HOST) host_frames_done++;
 
+          bend_pending = 1;
+          bend_session = cur.session;
+          bend_count = !cur.raw;
+
           // Commit at the MAC a little later, then the outcome reaches the pipeline
           if (!cur.raw && (cur.rq == RQ_HOST || cur.rq == RQ_SYN || cur.rq == RQ_FIN)) begin
             a.session = cur.session;
@@ -765,7 +798,8 @@ module tb_tx_sched;
             outcome_t o;
             o.session = cur.session;
             o.rq = cur.rq;
-            o.due = cyc + $urandom_range(5, 14);
+            o.fp = 0;
+            o.due = cyc + outcome_delay(cur.session, 5, 14);
             if (oc_q.size() > 0 && oc_q[$].due >= o.due) o.due = oc_q[$].due + 1;
             oc_q.push_back(o);
           end
@@ -829,6 +863,10 @@ module tb_tx_sched;
       end
 
       if (!bf_raw && bf_kind != TXK_RTX && sess_busy[s]) fail("frame taken for a busy session");
+      if (!bf_raw && bf_kind != TXK_RTX && fp_owed(s))
+        fail($sformatf("frame of s%0d taken before its fast-path outcome was written back", s));
+      if (s == hold_session && hold_wb_cyc < 0 && !bf_raw && bf_kind != TXK_RTX) held_frames++;
+      if (cur.rq == RQ_FIN) fin_take_cyc[s] = cyc;
       if (!bf_raw && (cur.rq == RQ_HOST || cur.rq == RQ_SYN || cur.rq == RQ_FIN)) begin
         inflight_len[s] = (cur.rq == RQ_HOST) ? int'(bf_len) : 1;
       end
@@ -857,8 +895,10 @@ module tb_tx_sched;
 
     wb_valid <= 1'b0;
     wb_rq = -1;
-    if (oc_q.size() > 0 && oc_q[0].due <= cyc) begin
+    if (oc_q.size() > 0 && oc_q[0].due <= cyc && wbs_done[oc_q[0].session] < ends_done[oc_q[0].session]) begin
       outcome_t o = oc_q.pop_front();
+      wbs_done[o.session]++;
+      if (o.session == hold_session && o.fp && hold_wb_cyc < 0) hold_wb_cyc = cyc;
       wb_valid <= 1'b1;
       wb_session <= SID_W'(o.session);
       wb_src <= EVS_TX;
@@ -894,6 +934,44 @@ module tb_tx_sched;
     end
   endtask
 
+  function automatic int outcome_delay(int s, int lo, int hi);
+    if (s == hold_session) return hold_cycles;
+    if (slow_wb) return $urandom_range(20, 90);
+    return $urandom_range(lo, hi);
+  endfunction
+
+  // A fast-path outcome of the session is still in the output FIFO or the pipeline
+  function automatic bit fp_owed(int s);
+    foreach (oc_q[i]) if (oc_q[i].session == s && oc_q[i].fp) return 1;
+    return 0;
+  endfunction
+
+  task automatic mac_ends();
+    // The slot of a fast-path frame frees in the cycle after its end
+    while (busy_drop_q.size() > 0) begin
+      int s = busy_drop_q.pop_front();
+      sess_busy[s] <= 1'b0;
+      fp_phase[s] = 0;
+    end
+
+    // Frames that never started still report to the strategy, without a frame end
+    fo_valid <= $urandom_range(0, 99) < 3;
+    fo_session <= SID_W'($urandom_range(0, SESSIONS - 1));
+    tx_end <= 1'b0;
+    if (bend_pending) begin
+      tx_end <= 1'b1;
+      if (bend_count) ends_done[bend_session]++;
+      bend_pending = 0;
+    end else if (fend_q.size() > 0) begin
+      int s = fend_q.pop_front();
+      tx_end <= 1'b1;
+      fo_valid <= 1'b1;
+      fo_session <= SID_W'(s);
+      ends_done[s]++;
+      busy_drop_q.push_back(s);
+    end
+  endtask
+
   task automatic fast_path_read();
     // Every cycle the read port is checked against the table plus the
     // builder frame in flight
@@ -922,7 +1000,11 @@ module tb_tx_sched;
       r = int'(u_dut.u_builder.pr_session_reg);
       aimed = 1;
     end
-    if (gen_on && fp_reading < 0 && fp_phase[r] == 0 && (aimed || $urandom_range(0, 999) < 20)) begin
+    if (dir_fp.size() > 0 && fp_reading < 0 && fp_phase[dir_fp[0]] == 0) begin
+      r = dir_fp.pop_front();
+      aimed = 1;
+    end
+    if ((aimed || gen_on) && fp_reading < 0 && fp_phase[r] == 0 && (aimed || $urandom_range(0, 999) < 20)) begin
       fp_phase[r] = 4;
       fp_count[r] = aimed ? 0 : $urandom_range(0, 40);
       fp_short[r] = aimed;
@@ -944,14 +1026,18 @@ module tb_tx_sched;
             outcome_t o;
             fp_aborts++;
             fp_phase[s] = 0;
-            sess_busy[s] <= 1'b0;
 
             // A frame queued behind a builder frame never started and leaves no
             // transmit outcome, and one that started reports in wire order
-            if (!behind) begin
+            if (behind) begin
+              sess_busy[s] <= 1'b0;
+            end else begin
+              fp_phase[s] = 5;
               o.session = s;
               o.rq = -1;
-              o.due = cyc + $urandom_range(5, 12);
+              o.fp = 1;
+              o.due = cyc + outcome_delay(s, 5, 12);
+              fend_q.push_back(s);
               if (oc_q.size() > 0 && oc_q[$].due >= o.due) o.due = oc_q[$].due + 1;
               oc_q.push_back(o);
             end
@@ -970,11 +1056,21 @@ module tb_tx_sched;
           // The advance was presented in the cycle that just ended
           outcome_t o;
           fp_commits++;
-          fp_phase[s] = 0;
-          sess_busy[s] <= 1'b0;
+          fp_phase[s] = 5;
           o.session = s;
           o.rq = -1;
-          o.due = cyc + $urandom_range(4, 12);
+          o.fp = 1;
+          o.due = cyc + outcome_delay(s, 4, 12);
+          fend_q.push_back(s);
+
+          // A committed data frame carries the ACK that the session wanted
+          if (armed[s][RQ_ACK]) begin
+            armed[s][RQ_ACK] = 0;
+            served_wait[s][RQ_ACK] = 1;
+            o.rq = RQ_ACK;
+            fp_acks++;
+          end
+          if (s == hold_session) hold_end_cyc = cyc;
           if (oc_q.size() > 0 && oc_q[$].due >= o.due) o.due = oc_q[$].due + 1;
           oc_q.push_back(o);
         end
@@ -1232,11 +1328,11 @@ module tb_tx_sched;
       if (cyc % 4 == 0) ts_now <= ts_now + 1;
       if (u_dut.u_builder.ps_reg == 3'd3) fields_cyc_by_session[u_dut.u_builder.pr_session_reg] = cyc;
       if (trace_s >= 0 && cyc > trace_from && cyc < trace_until)
-        $display("[%0d] s%0d nsq %08x proj %08x advw %0d pend %0d model %08x infl %0d | adv %0d/%0d/%0d wb %0d/%0d/%0d take %0d/%0d busy %0d quiet %0d fp %0d last %0d",
+        $display("[%0d] s%0d nsq %08x proj %08x advw %0d owed %0d model %08x infl %0d | adv %0d/%0d/%0d wb %0d/%0d/%0d take %0d/%0d busy %0d fpmark %0d fp %0d last %0d",
                  cyc, trace_s, u_dut.nsq_reg[trace_s], u_dut.proj_reg[trace_s], u_dut.adv_wait_reg[trace_s],
-                 u_dut.pend_cnt_reg[trace_s], nsq_model[trace_s], inflight_len[trace_s], nsq_adv_valid, nsq_adv_session,
+                 u_dut.owed_reg[trace_s], nsq_model[trace_s], inflight_len[trace_s], nsq_adv_valid, nsq_adv_session,
                  nsq_adv_len, wb_valid, wb_session, wb_src, u_dut.take_fire, u_dut.take_session, sess_busy[trace_s],
-                 u_dut.quiet_reg[trace_s], fp_phase[trace_s], u_dut.last_fire);
+                 u_dut.fp_mark_reg[trace_s], fp_phase[trace_s], u_dut.last_fire);
       if (trace && init_done && cyc < trace_until)
         $display("[%0d] ps %0d pick %0d/%0d t%0d slot %0d bfv %0d take %0d act %0d rdy %0d bv %0d last %0d rrq %0d/%0d rsp %0d rrd %0d/%0d",
                  cyc, u_dut.u_builder.ps_reg, u_dut.pick_valid_reg, u_dut.pick_session_reg, u_dut.pick_type_reg,
@@ -1254,6 +1350,7 @@ module tb_tx_sched;
       pipeline();
       advances();
       fast_path();
+      mac_ends();
       host_dma();
       rtx_buffer();
       requests();
@@ -1291,7 +1388,7 @@ module tb_tx_sched;
   function automatic bit quiet_now();
     if (host_q.size() != 0 || taken_q.size() != 0 || host_exp.size() != 0) return 0;
     if (oc_q.size() != 0 || adv_q.size() != 0 || rtx_exp.size() != 0 || out_active || rr_state != 0) return 0;
-    if (bf_valid || sess_busy != 0) return 0;
+    if (bf_valid || sess_busy != 0 || bend_pending || fend_q.size() != 0 || busy_drop_q.size() != 0) return 0;
     for (int s = 0; s < SESSIONS; s++) begin
       if (rtq_list[s].size() != 0 || fp_phase[s] != 0) return 0;
       for (int r = 0; r < RQ_N; r++) if (armed[s][r] || served_wait[s][r]) return 0;
@@ -1391,6 +1488,9 @@ module tb_tx_sched;
     hold_take = 0;
     oc_q.delete();
     adv_q.delete();
+    fend_q.delete();
+    busy_drop_q.delete();
+    bend_pending = 0;
     dir_arm_session.delete();
     dir_arm_rq.delete();
     dir_rtq_session.delete();
@@ -1404,6 +1504,8 @@ module tb_tx_sched;
       hint_cyc[s].delete();
       hs_hist[s].delete();
       inflight_len[s] = 0;
+      ends_done[s] = 0;
+      wbs_done[s] = 0;
       fp_phase[s] = 0;
       fp_short[s] = 0;
       tb_takes[s] = 0;
@@ -1420,6 +1522,8 @@ module tb_tx_sched;
     mir_ack_now <= '0;
     mir_ctl <= '0;
     wb_valid <= 1'b0;
+    tx_end <= 1'b0;
+    fo_valid <= 1'b0;
     rtq_valid <= 1'b0;
     sess_busy <= '0;
     tb_take_valid <= 1'b0;
@@ -1482,6 +1586,50 @@ module tb_tx_sched;
     if (frames_by_kind[TXK_RTX] != rtx_before + 1) fail({what, ": retransmission count after the stale frame"});
     if (frames_by_kind[TXK_ACK] != ack_before + 1) fail({what, ": ACK count after the stale frame"});
     $display("%s: stale frame dropped, %0d abort", what, stale_aborts - aborts);
+  endtask
+
+  // A fast-path frame of session s commits while s wants an ACK and a FIN, and
+  // its write-back is held for 60 cycles, as behind a long same-session stall.
+  // The frame carries the ACK, so no pure ACK may follow, and nothing but a
+  // retransmission of s may be taken before the write-back. The FIN must then
+  // wait no longer than a FIN of an idle session waits after its request.
+  task automatic held_case(int s, int ref_s);
+    longint ref_wait;
+    longint held_wait;
+    int acks_before = frames_by_kind[TXK_ACK];
+    fast = 1;
+    fin_take_cyc[ref_s] = -1;
+    dir_arm_session.push_back(ref_s);
+    dir_arm_rq.push_back(RQ_FIN);
+    wait_quiet("the reference FIN", 4000);
+    ref_wait = fin_take_cyc[ref_s] - arm_cyc[ref_s][RQ_FIN];
+    acks_before = frames_by_kind[TXK_ACK];
+
+    hold_session = s;
+    hold_cycles = 60;
+    hold_wb_cyc = -1;
+    hold_end_cyc = -1;
+    held_frames = 0;
+    fin_take_cyc[s] = -1;
+    dir_fp.push_back(s);
+    while (!sess_busy[s]) @(posedge clk);
+    dir_arm_session.push_back(s);
+    dir_arm_rq.push_back(RQ_ACK);
+    dir_arm_session.push_back(s);
+    dir_arm_rq.push_back(RQ_FIN);
+    wait_quiet("the held write-back", 4000);
+    held_wait = fin_take_cyc[s] - hold_wb_cyc;
+    $display("held write-back: outcome held %0d cycles, FIN taken %0d cycles after it (idle session: %0d after its request)",
+             hold_wb_cyc - hold_end_cyc, held_wait, ref_wait);
+    if (hold_end_cyc < 0 || hold_wb_cyc < 0) fail("held write-back case saw no fast-path commit");
+    else if (hold_wb_cyc - hold_end_cyc < 50) fail("held write-back came early, so the case tests nothing");
+    if (held_frames != 0) fail($sformatf("%0d frames of the held session taken before its write-back", held_frames));
+    if (frames_by_kind[TXK_ACK] != acks_before) fail("pure ACK sent for a request that the fast-path frame served");
+    if (fin_take_cyc[s] < 0 || ref_wait < 0) fail("held write-back case lost a FIN");
+    else if (held_wait > ref_wait + 1)
+      fail($sformatf("FIN waited %0d cycles after the write-back, an idle session waits %0d", held_wait, ref_wait));
+    hold_session = -1;
+    fast = 0;
   endtask
 
   task automatic run_test();
@@ -1547,6 +1695,9 @@ module tb_tx_sched;
     hd_keep = '0;
     hd_last = 0;
     bf_beat_ready = 0;
+    tx_end = 0;
+    fo_valid = 0;
+    fo_session = '0;
     out_active = 0;
     take_en = 0;
     wb_rq = -1;
@@ -1566,6 +1717,8 @@ module tb_tx_sched;
       tb_period[s] = (s == 0) ? 300 : (s == 1) ? 0 : $urandom_range(64, 2000);
       tb_burst[s] = (s == 0) ? 3 : $urandom_range(1, 8);
       nsq_model[s] = $urandom;
+      ends_done[s] = 0;
+      wbs_done[s] = 0;
       inflight_len[s] = 0;
       fp_phase[s] = 0;
       tb_takes[s] = 0;
@@ -1676,6 +1829,18 @@ module tb_tx_sched;
       if (tb_takes[0] < lo || tb_takes[0] > hi)
         fail($sformatf("session 0 took %0d tokens in %0d cycles, expected %0d..%0d", tb_takes[0], span, lo, hi));
     end
+
+    // Write-backs held back: one session behind a long stall, then every
+    // outcome 20 to 90 cycles late as behind a busy pipeline
+    held_case(4 % SESSIONS, 5 % SESSIONS);
+    held_case(6 % SESSIONS, 4 % SESSIONS);
+    slow_wb = 1;
+    gen_on = 1;
+    repeat (CYCLES / 4) @(posedge clk);
+    gen_on = 0;
+    wait_quiet("random traffic with late write-backs", DRAIN_CYCLES);
+    slow_wb = 0;
+    $display("fast-path frames that carried a wanted ACK: %0d", fp_acks);
 
     // Reset in mid-traffic, an access in the first cycle after it, then
     // traffic again from a clean start
