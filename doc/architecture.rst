@@ -620,9 +620,45 @@ checksums and options, and hits the CAM. The event queue's 8-cycle spacing runs
 from the start of an offer, so a wait for ``ready`` eats into the next gap and
 back-to-back minimum frames keep their pace.
 
+The event queue never holds more than two events, so its four entries leave two
+spare and no segment is dropped at line rate. The bound follows from three
+rules of the units around it:
+
+* every frame that can carry an event is at least 60 bytes, so it takes at
+  least 8 beats, and the last beats of two such frames are at least 8 cycles
+  apart (``e[k+1] >= e[k] + 8``) even with no gap between frames at all,
+* the event of frame ``k`` is pushed between its own last beat and ten cycles
+  after it (``e[k] <= p[k] <= e[k] + 10``), and an early event held behind the
+  frame before it is pushed the cycle after that frame's, which is still within
+  ``e[k] + 3``,
+* the pipeline takes every offer within three cycles, because a receive event
+  has first priority and waits only behind an event of its own session
+  admitted in the three cycles before.
+
+An offer starts once the queue is not empty and 8 cycles have passed since the
+previous offer started, so offer ``k`` starts at ``o[k] = max(p[k] + 1,
+o[k-1] + 8)``. Unrolled, ``o[k]`` is ``1 + p[j] + 8*(k - j)`` for some earlier
+or equal ``j``, which is at most ``1 + e[j] + 10 + 8*(k - j) <= e[k] + 11``.
+Event ``k`` leaves by ``o[k] + 3 <= e[k] + 14``, while event ``k + 2`` is
+pushed no earlier than ``e[k] + 16``. So event ``k`` has always left before
+event ``k + 2`` arrives, and the queue holds at most events ``k + 1`` and
+``k + 2``. At a 64-byte line rate (84 bytes on the wire, 10.5 cycles a frame)
+the margin is larger still. The argument holds for any mix of sessions,
+including consecutive ACKs of one session, and for any load of transmit
+outcomes, timers and host commands, since none of them can keep a receive
+event waiting longer than three cycles. A wait of up to five cycles would
+still keep the bound.
+
+The queue's checker asserts that no event is pushed into a full queue and that
+the queue holds at most two events whenever no offer has waited more than
+three cycles since it last ran empty. The session table's checker asserts the
+three-cycle wait. The rx path unit test runs the back-to-back cases with a
+ready that waits up to three cycles and requires no drop.
+
 Some cases behave in ways one might not expect. A segment that finds the event
 queue full is dropped whole, even a pure ACK, and is counted in
-RX_PAYLOAD_FULL. A frame for another unicast MAC or with a VLAN mismatch is
+RX_PAYLOAD_FULL and RX_EVQ_DROP. By the bound above this happens only when
+the pipeline holds events back for longer than it ever does. A frame for another unicast MAC or with a VLAN mismatch is
 dropped and counted only in RX_FRAMES. A configured session's four-tuple
 matches whatever its state, so segments for a CLOSED session go to the
 pipeline and not to the host. The CAM assumes that no two sessions share a

@@ -606,7 +606,7 @@ and WO registers read zero.
      - 0
      - [0] ENABLE, [7:1] offset, [10:8] width 1 to 4, [11] big endian,
        [31:16] signed adjustment. Message length = field value + adjustment
-   * - 0x0300 to 0x0354
+   * - 0x0300 to 0x0358
      - counters
      - RO
      - 0
@@ -671,6 +671,8 @@ Counters are 32 bits and wrap.
      - AXI_ERRORS
    * - 0x0354
      - RQ_DROP
+   * - 0x0358
+     - RX_EVQ_DROP
 
 Session configuration is staged in the SESS registers and takes effect when 1
 is written to SESS_CMD while the session is CLOSED. A status read (2 written to

@@ -81,7 +81,8 @@ module otoe_regs (
     cnt_rxp,
     cnt_rxd,
     cnt_fp,
-    cnt_dma
+    cnt_dma,
+    cnt_evq_drop
 );
 
   parameter SESSIONS = 64;
@@ -150,6 +151,7 @@ module otoe_regs (
   localparam A_TPL_COMP = 16'h0254;
   localparam A_TPL_MLEN = 16'h0258;
   localparam A_CNT_BASE = 16'h0300;
+  localparam A_RX_EVQ_DROP = 16'h0358;
 
   localparam ID_VALUE = 32'h4F544F45;
   localparam VERSION_VALUE = 32'h00010000;
@@ -255,6 +257,7 @@ module otoe_regs (
   input wire [CNT_RXD_W-1:0] cnt_rxd;
   input wire [CNT_FP_W-1:0] cnt_fp;
   input wire [CNT_DMA_W-1:0] cnt_dma;
+  input wire cnt_evq_drop;
 
   integer i;
 
@@ -390,6 +393,7 @@ module otoe_regs (
   // Counters
   reg [31:0] counter_reg[0:COUNTERS-1];
   reg [2*COUNTERS-1:0] counter_inc;
+  reg [31:0] evq_drop_count_reg;
 
   // Write and read decode
   wire write_fire = init_done && s_axil_awvalid && s_axil_wvalid && !bvalid_reg;
@@ -763,6 +767,7 @@ module otoe_regs (
         A_TPL_LEN: rdata_next = {24'd0, tpl_len_reg};
         A_TPL_COMP: rdata_next = {24'd0, tpl_comp_reg};
         A_TPL_MLEN: rdata_next = tpl_mlen_reg;
+        A_RX_EVQ_DROP: rdata_next = evq_drop_count_reg;
         default: begin
           if (raddr >= A_SESS_ST_BASE && raddr < A_SESS_ST_BASE + 16'd40) begin
             rdata_next = sess_status_reg[raddr[5:2]-4'd0];
@@ -918,6 +923,15 @@ module otoe_regs (
       for (i = 0; i < COUNTERS; i = i + 1) begin
         counter_reg[i] <= counter_reg[i] + {30'd0, counter_inc[i*2+:2]};
       end
+    end
+  end
+
+  // Segments refused by a full receive event queue
+  always @(posedge clk) begin
+    if (rst) begin
+      evq_drop_count_reg <= 32'd0;
+    end else if (cnt_evq_drop) begin
+      evq_drop_count_reg <= evq_drop_count_reg + 32'd1;
     end
   end
 

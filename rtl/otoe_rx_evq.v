@@ -2,6 +2,8 @@
 // Holds a few receive events for the pipeline and offers them at least eight
 // cycles apart. The gap runs from the start of an offer, so a wait for ready
 // eats into the next gap and back-to-back minimum frames keep their pace.
+// With the pipeline's wait of at most three cycles the queue never holds more
+// than two events, so four entries leave two spare.
 module otoe_rx_evq #(
     parameter SESSIONS = 64
 ) (

@@ -43,7 +43,8 @@ module otoe_rx_parse #(
     pfd_session,
     pfd_len,
     pfd_stored,
-    cnt_rxp
+    cnt_rxp,
+    evq_drop
 );
 
   `include "otoe_defs.vh"
@@ -99,6 +100,7 @@ module otoe_rx_parse #(
   output wire [LEN_W-1:0] pfd_len;
   input wire pfd_stored;
   output wire [CNT_RXP_W-1:0] cnt_rxp;
+  output wire evq_drop;
 
   // Per-tag records: Ethernet, frame end, IPv4 header, TCP decision
   localparam EA_MAC = 0;
@@ -1387,6 +1389,19 @@ module otoe_rx_parse #(
   );
 
   assign cnt_rxp = cnt_reg;
+
+  // Segment refused for want of an event queue entry
+  reg evq_drop_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      evq_drop_reg <= 1'b0;
+    end else begin
+      evq_drop_reg <= pfd_valid_reg && (pfd_kind_reg != PFD_TCP) && pfd_cnt_reg[CNT_RXP_PAY_FULL];
+    end
+  end
+
+  assign evq_drop = evq_drop_reg;
 
   // Lookup hint for the retransmission buffer
   // A segment without payload names in its ACK number the segment that a duplicate or partial

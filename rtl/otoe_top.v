@@ -364,6 +364,7 @@ module otoe_top #(
   wire [          CNT_RXD_W-1:0] cnt_rxd;
   wire [           CNT_FP_W-1:0] cnt_fp;
   wire [          CNT_DMA_W-1:0] cnt_dma;
+  wire                           evq_drop;
 
   otoe_regs #(
       .SESSIONS (SESSIONS),
@@ -445,7 +446,8 @@ module otoe_top #(
       .cnt_rxp          (cnt_rxp),
       .cnt_rxd          (cnt_rxd),
       .cnt_fp           (cnt_fp),
-      .cnt_dma          (cnt_dma)
+      .cnt_dma          (cnt_dma),
+      .cnt_evq_drop     (evq_drop)
   );
 
   otoe_sess_table #(
@@ -607,7 +609,8 @@ module otoe_top #(
       .pfd_session     (pfd_session),
       .pfd_len         (pfd_len),
       .pfd_stored      (pfd_stored),
-      .cnt_rxp         (cnt_rxp)
+      .cnt_rxp         (cnt_rxp),
+      .evq_drop        (evq_drop)
   );
 
   otoe_rx_deliver #(

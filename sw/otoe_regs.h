@@ -96,6 +96,7 @@
 #define OTOE_CNT_RQ_RECORDS      0x034Cu
 #define OTOE_CNT_AXI_ERRORS      0x0350u
 #define OTOE_CNT_RQ_DROP         0x0354u
+#define OTOE_CNT_RX_EVQ_DROP     0x0358u
 
 /* Register fields */
 #define OTOE_ID_VALUE            0x4F544F45u

@@ -217,3 +217,5 @@ bind otoe_regs otoe_regs_chk u_regs_chk (
     .presp_valid   (presp_valid),
     .sess_busy_reg (sess_busy_reg)
 );
+
+bind otoe_rx_evq otoe_rx_evq_chk #(.SESSIONS(SESSIONS)) u_evq_chk (.*);

@@ -65,6 +65,7 @@ module tb_rx_parse;
   logic [63:0] rxr_data;
   logic rxr_last;
   logic [CNT_RXP_W-1:0] cnt_rxp;
+  logic evq_drop;
   logic [CNT_RXD_W-1:0] cnt_rxd;
 
   otoe_rx_parse #(
@@ -101,7 +102,8 @@ module tb_rx_parse;
       .pfd_session     (pfd_session),
       .pfd_len         (pfd_len),
       .pfd_stored      (pfd_stored),
-      .cnt_rxp         (cnt_rxp)
+      .cnt_rxp         (cnt_rxp),
+      .evq_drop        (evq_drop)
   );
 
   otoe_rx_deliver #(
@@ -173,6 +175,8 @@ module tb_rx_parse;
       .rxd_valid       (rxd_valid),
       .rxd_session     (rxd_session)
   );
+
+  bind otoe_rx_evq otoe_rx_evq_chk #(.SESSIONS(SESSIONS)) u_evq_chk (.*);
 
   bind otoe_rx_deliver otoe_rx_deliver_chk #(
       .BUF_ROWS      (BUF_ROWS),
@@ -253,6 +257,14 @@ module tb_rx_parse;
   int gap_cycles = 0;
   int idle_pct = 0;
   int hold_cycles = 0;
+
+  // Pipeline-like ready (+pipe_ready): low for runs of one to three cycles with
+  // a high cycle between them, so that no offer waits more than three cycles,
+  // as behind the session table's same-session hold
+  bit pipe_ready = 0;
+  int pipe_low = 0;
+  int evq_drops = 0;
+  int evq_peak = 0;
 
   function automatic void error(string what);
     errors++;
@@ -537,7 +549,19 @@ module tb_rx_parse;
       rxd_run = 0;
     end else begin
       if (hold_cycles > 0) hold_cycles--;
-      rxe_ready <= (hold_cycles == 0) && ($urandom_range(0, 3) != 0);
+      if (pipe_ready) begin
+        if (pipe_low > 0) begin
+          rxe_ready <= 1'b0;
+          pipe_low--;
+        end else begin
+          rxe_ready <= 1'b1;
+          if ($urandom_range(0, 99) < 40) pipe_low = $urandom_range(0, 3) == 0 ? $urandom_range(1, 2) : 3;
+        end
+      end else begin
+        rxe_ready <= (hold_cycles == 0) && ($urandom_range(0, 3) != 0);
+      end
+      if (evq_drop) evq_drops++;
+      if (int'(u_parse.evq_count) > evq_peak) evq_peak = int'(u_parse.evq_count);
 
       // Session hold: the cycles it has named the offered session before the offer
       if (rxe_valid && (!rxd_valid || rxd_session != rxe_session))
@@ -885,6 +909,8 @@ module tb_rx_parse;
       end
     end
     trace = $test$plusargs("trace");
+    pipe_ready = $test$plusargs("pipe_ready");
+    if (pipe_ready) case_name = {case_name, "_pipe"};
     read_files();
     reset_engine();
     foreach (stim_lines[i]) run_line(stim_lines[i]);
@@ -932,6 +958,10 @@ module tb_rx_parse;
              u_deliver.u_deliver_chk.verdicts_paired, verdicts_overlapped, verdicts_reordered,
              verdicts_before_pfd);
     if (events_seen > 0) $display("session held at least %0d cycles before each event", rxd_lead_min);
+    $display("event queue: peak %0d events, %0d segments dropped for want of an entry", evq_peak, evq_drops);
+    if (pipe_ready && evq_drops != 0) error($sformatf("%0d segments dropped at the event queue", evq_drops));
+    if (u_parse.u_evq.u_evq_chk.fail_count != 0)
+      error($sformatf("%0d event queue assertions failed", u_parse.u_evq.u_evq_chk.fail_count));
     if (u_parse.u_parse_chk.fail_count != 0)
       error($sformatf("%0d rx parse assertions failed", u_parse.u_parse_chk.fail_count));
     if (u_deliver.u_deliver_chk.fail_count != 0)
