@@ -131,6 +131,53 @@ ACK. Payload that finds the receive buffer full is dropped without advancing
 engine advertises ``RCV_WND`` bytes, scaled by ``RCV_WSCALE`` when window
 scaling was negotiated.
 
+Receive window
+~~~~~~~~~~~~~~
+
+The advertised window is fixed. Every segment and every ACK we send carries
+``RCV_WND`` shifted right by the session's receive scale and saturated to
+65,535, and the window does not shrink as the receive side fills. It is a
+limit on what a peer may send, not a promise of buffer space. The 64 sessions
+share one receive payload buffer of 16 KiB (1,024 rows of 16 bytes, each frame
+starting on a fresh row) with a queue of 32 frames, so with the reset value of
+65,535 bytes the windows of all sessions together promise 4 MiB against 16 KiB
+of buffer.
+
+This is safe because we acknowledge only bytes that are stored. A segment's
+payload is either written whole into the payload buffer, in which case it is
+delivered to the receive ring in order and never overwritten, or refused, in
+which case ``rcv_nxt`` does not move and no ACK covers it. No byte that the
+peer has seen acknowledged is ever lost, so a full buffer costs retransmissions
+and never data.
+
+When the host stops reading the receive ring, things happen in this order:
+
+#. The ring fills. Records wait in the payload buffer, because a record is
+   written only when ``RQ_PI + size - RQ_CI <= 2^RQ_SIZE``.
+#. The payload buffer fills, after 16 KiB of payload or 32 frames, whichever
+   comes first. Raw frames that do not fit are dropped and counted in
+   ``RX_RING_DROP``.
+#. From then on, every segment with payload is refused. An in-order segment is
+   dropped without an ACK, and a segment beyond ``rcv_nxt`` is dropped and
+   answered with a duplicate ACK, as always. Each refusal counts in
+   ``RX_PAYLOAD_FULL`` and in the session's DROPS. The rest of such a segment
+   is still processed, so its ACK field, window and timestamps update the
+   send side, and pure ACKs are never refused. Transmit, the fast path and
+   timers run on.
+#. The peer sees no new ACK. It retransmits on duplicate ACKs or on its RTO,
+   with backoff, and treats the refusals as loss, so its congestion window
+   falls. The peer never enters persist state, because the window stays open.
+#. Once the host advances ``RQ_CI``, the buffer drains into the ring at the
+   host's pace and the next retransmission of ``rcv_nxt`` is accepted.
+
+As an example, take one session receiving 1,448-byte segments into a 64 KiB
+ring that the host has stopped reading. The ring takes 45 records of 1,456
+bytes (65,520 bytes), and the payload buffer then holds 11 more segments of 91
+rows each (16,016 bytes). The twelfth segment and every segment after it are
+refused until the host reads again. In that time the session keeps
+acknowledging nothing new, and the peer keeps at most ``RCV_WND`` bytes in
+flight as it retransmits.
+
 Trigger, late fields, decision and outcome
 ------------------------------------------
 
@@ -361,7 +408,8 @@ and WO registers read zero.
      - RCV_WND
      - RW
      - 65535
-     - receive window in bytes
+     - receive window in bytes, advertised unchanged however full the
+       receive side is (see Receive window)
    * - 0x0024
      - RCV_WSCALE
      - RW
