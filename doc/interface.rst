@@ -846,12 +846,68 @@ without advancing ``rcv_nxt``. Records are never overwritten.
 Interrupts and errors
 ---------------------
 
-``IRQ_CAUSE.RQ`` is set when ``IRQ_MOD_COUNT`` records have been written since
-the cause was last set, or when ``IRQ_MOD_TIME`` cycles have passed since the
-first record that has not yet set it. An error response (SLVERR or DECERR) on a
-submission-ring or payload read halts the submission ring (``SQ_HALTED``,
-``SQ_ERROR``, ``IRQ_CAUSE.SQ_ERROR``). A SEND or RAW whose payload read fails
-completes with status 4. An error response on a receive-ring write halts the
-receive ring (``RQ_HALTED``, ``RQ_ERROR``, ``IRQ_CAUSE.RQ_ERROR``). Sessions
-keep running in either case. Clearing and setting the ring's enable bit in
-``DMA_CTRL`` restarts a halted ring from its current indices.
+``irq`` is a level. It is high while any bit of ``IRQ_CAUSE`` is set whose bit
+in ``IRQ_MASK`` is set, and follows those registers one cycle later. A cause bit
+stays set until the host writes 1 to it. An event in the same cycle as that
+write sets the bit again, so no event is lost to an acknowledge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - RQ
+     - the moderation rule below fires for receive-ring records
+   * - 1
+     - SQ_ERROR
+     - an error response halts the submission ring
+   * - 2
+     - RQ_ERROR
+     - an error response halts the receive ring
+   * - 3
+     - CFG_ERROR
+     - a session configuration commit is refused because the session is not
+       CLOSED
+
+Every record except PAD counts for the RQ cause, in the cycle in which
+``RQ_PI`` moves past it. The cause is set when ``max(IRQ_MOD_COUNT, 1)`` records
+have counted since it was last set by this rule, or ``IRQ_MOD_TIME`` cycles
+after the first record counted since then, whichever comes first. Either way
+the count restarts from zero and the timer stops until the next record. A value
+of 0 in ``IRQ_MOD_TIME`` turns the timer off. A new setting applies from the
+next record. The cause is set in the same cycle as ``RQ_PI`` moves past the
+record that fires the rule, so a host that reads ``RQ_PI`` after seeing
+``irq`` finds every record that raised it.
+
+Completions, session events, messages and raw frames all arrive as records, so
+the RQ cause is the only interrupt a host needs in normal operation. Progress of
+the submission ring (``SQ_CI``) raises no interrupt, and the completion record
+of every entry takes its place. A host that takes interrupts serves them in
+this order, which never strands a record:
+
+#. Read ``IRQ_CAUSE``, and write the bits it read back to ``IRQ_CAUSE``.
+#. Read ``RQ_PI``, handle every record below it, and write ``RQ_CI``.
+#. Handle SQ_ERROR, RQ_ERROR and CFG_ERROR as described below.
+
+A record that completes after step 2 sets the cause again by the moderation
+rule. Note that with ``IRQ_MOD_TIME`` at 0 and ``IRQ_MOD_COUNT`` above 1, the
+last records of a burst raise no interrupt until enough further records
+arrive. A host that relies on interrupts alone must therefore set
+``IRQ_MOD_TIME``, or leave ``IRQ_MOD_COUNT`` at 1, which interrupts on every
+record.
+
+As an example, with ``IRQ_MOD_COUNT`` at 8 and ``IRQ_MOD_TIME`` at 3,906
+cycles (10 us), a burst of 20 records raises the cause at the 8th and the 16th
+record, and 3,906 cycles after the 17th for the last four. A single record
+arriving alone raises it after 3,906 cycles.
+
+An error response (SLVERR or DECERR) on a submission-ring or payload read
+halts the submission ring (``SQ_HALTED``, ``SQ_ERROR``, ``IRQ_CAUSE.SQ_ERROR``).
+A SEND or RAW whose payload read fails completes with status 4. An error
+response on a receive-ring write halts the receive ring (``RQ_HALTED``,
+``RQ_ERROR``, ``IRQ_CAUSE.RQ_ERROR``). Sessions keep running in either case.
+Clearing and setting the ring's enable bit in ``DMA_CTRL`` restarts a halted
+ring from its current indices. A refused session commit also reads back as
+``SESS_CMD.REFUSED``.

@@ -302,6 +302,7 @@ module otoe_regs (
   // Interrupts and host rings
   reg [IRQ_W-1:0] irq_cause_reg;
   reg [IRQ_W-1:0] irq_cause_next;
+  reg cfg_refused_now;
   reg [IRQ_W-1:0] irq_mask_reg;
   reg [IRQ_W-1:0] irq_mask_next;
   reg irq_reg;
@@ -509,6 +510,7 @@ module otoe_regs (
     keep_ticks_next = keep_ticks_reg;
     tw_ticks_next = tw_ticks_reg;
     irq_cause_next = irq_cause_reg | irq_event;
+    cfg_refused_now = 1'b0;
     irq_mask_next = irq_mask_reg;
     irq_mod_count_next = irq_mod_count_reg;
     irq_mod_time_next = irq_mod_time_reg;
@@ -570,6 +572,7 @@ module otoe_regs (
         scfg_valid_next = presp_ok;
         if (!presp_ok) begin
           irq_cause_next[IRQ_CFG_ERROR] = 1'b1;
+          cfg_refused_now = 1'b1;
         end
       end else begin
         sess_status_next[0] = {{(32 - ST_W) {1'b0}}, presp_rec[REC_STATE+:ST_W]};
@@ -604,7 +607,11 @@ module otoe_regs (
         A_DACK_TICKS: dack_ticks_next = wdata[15:0];
         A_KEEP_TICKS: keep_ticks_next = wdata;
         A_TW_TICKS: tw_ticks_next = wdata;
-        A_IRQ_CAUSE: irq_cause_next = (irq_cause_reg & ~wdata[IRQ_W-1:0]) | irq_event;
+        // A refusal answered in the same cycle as the acknowledge must not be lost
+        A_IRQ_CAUSE: begin
+          irq_cause_next = (irq_cause_reg & ~wdata[IRQ_W-1:0]) | irq_event |
+                           ({{(IRQ_W - 1) {1'b0}}, cfg_refused_now} << IRQ_CFG_ERROR);
+        end
         A_IRQ_MASK: irq_mask_next = wdata[IRQ_W-1:0];
         A_IRQ_MOD_COUNT: irq_mod_count_next = wdata[15:0];
         A_IRQ_MOD_TIME: irq_mod_time_next = wdata;
