@@ -605,12 +605,12 @@ and WO registers read zero.
      - RO
      - 0
      - [3:0] TCP state of the last status read
-   * - 0x0144 to 0x0164
+   * - 0x0144 to 0x0168
      - SESS_ST_*
      - RO
      - 0
      - SND_UNA, SND_NXT, RCV_NXT, SND_WND, CWND, TX_SEGMENTS, RX_SEGMENTS,
-       RETRANSMITS, DROPS
+       RETRANSMITS, DROPS, DUP_ACKS (see Session status)
    * - 0x0200
      - TPL_SEL
      - RW
@@ -728,6 +728,73 @@ SESS_CMD) fills the SESS_ST registers from the session record. SESS_CMD.BUSY is
 high until the pipeline has answered, and a further command written while
 BUSY is ignored. Template data and descriptors are staged the same way through
 TPL_SEL.
+
+Session status
+~~~~~~~~~~~~~~
+
+A status read copies every SESS_ST register from one version of the session
+record, the one the pipeline holds when it serves the read, so the values are
+consistent with each other. They stay until the next status read of any
+session.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Register
+     - Value
+   * - 0x0140
+     - STATE
+     - TCP state: 0 CLOSED, 1 SYN_SENT, 2 ESTABLISHED, 7 CLOSE_WAIT (3 to 6
+       and 8 are the closing states, not reached in this release)
+   * - 0x0144
+     - SND_UNA
+     - oldest unacknowledged sequence number
+   * - 0x0148
+     - SND_NXT
+     - highest sequence number sent, plus one
+   * - 0x014C
+     - RCV_NXT
+     - next sequence number expected from the peer
+   * - 0x0150
+     - SND_WND
+     - the peer's window in bytes, after scaling
+   * - 0x0154
+     - CWND
+     - congestion window in bytes
+   * - 0x0158
+     - TX_SEGMENTS
+     - data segments committed on the wire while the session was ESTABLISHED
+       or CLOSE_WAIT, from the fast path and from SEND entries. Aborted
+       frames, retransmissions, pure ACKs, probes, keepalives and control
+       segments are not counted
+   * - 0x015C
+     - RX_SEGMENTS
+     - segments of the session that reached the pipeline, in any state.
+       Frames that rx parse drops (bad checksums, malformed, no event queue
+       entry) are not counted
+   * - 0x0160
+     - RETRANSMITS
+     - retransmitted data segments sent, after duplicate ACKs, partial ACKs
+       or RTO
+   * - 0x0164
+     - DROPS
+     - received segments discarded whole or in part: those failing the
+       sequence, PAWS, timestamp, RST, SYN or ACK checks, and those with data
+       of which nothing was delivered (out of order, already received, or
+       refused by a full payload buffer). Segments in CLOSED and SYN_SENT that
+       neither establish nor reset the session count too
+   * - 0x0168
+     - DUP_ACKS
+     - duplicate ACKs received (no data, no FIN, same ACK number and window,
+       data outstanding), as RFC 5681 counts them
+
+The six counters are 32 bits wide and wrap to 0. The init sequence after
+reset clears them with the rest of the record. OPEN, CLOSE, ABORT and a
+configuration commit leave them alone, so they count over every connection of
+the session since reset. The counters of another session are never touched. A
+host that wants the numbers of one connection reads the status at OPEN and
+takes differences, modulo 2^32.
 
 Submission ring
 ---------------

@@ -152,6 +152,7 @@ module otoe_regs (
   localparam A_TPL_MLEN = 16'h0258;
   localparam A_CNT_BASE = 16'h0300;
   localparam A_RX_EVQ_DROP = 16'h0358;
+  localparam A_SESS_ST_DUP_ACKS = 16'h0168;
 
   localparam ID_VALUE = 32'h4F544F45;
   localparam VERSION_VALUE = 32'h00010000;
@@ -395,6 +396,8 @@ module otoe_regs (
   reg [31:0] counter_reg[0:COUNTERS-1];
   reg [2*COUNTERS-1:0] counter_inc;
   reg [31:0] evq_drop_count_reg;
+  reg [31:0] st_dup_acks_reg;
+  reg [31:0] st_dup_acks_next;
 
   // Write and read decode
   wire write_fire = init_done && s_axil_awvalid && s_axil_wvalid && !bvalid_reg;
@@ -511,6 +514,7 @@ module otoe_regs (
     tw_ticks_next = tw_ticks_reg;
     irq_cause_next = irq_cause_reg | irq_event;
     cfg_refused_now = 1'b0;
+    st_dup_acks_next = st_dup_acks_reg;
     irq_mask_next = irq_mask_reg;
     irq_mod_count_next = irq_mod_count_reg;
     irq_mod_time_next = irq_mod_time_reg;
@@ -585,6 +589,7 @@ module otoe_regs (
         sess_status_next[7] = presp_rec[REC_CNT_RX_SEG+:32];
         sess_status_next[8] = presp_rec[REC_CNT_RTX+:32];
         sess_status_next[9] = presp_rec[REC_CNT_DROP+:32];
+        st_dup_acks_next = presp_rec[REC_CNT_DUPACK+:32];
       end
     end
 
@@ -775,6 +780,7 @@ module otoe_regs (
         A_TPL_COMP: rdata_next = {24'd0, tpl_comp_reg};
         A_TPL_MLEN: rdata_next = tpl_mlen_reg;
         A_RX_EVQ_DROP: rdata_next = evq_drop_count_reg;
+        A_SESS_ST_DUP_ACKS: rdata_next = st_dup_acks_reg;
         default: begin
           if (raddr >= A_SESS_ST_BASE && raddr < A_SESS_ST_BASE + 16'd40) begin
             rdata_next = sess_status_reg[raddr[5:2]-4'd0];
@@ -939,6 +945,15 @@ module otoe_regs (
       evq_drop_count_reg <= 32'd0;
     end else if (cnt_evq_drop) begin
       evq_drop_count_reg <= evq_drop_count_reg + 32'd1;
+    end
+  end
+
+  // Status read beyond the first ten words
+  always @(posedge clk) begin
+    if (rst) begin
+      st_dup_acks_reg <= 32'd0;
+    end else begin
+      st_dup_acks_reg <= st_dup_acks_next;
     end
   end
 

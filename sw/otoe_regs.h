@@ -62,6 +62,7 @@
 #define OTOE_SESS_ST_RX_SEGS  0x015Cu
 #define OTOE_SESS_ST_RTX      0x0160u
 #define OTOE_SESS_ST_DROPS    0x0164u
+#define OTOE_SESS_ST_DUP_ACKS 0x0168u
 
 /* Template staging */
 #define OTOE_TPL_SEL          0x0200u
