@@ -171,7 +171,8 @@ side effect in the same cycle as the record write:
    * - ``wb_*``
      - scheduler
      - one pulse per write-back with its session and requester, so that the
-       scheduler can stop masking a request it has already served
+       scheduler can stop masking a request it has already served and count
+       the session's transmit outcomes as applied
    * - ``hs_wr_*``
      - fast path, scheduler
      - dynamic header shadow row (``HS_*``): ACK number, window field,
