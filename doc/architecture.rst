@@ -901,7 +901,8 @@ back at cycle 160, because the pipeline was busy or stalled on the session, the
 count is zero at cycle 161, the request is registered at cycle 162, and the FIN
 is picked then, with the ACK number and mirrors that include the fast-path
 frame. A frame the builder prepared before the fast-path frame ran is dropped
-while ``fp_mark`` is not zero, and its request comes back.
+while ``fp_mark`` is not zero and its request comes back, except a host
+message, which is rebuilt once the outcome has been applied.
 
 .. list-table::
    :header-rows: 1
