@@ -764,10 +764,10 @@ session.
      - congestion window in bytes
    * - 0x0158
      - TX_SEGMENTS
-     - data segments committed on the wire while the session was ESTABLISHED
-       or CLOSE_WAIT, from the fast path and from SEND entries. Aborted
-       frames, retransmissions, pure ACKs, probes, keepalives and control
-       segments are not counted
+     - data segments committed on the wire, from the fast path and from SEND
+       entries, whose outcome finds the session ESTABLISHED or CLOSE_WAIT.
+       Aborted frames, retransmissions, pure ACKs, probes, keepalives and
+       control segments are not counted
    * - 0x015C
      - RX_SEGMENTS
      - segments of the session that reached the pipeline, in any state.
