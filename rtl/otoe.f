@@ -22,6 +22,9 @@ rtl/otoe_rtx_walker.v
 rtl/otoe_rx_cam.v
 rtl/otoe_rx_cut.v
 rtl/otoe_rx_deliver.v
+rtl/otoe_rx_payload.v
+rtl/otoe_rx_framing.v
+rtl/otoe_rx_records.v
 rtl/otoe_rx_evq.v
 rtl/otoe_rx_opt.v
 rtl/otoe_rx_parse.v

@@ -3,6 +3,7 @@
 RX_PARSE_DIR   := $(BUILD)/unit/rx_parse
 RX_PARSE_RTL   := rtl/otoe_rx_parse.v rtl/otoe_rx_opt.v rtl/otoe_rx_cam.v rtl/otoe_rx_evq.v \
                   rtl/otoe_rx_cut.v rtl/otoe_rx_deliver.v rtl/otoe_ram_sp.v rtl/otoe_ram_1r1w.v \
+                  rtl/otoe_rx_payload.v rtl/otoe_rx_framing.v rtl/otoe_rx_records.v \
                   rtl/otoe_rx_parse_chk.sv rtl/otoe_rx_deliver_chk.sv rtl/otoe_rx_evq_chk.sv
 RX_PARSE_TB    := dv/unit/rx_parse/tb_rx_parse.sv
 RX_PARSE_CASES := dv/tests/cases/rx_parse

@@ -1,0 +1,323 @@
+// Receive payload staging, frame queue and verdict pairing
+// Kept bytes from rx parse are packed two words to a 128-bit row so that the one-port
+// buffer has a free cycle for reads between any two writes. Every frame starts on a
+// fresh row and is queued in arrival order. Verdicts come back in any order and are
+// paired with their frames by the receive tag, so the frame at the head of the queue
+// carries its own verdict when the delivery engine takes it.
+module otoe_rx_payload #(
+    parameter SESSIONS = 64,
+    parameter BUF_ROWS = 1024
+) (
+    clk,
+    rst,
+    pb_frame_start,
+    pbw_valid,
+    pbw_data,
+    pfd_valid,
+    pfd_kind,
+    pfd_session,
+    pfd_len,
+    pfd_stored,
+    rxv_valid,
+    rxv_data,
+    free_reg,
+    fq_pop,
+    vq_pop,
+    wr_en,
+    wr_addr,
+    wr_data,
+    drop_raw,
+    fq_head,
+    fq_empty,
+    vq_head,
+    fq_head_reg,
+    fq_tail_reg,
+    fq_count_reg,
+    vq_valid_reg,
+    vq_count_reg,
+    oq_count_reg,
+    wp_reg,
+    rx_tag_reg,
+    vq_set,
+    vq_set_slot,
+    vq_put
+);
+
+  `include "otoe_defs.vh"
+
+  localparam SID_W = $clog2(SESSIONS);
+  localparam ROW_AW = $clog2(BUF_ROWS);
+  `include "otoe_rx_deliver.vh"
+
+  localparam PFD_TCP = 2'd1;
+  localparam PFD_RAW = 2'd2;
+
+  localparam RX_TAGS = 8;
+
+  // Verdict matching state per receive tag
+  localparam VT_IDLE = 2'd0;
+  localparam VT_FRAME = 2'd1;
+  localparam VT_EARLY = 2'd2;
+  localparam VT_DISCARD = 2'd3;
+
+  input wire clk;
+  input wire rst;
+  input wire pb_frame_start;
+  input wire pbw_valid;
+  input wire [63:0] pbw_data;
+  input wire pfd_valid;
+  input wire [1:0] pfd_kind;
+  input wire [SID_W-1:0] pfd_session;
+  input wire [LEN_W-1:0] pfd_len;
+  output wire pfd_stored;
+  input wire rxv_valid;
+  input wire [RXV_W-1:0] rxv_data;
+
+  // Delivery engine
+  input wire [ROW_AW:0] free_reg;
+  input wire fq_pop;
+  input wire vq_pop;
+
+  // Buffer writes
+  output reg wr_en;
+  output reg [ROW_AW-1:0] wr_addr;
+  output reg [127:0] wr_data;
+  output reg drop_raw;
+
+  // Frame and verdict at the head
+  output wire [FQ_W-1:0] fq_head;
+  output wire fq_empty;
+  output wire [RXV_W-1:0] vq_head;
+  output reg [FQ_AW-1:0] fq_head_reg;
+  output reg [FQ_AW-1:0] fq_tail_reg;
+  output reg [FQ_AW:0] fq_count_reg;
+  output reg [VQ_DEPTH-1:0] vq_valid_reg;
+  output reg [VQ_AW:0] vq_count_reg;
+  output reg [4:0] oq_count_reg;
+  output reg [ROW_AW:0] wp_reg;
+  output reg [RX_TAG_W-1:0] rx_tag_reg;
+  output reg vq_set;
+  output reg [VQ_AW-1:0] vq_set_slot;
+  output reg vq_put;
+
+  // Buffer write side
+  reg [ROW_AW:0] wp_next;
+  reg [ROW_AW:0] base_reg;
+  reg [ROW_AW:0] base_next;
+  reg half_reg;
+  reg half_next;
+  reg [63:0] lo_reg;
+  reg [63:0] lo_next;
+  reg ovf_reg;
+  reg ovf_next;
+  reg stored;
+  reg frame_fit;
+  reg keep_frame;
+  reg half_now;
+  reg [ROW_AW:0] used;
+
+  // Frame queue, verdicts per frame and per tag
+  reg [FQ_DEPTH*FQ_W-1:0] fq_reg;
+  reg [FQ_DEPTH*FQ_W-1:0] fq_next;
+  reg [FQ_AW-1:0] fq_head_next;
+  reg [FQ_AW-1:0] fq_tail_next;
+  reg [FQ_AW:0] fq_count_next;
+  reg [VQ_DEPTH*RXV_W-1:0] vq_reg;
+  reg [VQ_DEPTH*RXV_W-1:0] vq_next;
+  reg [VQ_DEPTH-1:0] vq_valid_next;
+  reg [VQ_AW:0] vq_count_next;
+  reg [RX_TAGS*2-1:0] vt_state_reg;
+  reg [RX_TAGS*2-1:0] vt_state_next;
+  reg [RX_TAGS*FQ_AW-1:0] vt_slot_reg;
+  reg [RX_TAGS*FQ_AW-1:0] vt_slot_next;
+  reg [RX_TAGS*RXV_W-1:0] vt_data_reg;
+  reg [RX_TAGS*RXV_W-1:0] vt_data_next;
+  reg [RX_TAG_W-1:0] rx_tag_next;
+  reg [4:0] oq_count_next;
+  reg [RXV_W-1:0] vq_put_data;
+
+  wire pfd_tcp = pfd_valid && (pfd_kind == PFD_TCP);
+  wire pfd_keeps = pfd_valid && ((pfd_kind == PFD_RAW) || (pfd_tcp && (pfd_len != {LEN_W{1'b0}})));
+  wire [RX_TAG_W-1:0] rxv_tag = rxv_data[RXV_TAG+:RX_TAG_W];
+  integer v;
+
+  always @* begin
+    wp_next = wp_reg;
+    base_next = base_reg;
+    half_next = half_reg;
+    lo_next = lo_reg;
+    ovf_next = ovf_reg;
+    wr_en = 1'b0;
+    wr_addr = wp_reg[ROW_AW-1:0];
+    wr_data = {64'd0, lo_reg};
+    fq_next = fq_reg;
+    fq_tail_next = fq_tail_reg;
+    vt_state_next = vt_state_reg;
+    vt_slot_next = vt_slot_reg;
+    vt_data_next = vt_data_reg;
+    rx_tag_next = rx_tag_reg;
+    vq_set = 1'b0;
+    vq_set_slot = vt_slot_reg[rxv_tag*FQ_AW+:FQ_AW];
+    vq_put = 1'b0;
+    vq_put_data = rxv_data;
+    stored = 1'b0;
+    keep_frame = 1'b0;
+    drop_raw = 1'b0;
+    used = wp_reg - free_reg;
+    frame_fit = !ovf_reg && (!half_reg || (used < BUF_ROWS[ROW_AW:0]));
+
+    // Frame end: keep the frame or give its rows back
+    if (pfd_valid) begin
+      keep_frame = pfd_keeps && frame_fit && (fq_count_reg < FQ_DEPTH[FQ_AW:0]);
+      stored = keep_frame || (pfd_tcp && (pfd_len == {LEN_W{1'b0}}));
+      drop_raw = (pfd_kind == PFD_RAW) && !keep_frame;
+      if (keep_frame) begin
+        if (half_reg) begin
+          wr_en   = 1'b1;
+          wp_next = wp_reg + 1'b1;
+        end
+        fq_next[fq_tail_reg*FQ_W+:FQ_W] = {pfd_session, pfd_len, base_reg, pfd_kind == PFD_RAW};
+        fq_tail_next = fq_tail_reg + 1'b1;
+        base_next = wp_next;
+      end else begin
+        wp_next = base_reg;
+      end
+      half_next = 1'b0;
+      ovf_next  = 1'b0;
+    end
+
+    // Frame start, or restart at the TCP payload
+    if (pb_frame_start) begin
+      wp_next   = base_next;
+      half_next = 1'b0;
+      ovf_next  = 1'b0;
+    end
+
+    // Pack two words to a row
+    half_now = half_next;
+    if (pbw_valid) begin
+      if (!half_now) begin
+        lo_next   = pbw_data;
+        half_next = 1'b1;
+      end else begin
+        half_next = 1'b0;
+        if (!ovf_next && ((wp_next - free_reg) < BUF_ROWS[ROW_AW:0])) begin
+          wr_en   = 1'b1;
+          wr_addr = wp_next[ROW_AW-1:0];
+          wr_data = {pbw_data, lo_reg};
+          wp_next = wp_next + 1'b1;
+        end else begin
+          ovf_next = 1'b1;
+        end
+      end
+    end
+
+    // Verdicts by tag
+    // Verdicts come in any order and a pure ACK's can come before its descriptor, so each
+    // tag remembers whichever half came first. The verdict of a kept frame moves to the
+    // frame's own slot, and that of a frame without kept payload is thrown away.
+    if (rxv_valid) begin
+      case (vt_state_reg[rxv_tag*2+:2])
+        VT_FRAME: begin
+          vq_set = 1'b1;
+          vt_state_next[rxv_tag*2+:2] = VT_IDLE;
+        end
+        VT_DISCARD: begin
+          vt_state_next[rxv_tag*2+:2] = VT_IDLE;
+        end
+        default: begin
+          vt_state_next[rxv_tag*2+:2] = VT_EARLY;
+          vt_data_next[rxv_tag*RXV_W+:RXV_W] = rxv_data;
+        end
+      endcase
+    end
+
+    // The descriptor carries no tag, so we count descriptors from reset. rx parse tags
+    // every frame in the same way and sends exactly one descriptor for each.
+    if (pfd_valid) begin
+      rx_tag_next = rx_tag_reg + 1'b1;
+    end
+    if (pfd_tcp) begin
+      if (rxv_valid && (rxv_tag == rx_tag_reg)) begin
+        vq_put = keep_frame;
+        vt_state_next[rx_tag_reg*2+:2] = VT_IDLE;
+      end else if (vt_state_reg[rx_tag_reg*2+:2] == VT_EARLY) begin
+        vq_put = keep_frame;
+        vq_put_data = vt_data_reg[rx_tag_reg*RXV_W+:RXV_W];
+        vt_state_next[rx_tag_reg*2+:2] = VT_IDLE;
+      end else begin
+        vt_state_next[rx_tag_reg*2+:2] = keep_frame ? VT_FRAME : VT_DISCARD;
+        vt_slot_next[rx_tag_reg*FQ_AW+:FQ_AW] = fq_tail_reg;
+      end
+    end
+
+    oq_count_next = 5'd0;
+    for (v = 0; v < RX_TAGS; v = v + 1) begin
+      oq_count_next = oq_count_next + {4'd0, vt_state_next[v*2+:2] != VT_IDLE};
+    end
+  end
+
+  assign pfd_stored = stored;
+
+  assign fq_head  = fq_reg[fq_head_reg*FQ_W+:FQ_W];
+  assign fq_empty = (fq_count_reg == {(FQ_AW + 1) {1'b0}});
+  assign vq_head  = vq_reg[fq_head_reg*RXV_W+:RXV_W];
+
+  // Queue counts
+  always @* begin
+    fq_head_next = fq_head_reg + {{(FQ_AW - 1) {1'b0}}, fq_pop};
+    fq_count_next = fq_count_reg + {{FQ_AW{1'b0}}, fq_tail_next != fq_tail_reg} -
+                    {{FQ_AW{1'b0}}, fq_pop};
+    vq_next = vq_reg;
+    vq_valid_next = vq_valid_reg;
+    if (vq_pop) begin
+      vq_valid_next[fq_head_reg] = 1'b0;
+    end
+    if (vq_set) begin
+      vq_valid_next[vq_set_slot] = 1'b1;
+      vq_next[vq_set_slot*RXV_W+:RXV_W] = rxv_data;
+    end
+    if (vq_put) begin
+      vq_valid_next[fq_tail_reg] = 1'b1;
+      vq_next[fq_tail_reg*RXV_W+:RXV_W] = vq_put_data;
+    end
+    vq_count_next = vq_count_reg + {{VQ_AW{1'b0}}, vq_set} + {{VQ_AW{1'b0}}, vq_put} -
+                    {{VQ_AW{1'b0}}, vq_pop};
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wp_reg <= {(ROW_AW + 1) {1'b0}};
+      base_reg <= {(ROW_AW + 1) {1'b0}};
+      half_reg <= 1'b0;
+      ovf_reg <= 1'b0;
+      fq_head_reg <= {FQ_AW{1'b0}};
+      fq_tail_reg <= {FQ_AW{1'b0}};
+      fq_count_reg <= {(FQ_AW + 1) {1'b0}};
+      oq_count_reg <= 5'd0;
+      vq_valid_reg <= {VQ_DEPTH{1'b0}};
+      vq_count_reg <= {(VQ_AW + 1) {1'b0}};
+      vt_state_reg <= {(RX_TAGS * 2) {1'b0}};
+      rx_tag_reg <= {RX_TAG_W{1'b0}};
+    end else begin
+      wp_reg <= wp_next;
+      base_reg <= base_next;
+      half_reg <= half_next;
+      ovf_reg <= ovf_next;
+      fq_head_reg <= fq_head_next;
+      fq_tail_reg <= fq_tail_next;
+      fq_count_reg <= fq_count_next;
+      oq_count_reg <= oq_count_next;
+      vq_valid_reg <= vq_valid_next;
+      vq_count_reg <= vq_count_next;
+      vt_state_reg <= vt_state_next;
+      rx_tag_reg <= rx_tag_next;
+    end
+    lo_reg <= lo_next;
+    fq_reg <= fq_next;
+    vq_reg <= vq_next;
+    vt_slot_reg <= vt_slot_next;
+    vt_data_reg <= vt_data_next;
+  end
+
+endmodule
