@@ -719,6 +719,14 @@ not fit and TCP frames freed by a drop verdict. A configuration broadcast for
 the session being delivered restarts its framing state rather than mixing old
 and new framing.
 
+The unit is built from three modules under ``otoe_rx_deliver``, which holds the
+payload buffer itself. ``otoe_rx_payload`` packs and writes the rows, keeps the
+frame queue and pairs verdicts with frames. ``otoe_rx_records`` is the delivery
+engine with its row reader, aligner and record header. ``otoe_rx_framing`` holds
+the session and template tables and gathers the length-field bytes from a
+peeked row. The queue, verdict and record signals keep their names at the
+wrapper, where the rx deliver checker is bound.
+
 Fast path, template store and output stage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
