@@ -92,7 +92,7 @@ module otoe_rx_deliver #(
   wire vq_pop;
   wire [ROW_AW:0] free_reg;
 
-  // Seen only by the checker
+  // Read only by the checker and the testbenches
   /* verilator lint_off UNUSEDSIGNAL */
   wire [FQ_AW-1:0] fq_tail_reg;
   wire [FQ_AW:0] fq_count_reg;

@@ -2,7 +2,7 @@
 // Kept bytes from rx parse are packed two words to a 128-bit row so that the one-port
 // buffer has a free cycle for reads between any two writes. Every frame starts on a
 // fresh row and is queued in arrival order. Verdicts come back in any order and are
-// paired with their frames by the receive tag, so the frame at the head of the queue
+// paired with their frames by the receive tag, so a TCP frame at the head of the queue
 // carries its own verdict when the delivery engine takes it.
 module otoe_rx_payload #(
     parameter SESSIONS = 64,
