@@ -45,6 +45,7 @@ module otoe_rx_deliver_chk #(
   localparam int FQ_DEPTH = 32;
   localparam int TAGS = 8;
   localparam logic [1:0] PFD_TCP = 2'd1;
+  localparam logic [2:0] D_IDLE = 3'd0;
   localparam logic [2:0] D_HDR = 3'd5;
   localparam logic [2:0] D_DATA = 3'd6;
 
@@ -120,6 +121,12 @@ module otoe_rx_deliver_chk #(
   a_ram_enable :
   assert property (@(posedge clk) disable iff (rst) ram_en == (wr_en || data_issue || peek_issue))
   else fail("RAM enable mismatch");
+
+  // The record writer takes a frame only from a non-empty queue
+  a_start_with_frame :
+  assert property (@(posedge clk) disable iff (rst)
+      state == D_IDLE && fq_count == 6'd0 |=> state == D_IDLE)
+  else fail("record started with the frame queue empty");
 
   a_pfd_not_mid_word :
   assert property (@(posedge clk) disable iff (rst) pbw_valid |-> pbw_keep != 8'h00)
