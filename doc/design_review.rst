@@ -53,8 +53,8 @@ First review
        lookup, which has the metadata port first. See DR-16 to DR-20.
      - retransmission buffer unit test, ``dr15`` case (lookup latency the same
        for the first and the 250th segment) and ``random`` runs with holes far
-       above snd_una. The top-level far-hole case needs SACK recovery, which
-       is not built yet
+       above snd_una. Top-level ``dr15_sack`` (segment 25 of 30 lost while
+       snd_una is at segment 5)
      - unit test passes, top-level far-hole test not built yet
    * - DR-4
      - An RST or host abort leaves six unacknowledged segments whose cells are
@@ -111,7 +111,10 @@ First review
        stall). A frame on the wire finishes first, and the retransmission then
        starts within 3 cycles of its last beat, after queued fast-path frames.
      - top-level test ``rtx_latency`` (latency of every fast retransmission
-       asserted, idle port, behind host frames and behind fast-path frames)
+       asserted, idle port, behind host frames and behind fast-path frames).
+       The loss recovery tests ``dr15_sack``, ``newreno_two``, ``wrap_ws14``,
+       ``sack_rtx_race`` and ``loss_1pct`` assert the same budget for SACK
+       retransmissions and NewReno partial ACKs
      - passes (53 resends within the rule)
 
 Second review
@@ -179,7 +182,9 @@ Second review
      - The persist timer runs whenever nothing is in flight and the peer's
        window is below the effective MSS, whether or not data is queued, and
        its probe elicits an ACK.
-     - persist test with a dropped window update, not built yet
+     - top-level test ``dr14_persist`` (640-byte window, 1,000-byte message,
+       window update lost, then zero-window probes and keepalives under
+       loss)
      - persist timer built, test not built yet
    * - DR-15
      - Thirty 1,448-byte segments are in flight, segment 21 is lost and one
@@ -188,9 +193,9 @@ Second review
      - major
      - The segment index finds segment 21 in three reads, the same as
        segment 1 (DR-16 to DR-20).
-     - retransmission buffer unit test, ``dr15`` case. The top-level case
-       with one stretch ACK and SACK blocks needs SACK recovery, which is not
-       built yet
+     - retransmission buffer unit test, ``dr15`` case. Top-level
+       ``dr15_sack`` (one stretch ACK of 1 to 20 with SACK 22 to 24, exactly
+       segment 21 resent within the budget)
      - unit test passes, top-level test not built yet
 
 Segment index review

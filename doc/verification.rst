@@ -50,12 +50,18 @@ models at the falling edge.
        data within the engine's window and goes back to ``snd_una`` when no
        ACK comes. In the loss tests it keeps out-of-order data for
        reassembly, and it can owe its duplicate ACKs to the test, which
-       releases each one at a chosen cycle with a current timestamp
+       releases each one at a chosen cycle with a current timestamp. The
+       loss recovery tests also have it send SACK blocks (RFC 2018) when SACK
+       was negotiated, and answer a segment below ``rcv_nxt`` (a probe or
+       keepalive) with an ACK
    * - Channel (``otoe_channel``)
      - between the MAC models and the peer, in each direction: drop (random or
        the n-th data segment), duplicate and delay. Off by default. Towards
        the peer it can also drop the n-th data segment of one session, or keep
-       it back until the test delivers it
+       it back until the test delivers it, or drop every copy of one sequence
+       number a given number of times. It reports every frame it drops,
+       duplicates or lets another frame overtake, so that resends can be
+       explained
    * - Strategy driver and fast-path model (``otoe_trig_drv``)
      - triggers, late fields and decisions at chosen cycles, the template
        store as loaded, and the expected result of every accepted trigger
@@ -171,6 +177,50 @@ is presented after the RST, or after the host has seen the ABORT's completion
 record, is an error, and the peer closes on the RST, so any later segment is
 an error there as well. The peer's stream of the aborted session must be the
 start of what was committed.
+
+Loss recovery
+~~~~~~~~~~~~~
+
+The peer's SACK option follows RFC 2018. The first block holds the newest
+out-of-order segment, the blocks reported most recently follow, and then any
+others, three blocks at most with timestamps and four without. For example,
+with segments 22 to 24 and 26 to 30 held and segment 30 the newest, the
+peer sends 26 to 30 first and 22 to 24 second. It sends no D-SACK.
+
+The testbench keeps the sender's view of loss per session from the ACKs
+whose last beat reached ``s_axis_rx`` and the data segments the engine sent.
+With SACK it follows RFC 6675 (DupThresh 3, IsLost with more than two
+segments' worth of SACKed bytes or three SACKed ranges above a segment), and
+without SACK RFC 5681 and RFC 6582. It names a loss point, an ACK after
+which a resend must follow:
+
+* the ACK that starts recovery, for the segment at the cumulative ACK,
+* a NewReno partial ACK, for the segment at its ACK number,
+* with SACK, during recovery, the ACK after which a further segment is lost.
+
+The retransmission budget is measured from the cycle the loss point's ACK
+ended to the first beat of the resend. Fast-path frames and other resends
+that start in between go first and add the cycles they hold the port. With
+no frame of another kind ahead, 3 cycles after the last beat of the frame
+ahead also meet the budget. Every loss point of the first two kinds must be
+followed by its resend or a cumulative ACK past it. A SACK hole is measured
+only in ``dr15_sack``, because elsewhere pipe and cwnd may hold it back. The
+tests print ``rtx_bound max N cycles``.
+
+No SACKed byte may be resent unless an RTO has happened since, because
+RFC 6675 section 5.1 lets go-back-N resend them. A resend of the segment at
+the cumulative ACK that the sender's view does not explain by recovery is
+taken as an RTO.
+
+Every resend in these tests must have a cause in the channel. A data segment
+dropped, held back, duplicated or overtaken explains resends from its start
+upwards, and an ACK dropped or overtaken explains resends below its ACK
+number. Each cause lasts until an ACK past it has reached the engine, and
+16 cycles more. A resend without a cause fails the test and goes to the
+pcap without a mark, so tshark's result on it fails the pcap check as well.
+Explained resends are marked ``lossrtx`` and may carry only tshark's
+retransmission, fast retransmission, spurious retransmission and
+out-of-order results.
 
 Refusals are predicted by the model for reasons 1 (from ``s_axis_rx_tready``,
 which is high exactly when init has finished), 2, 7 and 6. Directed tests set
@@ -299,6 +349,55 @@ is not listed in ``dv/tests/known_issues.txt``. A single test runs as
        duplicate ACK, with its resend waiting behind fast-path frames. The
        stale and abort rules above are checked, with the stream and tshark
        checks
+   * - ``dr15_sack``
+     - one session with SACK after 40 full segments of warm-up. Thirty
+       1,448-byte segments with segment 21 lost and every ACK withheld, then
+       one ACK of 1 to 20 with SACK 22 to 24. Exactly segment 21 must be
+       resent. Then 30 segments with 5 and 25 lost, and the duplicate ACKs
+       held until all have arrived, so that the first shows both holes.
+       Exactly 5 and 25 must be resent, both within the budget
+   * - ``dr20_top``
+     - six cases in which the third duplicate ACK is released while other
+       sessions' orders keep both fast-path slots busy, and the late segment
+       then reaches the peer, whose ACK covers it. No covered segment may be
+       resent more than 16 cycles after that ACK. Then the peer resets the
+       connection right after the third duplicate ACK. Nothing of the
+       session may follow 16 cycles after the RST, and the receive ring must
+       get the reset event
+   * - ``sack_rtx_race``
+     - the late original reaches the peer while its resend is on the wire,
+       so the peer's ACK of those bytes arrives during the resend. Then
+       segments 2 and 4 of 8 are holes, segment 2 lost twice, and the late
+       segment 4 reaches the peer during 4's resend, so that a SACK of it
+       arrives while it is on the wire. Segment 2 comes back by the RTO
+   * - ``newreno_two``
+     - a session without SACK loses segments 2 and 5 of 8. Exactly 2 (after
+       the third duplicate ACK) and 5 (after the partial ACK) must be resent,
+       both within the budget, and no RTO may happen
+   * - ``rto_backoff``
+     - one segment dropped on every transmission with RTO_MIN 40 and RTO_MAX
+       320 ticks. Each interval between resends must be twice the one before
+       within 2 ticks, up to RTO_MAX. With the RTO limit at 7 the session
+       must then send one RST (at the next new byte) after 6 or 7 resends,
+       post a session event other than ESTABLISHED and send nothing more
+   * - ``wrap_ws14``
+     - window scale 14, two sessions (SACK and NewReno) whose ISS puts
+       segment 9 of the lossy burst across 2^32. Segments 2 and 9 are lost
+       on each. Exactly those must be resent, without an RTO
+   * - ``dr14_persist``
+     - the peer's window shrinks to 640 bytes, a 1,000-byte message waits,
+       and the window update is lost, so only a persist probe and its answer
+       can move the session on (DR-14). Then a zero window with the first
+       two probes, one answer and the opening update lost. The probe
+       intervals must not shrink. Then keepalives every 100 ticks with one
+       keepalive and one answer lost, and at least three keepalives in 500
+       ticks
+   * - ``loss_1pct``
+     - eight sessions with host messages and fast-path orders for 120,000
+       cycles, the channel at 1% loss, 1% duplication and up to 40 cycles of
+       delay in both directions. Every session's stream at the peer must
+       equal what it committed, every resend must be explained, and the
+       budget is measured at every recovery entry and partial ACK
 
 Cover points
 ------------
@@ -444,12 +543,10 @@ Not built yet
 
 * The sustained-traffic test of 98% beat fill with at least 8 sessions, and its
   measurement.
-* Loss tests at 1% random loss, SACK recovery, zero-window probes and
-  keepalives. The channel model supports them. The fast retransmission
-  latency of a partial ACK and of an RTO is not measured.
+* The latency of an RTO resend is not measured, because the ports do not
+  show when a deadline falls due.
 * scapy-built edge-case receive frames (bad checksums, wrong ports, odd
-  options), VLAN, sequence wrap at 2^32 with window scale 14, the timestamp
-  clock near wrap under PAWS, RST and FIN handling.
+  options), VLAN, the timestamp clock near wrap under PAWS, FIN handling.
 * Random ``tready`` backpressure in every test. Only ``abort_spec`` uses it.
 * Interrupt moderation and ``irq``.
 

@@ -41,6 +41,15 @@ class otoe_env;
   otoe_rx_item rx_log[$];  // recent peer frames handed to the receive MAC
   bit aborted[int];  // sessions whose connection the host aborted
 
+  // loss recovery: the sender's loss view, the channel's explanations of resends
+  otoe_loss_watch watch = new();
+  otoe_explainer explainer;
+  bit explain_check = 0;  // every resend must have a cause in the channel
+  int resend_count[int][bit [31:0]];
+  int rto_seen[int];
+  int sacked_resends = 0;
+  int explained_resends = 0;
+
   function new(virtual otoe_tb_if vif, longint unsigned seed);
     this.vif    = vif;
     pcap        = new();
@@ -114,6 +123,7 @@ class otoe_env;
           foreach (m.abort_lo[i])
           if (seq_lt(lo, m.abort_hi[i]) && seq_lt(m.abort_lo[i], hi)) kind = "reuse";
           m.wire_nxt = hi;
+          watch.on_data(ps.index, lo, hi);
         end else if (seq_lt(g.seq, m.wire_nxt)) begin
           if (!loss_mode)
             otoe_log::error(
@@ -123,6 +133,7 @@ class otoe_env;
           kind = "retrans";
           rec.resend = 1;
           resends.push_back(rec);
+          kind = loss_resend(ps.index, rec, kind);
         end else
           otoe_log::error(
               $sformatf("tx: session %0d seq %0d skips ahead of %0d", ps.index, g.seq, m.wire_nxt));
@@ -219,7 +230,7 @@ class otoe_env;
     // peer and channels
     peer.step(cycle);
     to_peer.take(cycle, frames, kinds);
-    foreach (frames[i]) peer.receive(frames[i], cycle);
+    foreach (frames[i]) peer.receive(frames[i], cycle, kinds[i] != "");
     frames = {};
     kinds  = {};
     to_engine.take(cycle, frames, kinds);
@@ -229,6 +240,7 @@ class otoe_env;
     end
 
     mac_rx.step(cycle);
+    loss_step(cycle);
     mem.step(cycle);
     axil.step(cycle);
     host.step(cycle);
@@ -362,5 +374,58 @@ class otoe_env;
                       ));
       break;
     end
+  endfunction
+
+  // Loss hooks, once a cycle after the receive MAC
+  function void loss_step(longint cycle);
+    otoe_rx_item it = mac_rx.last_done;
+    if (explainer == null) explainer = new(peer, to_peer);
+    while (to_peer.noted.size() != 0) explainer.noted(to_peer.noted.pop_front(), 1);
+    while (to_engine.noted.size() != 0) explainer.noted(to_engine.noted.pop_front(), 0);
+    if (it != null && it.end_cycle == cycle) begin
+      otoe_seg       g = new();
+      otoe_peer_sess ps;
+      if (g.parse(it.bytes)) begin
+        ps = peer.find(g.src_ip, g.src_port, g.dst_port);
+        if (ps != null && (g.flags & TCP_ACK)) begin
+          explainer.engine_ack(ps.index, g.ack, cycle);
+          watch.on_ack(ps.index, g, cycle);
+        end
+      end
+    end
+  endfunction
+
+  // A resend seen on the transmit port: an RTO is told from a fast
+  // retransmission by the sender's view, SACKed bytes must not be resent
+  // before an RTO, and with explain_check the channel must explain it.
+  function string loss_resend(int s, otoe_tx_rec rec, string kind);
+    otoe_loss_sess w = watch.get(s);
+    bit [31:0]     hi = rec.seq + 32'(rec.len);
+    bit            again = resend_count.exists(s) && resend_count[s].exists(rec.seq);
+    string         why;
+    if (rec.seq == w.high_ack && (again || (!w.in_recovery && w.dupacks < 3 &&
+        !(w.seg_lo.size() != 0 && watch.is_lost(w, w.seg_hi[0]))))) begin
+      if (!rto_seen.exists(s)) rto_seen[s] = 0;
+      rto_seen[s]++;
+      watch.on_rto(s);
+    end
+    if (!resend_count.exists(s) || !resend_count[s].exists(rec.seq)) resend_count[s][rec.seq] = 0;
+    resend_count[s][rec.seq]++;
+    if (w.sack && !w.after_rto && watch.is_sacked(w, rec.seq, hi)) begin
+      sacked_resends++;
+      if (explain_check)
+        otoe_log::error($sformatf("tx: session %0d resent seq %0d len %0d, which the peer has SACKed",
+                                  s, rec.seq, rec.len));
+    end
+    if (!explain_check) return kind;
+    why = explainer.why(s, rec.seq, hi, rec.f.present[0]);
+    if (why == "") begin
+      otoe_log::error($sformatf(
+                      "tx: session %0d resent seq %0d len %0d and the channel lost, held or reordered nothing that explains it",
+                      s, rec.seq, rec.len));
+      return "";
+    end
+    explained_resends++;
+    return "lossrtx";
   endfunction
 endclass

@@ -173,6 +173,7 @@ class otoe_mac_rx;
   int                gap         = 0;
   bit                driving     = 0;
   int                sent        = 0;
+  otoe_rx_item       last_done;  // the frame whose last beat transferred most recently
 
   function new(virtual otoe_tb_if vif, longint unsigned seed);
     this.vif = vif;
@@ -216,6 +217,7 @@ class otoe_mac_rx;
         cur.end_cycle = cycle;
         if (pcap != null) pcap.write(cur.bytes, cur.bad, cycle, cur.kind);
         sent++;
+        last_done = cur;
         cur     = null;
         driving = 0;
         gap     = rng.range(0, gap_max);

@@ -11,6 +11,9 @@ class otoe_chan_item;
   bytes_t bytes;
   longint due;
   string  kind;
+  int     order;
+  bit     data;
+  longint put_cycle;
 endclass
 
 class otoe_peer_sess;
@@ -57,6 +60,9 @@ class otoe_peer_sess;
   longint ack_due;
   int unacked_segs = 0;
   otoe_chan_item ooo[$];  // out-of-order segments kept for reassembly
+  bit [31:0] last_ooo_seq;  // start of the newest out-of-order segment
+  bit [31:0] sack_lo[$];  // blocks of the last SACK option, in the order sent
+  bit [31:0] sack_hi[$];
 
   // send side
   bit [31:0] iss;
@@ -89,13 +95,50 @@ class otoe_channel;
   int            picked_len;
   bytes_t        kept;
 
+  // drops and reorders the environment reads to explain resends
+  otoe_chan_item noted      [$];
+  int            put_count                                          = 0;
+  int            taken_max                                          = -1;
+  int            drop_next                                          = 0;  // frames of any kind
+  int            drop_seq_port                                      = -1;
+  bit            [31:0] drop_seq;
+  int            drop_seq_times                                     = 0;
+
   function new(longint unsigned seed);
     rng = new(seed);
+  endfunction
+
+  function void note(bytes_t bytes, longint cycle, string what);
+    otoe_chan_item it = new();
+    it.bytes = bytes;
+    it.due   = cycle;
+    it.kind  = what;
+    noted.push_back(it);
+  endfunction
+
+  // Frames the test asked to lose, apart from the random drops
+  function bit planned_drop(bytes_t bytes, bit is_data);
+    if (drop_next > 0) begin
+      drop_next--;
+      return 1;
+    end
+    if (is_data && drop_seq_times > 0 && drop_seq_port >= 0 &&
+        otoe_get16(bytes, 36) == 16'(drop_seq_port) && otoe_get32(bytes, 38) == drop_seq) begin
+      drop_seq_times--;
+      return 1;
+    end
+    return 0;
   endfunction
 
   function void put(bytes_t bytes, bit is_data, longint cycle, string kind = "");
     otoe_chan_item it;
     int copies = 1;
+    if (planned_drop(bytes, is_data)) begin
+      if (is_data) data_frames++;
+      dropped++;
+      note(bytes, cycle, "drop");
+      return;
+    end
     if (is_data && pick_port >= 0 && otoe_get16(bytes, 36) == 16'(pick_port)) begin
       if (pick_count == pick_nth) begin
         otoe_seg g = new();
@@ -107,6 +150,7 @@ class otoe_channel;
         data_frames++;
         if (pick_keep) kept = bytes;
         else dropped++;
+        note(bytes, cycle, pick_keep ? "late" : "drop");
         return;
       end
       pick_count++;
@@ -116,12 +160,14 @@ class otoe_channel;
       if (drop_list[i] == data_frames) begin
         data_frames++;
         dropped++;
+        note(bytes, cycle, "drop");
         return;
       end
       data_frames++;
     end
     if (rng.chance(drop_pct)) begin
       dropped++;
+      note(bytes, cycle, "drop");
       return;
     end
     if (rng.chance(dup_pct)) copies = 2;
@@ -130,6 +176,14 @@ class otoe_channel;
       it.bytes = bytes;
       it.due   = cycle + rng.range(0, delay_max);
       it.kind  = kind;
+      it.order = put_count++;
+      it.data  = is_data;
+      it.put_cycle = cycle;
+      // tshark sees the copy as a resend or a duplicate ACK
+      if (c == 1) begin
+        if (kind == "") it.kind = is_data ? "retrans" : "dupack";
+        note(bytes, cycle, "dup");
+      end
       items.push_back(it);
     end
   endfunction
@@ -138,8 +192,15 @@ class otoe_channel;
   function void take(longint cycle, ref bytes_t out[$], ref string kinds[$]);
     for (int i = 0; i < items.size();) begin
       if (items[i].due <= cycle) begin
+        string kind = items[i].kind;
+        // overtaken by a later frame
+        if (items[i].order < taken_max) begin
+          note(items[i].bytes, items[i].put_cycle, "reorder");
+          if (kind == "") kind = items[i].data ? "retrans" : "dupack";
+        end
+        if (items[i].order > taken_max) taken_max = items[i].order;
         out.push_back(items[i].bytes);
-        kinds.push_back(items[i].kind);
+        kinds.push_back(kind);
         items.delete(i);
       end else i++;
     end
@@ -160,6 +221,8 @@ class otoe_peer;
   int                   tx_bad         = 0;
   bit                   ack_hold       = 0;  // no ACKs at all
   bit                   reassemble     = 0;  // keep out-of-order data instead of dropping it
+  bit                   sack_blocks    = 0;  // SACK option in ACKs when negotiated (RFC 2018)
+  bit                   ack_old        = 0;  // answer a segment below rcv_nxt, such as a probe
 
   function new(otoe_mac_rx mac_rx, otoe_channel to_engine);
     this.mac_rx    = mac_rx;
@@ -246,7 +309,90 @@ class otoe_peer;
       s.ts_sent.push_back(v);
       if (s.ts_sent.size() > 64) void'(s.ts_sent.pop_front());
     end
+    if (!(flags & TCP_SYN)) add_sack(s, g);
     return g;
+  endfunction
+
+  // Merged ranges of the reassembly queue above rcv_nxt, in sequence order
+  function void ooo_ranges(otoe_peer_sess s, ref bit [31:0] lo[$], ref bit [31:0] hi[$]);
+    bit [31:0] l[$];
+    bit [31:0] h[$];
+    foreach (s.ooo[i]) begin
+      bit [31:0] a = 32'(s.ooo[i].due);
+      bit [31:0] b = a + 32'(s.ooo[i].bytes.size());
+      if (seq_le(b, s.rcv_nxt)) continue;
+      if (seq_lt(a, s.rcv_nxt)) a = s.rcv_nxt;
+      l.push_back(a);
+      h.push_back(b);
+    end
+    lo = {};
+    hi = {};
+    while (l.size() != 0) begin
+      int k = 0;
+      bit [31:0] a;
+      bit [31:0] b;
+      foreach (l[i]) if (seq_lt(l[i], l[k])) k = i;
+      a = l[k];
+      b = h[k];
+      l.delete(k);
+      h.delete(k);
+      if (hi.size() != 0 && seq_le(a, hi[hi.size()-1])) begin
+        if (seq_lt(hi[hi.size()-1], b)) hi[hi.size()-1] = b;
+      end else begin
+        lo.push_back(a);
+        hi.push_back(b);
+      end
+    end
+  endfunction
+
+  // RFC 2018: the block holding the newest segment first, then the blocks
+  // most recently reported, as many as fit beside the other options.
+  function void add_sack(otoe_peer_sess s, otoe_seg g);
+    bit [31:0] lo[$];
+    bit [31:0] hi[$];
+    bit [31:0] out_lo[$];
+    bit [31:0] out_hi[$];
+    bit        used[int];
+    int        room = s.ts_on ? 3 : 4;
+    if (!sack_blocks || !s.sack_on) return;
+    ooo_ranges(s, lo, hi);
+    if (lo.size() == 0) begin
+      s.sack_lo = {};
+      s.sack_hi = {};
+      return;
+    end
+    foreach (lo[i])
+    if (seq_le(lo[i], s.last_ooo_seq) && seq_lt(s.last_ooo_seq, hi[i])) begin
+      out_lo.push_back(lo[i]);
+      out_hi.push_back(hi[i]);
+      used[i] = 1;
+    end
+    foreach (s.sack_lo[j])
+    foreach (lo[i])
+    if (!used.exists(i) && seq_le(lo[i], s.sack_lo[j]) && seq_lt(s.sack_lo[j], hi[i])) begin
+      out_lo.push_back(lo[i]);
+      out_hi.push_back(hi[i]);
+      used[i] = 1;
+    end
+    for (int i = lo.size() - 1; i >= 0; i--)
+    if (!used.exists(i)) begin
+      out_lo.push_back(lo[i]);
+      out_hi.push_back(hi[i]);
+    end
+    while (out_lo.size() > room) begin
+      void'(out_lo.pop_back());
+      void'(out_hi.pop_back());
+    end
+    s.sack_lo = out_lo;
+    s.sack_hi = out_hi;
+    g.options.push_back(1);
+    g.options.push_back(1);
+    g.options.push_back(5);
+    g.options.push_back(8'(2 + 8 * out_lo.size()));
+    foreach (out_lo[i]) begin
+      otoe_put32(g.options, out_lo[i]);
+      otoe_put32(g.options, out_hi[i]);
+    end
   endfunction
 
   function void emit(otoe_seg g, longint cycle, string kind = "");
@@ -409,8 +555,10 @@ class otoe_peer;
         foreach (s.ts_sent[i]) if (s.ts_sent[i] == g.tsecr) known = 1;
         if (!known)
           otoe_log::error($sformatf("peer %0d: TSecr %0d was never sent", s.index, g.tsecr));
+        // A late copy that PAWS rejects is dropped and answered (RFC 7323).
         if (seq_lt(g.tsval, s.ts_recent)) begin
-          otoe_log::error($sformatf("peer %0d: PAWS rejects TSval %0d", s.index, g.tsval));
+          if (!late) otoe_log::error($sformatf("peer %0d: PAWS rejects TSval %0d", s.index, g.tsval));
+          else if (ack_old) send_ack(s, cycle, "dupack");
           return;
         end
       end
@@ -435,6 +583,12 @@ class otoe_peer;
       s.progress_cycle = cycle;
     end
     s.snd_wnd = int'(g.window) << s.engine_ws;
+
+    // RFC 9293: an unacceptable segment, a probe or keepalive among them, gets an ACK
+    if (ack_old && len == 0 && !(g.flags & TCP_FIN) && seq_lt(g.seq, s.rcv_nxt)) begin
+      send_ack(s, cycle, "dupack");
+      return;
+    end
 
     // data
     if (len == 0 && !(g.flags & TCP_FIN)) return;
@@ -465,6 +619,7 @@ class otoe_peer;
         it.bytes = g.payload;
         it.due   = longint'(g.seq);
         s.ooo.push_back(it);
+        s.last_ooo_seq = g.seq;
       end
       send_ack(s, cycle, "dupack");
     end
@@ -539,5 +694,272 @@ class otoe_peer;
         s.unacked_segs = 0;
       end
     end
+  endfunction
+endclass
+
+// A point from which a resend must follow within the retransmission budget
+class otoe_loss_point;
+  int            session;
+  bit     [31:0] seq;
+  longint        cycle;  // last beat of the ACK on s_axis_rx
+  string         why;
+endclass
+
+// The sender's view of loss, kept from the ACKs that reached the engine and
+// the segments it sent. Loss is decided as RFC 6675 (DupThresh 3, IsLost)
+// for a session with SACK and as RFC 5681 and 6582 without.
+class otoe_loss_sess;
+  bit            sack;
+  int            mss;
+  bit     [31:0] high_ack;
+  bit     [31:0] high_data;
+  bit            started = 0;
+  bit     [31:0] seg_lo[$];  // segment starts above high_ack, in order
+  bit     [31:0] seg_hi[$];
+  bit     [31:0] sacked_lo[$];  // merged, in order
+  bit     [31:0] sacked_hi[$];
+  int            dupacks = 0;
+  bit     [15:0] last_wnd;
+  bit            in_recovery = 0;
+  bit     [31:0] recovery_point;
+  bit            lost[bit [31:0]];  // segments already reported lost
+  bit            after_rto = 0;  // go-back-N may resend SACKed data until recovery ends
+endclass
+
+class otoe_loss_watch;
+  otoe_loss_sess   ss     [int];
+  otoe_loss_point  points [$];
+  int              entries = 0;  // recovery episodes the model entered
+
+  function otoe_loss_sess get(int s);
+    if (!ss.exists(s)) ss[s] = new();
+    return ss[s];
+  endfunction
+
+  // New data from the engine
+  function void on_data(int s, bit [31:0] lo, bit [31:0] hi);
+    otoe_loss_sess w = get(s);
+    if (!w.started) begin
+      w.started  = 1;
+      w.high_ack = lo;
+    end
+    if (w.seg_lo.size() == 0 || seq_lt(w.seg_lo[w.seg_lo.size()-1], lo)) begin
+      w.seg_lo.push_back(lo);
+      w.seg_hi.push_back(hi);
+    end
+    if (seq_lt(w.high_data, hi) || w.seg_lo.size() == 1) w.high_data = hi;
+  endfunction
+
+  function bit is_sacked(otoe_loss_sess w, bit [31:0] lo, bit [31:0] hi);
+    foreach (w.sacked_lo[i]) if (seq_le(w.sacked_lo[i], lo) && seq_le(hi, w.sacked_hi[i])) return 1;
+    return 0;
+  endfunction
+
+  // RFC 6675 IsLost: DupThresh discontiguous SACKed ranges above the segment,
+  // or more than (DupThresh - 1) * SMSS SACKed bytes above it
+  function bit is_lost(otoe_loss_sess w, bit [31:0] hi);
+    int bytes = 0;
+    int ranges = 0;
+    foreach (w.sacked_lo[i])
+    if (seq_le(hi, w.sacked_lo[i])) begin
+      bytes += int'(w.sacked_hi[i] - w.sacked_lo[i]);
+      ranges++;
+    end
+    return ranges >= 3 || bytes > 2 * w.mss;
+  endfunction
+
+  function void add_sacked(otoe_loss_sess w, bit [31:0] lo, bit [31:0] hi);
+    bit [31:0] l[$];
+    bit [31:0] h[$];
+    bit        placed = 0;
+    foreach (w.sacked_lo[i]) begin
+      if (!placed && seq_lt(lo, w.sacked_lo[i])) begin
+        l.push_back(lo);
+        h.push_back(hi);
+        placed = 1;
+      end
+      l.push_back(w.sacked_lo[i]);
+      h.push_back(w.sacked_hi[i]);
+    end
+    if (!placed) begin
+      l.push_back(lo);
+      h.push_back(hi);
+    end
+    w.sacked_lo = {};
+    w.sacked_hi = {};
+    foreach (l[i])
+    if (w.sacked_lo.size() != 0 && seq_le(l[i], w.sacked_hi[w.sacked_hi.size()-1])) begin
+      if (seq_lt(w.sacked_hi[w.sacked_hi.size()-1], h[i])) w.sacked_hi[w.sacked_hi.size()-1] = h[i];
+    end else begin
+      w.sacked_lo.push_back(l[i]);
+      w.sacked_hi.push_back(h[i]);
+    end
+  endfunction
+
+  function void point(int s, bit [31:0] seq, longint cycle, string why);
+    otoe_loss_point p = new();
+    p.session = s;
+    p.seq     = seq;
+    p.cycle   = cycle;
+    p.why     = why;
+    points.push_back(p);
+  endfunction
+
+  // An RTO ends recovery, and SACK information gathered before it no longer
+  // protects a segment from go-back-N (RFC 6675 section 5.1).
+  function void on_rto(int s);
+    otoe_loss_sess w = get(s);
+    w.in_recovery    = 1;
+    w.recovery_point = w.high_data;
+    w.sacked_lo      = {};
+    w.sacked_hi      = {};
+    w.dupacks        = 0;
+    w.after_rto      = 1;
+    w.lost.delete();
+  endfunction
+
+  // An ACK whose last beat reached the engine in this cycle
+  function void on_ack(int s, otoe_seg g, longint cycle);
+    otoe_loss_sess w = get(s);
+    bit            outstanding;
+    bit            dup = 0;
+    if (!w.started || !(g.flags & TCP_ACK) || (g.flags & (TCP_SYN | TCP_RST))) return;
+    if (seq_lt(w.high_data, g.ack)) return;
+    outstanding = w.high_ack != w.high_data;
+    if (seq_lt(w.high_ack, g.ack)) begin
+      w.high_ack = g.ack;
+      w.dupacks  = 0;
+      while (w.seg_lo.size() != 0 && seq_le(w.seg_hi[0], g.ack)) begin
+        void'(w.seg_lo.pop_front());
+        void'(w.seg_hi.pop_front());
+      end
+      while (w.sacked_lo.size() != 0 && seq_le(w.sacked_hi[0], g.ack)) begin
+        void'(w.sacked_lo.pop_front());
+        void'(w.sacked_hi.pop_front());
+      end
+      if (w.sacked_lo.size() != 0 && seq_lt(w.sacked_lo[0], g.ack)) w.sacked_lo[0] = g.ack;
+      if (w.in_recovery && !seq_lt(g.ack, w.recovery_point)) begin
+        w.in_recovery = 0;
+        w.after_rto   = 0;
+      end
+      else if (w.in_recovery && !w.sack && w.seg_lo.size() != 0)
+        point(s, g.ack, cycle, "NewReno partial ACK");
+    end else if (g.ack == w.high_ack && g.payload.size() == 0 && !(g.flags & TCP_FIN) &&
+               outstanding && g.window == w.last_wnd) begin
+      w.dupacks++;
+      dup = 1;
+    end
+    w.last_wnd = g.window;
+
+    // SACK blocks above the cumulative ACK; D-SACK blocks are ignored
+    if (w.sack)
+      for (int b = 0; b < g.sack_blocks; b++)
+      if (seq_lt(g.ack, g.sack_right[b]) && seq_le(g.sack_right[b], w.high_data) &&
+          seq_lt(g.sack_left[b], g.sack_right[b])) begin
+        add_sacked(w, seq_lt(g.sack_left[b], g.ack) ? g.ack : g.sack_left[b], g.sack_right[b]);
+      end
+
+    // entry into recovery
+    if (!w.in_recovery && outstanding && w.seg_lo.size() != 0 &&
+        ((w.sack && is_lost(w, w.seg_hi[0]) && !is_sacked(w, w.seg_lo[0], w.seg_hi[0])) ||
+         (!w.sack && dup && w.dupacks == 3) || (w.sack && dup && w.dupacks >= 3))) begin
+      w.in_recovery    = 1;
+      w.recovery_point = w.high_data;
+      w.lost[w.seg_lo[0]] = 1;
+      entries++;
+      point(s, w.seg_lo[0], cycle, "recovery entry");
+    end
+
+    // holes above the first that this ACK shows to be lost
+    if (w.sack && w.in_recovery)
+      foreach (w.seg_lo[i])
+      if (!w.lost.exists(w.seg_lo[i]) && !is_sacked(w, w.seg_lo[i], w.seg_hi[i]) &&
+          is_lost(w, w.seg_hi[i])) begin
+        w.lost[w.seg_lo[i]] = 1;
+        point(s, w.seg_lo[i], cycle, "SACK hole");
+      end
+  endfunction
+endclass
+
+// What the channel did that may make the engine resend: a hole from a lost,
+// late or overtaken segment explains resends from its start up, and a lost
+// or overtaken ACK explains resends below its ACK number. Each lasts until an
+// ACK past it reaches the engine.
+class otoe_explain_rec;
+  int            session;
+  bit            hole;
+  bit     [31:0] key;
+  longint        from;
+  longint        cleared = -1;
+  string         what;
+endclass
+
+class otoe_explainer;
+  otoe_explain_rec recs[$];
+  otoe_peer        peer;
+  otoe_channel     to_peer;
+  int              grace = 16;  // cycles an ACK needs to take effect
+
+  function new(otoe_peer peer, otoe_channel to_peer);
+    this.peer    = peer;
+    this.to_peer = to_peer;
+  endfunction
+
+  function void add(int s, bit hole, bit [31:0] key, longint from, string what);
+    otoe_explain_rec r = new();
+    r.session = s;
+    r.hole    = hole;
+    r.key     = key;
+    r.from    = from;
+    r.what    = what;
+    recs.push_back(r);
+  endfunction
+
+  // A frame the channel dropped, duplicated, held back or reordered
+  function void noted(otoe_chan_item it, bit towards_peer);
+    otoe_seg       g = new();
+    otoe_peer_sess ps;
+    if (!g.parse(it.bytes)) return;
+    if (towards_peer) begin
+      ps = peer.find(g.dst_ip, g.dst_port, g.src_port);
+      if (ps == null || g.payload.size() == 0) return;
+      if (it.kind == "dup") add(ps.index, 1, ps.rcv_nxt, it.due, "duplicated segment");
+      else add(ps.index, 1, g.seq, it.due, {it.kind, " segment"});
+    end else begin
+      ps = peer.find(g.src_ip, g.src_port, g.dst_port);
+      if (ps == null || !(g.flags & TCP_ACK)) return;
+      if (it.kind == "dup") add(ps.index, 1, g.ack, it.due, "duplicated ACK");
+      else add(ps.index, 0, g.ack, it.due, {it.kind, " ACK"});
+    end
+  endfunction
+
+  // A peer frame whose last beat reached the engine
+  function void engine_ack(int s, bit [31:0] ack, longint cycle);
+    foreach (recs[i])
+    if (recs[i].session == s && recs[i].cleared < 0 &&
+        (recs[i].hole ? seq_lt(recs[i].key, ack) : seq_le(recs[i].key, ack)))
+      recs[i].cleared = cycle;
+    // forget what has long been cleared
+    while (recs.size() != 0 && recs[0].cleared >= 0 && recs[0].cleared + 100000 < cycle)
+      void'(recs.pop_front());
+  endfunction
+
+  // The reason for a resend of [lo, hi) first presented in cycle at, or ""
+  function string why(int s, bit [31:0] lo, bit [31:0] hi, longint at);
+    foreach (recs[i]) begin
+      otoe_explain_rec r = recs[i];
+      if (r.session != s || r.from > at || (r.cleared >= 0 && at > r.cleared + grace)) continue;
+      if (r.hole ? seq_lt(r.key, hi) : seq_lt(lo, r.key)) return r.what;
+    end
+    // a segment still in the channel that a later one has overtaken
+    foreach (to_peer.items[i]) begin
+      otoe_seg       g = new();
+      otoe_peer_sess ps;
+      if (!to_peer.items[i].data || to_peer.items[i].order > to_peer.taken_max) continue;
+      if (!g.parse(to_peer.items[i].bytes)) continue;
+      ps = peer.find(g.dst_ip, g.dst_port, g.src_port);
+      if (ps != null && ps.index == s && seq_lt(g.seq, hi)) return "overtaken segment";
+    end
+    return "";
   endfunction
 endclass

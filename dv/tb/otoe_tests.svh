@@ -843,12 +843,21 @@ task automatic t_regs_rw();
 endtask
 
 `include "otoe_tests_rtx.svh"
+`include "otoe_tests_loss.svh"
 
 task automatic run_test(string name);
   case (name)
     "rtx_latency": t_rtx_latency();
     "rtx_hold": t_rtx_hold();
     "rtx_stale": t_rtx_stale();
+    "dr15_sack": t_dr15_sack();
+    "dr20_top": t_dr20_top();
+    "sack_rtx_race": t_sack_rtx_race();
+    "newreno_two": t_newreno_two();
+    "rto_backoff": t_rto_backoff();
+    "wrap_ws14": t_wrap_ws14();
+    "dr14_persist": t_dr14_persist();
+    "loss_1pct": t_loss_1pct();
     "selftest_pcap": t_selftest_pcap();
     "dupack_data": t_dupack_data();
     "e2e_basic": t_e2e_basic();
