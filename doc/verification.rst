@@ -398,6 +398,12 @@ is not listed in ``dv/tests/known_issues.txt``. A single test runs as
        delay in both directions. Every session's stream at the peer must
        equal what it committed, every resend must be explained, and the
        budget is measured at every recovery entry and partial ACK
+   * - ``newreno_stream``
+     - eight sessions without SACK, each losing segment 2 of 10 while it
+       still sends its own new data, so that the third duplicate ACK arrives
+       between data frames. The message length is stepped by 40 bytes from
+       session to session to move the ACK against the frame boundaries.
+       Exactly segment 2 must be resent, within the budget
 
 Cover points
 ------------
@@ -442,6 +448,31 @@ tests fail on today's design and are on it:
   a newest row that the walker has not yet freed, so the row boundaries
   differ. Which of the two the specification wants is not settled. Which seed
   fails depends on the timing of the lookup hints.
+
+The loss recovery tests below fail on today's design because SACK recovery
+and the limit of consecutive RTOs are not built. They are written to the
+specification and are on the list until the recovery is in:
+
+* ``dr15_sack``: the stretch ACK with SACK 22 to 24 brings no resend of
+  segment 21, and segment 25 waits for a NewReno partial ACK.
+* ``sack_rtx_race`` and ``wrap_ws14``: loss is found only at the third
+  duplicate ACK, not from the SACK blocks of the first (34 and 36 cycles
+  from the first).
+* ``rto_backoff``: the RTO doubles as specified (41, 81, 161, then 321
+  ticks with RTO_MIN 40 and RTO_MAX 320), but no RST follows.
+
+``loss_1pct`` fails for another reason. At seed 1 session 4 resends a
+segment with TSval 107 right after a fast-path frame with TSval 109, so the
+peer's TSval order check fails. Seeds 2 and 3 show the same by one and two
+ticks. Every other check of the test passes at seed 1 (605 host messages,
+628 triggers, 14 resends, all explained).
+
+``newreno_stream`` fails on the budget. In all eight sessions a new data
+frame of the session starts 1 cycle after the last beat of the third
+duplicate ACK, and the resend follows it 156 to 191 cycles after the ACK.
+Under the reading of open question 10 that frame was not on the wire when
+the ACK ended. ``loss_1pct`` at seed 2 shows the same once, with a frame 7
+cycles after the ACK.
 
 Two checks depend on the seed, and CI runs seed 1, where both pass:
 

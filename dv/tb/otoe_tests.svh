@@ -858,6 +858,7 @@ task automatic run_test(string name);
     "wrap_ws14": t_wrap_ws14();
     "dr14_persist": t_dr14_persist();
     "loss_1pct": t_loss_1pct();
+    "newreno_stream": t_newreno_stream();
     "selftest_pcap": t_selftest_pcap();
     "dupack_data": t_dupack_data();
     "e2e_basic": t_e2e_basic();

@@ -799,6 +799,16 @@ task automatic t_dr14_persist();
   final_checks();
 endtask
 
+// Late fields and the commit of an accepted trigger. A refused trigger's tag
+// names nothing of its own and may name another frame, so it gets none.
+function automatic void place_actions(otoe_rng rng, otoe_trig t);
+  otoe_tpl p = env.trig.tpls[t.tpl];
+  if (!t.accepted) return;
+  for (int i = 0; i < 4; i++)
+  if (p.late_en[i]) env.trig.late(t, env.cycle + 2 + i, i, {rng.next32(), rng.next32()}, -1, 1);
+  env.trig.decide(t, env.cycle + 6, 1, -1, 1);
+endfunction
+
 // 1% random loss both ways with duplication, reordering and delay, host
 // messages and fast-path orders on 8 sessions
 task automatic t_loss_1pct();
@@ -808,6 +818,7 @@ task automatic t_loss_1pct();
   longint  stop;
   int      sent = 0;
   int      fired = 0;
+  otoe_trig waiting[$];
   loss_up(sessions);
   for (int i = 0; i < 4; i++) load_template(make_template(rng, i, lens[i], 1 + i % 3));
   env.to_peer.drop_pct    = 1;
@@ -825,10 +836,12 @@ task automatic t_loss_1pct();
       host_send(rng.range(0, sessions - 1), random_bytes(rng, rng.chance(50) ? SEG : 40 + rng.range(0, 1400)));
       sent++;
     end
-    if (env.trig.slots_claimed() == 0 && rng.chance(1)) begin
-      void'(fire(rng, env.cycle + 2, rng.range(0, sessions - 1), rng.range(0, 3)));
+    if (env.trig.slots_claimed() == 0 && waiting.size() == 0 && rng.chance(1)) begin
+      waiting.push_back(env.trig.trigger(env.cycle + 2, rng.range(0, sessions - 1), rng.range(0, 3)));
       fired++;
     end
+    foreach (waiting[i]) if (waiting[i].sampled) place_actions(rng, waiting[i]);
+    while (waiting.size() != 0 && waiting[0].sampled) void'(waiting.pop_front());
   end
   env.to_peer.drop_pct   = 0;
   env.to_engine.drop_pct = 0;
@@ -846,3 +859,31 @@ function automatic int rto_total();
   foreach (env.rto_seen[s]) n += env.rto_seen[s];
   return n;
 endfunction
+
+// NewReno recovery while the session still streams its own new data, so
+// that the third duplicate ACK arrives between data frames. Eight sessions,
+// one loss each, with the message length stepped to move the ACK against the
+// frame boundaries. A data frame that starts after the ACK's last beat counts
+// against the budget, as everywhere in these tests.
+task automatic t_newreno_stream();
+  otoe_rng rng = new(64'(seed));
+  loss_up(8, 0);
+  for (int s = 0; s < 8; s++) warm_up(s, 16);
+  for (int s = 0; s < 8; s++) begin
+    int        len = SEG - 40 * s;
+    bit [31:0] base = env.trig.ms[s].wire_nxt;
+    string     got = "";
+    env.to_peer.drop_seq_port  = remote_port(s);
+    env.to_peer.drop_seq       = base + 32'(len);
+    env.to_peer.drop_seq_times = 1;
+    for (int k = 0; k < 10; k++) host_send(s, random_bytes(rng, len));
+    loss_quiet(60000);
+    foreach (env.resends[i])
+    if (env.resends[i].session == s) got = {got, $sformatf(" %0d", int'(env.resends[i].seq - base) / len + 1)};
+    if (got != " 2") fail_now($sformatf("session %0d: segments resent:%s, expected 2", s, got));
+  end
+  if (env.rto_seen.num() != 0) fail_now($sformatf("%0d RTO resends", rto_total()));
+  print_bound("newreno_stream");
+  if (lb_count != 8) fail_now($sformatf("%0d of 8 resends measured", lb_count));
+  final_checks();
+endtask
