@@ -463,16 +463,20 @@ specification and are on the list until the recovery is in:
 
 ``loss_1pct`` fails for another reason. At seed 1 session 4 resends a
 segment with TSval 107 right after a fast-path frame with TSval 109, so the
-peer's TSval order check fails. Seeds 2 and 3 show the same by one and two
-ticks. Every other check of the test passes at seed 1 (605 host messages,
-628 triggers, 14 resends, all explained).
+peer's TSval order check fails, and seed 3 shows the same by one tick.
+Every other check of the test passes at seed 1 (583 host messages, 652
+triggers, 15 resends, all explained by the channel and all flagged by
+tshark). At seeds 2 and 3 a resend at a recovery entry also misses the
+budget behind a host frame that started 17 and 9 cycles after the ACK. That
+ACK is where the testbench's sender first sees the loss, which with SACK can
+be before the engine's third duplicate ACK while SACK recovery is not
+built.
 
 ``newreno_stream`` fails on the budget. In all eight sessions a new data
 frame of the session starts 1 cycle after the last beat of the third
 duplicate ACK, and the resend follows it 156 to 191 cycles after the ACK.
 Under the reading of open question 10 that frame was not on the wire when
-the ACK ended. ``loss_1pct`` at seed 2 shows the same once, with a frame 7
-cycles after the ACK.
+the ACK ended.
 
 Two checks depend on the seed, and CI runs seed 1, where both pass:
 
@@ -546,7 +550,9 @@ Results
 -------
 
 The latest run of ``make test-top`` (seed 1 for every test, full size) passed
-all fourteen tests and every pcap check.
+the fourteen earlier tests and every pcap check. Of the nine loss recovery
+tests, ``dr20_top``, ``newreno_two`` and ``dr14_persist`` pass, and the
+others fail as listed under known issues.
 
 .. list-table::
    :header-rows: 1
@@ -568,6 +574,25 @@ all fourteen tests and every pcap check.
        resent at all. In the ABORT case the completion was seen 147 cycles
        after ``D`` and the RST 119 cycles after that, with no other frame of
        the session
+   * - ``newreno_two``
+     - segments 2 and 5 resent, once each, 14 cycles after the third
+       duplicate ACK and after the partial ACK. This is the largest
+       figure of the budget among the loss recovery tests that pass
+   * - ``dr20_top``
+     - in all six covering-ACK cases the held resend was never sent, and
+       after the peer's RST the session sent nothing and posted the reset
+       event
+   * - ``dr14_persist``
+     - the message behind the lost window update left after one probe,
+       2,948 cycles after the update. Zero-window probe intervals 80, 160,
+       320 and 640 ticks, keepalive intervals 100, 100 and 101 ticks
+   * - ``rto_backoff``
+     - RTO intervals 41, 81, 161 and then 321 ticks, as specified. No RST
+       after 18 RTOs (the limit is not built)
+   * - ``loss_1pct``
+     - 583 host messages and 652 orders on eight sessions, 15 resends, all
+       explained by the channel and all flagged by tshark, budget largest
+       156 cycles over 8 recovery entries. It fails on the TSval order
 
 Not built yet
 -------------
