@@ -112,9 +112,10 @@ First review
        starts within 3 cycles of its last beat, after queued fast-path frames.
      - top-level test ``rtx_latency`` (latency of every fast retransmission
        asserted, idle port, behind host frames and behind fast-path frames).
-       The loss recovery tests ``dr15_sack``, ``newreno_two``, ``wrap_ws14``,
-       ``sack_rtx_race`` and ``loss_1pct`` assert the same budget for SACK
-       retransmissions and NewReno partial ACKs
+       The loss recovery tests ``dr15_sack``, ``newreno_two``,
+       ``newreno_stream``, ``wrap_ws14``, ``sack_rtx_race`` and ``loss_1pct``
+       assert the same budget for SACK retransmissions and NewReno partial
+       ACKs
      - passes (53 resends within the rule)
 
 Second review
