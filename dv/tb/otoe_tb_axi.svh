@@ -34,6 +34,9 @@ class otoe_axi_mem;
   int                       read_bursts                                               = 0;
   int                       write_bursts                                              = 0;
   int                       error_responses                                           = 0;
+  bit                [63:0] watch_lo                                                  = 0;
+  bit                [63:0] watch_hi                                                  = 0;
+  longint                   watch_b               [$];  // write responses into the watched range
 
   function new(virtual otoe_tb_if vif, longint unsigned seed);
     this.vif = vif;
@@ -164,6 +167,7 @@ class otoe_axi_mem;
 
     // write responses
     if (bcur != null && vif.m_axi_bvalid && vif.m_axi_bready) begin
+      if (bcur.addr >= watch_lo && bcur.addr < watch_hi) watch_b.push_back(cycle);
       void'(wresp.pop_front());
       bcur = null;
     end
@@ -238,8 +242,10 @@ class otoe_axil;
   endfunction
 
   function void step(longint cycle);
+    // Queues are cleared in every reset cycle, not only the first, so that a
+    // poll the host model queued during reset cannot overtake a test's access.
     if (vif.rst) begin
-      if (!in_reset) reset();
+      reset();
       in_reset = 1;
       vif.s_axil_awvalid <= 1'b0;
       vif.s_axil_wvalid  <= 1'b0;

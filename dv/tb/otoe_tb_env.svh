@@ -41,6 +41,16 @@ class otoe_env;
   otoe_rx_item rx_log[$];  // recent peer frames handed to the receive MAC
   bit aborted[int];  // sessions whose connection the host aborted
 
+  // per-session segment counts for the status read
+  int sess_tx[int];  // new data segments with a good FCS
+  int sess_rtx[int];  // data segments below the next new byte
+  int sess_rx[int];  // peer frames that pass the receive checks and match the session
+  bit drops_known = 1;  // cleared by a test that sends segments the session may drop
+  bit edge_mode = 0;  // malformed and overlapping peer frames confuse tshark's analysis of our ACKs
+  bit [31:0] reuse_hi[int];  // end of the highest frame marked as reusing aborted sequence space
+  longint data_first[int];  // first beat of a session's first and last new data segment
+  longint data_last[int];
+
   function new(virtual otoe_tb_if vif, longint unsigned seed);
     this.vif    = vif;
     pcap        = new();
@@ -93,6 +103,8 @@ class otoe_env;
       rec.seq     = g.seq;
       rec.len     = g.payload.size();
       rec.flags   = g.flags;
+      if (!sess_tx.exists(ps.index)) sess_tx[ps.index] = 0;
+      if (edge_mode && g.payload.size() == 0) kind = "edgeack";
       if (!trig.ms.exists(ps.index)) trig.ms[ps.index] = new();
       m = trig.ms[ps.index];
       if (g.payload.size() == 0 && !(g.flags & (TCP_SYN | TCP_FIN | TCP_RST))) begin
@@ -111,8 +123,13 @@ class otoe_env;
         if (!m.wire_init)
           otoe_log::error($sformatf("tx: data before SYN on session %0d", ps.index));
         if (g.seq == m.wire_nxt) begin
+          sess_tx[ps.index]++;
+          if (!data_first.exists(ps.index)) data_first[ps.index] = f.present[0];
+          data_last[ps.index] = f.present[0];
           foreach (m.abort_lo[i])
           if (seq_lt(lo, m.abort_hi[i]) && seq_lt(m.abort_lo[i], hi)) kind = "reuse";
+          if (kind == "reuse" && (!reuse_hi.exists(ps.index) || seq_lt(reuse_hi[ps.index], hi)))
+            reuse_hi[ps.index] = hi;
           m.wire_nxt = hi;
         end else if (seq_lt(g.seq, m.wire_nxt)) begin
           if (!loss_mode)
@@ -122,6 +139,8 @@ class otoe_env;
                 ));
           kind = "retrans";
           rec.resend = 1;
+          if (!sess_rtx.exists(ps.index)) sess_rtx[ps.index] = 0;
+          sess_rtx[ps.index]++;
           resends.push_back(rec);
         end else
           otoe_log::error(
@@ -149,6 +168,7 @@ class otoe_env;
     host.pending = {};
     host.entries.delete();
     host.records = {};
+    host.send_bytes.delete();
     bad_frames = {};
     mac_rx.queue = {};
     to_peer.items = {};
@@ -156,23 +176,48 @@ class otoe_env;
     rx_framing.delete();
     rx_msg_sess = {};
     rx_msg_len = {};
+    sess_tx.delete();
+    sess_rtx.delete();
+    sess_rx.delete();
+    reuse_hi.delete();
+    mac_rx.finished = {};
     peer.port_mac = mac;
     peer.port_ip = ip;
   endfunction
 
   // An ACK from the peer for bytes that an aborted frame once carried confuses
   // the sequence analysis of tshark, which also reads the aborted frame.
+  // A frame that reused the space may be longer than the aborted one, and the
+  // ACK of its end is marked too.
   function string peer_kind(bytes_t f, string kind);
     otoe_seg g = new();
     if (kind != "" || !g.parse(f)) return kind;
     foreach (trig.ms[s]) begin
       otoe_peer_sess ps = peer.by_index(s);
       if (ps == null || ps.port != g.src_port) continue;
-      foreach (trig.ms[s].abort_lo[i])
-      if (seq_lt(trig.ms[s].abort_lo[i], g.ack) && seq_le(g.ack, trig.ms[s].abort_hi[i]))
-        return "reuse";
+      foreach (trig.ms[s].abort_lo[i]) begin
+        bit [31:0] hi = trig.ms[s].abort_hi[i];
+        if (reuse_hi.exists(s) && seq_lt(hi, reuse_hi[s])) hi = reuse_hi[s];
+        if (seq_lt(trig.ms[s].abort_lo[i], g.ack) && seq_le(g.ack, hi)) return "reuse";
+      end
     end
     return kind;
+  endfunction
+
+  // A received frame counts for its session when it passes every check of
+  // the receive port: good FCS, no VLAN tag (VLAN is off in these tests),
+  // not a fragment, both checksums, well-formed options, our MAC and IP.
+  function void count_rx(otoe_rx_item it);
+    otoe_seg       g = new();
+    otoe_peer_sess ps;
+    if (it.bad || !g.parse(it.bytes)) return;
+    if (g.has_vlan || !g.ip_csum_ok || !g.tcp_csum_ok || !g.opt_ok) return;
+    if ((g.ip_frag & 16'h3FFF) != 0) return;
+    if (g.dst_mac != peer.port_mac || g.dst_ip != peer.port_ip) return;
+    ps = peer.find(g.src_ip, g.src_port, g.dst_port);
+    if (ps == null) return;
+    if (!sess_rx.exists(ps.index)) sess_rx[ps.index] = 0;
+    sess_rx[ps.index]++;
   endfunction
 
   // Checks on ports that must stay quiet until the init sequence ends.
@@ -229,6 +274,7 @@ class otoe_env;
     end
 
     mac_rx.step(cycle);
+    while (mac_rx.finished.size() != 0) count_rx(mac_rx.finished.pop_front());
     mem.step(cycle);
     axil.step(cycle);
     host.step(cycle);

@@ -17,6 +17,8 @@ localparam bit [15:0] R_RTO_INIT = 16'h0038;
 localparam bit [15:0] R_DACK_TICKS = 16'h003C;
 localparam bit [15:0] R_IRQ_CAUSE = 16'h0050;
 localparam bit [15:0] R_IRQ_MASK = 16'h0054;
+localparam bit [15:0] R_IRQ_MOD_COUNT = 16'h0058;
+localparam bit [15:0] R_IRQ_MOD_TIME = 16'h005C;
 localparam bit [15:0] R_SQ_BASE_LO = 16'h0060;
 localparam bit [15:0] R_SQ_BASE_HI = 16'h0064;
 localparam bit [15:0] R_SQ_SIZE = 16'h0068;
@@ -42,7 +44,13 @@ localparam bit [15:0] R_SESS_FRAMING = 16'h0124;
 localparam bit [15:0] R_SESS_TBUCKET = 16'h0128;
 localparam bit [15:0] R_SESS_QUOTA = 16'h012C;
 localparam bit [15:0] R_SESS_ST_STATE = 16'h0140;
+localparam bit [15:0] R_SESS_ST_SND_UNA = 16'h0144;
 localparam bit [15:0] R_SESS_ST_SND_NXT = 16'h0148;
+localparam bit [15:0] R_SESS_ST_RCV_NXT = 16'h014C;
+localparam bit [15:0] R_SESS_ST_TX_SEGMENTS = 16'h0158;
+localparam bit [15:0] R_SESS_ST_RX_SEGMENTS = 16'h015C;
+localparam bit [15:0] R_SESS_ST_RETRANSMITS = 16'h0160;
+localparam bit [15:0] R_SESS_ST_DROPS = 16'h0164;
 localparam bit [15:0] R_TPL_SEL = 16'h0200;
 localparam bit [15:0] R_TPL_CMD = 16'h0204;
 localparam bit [15:0] R_TPL_WORD = 16'h0208;
@@ -56,6 +64,13 @@ localparam bit [15:0] R_CNT_BASE = 16'h0300;
 // counter offsets from R_CNT_BASE
 localparam int C_RX_FRAMES = 'h00;
 localparam int C_RX_BAD_FCS = 'h04;
+localparam int C_RX_BAD_IP_CSUM = 'h08;
+localparam int C_RX_BAD_TCP_CSUM = 'h0C;
+localparam int C_RX_MALFORMED = 'h10;
+localparam int C_RX_TO_HOST = 'h14;
+localparam int C_RX_PAYLOAD_FULL = 'h18;
+localparam int C_RX_SEGMENTS = 'h1C;
+localparam int C_RX_RING_DROP = 'h20;
 localparam int C_RX_MESSAGES = 'h24;
 localparam int C_TRIG_ACCEPT = 'h28;
 localparam int C_TRIG_REFUSE = 'h2C;
@@ -65,7 +80,10 @@ localparam int C_LATE_MISS = 'h38;
 localparam int C_NO_DECISION = 'h3C;
 localparam int C_STALE_TAG = 'h40;
 localparam int C_SQ_ENTRIES = 'h48;
+localparam int C_TX_FRAMES = 'h44;
+localparam int C_RQ_RECORDS = 'h4C;
 localparam int C_AXI_ERRORS = 'h50;
+localparam int C_RQ_DROP = 'h54;
 
 // submission opcodes
 localparam int OP_NOP = 0;
@@ -121,6 +139,7 @@ class otoe_host;
   otoe_sq_entry pending[$];  // waiting for ring space
   otoe_sq_entry entries[int];  // by tag
   otoe_rq_record records[$];
+  int send_bytes[int];  // payload bytes of SENDs completed with status 0, by session
   int next_tag = 1;
   int poll_interval = 64;
   longint next_poll = 0;
@@ -130,10 +149,86 @@ class otoe_host;
   int op_kind;
   bit poll_sq = 0;
 
+  // Interrupt mode: no polling, the host waits for irq, reads and clears
+  // IRQ_CAUSE, then reads both ring indices.
+  bit irq_mode = 0;
+  bit [31:0] irq_mask = 0;
+  int irq_taken = 0;
+  int irq_spurious = 0;  // irq seen with no masked cause set
+  longint irq_rise = -1;
+  bit irq_last = 0;
+  int irq_state = 0;
+  longint irq_rises[$];
+
   function new(otoe_axil axil, otoe_axi_mem mem);
     this.axil = axil;
     this.mem  = mem;
     pay_next  = pay_base;
+  endfunction
+
+  // One step of the interrupt handler. The submission ring is still filled at
+  // once, and SQ_CI is read with every interrupt and whenever entries wait.
+  function void irq_step(longint cycle);
+    bit line = axil.vif.irq;
+    if (line && !irq_last) irq_rises.push_back(cycle);
+    irq_last = line;
+    if (op != null && !op.done) return;
+    case (irq_state)
+      1: begin
+        // IRQ_CAUSE read: a masked cause must be set while irq is high
+        if ((op.data & irq_mask) == 0) irq_spurious++;
+        op        = axil.write(R_IRQ_CAUSE, op.data & irq_mask);
+        irq_state = 2;
+        return;
+      end
+      2: begin
+        op        = axil.read(R_RQ_PI);
+        irq_state = 3;
+        return;
+      end
+      3: begin
+        if (seq_lt(rq_ci, op.data) || op.data == rq_ci) rq_pi = op.data;
+        else otoe_log::error($sformatf("host: RQ_PI %0d behind RQ_CI %0d", op.data, rq_ci));
+        parse_records(cycle);
+        op        = axil.write(R_RQ_CI, rq_ci);
+        irq_state = 4;
+        return;
+      end
+      4: begin
+        op        = axil.read(R_SQ_CI);
+        irq_state = 5;
+        return;
+      end
+      5: begin
+        sq_ci     = op.data[15:0];
+        irq_state = 0;
+      end
+      default: ;
+    endcase
+    op = null;
+    while (pending.size() != 0 && 16'(sq_pi - sq_ci) < 16'(1 << sq_log)) begin
+      otoe_sq_entry e = pending.pop_front();
+      e.submit_cycle = cycle;
+      write_entry(e);
+      doorbell = 1;
+    end
+    if (doorbell) begin
+      doorbell  = 0;
+      op        = axil.write(R_SQ_PI, {16'h0, sq_pi});
+      irq_state = 0;
+      return;
+    end
+    if (line) begin
+      irq_taken++;
+      op        = axil.read(R_IRQ_CAUSE);
+      irq_state = 1;
+      return;
+    end
+    if (pending.size() != 0 && cycle >= next_poll) begin
+      next_poll = cycle + poll_interval;
+      op        = axil.read(R_SQ_CI);
+      irq_state = 5;
+    end
   endfunction
 
   function void reset_state();
@@ -144,6 +239,7 @@ class otoe_host;
     op       = null;
     running  = 0;
     doorbell = 0;
+    irq_state = 0;
   endfunction
 
   function otoe_sq_entry submit(int opcode, int session, bytes_t payload, bit [31:0] iss = 0);
@@ -205,6 +301,10 @@ class otoe_host;
           otoe_sq_entry e = entries[r.tag];
           e.completions++;
           e.status = r.code;
+          if (e.opcode == OP_SEND && r.code == 0 && e.completions == 1) begin
+            if (!send_bytes.exists(e.session)) send_bytes[e.session] = 0;
+            send_bytes[e.session] += e.payload.size();
+          end
           if (e.completions > 1) otoe_log::error($sformatf("host: tag %0d completed twice", r.tag));
           if (e.exp_status >= 0 && e.exp_status != r.code)
             otoe_log::error($sformatf(
@@ -221,7 +321,13 @@ class otoe_host;
   endfunction
 
   function void step(longint cycle);
+    // An access cut off by reset is dropped with its answer unread.
+    if (axil.vif.rst) return;
     if (!running) return;
+    if (irq_mode) begin
+      irq_step(cycle);
+      return;
+    end
     if (op != null && !op.done) return;
     if (op != null) begin
       case (op_kind)

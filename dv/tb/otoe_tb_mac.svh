@@ -71,12 +71,26 @@ endclass
 class otoe_mac_tx;
   virtual otoe_tb_if vif;
   otoe_rng rng;
-  int ready_pct = 100;
+  // Backpressure is on by default: tready is low in about one cycle of ten,
+  // and now and then for a run of up to 12 cycles.
+  int ready_pct = 90;
+  int stall_pct = 1;
+  int stall_max = 12;
+  int stall_left = 0;
   otoe_tx_frame done[$];  // completed frames, taken by the environment
   otoe_tx_frame cur;
   int frame_count = 0;
   longint last_end = -1;  // cycle of the last beat transfer
   bit in_frame = 0;
+
+  // fill measurement: per cycle, bit 0 is tready and bit 1 a transfer
+  bit tracing = 0;
+  longint trace_start = 0;
+  byte unsigned trace[$];
+  bit measuring = 0;
+  longint ready_slots = 0;
+  longint beat_slots = 0;
+  longint idle_in_frame = 0;
   bit hold = 0;  // previous cycle had tvalid && !tready
   bit [63:0] hold_data;
   bit [7:0] hold_keep;
@@ -96,6 +110,10 @@ class otoe_mac_tx;
     in_frame = 0;
     hold     = 0;
     cur      = null;
+  endfunction
+
+  function void default_ready();
+    ready_pct = 90;
   endfunction
 
   function void step(longint cycle);
@@ -118,7 +136,15 @@ class otoe_mac_tx;
       else if (data !== hold_data || keep !== hold_keep || last !== hold_last || user !== hold_user)
         otoe_log::error("mac tx: beat changed while waiting for tready");
     end
-    if (in_frame && !valid) otoe_log::error("mac tx: idle cycle inside a frame (underrun)");
+    if (in_frame && !valid) begin
+      otoe_log::error("mac tx: idle cycle inside a frame (underrun)");
+      idle_in_frame++;
+    end
+    if (tracing) trace.push_back({6'h0, valid && ready, ready});
+    if (measuring && ready) begin
+      ready_slots++;
+      if (valid) beat_slots++;
+    end
     if (valid) begin
       if ($isunknown({data, keep, last, user})) otoe_log::error("mac tx: X on a valid beat");
       if (!last && keep != 8'hFF) otoe_log::error($sformatf("mac tx: keep %02x before last", keep));
@@ -151,7 +177,20 @@ class otoe_mac_tx;
     hold_last = last;
     hold_user = user;
 
-    vif.m_axis_tx_tready <= (ready_pct >= 100) ? 1'b1 : rng.chance(ready_pct);
+    vif.m_axis_tx_tready <= next_ready();
+  endfunction
+
+  function bit next_ready();
+    if (ready_pct >= 100) return 1'b1;
+    if (stall_left > 0) begin
+      stall_left--;
+      return 1'b0;
+    end
+    if (rng.chance(stall_pct)) begin
+      stall_left = rng.range(0, stall_max - 1);
+      return 1'b0;
+    end
+    return rng.chance(ready_pct);
   endfunction
 endclass
 
@@ -171,6 +210,11 @@ class otoe_mac_rx;
   int                pos         = 0;
   int                gap_max     = 0;  // idle cycles between frames, 0 = back to back
   int                gap         = 0;
+  // With line_rate set, frames are spaced as on a 25GbE wire: FCS, preamble and
+  // inter-frame gap add 24 byte times to every frame, and fractions carry over.
+  bit                line_rate   = 0;
+  int                wire_bytes  = 0;
+  otoe_rx_item       finished[$];  // frames fully transferred, taken by the environment
   bit                driving     = 0;
   int                sent        = 0;
 
@@ -216,9 +260,16 @@ class otoe_mac_rx;
         cur.end_cycle = cycle;
         if (pcap != null) pcap.write(cur.bytes, cur.bad, cycle, cur.kind);
         sent++;
-        cur     = null;
+        finished.push_back(cur);
         driving = 0;
         gap     = rng.range(0, gap_max);
+        if (line_rate) begin
+          int n = ((cur.bytes.size() + 7) / 8) * 8;
+          wire_bytes += cur.bytes.size() + 24 - n;
+          gap = wire_bytes / 8;
+          wire_bytes -= 8 * gap;
+        end
+        cur = null;
       end
     end
     if (cur == null && gap > 0) begin

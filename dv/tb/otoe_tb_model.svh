@@ -31,6 +31,7 @@ class otoe_tpl;
   function bit desc_ok();
     int offsets[2] = '{54, 66};
     if (len < 1 || len > 128) return 0;
+    for (int i = 0; i < 4; i++) if (late_en[i] && !comp_en) return 0;
     for (int i = 0; i < 4; i++)
     if (late_en[i] && (late_w[i] < 1 || late_w[i] > 8 || late_off[i] + late_w[i] > len)) return 0;
     if (comp_en && comp_off + 2 > len) return 0;
@@ -97,6 +98,7 @@ class otoe_model_sess;
   int              tb_burst                                                         = 0;
   bytes_t          host_msgs   [$];  // committed host SEND payloads in ring order
   otoe_trig        commits     [$];  // committed triggers
+  int              commit_bytes                                                     = 0;
   bit       [31:0] wire_nxt;
   bit              wire_init                                                        = 0;
   bit       [31:0] abort_lo    [$];  // sequence ranges last seen in aborted frames
@@ -313,6 +315,9 @@ class otoe_trig_drv;
         otoe_log::info($sformatf("explicit tag %0d is live again, not sent", a.tag));
         continue;
       end
+      // A refused trigger has no tag, and the tag port may name a live frame.
+      if (a.kind != ACT_TRIG && a.tag < 0 && a.trig != null && a.trig.sampled && !a.trig.accepted)
+        continue;
       case (a.kind)
         ACT_TRIG: begin
           trig_v   = 1;
@@ -539,6 +544,7 @@ class otoe_trig_drv;
       if (g.payload_offset != payload_offset)
         otoe_log::error($sformatf("trig %0d: payload at byte %0d", t.id, g.payload_offset));
       ms[t.session].commits.push_back(t);
+      ms[t.session].commit_bytes += p.len;
     end
   endfunction
 

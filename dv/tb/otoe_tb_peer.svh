@@ -66,6 +66,7 @@ class otoe_peer_sess;
   bytes_t out;  // peer data, offset 0 is iss + 1
   longint progress_cycle;
   bit [31:0] ts_sent[$];
+  int go_backs = 0;  // times the peer went back to snd_una
 endclass
 
 // Drop, duplicate and delay (which reorders) frames in one direction.
@@ -514,6 +515,7 @@ class otoe_peer;
       if (s.snd_una != s.snd_nxt && cycle - s.progress_cycle > rto_cycles) begin
         s.snd_nxt        = s.snd_una;
         s.progress_cycle = cycle;
+        s.go_backs++;
       end
 
       // new data within the engine's window, built when the MAC is nearly free

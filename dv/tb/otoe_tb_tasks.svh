@@ -135,7 +135,7 @@ endtask
 
 task automatic config_session(int s, int mss = 1460, bit framing = 0, int framing_tpl = 0,
                               int tb_period = 0, int tb_burst = 0, int quota = 2048,
-                              int wscale = 7);
+                              int wscale = 7, int options = 'h70);
   bit            [31:0] v;
   otoe_peer_sess        ps;
   reg_wr(R_SESS_SEL, s);
@@ -145,7 +145,7 @@ task automatic config_session(int s, int mss = 1460, bit framing = 0, int framin
   reg_wr(R_SESS_NH_MAC_LO, peer_mac(s) & 48'hFFFF_FFFF);
   reg_wr(R_SESS_NH_MAC_HI, {16'h0, peer_mac(s) >> 32});
   reg_wr(R_SESS_MSS, mss);
-  reg_wr(R_SESS_OPT, 32'h70 | 32'(wscale));
+  reg_wr(R_SESS_OPT, 32'(options) | 32'(wscale));
   reg_wr(R_SESS_FRAMING, {23'h0, framing, 8'(framing_tpl)});
   reg_wr(R_SESS_TBUCKET, {8'h0, 8'(tb_burst), 16'(tb_period)});
   reg_wr(R_SESS_QUOTA, quota);
@@ -181,7 +181,10 @@ task automatic open_session(int s, bit [31:0] iss);
   otoe_sq_entry  e = env.host.submit(OP_OPEN, s, no_bytes, iss);
   otoe_peer_sess ps = env.peer.by_index(s);
   e.exp_status = 0;
-  `OTOE_WAIT(has_event(s, 1), 20000, $sformatf("ESTABLISHED event of session %0d", s))
+  // The ESTABLISHED record can reach the host before the handshake's last ACK
+  // reaches the peer, when tready holds that ACK back.
+  `OTOE_WAIT(has_event(s, 1) && ps.state == PEER_ESTABLISHED, 20000, $sformatf(
+             "ESTABLISHED event of session %0d", s))
   if (ps.state != PEER_ESTABLISHED) fail_now($sformatf("peer %0d not established", s));
   if (ps.irs != iss) fail_now($sformatf("session %0d SYN seq %0d, ISS %0d", s, ps.irs, iss));
   if (ps.engine_mss != 1460 || !ps.ws_on || ps.engine_ws != 7 || !ps.ts_on || !ps.sack_on)
@@ -202,7 +205,7 @@ task automatic load_template(otoe_tpl p);
   bit [31:0] v;
   bit        refused;
   reg_wr(R_TPL_SEL, p.id);
-  for (int w = 0; w < 4; w++) begin
+  for (int w = 0; w < (p.len + 31) / 32; w++) begin
     reg_wr(R_TPL_WORD, w);
     for (int i = 0; i < 8; i++)
     reg_wr(R_TPL_DATA0 + 16'(4 * i), {
@@ -244,7 +247,7 @@ function automatic otoe_tpl make_template(otoe_rng rng, int id, int len, int lat
     p.late_w[i]   = 1 + rng.range(0, 7);
     if (p.late_off[i] + p.late_w[i] > len - 20) p.late_en[i] = 0;
   end
-  if (len >= 64) begin
+  if (len >= 64 || p.late_en[0]) begin
     p.comp_en  = 1;
     p.comp_off = len - 2;
   end
@@ -296,11 +299,16 @@ function automatic bit peers_settled();
     otoe_peer_sess  ps = env.peer.sess[i];
     otoe_model_sess m;
     if (ps.state != PEER_ESTABLISHED) continue;
-    if (!env.trig.ms.exists(ps.index)) continue;
+    if (!env.trig.ms.exists(ps.index) || env.aborted.exists(ps.index)) continue;
     m = env.trig.ms[ps.index];
     if (m.wire_init && ps.rcv_nxt != m.wire_nxt) return 0;
     if (ps.snd_una != ps.iss + 1 + 32'(ps.out.size())) return 0;
     if (ps.ack_pending) return 0;
+    // A SEND completes when its payload is fetched, so a completed message may
+    // still be on its way to the peer.
+    if (ps.stream.size() < m.commit_bytes + (env.host.send_bytes.exists(ps.index) ?
+                                               env.host.send_bytes[ps.index] : 0))
+      return 0;
   end
   return env.to_peer.items.size() == 0 && env.to_engine.items.size() == 0 && env.mac_rx.idle();
 endfunction
@@ -361,6 +369,69 @@ task automatic check_counter(int offset, int expected, string name);
   if (v != 32'(expected)) fail_now($sformatf("counter %s is %0d, model %0d", name, v, expected));
 endtask
 
+// Per-session status read compared with the model. Its result goes on its own
+// line (sesscnt_<test>) rather than into the test's error count.
+string sess_cnt_result = "";
+int    sess_cnt_errors = 0;
+string sess_cnt_first = "";
+
+function automatic void sess_cnt_error(string msg);
+  if (sess_cnt_errors == 0) sess_cnt_first = $sformatf("cycle %0d: %s", env.cycle, msg);
+  sess_cnt_errors++;
+  if (sess_cnt_errors <= 10) $display("[%0d] SESSION COUNTER %s", env.cycle, msg);
+endfunction
+
+task automatic sess_cnt_compare(int s, bit [15:0] addr, string name, bit [31:0] expected);
+  bit [31:0] v;
+  reg_rd(addr, v);
+  if (v != expected)
+    sess_cnt_error($sformatf("session %0d %s reads %0d, model %0d", s, name, v, expected));
+endtask
+
+function automatic int count_of(ref int counts[int], input int s);
+  return counts.exists(s) ? counts[s] : 0;
+endfunction
+
+// Reads every established session's status once traffic has drained. The
+// sequence fields must match the wire and the peer, the segment counts the
+// frames the models saw on the two MAC ports.
+task automatic check_sess_counters();
+  int checked = 0;
+  foreach (env.peer.sess[i]) begin
+    otoe_peer_sess ps = env.peer.sess[i];
+    int            s = ps.index;
+    bit     [31:0] v;
+    int            tries = 0;
+    if (ps.state != PEER_ESTABLISHED || env.aborted.exists(s) || !env.trig.ms.exists(s)) continue;
+    if (!env.trig.ms[s].established) continue;
+    reg_wr(R_SESS_SEL, s);
+    reg_wr(R_SESS_CMD, 2);
+    do begin
+      reg_rd(R_SESS_CMD, v);
+      tries++;
+    end while (v[0] && tries < 100);
+    if (v[0]) begin
+      sess_cnt_error($sformatf("status read of session %0d stays busy", s));
+      continue;
+    end
+    if (env.trig.ms[s].wire_init) sess_cnt_compare(s, R_SESS_ST_SND_NXT, "SND_NXT", env.trig.ms[s].wire_nxt);
+    sess_cnt_compare(s, R_SESS_ST_SND_UNA, "SND_UNA", ps.rcv_nxt);
+    sess_cnt_compare(s, R_SESS_ST_RCV_NXT, "RCV_NXT", ps.snd_nxt);
+    sess_cnt_compare(s, R_SESS_ST_TX_SEGMENTS, "TX_SEGMENTS", count_of(env.sess_tx, s));
+    sess_cnt_compare(s, R_SESS_ST_RX_SEGMENTS, "RX_SEGMENTS", count_of(env.sess_rx, s));
+    sess_cnt_compare(s, R_SESS_ST_RETRANSMITS, "RETRANSMITS", count_of(env.sess_rtx, s));
+    if (env.drops_known && !env.loss_mode && !env.dupack_ok)
+      sess_cnt_compare(s, R_SESS_ST_DROPS, "DROPS", 0);
+    checked++;
+  end
+  if (sess_cnt_errors == 0)
+    sess_cnt_result = $sformatf("PASS sesscnt_%s", test_name);
+  else
+    sess_cnt_result = $sformatf("FAIL sesscnt_%s: %s (%0d mismatches)", test_name, sess_cnt_first,
+                                sess_cnt_errors);
+  $display("%s: %0d sessions read", test_name, checked);
+endtask
+
 // End-of-test checks against the reference model.
 task automatic final_checks(bit counters = 1);
   env.collect_host_msgs();
@@ -393,6 +464,7 @@ task automatic final_checks(bit counters = 1);
     check_counter(C_STALE_TAG, env.trig.stale, "STALE_TAG");
     check_counter(C_SQ_ENTRIES, env.host.entries.num(), "SQ_ENTRIES");
   end
+  check_sess_counters();
 endtask
 
 // Bring-up shared by most tests: port, rings and n established sessions.
@@ -409,6 +481,9 @@ task automatic finish_test();
   finished = 1;
   name = pcap_name;
   if (pcap_name != "") env.pcap.close({pcap_name, ".expect"});
+  if (sess_cnt_result == "")
+    sess_cnt_result = $sformatf("FAIL sesscnt_%s: the test ended before its final checks", test_name);
+  $display("%s", sess_cnt_result);
   if (otoe_log::errors == 0) begin
     $display("PASS %s", test_name);
     $finish;

@@ -93,6 +93,9 @@ task automatic t_trig_latency();
     void'(fire(rng, env.cycle + 2, rng.range(0, 3), rng.range(0, 3)));
   end
   `OTOE_WAIT(env.trig.pending() == 0, 5000, "backpressure phase")
+
+  // The sweeps place each trigger at an exact offset from a predicted last
+  // beat, so tready stays high from here on.
   env.mac_tx.ready_pct = 100;
 
   // around the end of host frames and of ACK frames
@@ -148,7 +151,7 @@ task automatic t_abort_spec();
     env.trig.decide(t, at + 3 + k, 0);
     `OTOE_WAIT(env.trig.pending() == 0, 5000, "held abort outcome")
   end
-  env.mac_tx.ready_pct = 100;
+  env.mac_tx.default_ready();
 
   // stale tags: the aborted frame's tag, then slot reuse over a full generation
   `OTOE_WAIT(env.trig.pending() == 0 && !env.mac_tx.busy(), 5000, "idle before stale tags")
@@ -343,8 +346,6 @@ task automatic t_rx_stream();
     bit            [31:0] acks                      [$];
     env.peer.ack_hold = 1;
     for (int m = 0; m < 16; m++) host_send(0, random_bytes(rng, 20 + rng.range(0, 40)));
-    `OTOE_WAIT(all_complete() && p0.rcv_nxt == env.trig.ms[0].wire_nxt, 50000, "host messages sent")
-    wait_cycles(50);
     acks = {};
     begin
       bit [31:0] a = env.trig.ms[0].iss + 1;
@@ -354,6 +355,10 @@ task automatic t_rx_stream();
         acks.push_back(a);
       end
     end
+    // A SEND completes when its payload is fetched, before its segment is
+    // sent, so the wait is for the last message's end at the peer.
+    `OTOE_WAIT(all_complete() && p0.rcv_nxt == acks[$], 50000, "host messages sent")
+    wait_cycles(50);
     env.mac_rx.gap_max = 0;
     foreach (acks[i]) begin
       otoe_seg g = env.peer.make(p0, TCP_ACK, env.cycle);
@@ -843,6 +848,7 @@ task automatic t_regs_rw();
 endtask
 
 `include "otoe_tests_rtx.svh"
+`include "otoe_tests_scale.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -861,6 +867,14 @@ task automatic run_test(string name);
     "host_many": t_host_many();
     "rto_basic": t_rto_basic();
     "regs_rw": t_regs_rw();
+    "trig_10k": t_trig_10k();
+    "abort_streams": t_abort_streams();
+    "fill_98": t_fill("fill_98", 64, 1448, 40, 1);
+    "fill_98_1460": t_fill("fill_98_1460", 1460, 1460, 24, 0);
+    "fill_98_64": t_fill("fill_98_64", 64, 64, 250, 1);
+    "rx_linerate": t_rx_linerate();
+    "irq_host": t_irq_host();
+    "rx_edge": t_rx_edge();
     default: fail_now($sformatf("unknown test %s", name));
   endcase
 endtask
