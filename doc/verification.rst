@@ -24,13 +24,18 @@ models at the falling edge.
    * - Model
      - Job
    * - MAC transmit (``otoe_mac_tx``)
-     - random ``tready`` (100% by default), AXI4-Stream rules (beat, ``tlast``
-       and ``tuser`` stable while waiting, no idle cycle inside a frame,
-       contiguous ``tkeep``, full beats before the last), the cycle each beat
-       is first presented and the cycle of the last transfer
+     - random ``tready`` from a seeded generator, on in every test: low in
+       about one cycle of ten and now and then for a run of up to 12 cycles.
+       AXI4-Stream rules (beat, ``tlast`` and ``tuser`` stable while waiting,
+       no idle cycle inside a frame, contiguous ``tkeep``, full beats before
+       the last), the cycle each beat is first presented and the cycle of the
+       last transfer. For the fill tests it also keeps a per-cycle trace of
+       ``tready`` and transfers
    * - MAC receive (``otoe_mac_rx``)
      - frames from the peer and directed frames, padded to 60 bytes, back to
-       back or with random gaps, ``tuser`` for an injected bad FCS
+       back, with random gaps or spaced as on a 25GbE wire (FCS, preamble and
+       inter-frame gap add 24 byte times to every frame, so a 64-byte frame
+       takes 10.5 cycles), ``tuser`` for an injected bad FCS
    * - Host memory (``otoe_axi_mem``)
      - sparse memory, random ready on every channel and random latency, eight
        bursts outstanding, SLVERR on chosen ranges. It checks ``awsize`` and
@@ -41,7 +46,10 @@ models at the falling edge.
    * - Host software (``otoe_host``)
      - writes submission entries and rings ``SQ_PI``, polls ``SQ_CI`` and
        ``RQ_PI``, parses receive records (PAD included) and returns space
-       through ``RQ_CI``. Every completion is matched to its entry by tag
+       through ``RQ_CI``. Every completion is matched to its entry by tag. In
+       interrupt mode it does not poll ``RQ_PI``: it waits for ``irq``, reads
+       and clears ``IRQ_CAUSE`` (a masked cause must be set), then reads
+       ``RQ_PI`` and ``SQ_CI``
    * - Peer (``otoe_peer``)
      - the exchange side of each session, written from RFC 9293, 7323 and 2018.
        It listens, answers the SYN with MSS, SACK-permitted, timestamps and
@@ -187,6 +195,41 @@ At the end of most tests the counters ``TRIG_ACCEPT``, ``TRIG_REFUSE``,
 ``FP_COMMIT``, ``LATE_MISS``, ``NO_DECISION``, ``STALE_TAG`` and ``SQ_ENTRIES``
 are read and compared with the model.
 
+At the end of every test each established session is also read through the
+status command (2 written to ``SESS_CMD``) and compared with the models. The
+result is printed on its own line, ``sesscnt_<test>``, so that it can be
+tracked apart from the test. The fields and the readings we take are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Expected
+   * - ``SND_NXT``
+     - the session's next new sequence number on the transmit port
+   * - ``SND_UNA``
+     - the peer's ``rcv_nxt`` (everything is acknowledged once traffic drains)
+   * - ``RCV_NXT``
+     - the peer's ``snd_nxt``
+   * - ``TX_SEGMENTS``
+     - data segments of the session that start at its next new byte and end
+       with a good FCS (host messages and committed fast-path frames). Pure
+       ACKs, SYN, RST, resends and aborted frames are not counted
+   * - ``RX_SEGMENTS``
+     - peer frames of the session that pass every check of the receive port
+       (FCS, no tag, not a fragment, checksums, options, the port's MAC and IP)
+   * - ``RETRANSMITS``
+     - data segments of the session that start below its next new byte
+   * - ``DROPS``
+     - zero, checked only in tests that send the session no segment it may
+       drop (no loss, no injected out-of-order data)
+
+The specification names these fields but does not define what the segment
+counts include. For ``TX_SEGMENTS`` we first counted every frame of the
+session, found that the design counts new data segments only, and took that
+reading. The others are ours and the design agreed with them where it was
+tested.
+
 The pcap check (``dv/scripts/check_pcap``) runs tshark with FCS, IPv4 and TCP
 checksum validation and TCP sequence analysis on. Every frame must have a
 valid FCS and valid checksums except the frames the testbench marked as
@@ -202,10 +245,14 @@ Tests
 -----
 
 ``make test-top`` builds the testbench into ``build/top/`` and runs the tests
-listed in ``dv/tests/top_tests.txt`` on fixed seeds. Each test prints one
-``PASS <test>`` or ``FAIL <test>: <reason>`` line, and the pcap check after it
-prints one line named ``pcap_<test>``. The target fails if a test fails that
-is not listed in ``dv/tests/known_issues.txt``. A single test runs as
+listed in ``dv/tests/top_tests.txt``, every test on at least two fixed seeds
+(a test is listed once per seed). Each run prints one ``PASS <test>_seed<N>``
+or ``FAIL <test>_seed<N>: <reason>`` line, then the pcap check's line
+``pcap_<test>_seed<N>`` and the session status line ``sesscnt_<test>_seed<N>``.
+The target fails if a line fails that is not listed in
+``dv/tests/known_issues.txt``, where an entry names either one seed
+(``<test>_seed<N>``) or every seed of the test (``<test>``). Logs and pcap
+files are named the same way in ``build/top/run/``. A single test runs as
 ``build/top/obj/otoe_tb +TEST=<test> +SEED=<n> +PCAP=<file>``, with
 ``+VERBOSE`` for more output and ``+MAXCYC=<n>`` for the cycle watchdog.
 
@@ -290,6 +337,67 @@ is not listed in ``dv/tests/known_issues.txt``. A single test runs as
        status read of the same session is written to ``SESS_CMD``. The
        latency rule must hold, the status read must complete, and the
        largest latency is printed
+   * - ``trig_10k``
+     - use case 1: all 64 sessions opened at once and all 256 templates
+       loaded with random lengths (1 to 128 bytes) and zero to four late
+       fields, then 10,000 triggers on random sessions and templates, a
+       quarter of them 1 to 6 cycles apart. Late fields are mostly on time,
+       else late or missing, and the decision is mostly an early commit, else
+       an abort at a random beat, a commit around the last beat, or none.
+       Host messages and peer data run around them, and ``tready`` drops to
+       60% for every other 500 triggers. The latency rule is checked for every
+       started frame and the largest latency is printed as ``trig_10k max
+       latency N cycles``
+   * - ``abort_streams``
+     - use case 2: 3,000 orders over all 64 sessions and eight templates,
+       half of them on an idle port: 45% aborted at a random cycle from two
+       before the first beat to the last beat, 35% committed, 10% committed
+       early with late field 0 around its deadline, and 10% with no decision
+       or one after the last beat, with host messages among them. Each
+       session's stream at the peer must equal its commits and messages in
+       commit order, and tshark must find exactly the aborted frames bad.
+       Every beat of a 128-byte frame must have ended an abort at least once
+   * - ``fill_98``, ``fill_98_1460``, ``fill_98_64``
+     - use case 3: sessions 0 to 15 get host messages queued up front (40 of
+       64 to 1,448 bytes each, 24 of 1,460 bytes with timestamps off, or 250 of
+       64 bytes), while fast-path orders of sessions 16 to 19 run every 150
+       to 400 cycles. ``tready`` stays high because the fill is a line-rate
+       figure. The fill is the share of cycles with ``tready`` high that carry
+       a beat, from the first cycle by which every session has started a data
+       segment to the first beat of the earliest session's last message, and
+       must be at least 98%. It is printed as ``<test> fill N %``. No started
+       frame may have an idle cycle
+   * - ``rx_linerate``
+     - 10,000 frames of 64 bytes (pure ACKs and 6-byte data segments, all 64
+       sessions opened without timestamps) spaced as on the wire at 10.5
+       cycles a frame, with runs of 8 to 32 ACKs on one session, data spread
+       over every session, host messages on sessions 48 to 63 and delayed
+       ACKs running. The achieved spacing is printed and must be line rate.
+       No frame may be dropped: ``RX_FRAMES`` must count every frame,
+       ``RX_PAYLOAD_FULL`` must stay zero, ``RX_SEGMENTS`` must match the
+       model, the peer must never resend, and every byte must reach the host
+   * - ``rx_edge``
+     - 17 frames built with scapy (``dv/tests/cases/top/gen_edge.py``) and
+       replayed into session 0 while it runs: bad IPv4 and TCP checksums,
+       wrong local and remote ports, an IPv4 fragment, odd options (unknown
+       kinds, SACK-permitted and window scale outside a SYN), option lengths
+       of zero and past the header, IPv4 options, data overlapping
+       ``rcv_nxt``, data wholly below it, out-of-order data and a VLAN tag
+       with VLAN off. The testbench places each frame at the peer's sequence
+       number and fixes its checksums before spoiling the named one. The
+       effect is checked per frame (delivered, dropped without an answer,
+       passed as a raw record, answered at once with a duplicate ACK), and the
+       bad-checksum, malformed and to-host counters must rise by the cases
+       that name them
+   * - ``irq_host``
+     - the host takes interrupts instead of polling ``RQ_PI``. With
+       ``IRQ_MOD_COUNT`` 3 and no timer, six NOP completions must reach the
+       host, two more must not raise ``irq`` for 3,000 cycles and the third
+       must. With the timer alone (400 cycles), ``irq`` must rise 399 to 416
+       cycles after the write response of a single record, three times. Then
+       host and peer messages on four sessions with both moderations on, every
+       interrupt finding a masked cause set, and records with the mask clear,
+       which must leave ``irq`` low and set ``IRQ_CAUSE.RQ``
    * - ``rtx_stale``
      - ten cases in which the dropped segment is only late. The third
        duplicate ACK is released while both fast-path slots are kept busy by
@@ -344,21 +452,37 @@ tests fail on today's design and are on it:
   differ. Which of the two the specification wants is not settled. Which seed
   fails depends on the timing of the lookup hints.
 
-Two checks depend on the seed, and CI runs seed 1, where both pass:
+Three testbench races made checks depend on the seed. They were reproduced
+and are fixed, and CI now runs the seeds that showed them:
 
-* ``reset_traffic`` at seed 9 reports a register read accepted in the first
-  cycle after init that is not the test's read. The host model queues a poll
+* ``reset_traffic`` at seed 9 reported a register read accepted in the first
+  cycle after init that was not the test's read. The host model queued a poll
   during the reset cycles, ahead of the test's read, because the AXI4-Lite
-  queues are cleared only in the first reset cycle. The design accepts every
-  access in that cycle, as specified.
-* ``rx_stream`` at seeds 6 and 31 fails its pcap check on one duplicate ACK of
-  the peer. The test releases the peer's held ACKs before the last data
-  segment has reached the peer, because a SEND completes when its payload is
-  fetched, not when it is sent.
+  queues were cleared only in the first reset cycle. The register driver now
+  clears its queues in every reset cycle and the host model does nothing
+  while reset is high.
+* ``rx_stream`` at seeds 6 and 31 failed its pcap check on one duplicate ACK
+  of the peer. The test released the peer's held ACKs before the last data
+  segment had reached the peer, because a SEND completes when its payload is
+  fetched, not when it is sent. The test now waits for the last message's
+  end at the peer, and the common drain wait also requires every completed
+  SEND and commit to have reached the peer.
+* With ``tready`` backpressure on, ``regs_rw`` at seed 1 found the peer not
+  yet established after the ESTABLISHED record, whose write can overtake the
+  handshake's last ACK held by ``tready``. The open now waits for both.
 
 Earlier, ``abort_spec`` failed one counter check because the model's stale
 count was read one cycle before the last decision was sampled. The model now
 counts driven actions as pending until they are sampled, and the test passes.
+
+The tests at scale found four faults of the model, now fixed. It took a late
+field that never arrives as a miss, against the specification. It expected
+the outcome of an unstarted abort exactly one cycle after the abort, where the
+specification allows two when a started frame's outcome takes the first. It
+drove the late fields and decision of a refused trigger with whatever tag the
+refusal showed, which can name a live frame, and it now drops them. Its
+descriptor rule lacked the refusal of a late field without a compensation
+field.
 
 Weaknesses found by reading and by the unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -402,7 +526,20 @@ These are listed so that they are not lost. None of them fails a test today.
   ``RQ_DROP``.
 * rx parse drops a valid segment, pure ACKs included, when its 4-entry event
   queue is full, which needs minimum frames with no gap while the pipeline
-  holds off. It is counted as ``RX_PAYLOAD_FULL``.
+  holds off. It is counted as ``RX_PAYLOAD_FULL``. ``rx_linerate`` did not
+  reach it at line rate (10.5 cycles a frame), but it does not send frames
+  closer than line rate.
+* The transmit fill of use case 3 falls short with short host messages:
+  about 94.9% with 64 to 1,448 bytes and 69.6% with 64 bytes, against 98.8%
+  with 1,460 bytes. The port idles between consecutive host-message frames
+  (about 7 cycles between frames of 17 beats), and the figures do not change
+  with host memory at full ready and 2-cycle latency, so the host model is
+  not the limit.
+* With ``tready`` backpressure, a builder frame can start 3 to 4 cycles after
+  an accepted trigger and ahead of its fast-path frame (five times in 10,000
+  triggers of ``trig_10k`` at seed 1). The ports do not show why, and
+  ``tready`` backpressure was on in every case. The latency bound itself held,
+  counted from the end of the builder frame.
 * The receive window advertised is always ``RCV_WND`` and does not shrink as
   the receive buffer fills.
 * Two sessions configured with the same four-tuple are not refused.
@@ -415,8 +552,15 @@ These are listed so that they are not lost. None of them fails a test today.
 Results
 -------
 
-The latest run of ``make test-top`` (seed 1 for every test, full size) passed
-all fourteen tests and every pcap check.
+The latest run of ``make test-top`` (full size, 45 runs of 22 tests, every
+test on two seeds and two tests on three) took about four minutes of wall
+clock on 8 cores that other jobs were also using. Every run passed its pcap check and its session status
+read. The runs that failed are the known issues above: ``fill_98`` and
+``fill_98_64`` on both seeds and ``trig_10k`` at seed 1. The long tests took
+the following times each, run alone: ``trig_10k`` about 65 to 90 s,
+``rx_linerate`` and the fill tests about 40 to 55 s, ``abort_streams`` about
+30 s. Under the full run's load ``trig_10k`` took up to about four minutes,
+which sets the run's length.
 
 .. list-table::
    :header-rows: 1
@@ -438,20 +582,47 @@ all fourteen tests and every pcap check.
        resent at all. In the ABORT case the completion was seen 147 cycles
        after ``D`` and the RST 119 cycles after that, with no other frame of
        the session
+   * - ``trig_10k``
+     - 10,000 triggers at each seed, 6,673 and 6,631 accepted (the rest
+       mostly refused as busy), 6,279 and 6,247 frames started and checked
+       against the latency rule. Largest latency 396 cycles at seed 1 and 364
+       at seed 2, with frames ahead of it on the wire, within the rule. Seed 1
+       fails on the ordering rule five times (known issue)
+   * - ``abort_streams``
+     - 3,027 orders at each seed, about 2,900 accepted: 1,306 and 1,331
+       strategy aborts (1,235 and 1,274 frames aborted on the wire), about
+       1,300 commits, 54 and 56 late misses, about 210 frames without a
+       decision. All 25 beats of a 128-byte frame ended an abort. Every peer
+       stream matched and tshark found exactly the aborted frames bad
+   * - ``fill_98_1460``
+     - 98.8% and 98.7% over about 73,000 cycles
+   * - ``fill_98``
+     - 94.8% and 94.9% over about 71,000 cycles (known issue)
+   * - ``fill_98_64``
+     - 69.6% over about 108,800 cycles at both seeds (known issue). No idle
+       cycle inside a frame in any fill test
+   * - ``rx_linerate``
+     - about 10,310 frames at 10.50 cycles a frame, none dropped, no resend
+       by the peer, ``RX_PAYLOAD_FULL`` zero
+   * - ``rx_edge``
+     - all 17 cases had the expected effect, and the checksum, malformed and
+       to-host counters rose by exactly the cases that name them
+   * - ``irq_host``
+     - two or three interrupts for the nine count-phase records, the timer
+       interrupt 402 cycles after each record's write response (timer 400),
+       18 interrupts under traffic, none without a cause
 
 Not built yet
 -------------
 
-* The sustained-traffic test of 98% beat fill with at least 8 sessions, and its
-  measurement.
 * Loss tests at 1% random loss, SACK recovery, zero-window probes and
   keepalives. The channel model supports them. The fast retransmission
   latency of a partial ACK and of an RTO is not measured.
-* scapy-built edge-case receive frames (bad checksums, wrong ports, odd
-  options), VLAN, sequence wrap at 2^32 with window scale 14, the timestamp
-  clock near wrap under PAWS, RST and FIN handling.
-* Random ``tready`` backpressure in every test. Only ``abort_spec`` uses it.
-* Interrupt moderation and ``irq``.
+* VLAN enabled at the top level, sequence wrap at 2^32 with window scale 14,
+  the timestamp clock near wrap under PAWS, RST and FIN handling.
+* A test that holds the outcome write-back back (same-session stall, busy
+  pipeline) to check the scheduler's outcome handshake, and a test in which
+  the host stops reading the receive ring while the peer keeps sending.
 
 Open questions
 --------------
@@ -466,8 +637,9 @@ counted.
 
 #. The cycle at which a missed late field aborts the frame: at the deadline,
    at the late arrival, or at the beat. The model accepts status 1 or 2 when
-   an abort falls between the deadline and the late arrival, and does not
-   check the ending beat of a late-miss abort.
+   an abort falls between the deadline and the late arrival or in the cycle
+   of the late arrival, and does not check the ending beat of a late-miss
+   abort.
 #. Which statuses ``FP_ABORT`` counts (strategy aborts only, or statuses 1 to
    4), and whether ``LATE_MISS`` counts frames or fields. ``FP_ABORT`` is not
    checked. ``LATE_MISS`` is compared with the number of status 2 outcomes.

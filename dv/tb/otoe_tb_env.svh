@@ -43,6 +43,7 @@ class otoe_env;
 
   // per-session segment counts for the status read
   int sess_tx[int];  // new data segments with a good FCS
+  int sess_frames[int];  // every frame with a good FCS
   int sess_rtx[int];  // data segments below the next new byte
   int sess_rx[int];  // peer frames that pass the receive checks and match the session
   bit drops_known = 1;  // cleared by a test that sends segments the session may drop
@@ -104,6 +105,8 @@ class otoe_env;
       rec.len     = g.payload.size();
       rec.flags   = g.flags;
       if (!sess_tx.exists(ps.index)) sess_tx[ps.index] = 0;
+      if (!sess_frames.exists(ps.index)) sess_frames[ps.index] = 0;
+      sess_frames[ps.index]++;
       if (edge_mode && g.payload.size() == 0) kind = "edgeack";
       if (!trig.ms.exists(ps.index)) trig.ms[ps.index] = new();
       m = trig.ms[ps.index];
@@ -177,6 +180,7 @@ class otoe_env;
     rx_msg_sess = {};
     rx_msg_len = {};
     sess_tx.delete();
+    sess_frames.delete();
     sess_rtx.delete();
     sess_rx.delete();
     reuse_hi.delete();

@@ -155,7 +155,6 @@ class otoe_host;
   bit [31:0] irq_mask = 0;
   int irq_taken = 0;
   int irq_spurious = 0;  // irq seen with no masked cause set
-  longint irq_rise = -1;
   bit irq_last = 0;
   int irq_state = 0;
   longint irq_rises[$];

@@ -87,9 +87,6 @@ class otoe_mac_tx;
   bit tracing = 0;
   longint trace_start = 0;
   byte unsigned trace[$];
-  bit measuring = 0;
-  longint ready_slots = 0;
-  longint beat_slots = 0;
   longint idle_in_frame = 0;
   bit hold = 0;  // previous cycle had tvalid && !tready
   bit [63:0] hold_data;
@@ -141,10 +138,6 @@ class otoe_mac_tx;
       idle_in_frame++;
     end
     if (tracing) trace.push_back({6'h0, valid && ready, ready});
-    if (measuring && ready) begin
-      ready_slots++;
-      if (valid) beat_slots++;
-    end
     if (valid) begin
       if ($isunknown({data, keep, last, user})) otoe_log::error("mac tx: X on a valid beat");
       if (!last && keep != 8'hFF) otoe_log::error($sformatf("mac tx: keep %02x before last", keep));

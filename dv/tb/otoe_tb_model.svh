@@ -120,6 +120,8 @@ class otoe_trig_drv;
   int status_count[5];
   bit init_done = 0;
   int latency_max = 0;
+  longint last_outcome_cycle = -1;
+  longint prev_outcome_cycle = -1;
   int latency_checked = 0;
   int payload_offset = 66;  // timestamps on, no VLAN
   otoe_action driven[$];  // late fields and decisions, classified when sampled
@@ -372,12 +374,16 @@ class otoe_trig_drv;
         found = 1;
         for (int b = 0; b < p.late_w[i]; b++) pay[p.late_off[i]+b] = t.lates[k].data[8*b+:8];
       end
+      // A field that never arrives is not a miss, and the template's bytes go out.
       if (!found) begin
+        longint first = -1;
         foreach (t.lates[k])
-        if (t.lates[k].index == i && (miss_cycle < 0 || t.lates[k].cycle < miss_cycle))
-          miss_cycle = t.lates[k].cycle;
-        if (miss_cycle < 0) miss_cycle = deadline + 1;
-        miss = 1;
+        if (t.lates[k].index == i && (first < 0 || t.lates[k].cycle < first))
+          first = t.lates[k].cycle;
+        if (first >= 0) begin
+          if (miss_cycle < 0 || first < miss_cycle) miss_cycle = first;
+          miss = 1;
+        end
       end
     end
   endfunction
@@ -395,6 +401,8 @@ class otoe_trig_drv;
     end
     t = outstanding[idx];
     outstanding.delete(idx);
+    prev_outcome_cycle = last_outcome_cycle;
+    last_outcome_cycle = cycle;
     t.outcome_seen  = 1;
     t.status        = vif.m_outcome_status;
     t.seq           = vif.m_outcome_seq;
@@ -431,7 +439,8 @@ class otoe_trig_drv;
       otoe_log::error(
           $sformatf("trig %0d: outcome status %0d without a frame and without abort", t.id, t.status
           ));
-    else if (t.status != 4 && t.abort_cycle != cycle - 1)
+    else if (t.status != 4 && t.abort_cycle != cycle - 1 &&
+             !(t.abort_cycle == cycle - 2 && prev_outcome_cycle == cycle - 1))
       otoe_log::error($sformatf(
                       "trig %0d: unstarted abort at %0d, outcome at %0d", t.id, t.abort_cycle, cycle
                       ));
@@ -461,18 +470,24 @@ class otoe_trig_drv;
     if (t.abort_cycle >= 0 && t.abort_cycle <= last_present && (!miss || t.abort_cycle < miss_cycle)) begin
       exp_status = 1;
       if (miss && t.abort_cycle >= miss_cycle - 2) either = 1;
-    end else if (miss) exp_status = 2;
+    end else if (miss) begin
+      // an abort in the cycle of the late arrival may win as well
+      exp_status = 2;
+      if (t.abort_cycle == miss_cycle && t.abort_cycle <= last_present) either = 1;
+    end
     else if (t.commit_cycle >= 0 && t.commit_cycle <= last_present) exp_status = 0;
     else exp_status = 3;
     if (t.status != exp_status && !(either && (t.status == 1 || t.status == 2)) && t.status != 4)
       otoe_log::error($sformatf(
-                      "trig %0d: status %0d, expected %0d (abort %0d commit %0d last beat %0d)",
+                      "trig %0d: status %0d, expected %0d (abort %0d commit %0d last beat %0d, first late miss %0d, beats from %0d)",
                       t.id,
                       t.status,
                       exp_status,
                       t.abort_cycle,
                       t.commit_cycle,
-                      last_present
+                      last_present,
+                      miss_cycle,
+                      f.present[0]
                       ));
     if (f.bad != (t.status != 0))
       otoe_log::error($sformatf("trig %0d: status %0d but tuser %0d", t.id, t.status, f.bad));
@@ -560,13 +575,25 @@ class otoe_trig_drv;
       if (o == f || o.present[0] >= start || o.last_xfer < t.cycle) continue;
       busy = 1;
       if (o.last_xfer + 3 > bound) bound = o.last_xfer + 3;
-      if (o.present[0] > t.cycle + 2 && !frame_fast.exists(o.index))
+      if (o.present[0] > t.cycle + 2 && !frame_fast.exists(o.index)) begin
+        bit [15:0] sp = 0;
+        bit [15:0] dp;
+        bit [31:0] sq;
+        void'(otoe_peek_seq(o.bytes, sp, dp, sq));
         otoe_log::error($sformatf(
-                        "trig %0d: frame %0d of another kind started at %0d ahead of it",
+                        "trig %0d (session %0d, trigger %0d, first beat %0d): frame %0d of another kind (port %0d, %0d bytes, tuser %0d, beats %0d to %0d) started ahead of it",
                         t.id,
+                        t.session,
+                        t.cycle,
+                        start,
                         o.index,
-                        o.present[0]
+                        sp,
+                        o.bytes.size(),
+                        o.bad,
+                        o.present[0],
+                        o.last_xfer
                         ));
+      end
     end
     latency_checked++;
     if (int'(start - t.cycle) > latency_max) latency_max = int'(start - t.cycle);

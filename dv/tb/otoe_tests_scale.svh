@@ -143,6 +143,21 @@ task automatic t_abort_streams();
   bring_up_all(SESSIONS);
   for (int i = 0; i < 8; i++) load_template(make_template(rng, i, lens[i], (i % 3) + 1));
   full_beats = (66 + 128 + 7) / 8;
+
+  // one abort at every beat of a 128-byte frame on an idle port with tready high
+  env.mac_tx.ready_pct = 100;
+  for (int k = -2; k < full_beats; k++) begin
+    otoe_trig t;
+    `OTOE_WAIT(env.trig.pending() == 0 && !env.mac_tx.busy(), 20000, "idle port for the sweep")
+    at = env.cycle + 2;
+    t  = env.trig.trigger(at, rng.range(0, SESSIONS - 1), 0);
+    for (int i = 0; i < 4; i++)
+    if (env.trig.tpls[0].late_en[i]) env.trig.late(t, at + 1 + i, i, {rng.next32(), rng.next32()});
+    env.trig.decide(t, at + 3 + k, 0, -1, 1);
+  end
+  `OTOE_WAIT(env.trig.pending() == 0, 20000, "sweep outcomes")
+  env.mac_tx.default_ready();
+
   at = env.cycle + 10;
   host_at = env.cycle + 50;
   for (int n = 0; n < count; n++) begin
@@ -211,6 +226,10 @@ task automatic t_fill(string name, int min_len, int max_len, int per_session, bi
   longint  at;
   real     fill;
   void'($value$plusargs("MESSAGES=%d", per_session));
+  // host memory timing for experiments; the defaults are the model's own
+  void'($value$plusargs("MEM_READY=%d", env.mem.ready_pct));
+  void'($value$plusargs("MEM_LAT=%d", env.mem.lat_max));
+  if (env.mem.lat_min > env.mem.lat_max) env.mem.lat_min = env.mem.lat_max;
   bring_up_all(data_sessions + 4, ts ? 'h70 : 'h60);
   load_template(make_template(rng, 0, 64, 1));
   load_template(make_template(rng, 1, 128, 2));
@@ -274,7 +293,6 @@ task automatic t_rx_linerate();
   longint  host_at;
   longint  first_cycle = -1;
   int      first_sent;
-  bit [31:0] v;
   int      go_backs = 0;
   int      rx_total = 0;
   void'($value$plusargs("RXFRAMES=%d", count));
@@ -591,13 +609,13 @@ task automatic t_rx_edge();
       if (len + offset > 0) ps.snd_nxt = base + 32'(len + offset);
     end
     sent_before = env.mac_rx.sent;
-    tx_before   = count_of(env.sess_tx, 0);
+    tx_before   = count_of(env.sess_frames, 0);
     env.mac_rx.send(f, 0, "edge");
     `OTOE_WAIT(env.mac_rx.sent > sent_before, 1000, {"case frame sent: ", name})
     case (effect)
       "deliver": `OTOE_WAIT(peers_settled(), 5000, {"delivered case acknowledged: ", name})
       "answer": begin
-        `OTOE_WAIT(count_of(env.sess_tx, 0) > tx_before, 100, {"duplicate ACK for ", name})
+        `OTOE_WAIT(count_of(env.sess_frames, 0) > tx_before, 100, {"duplicate ACK for ", name})
         if (env.last_ack.exists(0) && env.last_ack[0] != base)
           fail_now($sformatf("case %s answered with ACK %0d, expected %0d", name, env.last_ack[0],
                              base));
@@ -606,7 +624,7 @@ task automatic t_rx_edge();
       "drop", "old": wait_cycles(200);
       default: fail_now($sformatf("case %s has effect %s", name, effect));
     endcase
-    if ((effect == "drop" || effect == "raw") && count_of(env.sess_tx, 0) != tx_before)
+    if ((effect == "drop" || effect == "raw") && count_of(env.sess_frames, 0) != tx_before)
       fail_now($sformatf("case %s (%s) was answered", name, effect));
     $display("rx_edge case %s: %s", name, effect);
   end
