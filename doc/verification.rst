@@ -268,7 +268,9 @@ files are named the same way in ``build/top/run/``. A single test runs as
        status 0 and sequence ISS + 101
    * - ``trig_latency``
      - 250 committed triggers over four sessions and four templates on an idle
-       port and in back-to-back pairs, 50 more with 60% ``tready``, then
+       port and in back-to-back pairs with the default ``tready``
+       backpressure, 50 more with 60% ``tready``, then, with ``tready`` held
+       high because each trigger is placed at an exact offset,
        triggers at every cycle offset from 8 before to 5 after the end of host
        frames and from 5 before to 5 after the end of ACK frames. The largest
        latency is printed
@@ -429,6 +431,11 @@ checks, not by a coverage database yet.
 * Receive: message across segments, several messages in one segment,
   out-of-order segment, overlapping segment, back-to-back 64-byte frames.
 * Reset in mid-frame on both MAC ports and with AXI4 bursts outstanding.
+* Strategy abort ending a 128-byte frame at every beat, and aborts, late
+  misses and missing decisions on every session under random traffic.
+* 64-byte frames from the peer at line rate, runs of ACKs on one session.
+* Interrupt raised by the record count, by the moderation timer, and held
+  low by the mask.
 * Third duplicate ACK on an idle port, ending at every offset from 8 before
   to 5 after the last beat of a host frame, and with fast-path frames queued
   ahead of the resend.
@@ -451,6 +458,13 @@ tests fail on today's design and are on it:
   a newest row that the walker has not yet freed, so the row boundaries
   differ. Which of the two the specification wants is not settled. Which seed
   fails depends on the timing of the lookup hints.
+* ``fill_98`` and ``fill_98_64`` at both seeds: the fill is below 98% (see
+  the weaknesses below and the results).
+* ``trig_10k`` at seed 1: a builder frame starts ahead of a queued fast-path
+  frame five times (see the weaknesses below). The first is at cycle 79581,
+  where the trigger of session 22 came in cycle 79577, a pure ACK of session
+  21 was presented from 79581 to 79595 and the fast-path frame followed at
+  79596.
 
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI now runs the seeds that showed them:
@@ -553,14 +567,14 @@ Results
 -------
 
 The latest run of ``make test-top`` (full size, 45 runs of 22 tests, every
-test on two seeds and two tests on three) took about four minutes of wall
+test on two seeds and two tests on three) took 3 minutes 40 seconds of wall
 clock on 8 cores that other jobs were also using. Every run passed its pcap check and its session status
 read. The runs that failed are the known issues above: ``fill_98`` and
 ``fill_98_64`` on both seeds and ``trig_10k`` at seed 1. The long tests took
-the following times each, run alone: ``trig_10k`` about 65 to 90 s,
-``rx_linerate`` and the fill tests about 40 to 55 s, ``abort_streams`` about
-30 s. Under the full run's load ``trig_10k`` took up to about four minutes,
-which sets the run's length.
+the following processor time each: ``trig_10k`` 49 s (about 385,000
+cycles), ``rx_linerate`` 15 s, ``fill_98_1460`` 11 s, ``abort_streams`` 10 s,
+the other fill tests less. Under the full run's load ``trig_10k`` took 218 s
+of wall clock, which sets the run's length.
 
 .. list-table::
    :header-rows: 1
