@@ -21,11 +21,14 @@ status=0
 for target in "$@"; do
   log=$logs/$target.log
   rc=$(cat "$logs/$target.rc" 2>/dev/null || echo 1)
-  # A listed known issue reports KNOWN and does not count as a failure
+  # A listed known issue reports KNOWN and does not count as a failure. An
+  # entry without a seed covers every seed of the test.
   while read -r line; do
     name=${line#* }
     name=${name%%:*}
-    if [[ $line == FAIL* ]] && [ -f "$known" ] && grep -qE "^${name}([: ]|$)" "$known"; then
+    base=$(sed -E 's/_seed[0-9]+$//' <<<"$name")
+    if [[ $line == FAIL* ]] && [ -f "$known" ] &&
+      { grep -qE "^${name}([: ]|$)" "$known" || grep -qE "^${base}([: ]|$)" "$known"; }; then
       line="KNOWN ${line#FAIL }"
     fi
     echo "$line" | tee -a "$logs/results.txt"
