@@ -461,10 +461,10 @@ tests fail on today's design and are on it:
 * ``fill_98`` and ``fill_98_64`` at both seeds: the fill is below 98% (see
   the weaknesses below and the results).
 * ``trig_10k`` at seed 1: a builder frame starts ahead of a queued fast-path
-  frame five times (see the weaknesses below). The first is at cycle 79581,
-  where the trigger of session 22 came in cycle 79577, a pure ACK of session
-  21 was presented from 79581 to 79595 and the fast-path frame followed at
-  79596.
+  frame five times (see the weaknesses below). The first is at cycle 79581:
+  the trigger of session 22 came in cycle 79577, the frame on the wire ended
+  in 79580, a pure ACK of session 21 followed from 79581 to 79595 and the
+  fast-path frame only from 79596.
 
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI now runs the seeds that showed them:
@@ -549,11 +549,14 @@ These are listed so that they are not lost. None of them fails a test today.
   (about 7 cycles between frames of 17 beats), and the figures do not change
   with host memory at full ready and 2-cycle latency, so the host model is
   not the limit.
-* With ``tready`` backpressure, a builder frame can start 3 to 4 cycles after
-  an accepted trigger and ahead of its fast-path frame (five times in 10,000
-  triggers of ``trig_10k`` at seed 1). The ports do not show why, and
-  ``tready`` backpressure was on in every case. The latency bound itself held,
-  counted from the end of the builder frame.
+* A trigger accepted 2 or 3 cycles before the last beat of the frame on the
+  wire transfers can lose to a builder frame that follows that frame back to
+  back, although a queued fast-path frame must go first. ``trig_10k`` at seed
+  1 shows it five times in 10,000 triggers, always with ``tready``
+  backpressure on, and the order then waits behind the builder frame (159
+  and 187 cycles behind host messages of 653 and 1,159 bytes, 14 to 15
+  cycles behind pure ACKs). The latency bound itself held, counted from the
+  end of the builder frame.
 * The receive window advertised is always ``RCV_WND`` and does not shrink as
   the receive buffer fills.
 * Two sessions configured with the same four-tuple are not refused.

@@ -576,12 +576,16 @@ class otoe_trig_drv;
       busy = 1;
       if (o.last_xfer + 3 > bound) bound = o.last_xfer + 3;
       if (o.present[0] > t.cycle + 2 && !frame_fast.exists(o.index)) begin
-        bit [15:0] sp = 0;
-        bit [15:0] dp;
-        bit [31:0] sq;
+        bit     [15:0] sp = 0;
+        bit     [15:0] dp;
+        bit     [31:0] sq;
+        longint        before_end = -1;  // last transfer of the frame ahead of o
+        foreach (frames[k])
+        if (frames[k].present[0] < o.present[0] && frames[k].last_xfer > before_end)
+          before_end = frames[k].last_xfer;
         void'(otoe_peek_seq(o.bytes, sp, dp, sq));
         otoe_log::error($sformatf(
-                        "trig %0d (session %0d, trigger %0d, first beat %0d): frame %0d of another kind (port %0d, %0d bytes, tuser %0d, beats %0d to %0d) started ahead of it",
+                        "trig %0d (session %0d, trigger %0d, first beat %0d): frame %0d of another kind (port %0d, %0d bytes, tuser %0d, beats %0d to %0d, frame ahead ended %0d) started ahead of it",
                         t.id,
                         t.session,
                         t.cycle,
@@ -591,7 +595,8 @@ class otoe_trig_drv;
                         o.bytes.size(),
                         o.bad,
                         o.present[0],
-                        o.last_xfer
+                        o.last_xfer,
+                        before_end
                         ));
       end
     end
