@@ -570,7 +570,7 @@ Results
 -------
 
 The latest run of ``make test-top`` (full size, 45 runs of 22 tests, every
-test on two seeds and two tests on three) took 3 minutes 40 seconds of wall
+test on two seeds and two tests on three) took 3 minutes 29 seconds of wall
 clock on 8 cores that other jobs were also using. Every run passed its pcap check and its session status
 read. The runs that failed are the known issues above: ``fill_98`` and
 ``fill_98_64`` on both seeds and ``trig_10k`` at seed 1. The long tests took
