@@ -1,7 +1,7 @@
 #!/usr/bin/python3
 """Writes edge.frames, the receive edge cases that the top-level test rx_edge replays.
 
-The frames are built with the helpers of the rx parse case generator, for session 0
+The frames are built with the functions of the rx parse case generator, for session 0
 of the top-level testbench (peer port 20000, engine port 10000). The testbench
 places each frame at the peer's current sequence number plus the case's offset,
 fills in the ACK number and the timestamps, recomputes both checksums and then
