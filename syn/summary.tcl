@@ -70,7 +70,11 @@ foreach run $runs {
 set out {}
 lappend out "Clock clk 2560 ps, input and output delays 0 ps, ASAP7 RVT slow corner (SS, 0.63 V, 100 C)."
 lappend out "No wire load and an ideal clock. RAM wrappers are black boxes timed as the fakeram macros."
-lappend out "Units and top at SESSIONS=8 CELLS=256 TEMPLATES=256. Cells exclude the RAM black boxes."
+set size "SESSIONS=8 CELLS=256 TEMPLATES=256"
+if {[info exists ::env(SYNTH_SIZE)]} {
+  set size $::env(SYNTH_SIZE)
+}
+lappend out "Units and top at $size. Cells exclude the RAM black boxes."
 lappend out "Failing endpoints have negative slack, tight ones less than 512 ps (a fifth of the period)."
 lappend out ""
 lappend out [format "%-18s %8s %7s %5s %10s %12s %8s %8s" run cells flops rams wns_ps tns_ps failing tight]

@@ -32,6 +32,7 @@ SYNTH_PARAMS_otoe_fast_path   := SESSIONS=8 CELLS=256 TEMPLATES=256
 SYNTH_PARAMS_otoe_tx_sched    := SESSIONS=8
 SYNTH_PARAMS_otoe_rtx_buf     := SESSIONS=8 CELLS=256
 SYNTH_PARAMS_otoe_host_dma    := SESSIONS=8
+SYNTH_PARAMS_otoe_tx_tbucket  := SESSIONS=8
 SYNTH_PARAMS_otoe_top         := SESSIONS=8 CELLS=256 TEMPLATES=256
 
 SYNTH_UNITS := otoe_regs otoe_sess_table otoe_sess_exec otoe_timer_wheel \
@@ -42,7 +43,7 @@ SYNTH_RUNS  := $(SYNTH_UNITS) otoe_top
 SYNTH_SCRIPTS := syn/synth.tcl syn/sta.tcl syn/synth.sdc
 SYNTH_RTL     := $(RTL_F) $(shell sed -n '/^[^+]/p' $(RTL_F)) $(wildcard rtl/*.vh)
 
-.PHONY: synth synth-units synth-runs synth-libs
+.PHONY: synth synth-units synth-runs synth-libs synth-full
 
 synth:
 	@$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) synth-runs; \
@@ -51,6 +52,17 @@ synth:
 synth-units:
 	@$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(patsubst %,$(SYNTH_DIR)/%/timing.txt,$(SYNTH_UNITS)); \
 	$(TCLSH) syn/summary.tcl $(SYNTH_DIR) $(SYNTH_UNITS)
+
+# The top at full size, outside CI
+# It runs in its own folder with the same rules, so its result never mixes with
+# the layout-size runs.
+SYNTH_FULL_DIR  := $(BUILD)/synth-full
+SYNTH_FULL_SIZE := SESSIONS=64 CELLS=2048 TEMPLATES=256
+
+synth-full:
+	@$(MAKE) --no-print-directory SYNTH_DIR=$(SYNTH_FULL_DIR) \
+	  SYNTH_PARAMS_otoe_top="$(SYNTH_FULL_SIZE)" $(SYNTH_FULL_DIR)/otoe_top/timing.txt; \
+	SYNTH_SIZE="$(SYNTH_FULL_SIZE)" $(TCLSH) syn/summary.tcl $(SYNTH_FULL_DIR) otoe_top
 
 synth-runs: $(patsubst %,$(SYNTH_DIR)/%/timing.txt,$(SYNTH_RUNS))
 
