@@ -3,8 +3,8 @@
 // Payload sits in 64-byte cells of two 256-bit words, and a metadata row per cell holds its next
 // cell and, on a segment's head cell, the descriptor. Output-stage writes are queued and stored as
 // they come, and a commit writes the descriptor and enters the segment in the index, where reads
-// find it with a fixed number of RAM reads. This module holds the writer, the cell free list, the
-// metadata port and the cell accounting, and the walker alone retires committed segments.
+// find it with a fixed number of RAM reads. This module holds the writer, the cell free list and the
+// metadata port. The walker alone retires committed segments, and otoe_rtx_room keeps the counts.
 module otoe_rtx_buf #(
     parameter SESSIONS = 64,
     parameter CELLS    = 2048
@@ -69,13 +69,10 @@ module otoe_rtx_buf #(
   localparam FC_W = LEN_W - 5;
   localparam WCNT_W = LEN_W - 4;
   localparam ACC_W = (CCNT_W > FC_W ? CCNT_W : FC_W) + 2;
-  localparam ROOM_W = (CCNT_W > QUOTA_W ? CCNT_W : QUOTA_W) + 1;
-  localparam [ROOM_W-1:0] ROOM_MAX = (1 << CCNT_W) - 1;
   localparam LTAG_W = 4;
   localparam GROUPS = CELLS / 16 + 2 * SESSIONS;
   localparam GID_W = $clog2(GROUPS);
   localparam ENT_W = 10;
-  localparam [ENT_W-1:0] ENTRIES = 256;
 
   // Frame control queue entry, a start or an end
   localparam C_END = 0;
@@ -169,13 +166,6 @@ module otoe_rtx_buf #(
     end
   endfunction
 
-  function automatic [ACC_W-1:0] widen_count;
-    input [CCNT_W-1:0] count;
-    begin
-      widen_count = {{(ACC_W - CCNT_W) {1'b0}}, count};
-    end
-  endfunction
-
   function automatic [ACC_W-1:0] widen_frame;
     input [FC_W-1:0] count;
     begin
@@ -194,24 +184,8 @@ module otoe_rtx_buf #(
   reg  [        SESSIONS-1:0] work_reg;
   reg  [        SESSIONS-1:0] work_next;
   reg  [        SESSIONS-1:0] work_set;
-  reg  [ SESSIONS*CCNT_W-1:0] load_reg;
-  reg  [ SESSIONS*CCNT_W-1:0] load_next;
-  reg  [SESSIONS*QUOTA_W-1:0] quota_reg;
-  reg  [SESSIONS*QUOTA_W-1:0] quota_next;
-  reg  [ SESSIONS*CCNT_W-1:0] room_reg;
-  reg  [ SESSIONS*CCNT_W-1:0] room_next;
-  reg  [  SESSIONS*ENT_W-1:0] slots_reg;
-  reg  [  SESSIONS*ENT_W-1:0] slots_next;
-  reg  [  SESSIONS*ENT_W-1:0] frames_reg;
-  reg  [  SESSIONS*ENT_W-1:0] frames_next;
-  reg  [        SESSIONS-1:0] split_reg;
-  reg  [        SESSIONS-1:0] split_next;
 
   // Free cells
-  reg  [          CCNT_W-1:0] avail_reg;
-  reg  [          CCNT_W-1:0] avail_next;
-  reg  [          CCNT_W-1:0] rsv_total_reg;
-  reg  [          CCNT_W-1:0] rsv_total_next;
   reg  [          CCNT_W-1:0] never_used_reg;
   reg  [          CCNT_W-1:0] never_used_next;
   reg  [           CID_W-1:0] free_head_reg;
@@ -272,9 +246,13 @@ module otoe_rtx_buf #(
   wire                        ctl_in_ready;
   wire                        word_in_ready;
   reg                         do_start;
-  reg  [           ACC_W-1:0] avail_sum;
-  reg  [           ACC_W-1:0] rsv_sum;
-  reg  [         ENT_W+1-1:0] entry_sum;
+  wire [          CCNT_W-1:0] avail_reg;
+  wire [          CCNT_W-1:0] rsv_total_reg;
+  wire [           ACC_W-1:0] avail_sum;
+  wire [           ACC_W-1:0] rsv_sum;
+  wire [ SESSIONS*CCNT_W-1:0] load_reg;
+  wire [  SESSIONS*ENT_W-1:0] slots_reg;
+  wire [  SESSIONS*ENT_W-1:0] frames_reg;
   wire                        grp_alloc_valid;
   wire [           GID_W-1:0] grp_alloc_id;
   wire                        grp_free_valid;
@@ -759,7 +737,6 @@ module otoe_rtx_buf #(
     gen_next   = gen_reg;
     ack_next   = ack_reg;
     acked_next = acked_reg;
-    quota_next = quota_reg;
     work_set   = {SESSIONS{1'b0}};
 
     if (rbu_valid && rbu_op == RBU_ACK) begin
@@ -780,10 +757,6 @@ module otoe_rtx_buf #(
     if (commit_done && (commit_gen != gen_reg[commit_session*GEN_W+:GEN_W] || cm_below)) begin
       work_set[commit_session] = 1'b1;
     end
-
-    if (scfg_valid) begin
-      quota_next[scfg_session*QUOTA_W+:QUOTA_W] = scfg_data[SCFG_QUOTA+:QUOTA_W];
-    end
   end
 
   always @* begin
@@ -794,105 +767,53 @@ module otoe_rtx_buf #(
     work_next = work_next | work_set;
   end
 
-  // Cell and index entry accounting. A frame holds an index entry from its reservation until its
-  // commit enters the index, rather than until its end, because the entry lands some cycles later.
+  // Cell and index entry accounting
   wire frame_drop = cq_pop && !cm_desc_done_reg && cq_data[Q_FRAME];
-  reg [ACC_W-1:0] load_sum;
-  reg [ROOM_W-1:0] room_sum;
-  reg [ENT_W-1:0] slots_sum;
-  reg [ENT_W-1:0] frames_sum;
-  integer sess_index;
 
-  always @* begin
-    avail_sum = widen_count(avail_reg) + widen_frame(rel_cells & {FC_W{rsv_rel_valid}}) +
-        widen_frame(end_rem & {FC_W{do_end}}) + widen_frame(splice_cells & {FC_W{splice_valid}}) -
-        widen_frame(rsv_cells & {FC_W{rsv_valid}});
-    avail_next = avail_sum[CCNT_W-1:0];
-
-    rsv_sum = widen_count(rsv_total_reg) + widen_frame(rsv_cells & {FC_W{rsv_valid}}) -
-        widen_frame(rel_cells & {FC_W{rsv_rel_valid}}) - widen_frame(end_rem & {FC_W{do_end}}) -
-        {{(ACC_W - 1) {1'b0}}, do_alloc};
-    rsv_total_next = rsv_sum[CCNT_W-1:0];
-
-    load_next   = load_reg;
-    room_next   = room_reg;
-    split_next  = split_reg;
-    slots_next  = slots_reg;
-    frames_next = frames_reg;
-    load_sum    = {ACC_W{1'b0}};
-    room_sum    = {ROOM_W{1'b0}};
-    slots_sum   = {ENT_W{1'b0}};
-    frames_sum  = {ENT_W{1'b0}};
-    entry_sum   = {(ENT_W + 1) {1'b0}};
-    for (sess_index = 0; sess_index < SESSIONS; sess_index = sess_index + 1) begin
-      load_sum = widen_count(load_reg[sess_index*CCNT_W+:CCNT_W]);
-      if (rsv_valid && rsv_session == sess_index[SID_W-1:0]) begin
-        load_sum = load_sum + widen_frame(rsv_cells);
-      end
-      if (rsv_rel_valid && rsv_rel_session == sess_index[SID_W-1:0]) begin
-        load_sum = load_sum - widen_frame(rel_cells);
-      end
-      if (do_end && wf_session_reg == sess_index[SID_W-1:0]) begin
-        load_sum = load_sum - widen_frame(end_rem);
-      end
-      if (splice_valid && splice_session == sess_index[SID_W-1:0]) begin
-        load_sum = load_sum - widen_frame(splice_cells);
-      end
-      load_next[sess_index*CCNT_W+:CCNT_W] = load_sum[CCNT_W-1:0];
-
-      slots_sum = slots_reg[sess_index*ENT_W+:ENT_W];
-      if (commit_done && commit_session == sess_index[SID_W-1:0]) begin
-        slots_sum = slots_sum + {{(ENT_W - 5) {1'b0}}, commit_slots};
-      end
-      if (slot_rel_valid && slot_rel_session == sess_index[SID_W-1:0]) begin
-        slots_sum = slots_sum - {{(ENT_W - 5) {1'b0}}, slot_rel_count};
-      end
-      slots_next[sess_index*ENT_W+:ENT_W] = slots_sum;
-
-      frames_sum = frames_reg[sess_index*ENT_W+:ENT_W];
-      if (rsv_valid && rsv_cells != {FC_W{1'b0}} && rsv_session == sess_index[SID_W-1:0]) begin
-        frames_sum = frames_sum + 1'b1;
-      end
-      if (rsv_rel_valid && rel_cells != {FC_W{1'b0}} &&
-          rsv_rel_session == sess_index[SID_W-1:0]) begin
-        frames_sum = frames_sum - 1'b1;
-      end
-      if (frame_drop && cq_session == sess_index[SID_W-1:0]) begin
-        frames_sum = frames_sum - 1'b1;
-      end
-      if (commit_done && commit_session == sess_index[SID_W-1:0]) begin
-        frames_sum = frames_sum - 1'b1;
-      end
-      frames_next[sess_index*ENT_W+:ENT_W] = frames_sum;
-
-      // After a release the next frame opens a group row, so the newest row counts as full
-      split_next[sess_index] = split_reg[sess_index];
-      if (commit_done && commit_session == sess_index[SID_W-1:0] &&
-          commit_gen == gen_reg[sess_index*GEN_W+:GEN_W]) begin
-        split_next[sess_index] = 1'b0;
-      end
-      if (rbu_valid && rbu_op == RBU_RELEASE && rbu_session == sess_index[SID_W-1:0]) begin
-        split_next[sess_index] = 1'b1;
-      end
-      if (split_next[sess_index] && slots_sum[3:0] != 4'd0) begin
-        slots_sum = {slots_sum[ENT_W-1:4], 4'd0} + {{(ENT_W - 5) {1'b0}}, 5'd16};
-      end
-
-      room_sum = {{(ROOM_W - QUOTA_W) {1'b0}}, quota_next[sess_index*QUOTA_W+:QUOTA_W]} -
-          {{(ROOM_W - CCNT_W) {1'b0}}, load_sum[CCNT_W-1:0]};
-      entry_sum = {1'b0, slots_sum} + {1'b0, frames_sum};
-      if (room_sum[ROOM_W-1] || entry_sum >= {1'b0, ENTRIES}) begin
-        room_next[sess_index*CCNT_W+:CCNT_W] = {CCNT_W{1'b0}};
-      end else if (room_sum > ROOM_MAX) begin
-        room_next[sess_index*CCNT_W+:CCNT_W] = {CCNT_W{1'b1}};
-      end else begin
-        room_next[sess_index*CCNT_W+:CCNT_W] = room_sum[CCNT_W-1:0];
-      end
-    end
-  end
-
-  assign cells_avail = avail_reg;
-  assign cells_room  = room_reg;
+  otoe_rtx_room #(
+      .SESSIONS(SESSIONS),
+      .CELLS   (CELLS)
+  ) u_room (
+      .clk             (clk),
+      .rst             (rst),
+      .scfg_valid      (scfg_valid),
+      .scfg_session    (scfg_session),
+      .scfg_quota      (scfg_data[SCFG_QUOTA+:QUOTA_W]),
+      .rsv_valid       (rsv_valid),
+      .rsv_session     (rsv_session),
+      .rsv_cells       (rsv_cells),
+      .rel_valid       (rsv_rel_valid),
+      .rel_session     (rsv_rel_session),
+      .rel_cells       (rel_cells),
+      .end_valid       (do_end),
+      .end_session     (wf_session_reg),
+      .end_cells       (end_rem),
+      .alloc_valid     (do_alloc),
+      .splice_valid    (splice_valid),
+      .splice_session  (splice_session),
+      .splice_cells    (splice_cells),
+      .drop_valid      (frame_drop),
+      .drop_session    (cq_session),
+      .commit_done     (commit_done),
+      .commit_session  (commit_session),
+      .commit_gen      (commit_gen),
+      .commit_slots    (commit_slots),
+      .slot_rel_valid  (slot_rel_valid),
+      .slot_rel_session(slot_rel_session),
+      .slot_rel_count  (slot_rel_count),
+      .release_valid   (rbu_valid && rbu_op == RBU_RELEASE),
+      .release_session (rbu_session),
+      .gen             (gen_reg),
+      .cells_avail     (cells_avail),
+      .cells_room      (cells_room),
+      .avail_reg       (avail_reg),
+      .rsv_total_reg   (rsv_total_reg),
+      .avail_sum       (avail_sum),
+      .rsv_sum         (rsv_sum),
+      .load_reg        (load_reg),
+      .slots_reg       (slots_reg),
+      .frames_reg      (frames_reg)
+  );
 
   // Units
   otoe_rtx_index #(
@@ -1052,14 +973,6 @@ module otoe_rtx_buf #(
       gen_reg          <= {SESSIONS * GEN_W{1'b0}};
       acked_reg        <= {SESSIONS{1'b0}};
       work_reg         <= {SESSIONS{1'b0}};
-      load_reg         <= {SESSIONS * CCNT_W{1'b0}};
-      quota_reg        <= {SESSIONS * QUOTA_W{1'b0}};
-      room_reg         <= {SESSIONS * CCNT_W{1'b0}};
-      slots_reg        <= {SESSIONS * ENT_W{1'b0}};
-      frames_reg       <= {SESSIONS * ENT_W{1'b0}};
-      split_reg        <= {SESSIONS{1'b0}};
-      avail_reg        <= CELLS[CCNT_W-1:0];
-      rsv_total_reg    <= {CCNT_W{1'b0}};
       never_used_reg   <= {CCNT_W{1'b0}};
       free_cnt_reg     <= {CCNT_W{1'b0}};
       spare_valid_reg  <= 1'b0;
@@ -1072,14 +985,6 @@ module otoe_rtx_buf #(
       gen_reg          <= gen_next;
       acked_reg        <= acked_next;
       work_reg         <= work_next;
-      load_reg         <= load_next;
-      quota_reg        <= quota_next;
-      room_reg         <= room_next;
-      slots_reg        <= slots_next;
-      frames_reg       <= frames_next;
-      split_reg        <= split_next;
-      avail_reg        <= avail_next;
-      rsv_total_reg    <= rsv_total_next;
       never_used_reg   <= never_used_next;
       free_cnt_reg     <= free_cnt_next;
       spare_valid_reg  <= spare_valid_next;
