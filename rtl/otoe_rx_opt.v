@@ -1,8 +1,10 @@
 // TCP option parser of rx parse
 // Takes the TCP header as aligned words (TCP byte 0 in lane 0 of word 0) and
 // walks the option area eight bytes a cycle, one word behind the stream so that
-// the length byte of an option starting in lane 7 is at hand. The option bytes
-// are kept, and the values are cut out of them as soon as the walk ends.
+// the length byte of an option starting in lane 7 is at hand. Each lane's kind,
+// length and next start are worked out as its word is taken, so the walk itself
+// only follows one-hot hops from lane to lane. The option bytes are kept, and the
+// values are cut out of them as soon as the walk ends.
 module otoe_rx_opt (
     clk,
     rst,
@@ -98,23 +100,133 @@ module otoe_rx_opt (
   reg [2:0] sack_count_reg;
   reg [2:0] sack_count_next;
 
-  // Walk state for the step below
-  reg [8:0] walk_nsp;
-  reg walk_stop;
-  reg step_bad;
-  reg [6:0] pos;
-  reg [7:0] kind;
-  reg [7:0] len;
-  reg len_ok;
-  reg opt_start;
+  // Lane summary: next start, stop, bad, then the kinds we keep
+  localparam L_NEXT = 0;
+  localparam L_STOP = 9;
+  localparam L_BAD = 10;
+  localparam L_MSS = 11;
+  localparam L_WS = 12;
+  localparam L_SACKP = 13;
+  localparam L_TS = 14;
+  localparam L_SACK = 15;
+  localparam L_SACK_N = 16;
+  localparam LANE_W = 19;
+
+  function automatic [LANE_W-1:0] lane_info;
+    input [6:0] pos;
+    input [7:0] kind;
+    input [7:0] len;
+    input len_ok;
+    input [6:0] hdr_end;
+    reg [8:0] next;
+    reg eol;
+    reg nop;
+    reg len_err;
+    begin
+      eol = kind == OPT_EOL;
+      nop = kind == OPT_NOP;
+      next = nop ? {2'b00, pos} + 9'd1 : {2'b00, pos} + {1'b0, len};
+      len_err = !eol && !nop &&
+          (!len_ok || (len < 8'd2) || (({2'b00, pos} + {1'b0, len}) > {2'b00, hdr_end}));
+      lane_info = {LANE_W{1'b0}};
+      lane_info[L_NEXT+:9] = next;
+      lane_info[L_STOP] = eol || len_err;
+      lane_info[L_BAD] = len_err;
+      if (!len_err) begin
+        case (kind)
+          OPT_MSS: begin
+            lane_info[L_BAD] = len != 8'd4;
+            lane_info[L_MSS] = len == 8'd4;
+          end
+          OPT_WS: begin
+            lane_info[L_BAD] = len != 8'd3;
+            lane_info[L_WS]  = len == 8'd3;
+          end
+          OPT_SACKP: begin
+            lane_info[L_BAD]   = len != 8'd2;
+            lane_info[L_SACKP] = len == 8'd2;
+          end
+          OPT_TS: begin
+            lane_info[L_BAD] = len != 8'd10;
+            lane_info[L_TS]  = len == 8'd10;
+          end
+          OPT_SACK: begin
+            if ((len[2:0] != 3'd2) || (len < 8'd10) || (len > 8'd34)) begin
+              lane_info[L_BAD] = 1'b1;
+            end else begin
+              lane_info[L_SACK] = 1'b1;
+              lane_info[L_SACK_N+:3] = len[5:3];
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  endfunction
+
+  // Lanes of the word being taken
+  reg [7*LANE_W-1:0] pre_info_reg;
+  reg [7*LANE_W-1:0] pre_info_next;
+  reg [7:0] pre_valid_reg;
+  reg [7:0] pre_valid_next;
+  reg [7*8-1:0] pre_hop_reg;
+  reg [7*8-1:0] pre_hop_next;
+  reg [6:0] pre_exit_reg;
+  reg [6:0] pre_exit_next;
+  reg [6:0] take_pos;
+  reg [LANE_W-1:0] take_info;
+  reg take_word;
+
+  // Walk of the pending word
   reg step;
   reg [7:0] look;
   reg look_ok;
+  reg [6:0] last_pos;
+  reg [8*LANE_W-1:0] step_info;
+  reg [7:0] start_hot;
+  reg [7:0] visit;
+  reg [7:0] leave;
+  reg hit;
   integer lane;
+  integer from;
+  integer take_lane;
+  integer take_to;
 
   wire word_first = word_valid && (word_idx == 8'd0);
   wire [3:0] doff = word_data[39:36];
   wire [6:0] word_end = {word_idx[3:0], 3'b000} + 7'd8;
+
+  // Kind, length and next start of each lane but the last, whose length byte comes
+  // with the next word
+  always @* begin
+    take_word = word_valid && (word_idx >= 8'd2) && ({1'b0, word_idx} < 9'd8) &&
+        ({word_idx[3:0], 3'b000} < hdr_end_reg);
+    pre_info_next = pre_info_reg;
+    pre_valid_next = pre_valid_reg;
+    pre_hop_next = pre_hop_reg;
+    pre_exit_next = pre_exit_reg;
+    take_pos = 7'd0;
+    take_info = {LANE_W{1'b0}};
+    if (take_word) begin
+      for (take_lane = 0; take_lane < 8; take_lane = take_lane + 1) begin
+        take_pos = {1'b0, word_idx[2:0], take_lane[2:0]};
+        pre_valid_next[take_lane] = (take_pos >= OPT_FIRST) && (take_pos < hdr_end_reg);
+      end
+      for (take_lane = 0; take_lane < 7; take_lane = take_lane + 1) begin
+        take_pos = {1'b0, word_idx[2:0], take_lane[2:0]};
+        take_info = lane_info(take_pos, word_data[8*take_lane+:8], word_data[8*(take_lane+1)+:8],
+                              (take_pos + 7'd1) < hdr_end_reg, hdr_end_reg);
+        pre_info_next[LANE_W*take_lane+:LANE_W] = take_info;
+        for (take_to = 0; take_to < 8; take_to = take_to + 1) begin
+          pre_hop_next[8*take_lane+take_to] = (take_to > take_lane) && !take_info[L_STOP] &&
+              (take_info[L_NEXT+:9] == {3'b000, word_idx[2:0], take_to[2:0]}) &&
+              pre_valid_next[take_to];
+        end
+        pre_exit_next[take_lane] = !take_info[L_STOP] && !(|pre_hop_next[8*take_lane+:8]);
+      end
+    end
+  end
 
   always @* begin
     cap_next = cap_reg;
@@ -138,93 +250,66 @@ module otoe_rx_opt (
     sack_at_next = sack_at_reg;
     sack_count_next = sack_count_reg;
 
-    walk_nsp = nsp_reg;
-    walk_stop = stop_reg;
-    step_bad = 1'b0;
-    pos = 7'd0;
-    kind = 8'd0;
-    len = 8'd0;
-    len_ok = 1'b0;
-    opt_start = 1'b0;
     look = word_data[7:0];
     look_ok = word_valid && !pend_final_reg;
+    last_pos = {1'b0, pend_idx_reg, 3'd7};
+    step_info = {lane_info(last_pos, pend_word_reg[63:56], look,
+                           look_ok && ((last_pos + 7'd1) < hdr_end_reg), hdr_end_reg),
+                 pre_info_reg};
+
+    // The walk enters the word at most once, where the next start points
+    start_hot = 8'd0;
+    if (!stop_reg && (nsp_reg[8:3] == {3'b000, pend_idx_reg})) begin
+      start_hot[nsp_reg[2:0]] = 1'b1;
+    end
+
+    // Lanes reached from the entry through the hops
+    visit = 8'd0;
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      hit = start_hot[lane];
+      for (from = 0; from < lane; from = from + 1) begin
+        hit = hit || (visit[from] && pre_hop_reg[8*from+lane]);
+      end
+      visit[lane] = hit && pre_valid_reg[lane];
+    end
+    leave = {!step_info[LANE_W*7+L_STOP], pre_exit_reg} & visit;
 
     // Walk the pending word when its successor arrives or when it is the last
     step = pend_reg && (word_valid || pend_final_reg);
     if (step) begin
-      for (lane = 0; lane < 8; lane = lane + 1) begin
-        pos  = {1'b0, pend_idx_reg, lane[2:0]};
-        kind = pend_word_reg[8*lane+:8];
-        if (lane == 7) begin
-          len = look;
-          len_ok = look_ok && ((pos + 7'd1) < hdr_end_reg);
-        end else begin
-          len = pend_word_reg[8*(lane+1)+:8];
-          len_ok = (pos + 7'd1) < hdr_end_reg;
-        end
-        opt_start = !walk_stop && (pos >= OPT_FIRST) && (pos < hdr_end_reg) &&
-                    (walk_nsp == {2'b00, pos});
-        if (opt_start) begin
-          if (kind == OPT_EOL) begin
-            walk_stop = 1'b1;
-          end else if (kind == OPT_NOP) begin
-            walk_nsp = {2'b00, pos} + 9'd1;
-          end else if (!len_ok || (len < 8'd2) ||
-                       (({2'b00, pos} + {1'b0, len}) > {2'b00, hdr_end_reg})) begin
-            step_bad  = 1'b1;
-            walk_stop = 1'b1;
-          end else begin
-            walk_nsp = {2'b00, pos} + {1'b0, len};
-            case (kind)
-              OPT_MSS: begin
-                if (len != 8'd4) begin
-                  step_bad = 1'b1;
-                end else if (!mss_seen_next) begin
-                  mss_seen_next = 1'b1;
-                  mss_at_next   = pos[5:0];
-                end
-              end
-              OPT_WS: begin
-                if (len != 8'd3) begin
-                  step_bad = 1'b1;
-                end else if (!ws_seen_next) begin
-                  ws_seen_next = 1'b1;
-                  ws_at_next   = pos[5:0];
-                end
-              end
-              OPT_SACKP: begin
-                if (len != 8'd2) begin
-                  step_bad = 1'b1;
-                end else begin
-                  sackp_next = 1'b1;
-                end
-              end
-              OPT_TS: begin
-                if (len != 8'd10) begin
-                  step_bad = 1'b1;
-                end else if (!ts_seen_next) begin
-                  ts_seen_next = 1'b1;
-                  ts_at_next   = pos[5:0];
-                end
-              end
-              OPT_SACK: begin
-                if ((len[2:0] != 3'd2) || (len < 8'd10) || (len > 8'd34)) begin
-                  step_bad = 1'b1;
-                end else if (!sack_seen_next) begin
-                  sack_seen_next = 1'b1;
-                  sack_at_next = pos[5:0];
-                  sack_count_next = len[5:3];
-                end
-              end
-              default: begin
-              end
-            endcase
+      for (lane = 7; lane >= 0; lane = lane - 1) begin
+        if (visit[lane]) begin
+          if (step_info[LANE_W*lane+L_STOP]) begin
+            stop_next = 1'b1;
+          end
+          if (step_info[LANE_W*lane+L_BAD]) begin
+            bad_next = 1'b1;
+          end
+          if (leave[lane]) begin
+            nsp_next = step_info[LANE_W*lane+L_NEXT+:9];
+          end
+          if (step_info[LANE_W*lane+L_SACKP]) begin
+            sackp_next = 1'b1;
+          end
+          if (step_info[LANE_W*lane+L_MSS] && !mss_seen_reg) begin
+            mss_seen_next = 1'b1;
+            mss_at_next   = {pend_idx_reg, lane[2:0]};
+          end
+          if (step_info[LANE_W*lane+L_WS] && !ws_seen_reg) begin
+            ws_seen_next = 1'b1;
+            ws_at_next   = {pend_idx_reg, lane[2:0]};
+          end
+          if (step_info[LANE_W*lane+L_TS] && !ts_seen_reg) begin
+            ts_seen_next = 1'b1;
+            ts_at_next   = {pend_idx_reg, lane[2:0]};
+          end
+          if (step_info[LANE_W*lane+L_SACK] && !sack_seen_reg) begin
+            sack_seen_next  = 1'b1;
+            sack_at_next    = {pend_idx_reg, lane[2:0]};
+            sack_count_next = step_info[LANE_W*lane+L_SACK_N+:3];
           end
         end
       end
-      nsp_next  = walk_nsp;
-      stop_next = walk_stop;
-      bad_next  = bad_reg || step_bad;
       pend_next = 1'b0;
       if (pend_final_reg) begin
         walk_done_next = 1'b1;
@@ -235,13 +320,11 @@ module otoe_rx_opt (
     if (word_valid && (word_idx >= 8'd2) && (word_idx <= 8'd7)) begin
       cap_next[64*({4'd0, word_idx[2:0]}-7'd2)+:64] = word_data;
     end
-    if (word_valid && (word_idx >= 8'd2) && !walk_done_next) begin
-      if ({1'b0, word_idx} < 9'd8 && ({word_idx[3:0], 3'b000} < hdr_end_reg)) begin
-        pend_next = 1'b1;
-        pend_idx_next = word_idx[2:0];
-        pend_word_next = word_data;
-        pend_final_next = (word_end >= hdr_end_reg) || word_last;
-      end
+    if (take_word && !walk_done_next) begin
+      pend_next = 1'b1;
+      pend_idx_next = word_idx[2:0];
+      pend_word_next = word_data;
+      pend_final_next = (word_end >= hdr_end_reg) || word_last;
     end
 
     // Header too short for its options
@@ -313,6 +396,10 @@ module otoe_rx_opt (
       sack_count_reg <= sack_count_next;
     end
     cap_reg <= cap_next;
+    pre_info_reg <= pre_info_next;
+    pre_valid_reg <= pre_valid_next;
+    pre_hop_reg <= pre_hop_next;
+    pre_exit_reg <= pre_exit_next;
     pend_idx_reg <= pend_idx_next;
     pend_word_reg <= pend_word_next;
     mss_at_reg <= mss_at_next;
