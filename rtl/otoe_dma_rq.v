@@ -393,6 +393,10 @@ module otoe_dma_rq #(
   reg  [       31:0] gen_end_next;
   reg                gen_pad_reg;
   reg                gen_pad_next;
+  reg                gen_calc_reg;
+  reg                gen_calc_next;
+  reg  [BEATS_W-1:0] gen_beats_reg;
+  reg  [BEATS_W-1:0] gen_beats_next;
   reg                aw_valid_reg;
   reg                aw_valid_next;
   reg  [       63:0] aw_addr_reg;
@@ -402,6 +406,9 @@ module otoe_dma_rq #(
   wire               wlen_room;
   wire               resp_room;
 
+  // The next burst's length is worked out in the cycle after the address moves, so a
+  // burst issues at most every other cycle. A burst carries at least one beat, and the
+  // write channel takes one beat a cycle, so this never slows the stream.
   wire [        9:0] gen_to_4k = 10'd512 - {1'b0, gen_addr_reg[11:3]};
   reg  [BEATS_W-1:0] gen_beats;
   always @* begin
@@ -413,8 +420,9 @@ module otoe_dma_rq #(
       gen_beats = {4'd0, gen_to_4k};
     end
   end
-  wire gen_issue = gen_active_reg && (!aw_valid_reg || aw_ready) && wlen_room && resp_room;
-  wire gen_last = gen_left_reg == gen_beats;
+  wire gen_issue = gen_active_reg && gen_calc_reg && (!aw_valid_reg || aw_ready) && wlen_room &&
+      resp_room;
+  wire gen_last = gen_left_reg == gen_beats_reg;
   assign gen_idle = !gen_active_reg;
 
   always @* begin
@@ -423,6 +431,8 @@ module otoe_dma_rq #(
     gen_left_next = gen_left_reg;
     gen_end_next = gen_end_reg;
     gen_pad_next = gen_pad_reg;
+    gen_calc_next = gen_active_reg;
+    gen_beats_next = gen_beats;
     aw_valid_next = aw_valid_reg;
     aw_addr_next = aw_addr_reg;
     aw_len_next = aw_len_reg;
@@ -432,9 +442,10 @@ module otoe_dma_rq #(
     if (gen_issue) begin
       aw_valid_next = 1'b1;
       aw_addr_next  = gen_addr_reg;
-      aw_len_next   = gen_beats[7:0] - 8'd1;
-      gen_addr_next = gen_addr_reg + {47'd0, gen_beats, 3'd0};
-      gen_left_next = gen_left_reg - gen_beats;
+      aw_len_next   = gen_beats_reg[7:0] - 8'd1;
+      gen_addr_next = gen_addr_reg + {47'd0, gen_beats_reg, 3'd0};
+      gen_left_next = gen_left_reg - gen_beats_reg;
+      gen_calc_next = 1'b0;
       if (gen_last) begin
         gen_active_next = 1'b0;
       end
@@ -445,6 +456,7 @@ module otoe_dma_rq #(
       gen_left_next = rec_beats;
       gen_end_next = rec_end;
       gen_pad_next = rec_pad;
+      gen_calc_next = 1'b0;
     end
   end
 
@@ -453,6 +465,7 @@ module otoe_dma_rq #(
     gen_left_reg <= gen_left_next;
     gen_end_reg  <= gen_end_next;
     gen_pad_reg  <= gen_pad_next;
+    gen_beats_reg <= gen_beats_next;
     aw_addr_reg  <= aw_addr_next;
     aw_len_reg   <= aw_len_next;
     header_reg   <= header_next;
@@ -462,12 +475,14 @@ module otoe_dma_rq #(
     beat_reg     <= beat_next;
     if (rst) begin
       gen_active_reg <= 1'b0;
+      gen_calc_reg   <= 1'b0;
       aw_valid_reg   <= 1'b0;
       state_reg      <= ST_IDLE;
       wr_pi_reg      <= 32'd0;
       settle_reg     <= 2'd2;
     end else begin
       gen_active_reg <= gen_active_next;
+      gen_calc_reg   <= gen_calc_next;
       aw_valid_reg   <= aw_valid_next;
       state_reg      <= state_next;
       wr_pi_reg      <= wr_pi_next;
@@ -495,7 +510,7 @@ module otoe_dma_rq #(
       .rst    (rst),
       .s_valid(gen_issue),
       .s_ready(wlen_room),
-      .s_data (gen_beats[7:0] - 8'd1),
+      .s_data (gen_beats_reg[7:0] - 8'd1),
       .m_valid(wlen_valid),
       .m_ready(wlen_pop),
       .m_data (wlen_data),
