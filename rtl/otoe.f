@@ -25,6 +25,9 @@ rtl/otoe_rx_cut.v
 rtl/otoe_rx_deliver.v
 rtl/otoe_rx_evq.v
 rtl/otoe_rx_opt.v
+rtl/otoe_rx_hdr.v
+rtl/otoe_rx_match.v
+rtl/otoe_rx_event.v
 rtl/otoe_rx_parse.v
 rtl/otoe_sess_exec.v
 rtl/otoe_sess_table.v

@@ -1,7 +1,8 @@
 # Receive path unit tests: rx parse and rx deliver against the scapy cases
 
 RX_PARSE_DIR   := $(BUILD)/unit/rx_parse
-RX_PARSE_RTL   := rtl/otoe_rx_parse.v rtl/otoe_rx_opt.v rtl/otoe_rx_cam.v rtl/otoe_rx_evq.v \
+RX_PARSE_RTL   := rtl/otoe_rx_parse.v rtl/otoe_rx_hdr.v rtl/otoe_rx_match.v rtl/otoe_rx_event.v \
+                  rtl/otoe_rx_opt.v rtl/otoe_rx_cam.v rtl/otoe_rx_evq.v \
                   rtl/otoe_rx_cut.v rtl/otoe_rx_deliver.v rtl/otoe_ram_sp.v rtl/otoe_ram_1r1w.v \
                   rtl/otoe_rx_parse_chk.sv rtl/otoe_rx_deliver_chk.sv
 RX_PARSE_TB    := dv/unit/rx_parse/tb_rx_parse.sv
