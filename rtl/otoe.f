@@ -20,6 +20,7 @@ rtl/otoe_rtx_index.v
 rtl/otoe_rtx_reader.v
 rtl/otoe_rtx_walker.v
 rtl/otoe_rtx_room.v
+rtl/otoe_rtx_writer.v
 rtl/otoe_rx_cam.v
 rtl/otoe_rx_cut.v
 rtl/otoe_rx_deliver.v
