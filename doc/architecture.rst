@@ -576,6 +576,21 @@ behind the stream. The four-tuple CAM (``otoe_rx_cam``) is in flops, is written
 from the session configuration broadcast and compares the remote address a
 cycle ahead of the ports.
 
+The parser is built from three stages and two helpers. ``otoe_rx_hdr`` takes
+the beats, parses the Ethernet and IPv4 headers, sums the TCP checksum and cuts
+the TCP words. ``otoe_rx_match`` holds the CAM and takes the TCP header fields
+and the payload decision. ``otoe_rx_event`` makes the verdicts, the receive
+events, the lookup hint and the session hold. The stages share per-tag records
+whose layouts are in ``otoe_rx_parse.vh``.
+
+The option walk does not add lengths lane by lane in its step. When a word is
+taken, every lane but the last gets its kind, its length checks and the position
+of the next option, and we turn that position into a hop to a later lane of the
+same word. The step then only follows the hops from the lane where the walk
+enters the word, and the last lane, whose length byte comes with the next word,
+is worked out beside it. The walk ends in the same cycle as a lane-by-lane walk
+would.
+
 A copy of the raw beats runs six cycles behind the parser and goes to rx deliver
 on ``pbw_*``. By the time a frame's payload reaches the cut (``otoe_rx_cut``) its
 CAM match and payload offset are known, so a matched segment restarts its frame
@@ -810,6 +825,13 @@ serves every session. A session earns at most one token a visit, which makes
 in their own cycle, a new configuration starts with a full bucket, and a period
 of zero means no limit.
 
+Period and burst sit in one 1R1W RAM that only the configuration writes, and the
+accumulator in another that only the visit writes. The sweep reads both. The
+token counts stay in flops, because a take can hit any session in any cycle, and
+so does one bit per session for no limit. A configuration clears the accumulator
+through a flag per session, which the next visit reads as zero, so neither RAM
+has two writers. A session without a limit is not visited.
+
 The builder (``otoe_tx_builder``) prepares one frame while the previous one
 streams. It reads its own static and dynamic shadows, forms the fields, the
 header and the checksums in a few steps, and offers the frame on ``bf_*``. A
@@ -864,8 +886,8 @@ each other. Each segment's cells form their own chain, which ends at the last
 cell named in its descriptor, and the order of a session's segments comes from
 its segment index.
 
-Cell writes from the output stage are queued and stored as they come, taking a
-new cell every second word. Free cells come first from a never-used counter and
+Cell writes from the output stage are queued and stored as they come by the
+writer (``otoe_rtx_writer``), taking a new cell every second word. Free cells come first from a never-used counter and
 then from a free list, with one spare cell always fetched ahead. At the frame's
 end a commit writes the descriptor into the head cell's row and enters the
 segment in the index. An abort, or a commit whose generation is older than the
@@ -994,6 +1016,14 @@ frame's cells are taken. A frame that never starts returns it on
 Each cell, group row and reservation is released exactly once, and the bound
 checker asserts it.
 
+The counts live in ``otoe_rtx_room``. A reservation comes late in its cycle,
+at the end of the trigger decision, so it is registered and enters the counts a
+cycle later. The published ``cells_avail`` and ``cells_room`` take the
+registered reservation off again (its cells, and for its session the index entry
+it will hold), so they never lag. We keep the room unsaturated and saturate it
+after that subtraction, which makes the published values exactly those of an
+unregistered count.
+
 Host DMA
 ~~~~~~~~
 
@@ -1031,7 +1061,9 @@ completions of fetched payloads. It waits until the record fits behind RQ_CI,
 writes a PAD record first when the record would run past the ring's end, and
 streams the record in bursts that never cross 4 KiB. RQ_PI moves only when the
 record's last write response is back. Interrupt moderation counts records and
-cycles as set by IRQ_MOD_COUNT and IRQ_MOD_TIME.
+cycles as set by IRQ_MOD_COUNT and IRQ_MOD_TIME. The burst generator works out
+each burst's length in the cycle after its address moves and issues at most
+every other cycle, which the one-beat-a-cycle write channel never notices.
 
 .. list-table::
    :header-rows: 1
