@@ -348,17 +348,25 @@ module otoe_rx_hdr #(
   reg [FTAG_W-1:0] tcs_tag_reg;
   reg tcs_end_reg;
   reg [7:0] tcs_lanes;
-  reg [17:0] tcs_extra;
+  reg [7:0] tcs_lanes_reg;
+  reg [7:0] tcs_lanes_next;
+  reg [17:0] tcs_extra_reg;
+  reg [17:0] tcs_extra_next;
+  reg tcs_first_reg;
 
   // The header lengths come from the parsed beats, and are in place from input beat 4.
   // Beat 3 holds only address bytes, so it needs the Ethernet length alone.
   wire [7:0] eth_len = tagged_reg ? 8'd18 : 8'd14;
-  wire [10:0] beat_base = {beat_reg, 3'b000};
-  wire [16:0] addr_lo = {9'd0, eth_len} + 17'd12 - {6'd0, beat_base};
-  wire [16:0] addr_hi = {9'd0, eth_len} + 17'd20 - {6'd0, beat_base};
-  wire [16:0] seg_lo = {9'd0, eth_len} + {11'd0, raw_ihl_reg, 2'b00} - {6'd0, beat_base};
-  wire [16:0] seg_hi = {9'd0, eth_len} + {1'b0, raw_totlen_reg} - {6'd0, beat_base};
-  wire [15:0] raw_tcp_len = raw_totlen_reg - {10'd0, raw_ihl_reg, 2'b00};
+
+  // The lanes are worked out a cycle ahead for the next input beat, from the lengths as
+  // they will stand then, so that the sum does not wait for these subtractions.
+  wire [7:0] soon_eth_len = tagged_next ? 8'd18 : 8'd14;
+  wire [10:0] soon_base = {beat_next, 3'b000};
+  wire [16:0] addr_lo = {9'd0, soon_eth_len} + 17'd12 - {6'd0, soon_base};
+  wire [16:0] addr_hi = {9'd0, soon_eth_len} + 17'd20 - {6'd0, soon_base};
+  wire [16:0] seg_lo = {9'd0, soon_eth_len} + {11'd0, raw_ihl_next, 2'b00} - {6'd0, soon_base};
+  wire [16:0] seg_hi = {9'd0, soon_eth_len} + {1'b0, raw_totlen_next} - {6'd0, soon_base};
+  wire [15:0] raw_tcp_len = raw_totlen_next - {10'd0, raw_ihl_next, 2'b00};
 
   function [7:0] lanes_from;
     input [16:0] first;
@@ -390,30 +398,37 @@ module otoe_rx_hdr #(
       end
     end
 
+    tcs_lanes_next = lanes_from(addr_lo) & lane_mask(addr_hi);
+    if (beat_next >= 8'd4) begin
+      tcs_lanes_next = tcs_lanes_next | (lanes_from(seg_lo) & lane_mask(seg_hi));
+    end
+    if (beat_next < 8'd3) begin
+      tcs_lanes_next = 8'h00;
+    end
+    tcs_extra_next = 18'd0;
+    if (beat_next == 8'd4) begin
+      tcs_extra_next = {2'b00, raw_tcp_len} + {10'd0, IP_PROTO_TCP};
+    end
+
     tcs_acc_next = tcs_acc_reg;
-    tcs_lanes = lanes_from(addr_lo) & lane_mask(addr_hi);
-    if (beat_reg >= 8'd4) begin
-      tcs_lanes = tcs_lanes | (lanes_from(seg_lo) & lane_mask(seg_hi));
-    end
-    if (beat_reg < 8'd3) begin
-      tcs_lanes = 8'h00;
-    end
-    tcs_lanes = tcs_lanes & s_axis_rx_tkeep;
-    tcs_extra = 18'd0;
-    if (beat_reg == 8'd4) begin
-      tcs_extra = {2'b00, raw_tcp_len} + {10'd0, IP_PROTO_TCP};
-    end
+    tcs_lanes = tcs_lanes_reg & s_axis_rx_tkeep;
     if (in_fire) begin
-      tcs_acc_next = ((beat_reg == 8'd0) ? 26'd0 : tcs_acc_reg) +
-          {8'd0, sum4(mask_bytes(s_axis_rx_tdata, tcs_lanes))} + {8'd0, tcs_extra};
+      tcs_acc_next = (tcs_first_reg ? 26'd0 : tcs_acc_reg) +
+          {8'd0, sum4(mask_bytes(s_axis_rx_tdata, tcs_lanes))} + {8'd0, tcs_extra_reg};
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       tcs_end_reg <= 1'b0;
+      tcs_lanes_reg <= 8'h00;
+      tcs_extra_reg <= 18'd0;
+      tcs_first_reg <= 1'b1;
     end else begin
       tcs_end_reg <= in_fire && s_axis_rx_tlast;
+      tcs_lanes_reg <= tcs_lanes_next;
+      tcs_extra_reg <= tcs_extra_next;
+      tcs_first_reg <= beat_next == 8'd0;
     end
     raw_ihl_reg <= raw_ihl_next;
     raw_totlen_reg <= raw_totlen_next;
