@@ -393,8 +393,6 @@ module otoe_dma_rq #(
   reg  [       31:0] gen_end_next;
   reg                gen_pad_reg;
   reg                gen_pad_next;
-  reg                gen_calc_reg;
-  reg                gen_calc_next;
   reg  [BEATS_W-1:0] gen_beats_reg;
   reg  [BEATS_W-1:0] gen_beats_next;
   reg                aw_valid_reg;
@@ -406,22 +404,29 @@ module otoe_dma_rq #(
   wire               wlen_room;
   wire               resp_room;
 
-  // The next burst's length is worked out in the cycle after the address moves, so a
-  // burst issues at most every other cycle. A burst carries at least one beat, and the
-  // write channel takes one beat a cycle, so this never slows the stream.
-  wire [        9:0] gen_to_4k = 10'd512 - {1'b0, gen_addr_reg[11:3]};
-  reg  [BEATS_W-1:0] gen_beats;
-  always @* begin
-    gen_beats = 256;
-    if (gen_left_reg < gen_beats) begin
-      gen_beats = gen_left_reg;
+  // Each burst's length is registered with its address. It needs only the low address
+  // bits, so the next length never waits for the 64-bit address adder.
+  function automatic [BEATS_W-1:0] burst_beats;
+    input [BEATS_W-1:0] left;
+    input [8:0] low;
+    reg [9:0] to_4k;
+    begin
+      to_4k = 10'd512 - {1'b0, low};
+      burst_beats = 256;
+      if (left < burst_beats) begin
+        burst_beats = left;
+      end
+      if ({4'd0, to_4k} < burst_beats) begin
+        burst_beats = {4'd0, to_4k};
+      end
     end
-    if ({4'd0, gen_to_4k} < gen_beats) begin
-      gen_beats = {4'd0, gen_to_4k};
-    end
-  end
-  wire gen_issue = gen_active_reg && gen_calc_reg && (!aw_valid_reg || aw_ready) && wlen_room &&
-      resp_room;
+  endfunction
+
+  wire [8:0] next_low = gen_addr_reg[11:3] + gen_beats_reg[8:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0] rec_low = cfg_rq_base[11:0] + offset_reg[11:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire gen_issue = gen_active_reg && (!aw_valid_reg || aw_ready) && wlen_room && resp_room;
   wire gen_last = gen_left_reg == gen_beats_reg;
   assign gen_idle = !gen_active_reg;
 
@@ -431,8 +436,7 @@ module otoe_dma_rq #(
     gen_left_next = gen_left_reg;
     gen_end_next = gen_end_reg;
     gen_pad_next = gen_pad_reg;
-    gen_calc_next = gen_active_reg;
-    gen_beats_next = gen_beats;
+    gen_beats_next = gen_beats_reg;
     aw_valid_next = aw_valid_reg;
     aw_addr_next = aw_addr_reg;
     aw_len_next = aw_len_reg;
@@ -445,7 +449,7 @@ module otoe_dma_rq #(
       aw_len_next   = gen_beats_reg[7:0] - 8'd1;
       gen_addr_next = gen_addr_reg + {47'd0, gen_beats_reg, 3'd0};
       gen_left_next = gen_left_reg - gen_beats_reg;
-      gen_calc_next = 1'b0;
+      gen_beats_next = burst_beats(gen_left_next, next_low);
       if (gen_last) begin
         gen_active_next = 1'b0;
       end
@@ -456,7 +460,7 @@ module otoe_dma_rq #(
       gen_left_next = rec_beats;
       gen_end_next = rec_end;
       gen_pad_next = rec_pad;
-      gen_calc_next = 1'b0;
+      gen_beats_next = burst_beats(rec_beats, rec_low[11:3]);
     end
   end
 
@@ -475,14 +479,12 @@ module otoe_dma_rq #(
     beat_reg     <= beat_next;
     if (rst) begin
       gen_active_reg <= 1'b0;
-      gen_calc_reg   <= 1'b0;
       aw_valid_reg   <= 1'b0;
       state_reg      <= ST_IDLE;
       wr_pi_reg      <= 32'd0;
       settle_reg     <= 2'd2;
     end else begin
       gen_active_reg <= gen_active_next;
-      gen_calc_reg   <= gen_calc_next;
       aw_valid_reg   <= aw_valid_next;
       state_reg      <= state_next;
       wr_pi_reg      <= wr_pi_next;
