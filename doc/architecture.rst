@@ -1061,9 +1061,11 @@ completions of fetched payloads. It waits until the record fits behind RQ_CI,
 writes a PAD record first when the record would run past the ring's end, and
 streams the record in bursts that never cross 4 KiB. RQ_PI moves only when the
 record's last write response is back. Interrupt moderation counts records and
-cycles as set by IRQ_MOD_COUNT and IRQ_MOD_TIME. The burst generator works out
-each burst's length in the cycle after its address moves and issues at most
-every other cycle, which the one-beat-a-cycle write channel never notices.
+cycles as set by IRQ_MOD_COUNT and IRQ_MOD_TIME. The burst generator registers
+each burst's length together with its address. The length needs only the low
+address bits, so it is worked out beside the 64-bit address adder rather than
+after it, and bursts issue in the same cycles as they would with a combinational
+length.
 
 .. list-table::
    :header-rows: 1
