@@ -32,6 +32,7 @@ module otoe_rtx_buf_chk #(
     input logic [               CID_W-1:0] spare_reg,
     input logic                            spare_valid_reg,
     input logic [              CCNT_W-1:0] avail_reg,
+    input logic [              CCNT_W-1:0] cells_avail,
     input logic [              CCNT_W-1:0] rsv_total_reg,
     input logic [              CCNT_W-1:0] never_used_reg,
     input logic [              CCNT_W-1:0] free_cnt_reg,
@@ -185,6 +186,7 @@ module otoe_rtx_buf_chk #(
   a_owned_split: assert property (owned_total + int'(free_cnt_reg) + int'(spare_valid_reg) +
                                   CELLS - int'(never_used_reg) == CELLS);
   a_conservation: assert property (load_total + 32'(avail_reg) == CELLS);
+  a_avail_published: assert property (cells_avail <= avail_reg);
   a_alloc_reserved: assert property (do_alloc |-> wf_alloc_reg < wf_rsv_reg);
   a_reserve_once: assert property (!reserve_bad);
 
