@@ -576,12 +576,12 @@ behind the stream. The four-tuple CAM (``otoe_rx_cam``) is in flops, is written
 from the session configuration broadcast and compares the remote address a
 cycle ahead of the ports.
 
-The parser is built from three stages and two helpers. ``otoe_rx_hdr`` takes
-the beats, parses the Ethernet and IPv4 headers, sums the TCP checksum and cuts
-the TCP words. ``otoe_rx_match`` holds the CAM and takes the TCP header fields
-and the payload decision. ``otoe_rx_event`` makes the verdicts, the receive
-events, the lookup hint and the session hold. The stages share per-tag records
-whose layouts are in ``otoe_rx_parse.vh``.
+Beside the option parser, the CAM and the cut, the parser has three stages.
+``otoe_rx_hdr`` takes the beats, parses the Ethernet and IPv4 headers, sums the
+TCP checksum and cuts the TCP words. ``otoe_rx_match`` takes the CAM's answer,
+the TCP header fields and the payload decision. ``otoe_rx_event`` makes the
+verdicts, the receive events, the lookup hint and the session hold. The stages
+share per-tag records, whose layouts are kept in one include file.
 
 The option walk does not add lengths lane by lane in its step. When a word is
 taken, every lane but the last gets its kind, its length checks and the position
@@ -887,8 +887,9 @@ cell named in its descriptor, and the order of a session's segments comes from
 its segment index.
 
 Cell writes from the output stage are queued and stored as they come by the
-writer (``otoe_rtx_writer``), taking a new cell every second word. Free cells come first from a never-used counter and
-then from a free list, with one spare cell always fetched ahead. At the frame's
+writer (``otoe_rtx_writer``), taking a new cell every second word. Free cells
+come first from a never-used counter and then from a free list, with one spare
+cell always fetched ahead. At the frame's
 end a commit writes the descriptor into the head cell's row and enters the
 segment in the index. An abort, or a commit whose generation is older than the
 session's (the session was reset while the frame streamed), returns the
