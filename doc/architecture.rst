@@ -889,9 +889,8 @@ its segment index.
 Cell writes from the output stage are queued and stored as they come by the
 writer (``otoe_rtx_writer``), taking a new cell every second word. Free cells
 come first from a never-used counter and then from a free list, with one spare
-cell always fetched ahead. At the frame's
-end a commit writes the descriptor into the head cell's row and enters the
-segment in the index. An abort, or a commit whose generation is older than the
+cell always fetched ahead. At the frame's end a commit writes the descriptor
+into the head cell's row and enters the segment in the index. An abort, or a commit whose generation is older than the
 session's (the session was reset while the frame streamed), returns the
 frame's chain to the free list instead.
 
