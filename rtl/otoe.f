@@ -19,6 +19,8 @@ rtl/otoe_rtx_fifo.v
 rtl/otoe_rtx_index.v
 rtl/otoe_rtx_reader.v
 rtl/otoe_rtx_walker.v
+rtl/otoe_rtx_room.v
+rtl/otoe_rtx_writer.v
 rtl/otoe_rx_cam.v
 rtl/otoe_rx_cut.v
 rtl/otoe_rx_deliver.v
@@ -27,6 +29,9 @@ rtl/otoe_rx_framing.v
 rtl/otoe_rx_records.v
 rtl/otoe_rx_evq.v
 rtl/otoe_rx_opt.v
+rtl/otoe_rx_hdr.v
+rtl/otoe_rx_match.v
+rtl/otoe_rx_event.v
 rtl/otoe_rx_parse.v
 rtl/otoe_sess_exec.v
 rtl/otoe_sess_table.v

@@ -393,6 +393,8 @@ module otoe_dma_rq #(
   reg  [       31:0] gen_end_next;
   reg                gen_pad_reg;
   reg                gen_pad_next;
+  reg  [BEATS_W-1:0] gen_beats_reg;
+  reg  [BEATS_W-1:0] gen_beats_next;
   reg                aw_valid_reg;
   reg                aw_valid_next;
   reg  [       63:0] aw_addr_reg;
@@ -402,19 +404,30 @@ module otoe_dma_rq #(
   wire               wlen_room;
   wire               resp_room;
 
-  wire [        9:0] gen_to_4k = 10'd512 - {1'b0, gen_addr_reg[11:3]};
-  reg  [BEATS_W-1:0] gen_beats;
-  always @* begin
-    gen_beats = 256;
-    if (gen_left_reg < gen_beats) begin
-      gen_beats = gen_left_reg;
+  // Each burst's length is registered with its address. It needs only the low address
+  // bits, so the next length never waits for the 64-bit address adder.
+  function automatic [BEATS_W-1:0] burst_beats;
+    input [BEATS_W-1:0] left;
+    input [8:0] low;
+    reg [9:0] to_4k;
+    begin
+      to_4k = 10'd512 - {1'b0, low};
+      burst_beats = 256;
+      if (left < burst_beats) begin
+        burst_beats = left;
+      end
+      if ({4'd0, to_4k} < burst_beats) begin
+        burst_beats = {4'd0, to_4k};
+      end
     end
-    if ({4'd0, gen_to_4k} < gen_beats) begin
-      gen_beats = {4'd0, gen_to_4k};
-    end
-  end
+  endfunction
+
+  wire [8:0] next_low = gen_addr_reg[11:3] + gen_beats_reg[8:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0] rec_low = cfg_rq_base[11:0] + offset_reg[11:0];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire gen_issue = gen_active_reg && (!aw_valid_reg || aw_ready) && wlen_room && resp_room;
-  wire gen_last = gen_left_reg == gen_beats;
+  wire gen_last = gen_left_reg == gen_beats_reg;
   assign gen_idle = !gen_active_reg;
 
   always @* begin
@@ -423,6 +436,7 @@ module otoe_dma_rq #(
     gen_left_next = gen_left_reg;
     gen_end_next = gen_end_reg;
     gen_pad_next = gen_pad_reg;
+    gen_beats_next = gen_beats_reg;
     aw_valid_next = aw_valid_reg;
     aw_addr_next = aw_addr_reg;
     aw_len_next = aw_len_reg;
@@ -432,9 +446,10 @@ module otoe_dma_rq #(
     if (gen_issue) begin
       aw_valid_next = 1'b1;
       aw_addr_next  = gen_addr_reg;
-      aw_len_next   = gen_beats[7:0] - 8'd1;
-      gen_addr_next = gen_addr_reg + {47'd0, gen_beats, 3'd0};
-      gen_left_next = gen_left_reg - gen_beats;
+      aw_len_next   = gen_beats_reg[7:0] - 8'd1;
+      gen_addr_next = gen_addr_reg + {47'd0, gen_beats_reg, 3'd0};
+      gen_left_next = gen_left_reg - gen_beats_reg;
+      gen_beats_next = burst_beats(gen_left_next, next_low);
       if (gen_last) begin
         gen_active_next = 1'b0;
       end
@@ -445,6 +460,7 @@ module otoe_dma_rq #(
       gen_left_next = rec_beats;
       gen_end_next = rec_end;
       gen_pad_next = rec_pad;
+      gen_beats_next = burst_beats(rec_beats, rec_low[11:3]);
     end
   end
 
@@ -453,6 +469,7 @@ module otoe_dma_rq #(
     gen_left_reg <= gen_left_next;
     gen_end_reg  <= gen_end_next;
     gen_pad_reg  <= gen_pad_next;
+    gen_beats_reg <= gen_beats_next;
     aw_addr_reg  <= aw_addr_next;
     aw_len_reg   <= aw_len_next;
     header_reg   <= header_next;
@@ -495,7 +512,7 @@ module otoe_dma_rq #(
       .rst    (rst),
       .s_valid(gen_issue),
       .s_ready(wlen_room),
-      .s_data (gen_beats[7:0] - 8'd1),
+      .s_data (gen_beats_reg[7:0] - 8'd1),
       .m_valid(wlen_valid),
       .m_ready(wlen_pop),
       .m_data (wlen_data),
