@@ -9,7 +9,9 @@ rtl/otoe_exec_conn.v
 rtl/otoe_exec_rtt.v
 rtl/otoe_exec_rx.v
 rtl/otoe_fast_path.v
+rtl/otoe_fp_beat.v
 rtl/otoe_fp_decide.v
+rtl/otoe_fp_reader.v
 rtl/otoe_host_dma.v
 rtl/otoe_ram_1r1w.v
 rtl/otoe_ram_sp.v

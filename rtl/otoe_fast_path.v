@@ -1,12 +1,10 @@
-// Fast path: trigger decision, frame slots, late fields and the output stage
+// Fast path: frame slots, late fields, decisions and outcomes
 //
 // A trigger is decided in its own cycle from flops and, when accepted, takes
-// one of two frame slots, which copies the template's descriptor and payload.
-// The head slot is handed to the output stage, which starts it in the cycle
-// after the choice. The header comes from our own copies of the session
-// shadows, the sequence number is read when the first beat is presented, and
-// late fields are patched into each beat as it is loaded, with the RFC 1624
-// difference written into the compensation field.
+// one of two frame slots. The head slot is handed to the output stage, which
+// starts it in the cycle after the choice. The sequence number is read when
+// the first beat is presented, and late fields and decisions are matched to
+// their slot by tag, with the RFC 1624 difference kept per slot.
 module otoe_fast_path #(
     parameter SESSIONS  = 64,
     parameter CELLS     = 2048,
@@ -127,18 +125,12 @@ module otoe_fast_path #(
   localparam SID_W = $clog2(SESSIONS);
   localparam TPL_W = $clog2(TEMPLATES);
   localparam CCNT_W = $clog2(CELLS) + 1;
-  localparam ST_MAC_W = 48;
-  localparam STATIC_W = 48 + 32 + 16 + 16;
 
   localparam PH_QUEUED = 3'd0;
   localparam PH_TAKEN = 3'd1;
   localparam PH_LOAD = 3'd2;
   localparam PH_DRAIN = 3'd3;
   localparam PH_DONE = 3'd4;
-
-  localparam CODE_NONE = 3'd0;
-  localparam CODE_COMP_FIRST = 3'd5;
-  localparam CODE_COMP_SECOND = 3'd6;
 
   input wire clk;
   input wire rst;
@@ -273,16 +265,6 @@ module otoe_fast_path #(
     end
   endfunction
 
-  // Ones'-complement fold of a 22-bit sum
-  function automatic [15:0] fold22;
-    input [21:0] value;
-    reg [16:0] partial;
-    begin
-      partial = {1'b0, value[15:0]} + {11'd0, value[21:16]};
-      fold22  = partial[15:0] + {15'd0, partial[16]};
-    end
-  endfunction
-
   // Slot state
   reg [1:0] occ_reg;
   reg [1:0] occ_next;
@@ -353,14 +335,6 @@ module otoe_fast_path #(
   reg [15:0] up_new_reg;
   reg [15:0] up_new_next;
 
-  // Template copies
-  reg [1023:0] buf_reg[0:1];
-  reg [2:0] fill_word_reg[0:1];
-  reg [2:0] fill_word_next[0:1];
-  reg fr_valid_reg;
-  reg fr_slot_reg;
-  reg [1:0] fr_word_reg;
-
   // Frame on the wire and the one being loaded
   reg act_valid_reg;
   reg act_valid_next;
@@ -374,8 +348,6 @@ module otoe_fast_path #(
   reg r_pend_reg;
   reg [4:0] beat_reg;
   reg [4:0] beat_next;
-  reg [2:0] csum_pipe_reg;
-  reg [2:0] csum_pipe_next;
 
   // Per-slot frame values
   reg [SEQ_W-1:0] seq_reg[0:1];
@@ -386,44 +358,6 @@ module otoe_fast_path #(
   reg [TS_W-1:0] tsval_next[0:1];
   reg [6:0] pay_off_reg[0:1];
   reg [6:0] pay_off_next[0:1];
-
-  // Header of the frame being loaded
-  reg [47:0] nh_mac_reg;
-  reg [31:0] remote_ip_reg;
-  reg [15:0] local_port_reg;
-  reg [15:0] remote_port_reg;
-  reg [15:0] win_reg;
-  reg [31:0] tsecr_reg;
-  reg ts_ok_reg;
-  reg [47:0] port_mac_reg;
-  reg [31:0] port_ip_reg;
-  reg vlan_en_reg;
-  reg [15:0] vlan_tci_reg;
-  reg [4:0] last_beat_reg;
-  reg [18:0] ip_acc_reg;
-  reg [15:0] ip_csum_reg;
-  reg [15:0] ip_csum_next;
-  reg [21:0] tcp_part_reg;
-  reg [21:0] tcp_part_next;
-  reg [21:0] tcp_acc_reg;
-  reg [21:0] tcp_acc_next;
-  reg [15:0] tcp_fold_reg;
-  reg [15:0] tcp_csum_reg;
-  reg [15:0] tcp_csum_next;
-
-  // Prepared next beat
-  reg [63:0] prep_data_reg;
-  reg [63:0] prep_data_next;
-  reg [7:0] prep_keep_reg;
-  reg [7:0] prep_keep_next;
-  reg prep_last_reg;
-  reg prep_last_next;
-  reg [23:0] prep_code_reg;
-  reg [23:0] prep_code_next;
-  reg [23:0] prep_pos_reg;
-  reg [23:0] prep_pos_next;
-
-  // Counters
 
   // Decision
   wire [TEMPLATES-1:0] tpl_valid;
@@ -470,42 +404,20 @@ module otoe_fast_path #(
   reg q_slot;
   reg fp_cancel;
   reg fp_beat_valid;
-  reg [63:0] fp_beat_data;
-  reg [7:0] fp_beat_keep;
+  wire [63:0] fp_beat_data;
+  wire [7:0] fp_beat_keep;
+  wire beat_last;
   reg fp_beat_last;
   reg fp_beat_user;
   reg fp_or_last;
   reg fp_or_user;
   reg [SEQ_W-1:0] wire_seq;
 
-  // Header assembly
-  wire [STATIC_W-1:0] static_rdata;
-  wire [HS_W-1:0] dyn_rdata;
-  wire [47:0] nh_mac_cur;
-  wire [31:0] remote_ip_cur;
-  wire [15:0] local_port_cur;
-  wire [15:0] remote_port_cur;
-  wire ts_ok_cur;
-  wire vlan_en_cur;
-  wire [47:0] port_mac_cur;
-  wire [15:0] vlan_tci_cur;
+  // Frame being loaded
   wire [6:0] pay_off_cur;
-  wire [7:0] act_len;
-  wire [15:0] ip_total;
-  wire [15:0] tcp_total;
-  reg [575:0] hdr_be;
-  reg [575:0] hdr_le;
-  reg [63:0] hdr_beat;
-  reg [4:0] prep_beat;
-  reg [9:0] lane_j;
-  reg [9:0] lane_m;
-  reg [9:0] frame_byte;
-  reg [1023:0] act_buf;
-  reg [47:0] act_late;
-  reg [15:0] comp_value;
-  reg [17:0] comp_acc;
-  reg [2:0] code;
-  reg [2:0] pos;
+  wire [SEQ_W-1:0] start_ack;
+  wire [5:0] tpl_chunk;
+  wire [63:0] tpl_data;
   reg [15:0] late_word;
   reg [17:0] late_acc;
   reg [3:0] lp_width;
@@ -530,17 +442,15 @@ module otoe_fast_path #(
   wire [15:0] desc_pay_sum;
   wire [63:0] desc_orig_sum;
   wire [15:0] desc_comp_sum;
-  reg fill_valid;
+  wire fill_valid;
   wire fill_grant;
-  reg fill_slot;
-  reg [TPL_W-1:0] fill_template;
-  reg [1:0] fill_word;
+  wire [TPL_W-1:0] fill_template;
+  wire [1:0] fill_word;
   wire [255:0] fill_data;
+  wire [1:0] copy_busy;
   wire tx_frame;
-  wire [9:0] last_byte_cur;
 
   integer k;
-  integer i;
   integer l;
 
   otoe_tpl_store #(
@@ -568,7 +478,7 @@ module otoe_fast_path #(
       .desc_comp_sum(desc_comp_sum),
       .fill_valid(fill_valid),
       .fill_grant(fill_grant),
-      .copy_busy({occ_reg[1] && fill_word_reg[1] != 3'd4, occ_reg[0] && fill_word_reg[0] != 3'd4}),
+      .copy_busy(copy_busy),
       .copy_template({tpl_reg[1], tpl_reg[0]}),
       .fill_template(fill_template),
       .fill_word(fill_word),
@@ -577,36 +487,74 @@ module otoe_fast_path #(
 
   assign desc_rd_en = trig_accept;
 
-  // Session shadows
-  otoe_ram_1r1w #(
-      .DEPTH(SESSIONS),
-      .WIDTH(STATIC_W)
-  ) u_static_ram (
-      .clk(clk),
-      .wen(scfg_valid),
-      .waddr(scfg_session),
-      .wdata({
-        scfg_data[SCFG_NH_MAC+:ST_MAC_W],
-        scfg_data[SCFG_REMOTE_IP+:32],
-        scfg_data[SCFG_LOCAL_PORT+:16],
-        scfg_data[SCFG_REMOTE_PORT+:16]
-      }),
-      .ren(fp_take),
-      .raddr(sess_reg[q_slot]),
-      .rdata(static_rdata)
+  // Template copies
+  otoe_fp_reader #(
+      .TEMPLATES(TEMPLATES)
+  ) u_reader (
+      .clk          (clk),
+      .rst          (rst),
+      .occ          (occ_reg),
+      .order        (order_reg),
+      .slot_template({tpl_reg[1], tpl_reg[0]}),
+      .accept       (trig_accept),
+      .accept_slot  (trig_slot),
+      .fill_valid   (fill_valid),
+      .fill_grant   (fill_grant),
+      .fill_template(fill_template),
+      .fill_word    (fill_word),
+      .fill_data    (fill_data),
+      .copy_busy    (copy_busy),
+      .rd_slot      (act_slot_reg),
+      .rd_chunk     (tpl_chunk),
+      .rd_data      (tpl_data)
   );
 
-  otoe_ram_1r1w #(
-      .DEPTH(SESSIONS),
-      .WIDTH(HS_W)
-  ) u_dyn_ram (
-      .clk  (clk),
-      .wen  (hs_wr_valid),
-      .waddr(hs_wr_session),
-      .wdata(hs_wr_data),
-      .ren  (fp_take),
-      .raddr(sess_reg[q_slot]),
-      .rdata(dyn_rdata)
+  // Beats of the frame being loaded
+  otoe_fp_beat #(
+      .SESSIONS(SESSIONS)
+  ) u_beat (
+      .clk          (clk),
+      .rst          (rst),
+      .cfg_port_mac (cfg_port_mac),
+      .cfg_port_ip  (cfg_port_ip),
+      .cfg_vlan_en  (cfg_vlan_en),
+      .cfg_vlan_id  (cfg_vlan_id),
+      .cfg_vlan_pcp (cfg_vlan_pcp),
+      .scfg_valid   (scfg_valid),
+      .scfg_session (scfg_session),
+      .scfg_data    (scfg_data),
+      .hs_wr_valid  (hs_wr_valid),
+      .hs_wr_session(hs_wr_session),
+      .hs_wr_data   (hs_wr_data),
+      .rd_en        (fp_take),
+      .rd_session   (sess_reg[q_slot]),
+      .start        (s1_reg),
+      .load         (fp_load),
+      .beat         (beat_reg),
+      .seq_pend     (r_pend_reg),
+      .act_len      (len_reg[act_slot_reg]),
+      .act_seq      (seq_reg[act_slot_reg]),
+      .act_ack      (ack_reg[act_slot_reg]),
+      .act_tsval    (tsval_reg[act_slot_reg]),
+      .act_pay_sum  (pay_sum_reg[act_slot_reg]),
+      .wire_seq     (seq_reg[wire_slot_reg]),
+      .act_late_desc(late_desc_reg[act_slot_reg]),
+      .act_comp_en  (comp_en_reg[act_slot_reg]),
+      .act_comp_off (comp_off_reg[act_slot_reg]),
+      .act_comp_sum (comp_sum_reg[act_slot_reg]),
+      .act_delta    (delta_reg[act_slot_reg]),
+      .act_late_data(late_data_reg[act_slot_reg]),
+      .act_late_got (late_got_reg[act_slot_reg]),
+      .late_bypass  (up_valid_reg && up_slot_reg == act_slot_reg),
+      .late_old     (up_old_reg),
+      .late_new     (up_new_reg),
+      .pay_off      (pay_off_cur),
+      .start_ack    (start_ack),
+      .tpl_chunk    (tpl_chunk),
+      .tpl_data     (tpl_data),
+      .beat_data    (fp_beat_data),
+      .beat_keep    (fp_beat_keep),
+      .beat_last    (beat_last)
   );
 
   // Trigger and host decisions
@@ -705,168 +653,10 @@ module otoe_fast_path #(
     fp_valid = occ_reg[q_slot] && phase_reg[q_slot] == PH_QUEUED && !abort_now[q_slot];
   end
 
-  // Header fields, from the shadows in the cycle after the choice
-  assign nh_mac_cur      = s1_reg ? static_rdata[STATIC_W-1-:48] : nh_mac_reg;
-  assign remote_ip_cur   = s1_reg ? static_rdata[32+:32] : remote_ip_reg;
-  assign local_port_cur  = s1_reg ? static_rdata[16+:16] : local_port_reg;
-  assign remote_port_cur = s1_reg ? static_rdata[0+:16] : remote_port_reg;
-  assign ts_ok_cur       = s1_reg ? dyn_rdata[HS_TS_OK] : ts_ok_reg;
-  assign vlan_en_cur     = s1_reg ? cfg_vlan_en : vlan_en_reg;
-  assign port_mac_cur    = s1_reg ? cfg_port_mac : port_mac_reg;
-  assign vlan_tci_cur    = s1_reg ? {cfg_vlan_pcp, 1'b0, cfg_vlan_id} : vlan_tci_reg;
-  assign pay_off_cur     = 7'd54 + (vlan_en_cur ? 7'd4 : 7'd0) + (ts_ok_cur ? 7'd12 : 7'd0);
-  assign last_byte_cur   = {3'd0, pay_off_cur} + {2'd0, act_len} - 10'd1;
-  assign act_len         = len_reg[act_slot_reg];
-  assign ip_total        = {8'd0, act_len} + (ts_ok_cur ? 16'd52 : 16'd40);
-  assign tcp_total       = {8'd0, act_len} + (ts_ok_cur ? 16'd32 : 16'd20);
-
+  // Beat to the output stage, with aborts
   always @* begin
-    if (vlan_en_cur) begin
-      hdr_be = {
-        nh_mac_cur,
-        port_mac_cur,
-        ETHERTYPE_VLAN,
-        vlan_tci_cur,
-        ETHERTYPE_IPV4,
-        8'h45,
-        8'h00,
-        ip_total,
-        16'h0000,
-        16'h4000,
-        8'd64,
-        IP_PROTO_TCP,
-        ip_csum_reg,
-        port_ip_reg,
-        remote_ip_cur,
-        local_port_cur,
-        remote_port_cur,
-        seq_reg[act_slot_reg],
-        ack_reg[act_slot_reg],
-        ts_ok_cur ? 8'h80 : 8'h50,
-        8'h18,
-        win_reg,
-        tcp_csum_reg,
-        16'h0000,
-        TCPOPT_NOP,
-        TCPOPT_NOP,
-        TCPOPT_TS,
-        8'd10,
-        tsval_reg[act_slot_reg],
-        tsecr_reg,
-        16'h0000
-      };
-    end else begin
-      hdr_be = {
-        nh_mac_cur,
-        port_mac_cur,
-        ETHERTYPE_IPV4,
-        8'h45,
-        8'h00,
-        ip_total,
-        16'h0000,
-        16'h4000,
-        8'd64,
-        IP_PROTO_TCP,
-        ip_csum_reg,
-        port_ip_reg,
-        remote_ip_cur,
-        local_port_cur,
-        remote_port_cur,
-        seq_reg[act_slot_reg],
-        ack_reg[act_slot_reg],
-        ts_ok_cur ? 8'h80 : 8'h50,
-        8'h18,
-        win_reg,
-        tcp_csum_reg,
-        16'h0000,
-        TCPOPT_NOP,
-        TCPOPT_NOP,
-        TCPOPT_TS,
-        8'd10,
-        tsval_reg[act_slot_reg],
-        tsecr_reg,
-        48'h0
-      };
-    end
-    for (l = 0; l < 72; l = l + 1) begin
-      hdr_le[l*8+:8] = hdr_be[575-l*8-:8];
-    end
-  end
-
-  // Next beat: header, template bytes and the lanes that late fields patch
-  always @* begin
-    prep_beat      = s1_reg ? 5'd1 : beat_reg + 5'd1;
-    act_buf        = buf_reg[act_slot_reg];
-    act_late       = late_desc_reg[act_slot_reg];
-    prep_data_next = prep_data_reg;
-    prep_keep_next = prep_keep_reg;
-    prep_last_next = prep_last_reg;
-    prep_code_next = prep_code_reg;
-    prep_pos_next  = prep_pos_reg;
-    lane_j         = 10'd0;
-    lane_m         = 10'd0;
-    hdr_beat       = prep_beat > 5'd8 ? 64'd0 : hdr_le[{prep_beat[3:0], 6'd0}+:64];
-    frame_byte     = 10'd0;
-    if (s1_reg || (fp_load && beat_reg != 5'd0)) begin
-      prep_last_next = prep_beat == (s1_reg ? last_byte_cur[7:3] : last_beat_reg);
-      for (l = 0; l < 8; l = l + 1) begin
-        frame_byte             = {2'd0, prep_beat, 3'd0} + l[9:0];
-        lane_j                 = frame_byte - {3'd0, pay_off_cur};
-        prep_keep_next[l]      = frame_byte < {3'd0, pay_off_cur} + {2'd0, act_len};
-        prep_code_next[l*3+:3] = CODE_NONE;
-        prep_pos_next[l*3+:3]  = 3'd0;
-        if (lane_j[9]) begin
-          prep_data_next[l*8+:8] = hdr_beat[l*8+:8];
-        end else begin
-          prep_data_next[l*8+:8] = lane_j[9:7] == 3'd0 ? act_buf[{lane_j[6:0], 3'd0}+:8] : 8'd0;
-          for (i = LATE_FIELDS - 1; i >= 0; i = i - 1) begin
-            lane_m = lane_j - {3'd0, act_late[i*TD_LATE_W+TD_LATE_OFF+:7]};
-            if (act_late[i*TD_LATE_W+TD_LATE_EN] && !lane_m[9] &&
-                lane_m < {6'd0, act_late[i*TD_LATE_W+TD_LATE_WIDTH+:4]}) begin
-              prep_code_next[l*3+:3] = i[2:0] + 3'd1;
-              prep_pos_next[l*3+:3]  = lane_m[2:0];
-            end
-          end
-          if (comp_en_reg[act_slot_reg]) begin
-            if (lane_j == {3'd0, comp_off_reg[act_slot_reg]}) begin
-              prep_code_next[l*3+:3] = CODE_COMP_FIRST;
-            end else if (lane_j == {3'd0, comp_off_reg[act_slot_reg]} + 10'd1) begin
-              prep_code_next[l*3+:3] = CODE_COMP_SECOND;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // Beat to the output stage
-  always @* begin
-    comp_acc = {2'd0, comp_sum_reg[act_slot_reg]} + {2'd0, delta_reg[act_slot_reg]};
-    if (up_valid_reg && up_slot_reg == act_slot_reg) begin
-      comp_acc = comp_acc + {2'd0, up_old_reg} + {2'd0, ~up_new_reg};
-    end
-    comp_value   = fold18(comp_acc);
-    fp_beat_data = prep_data_reg;
-    for (l = 0; l < 8; l = l + 1) begin
-      code = prep_code_reg[l*3+:3];
-      pos  = prep_pos_reg[l*3+:3];
-      if (code == CODE_COMP_FIRST) begin
-        fp_beat_data[l*8+:8] = comp_off_reg[act_slot_reg][0] ? comp_value[7:0] : comp_value[15:8];
-      end else if (code == CODE_COMP_SECOND) begin
-        fp_beat_data[l*8+:8] = comp_off_reg[act_slot_reg][0] ? comp_value[15:8] : comp_value[7:0];
-      end else if (code != CODE_NONE && late_got_reg[act_slot_reg][code[1:0]-2'd1]) begin
-        fp_beat_data[l*8+:8] = late_data_reg[act_slot_reg][{code[1:0]-2'd1, pos, 3'd0}+:8];
-      end
-    end
-    fp_beat_keep = prep_keep_reg;
-    fp_beat_last = prep_last_reg;
-    fp_beat_user = 1'b0;
-    if (beat_reg == 5'd0) begin
-      fp_beat_data = hdr_le[63:0];
-      fp_beat_keep = 8'hff;
-      fp_beat_last = 1'b0;
-    end
-
+    fp_beat_last  = beat_last;
+    fp_beat_user  = 1'b0;
     fp_cancel     = 1'b0;
     fp_or_last    = 1'b0;
     fp_or_user    = 1'b0;
@@ -950,14 +740,6 @@ module otoe_fast_path #(
     cnt[CNT_FP_STALE_TAG2] = dec_stale;
   end
 
-  // Template fills, oldest slot first
-  always @* begin
-    fill_slot = (fill_word_reg[order_reg] != 3'd4 && occ_reg[order_reg]) ? order_reg : !order_reg;
-    fill_valid = occ_reg[fill_slot] && fill_word_reg[fill_slot] != 3'd4;
-    fill_template = tpl_reg[fill_slot];
-    fill_word = fill_word_reg[fill_slot][1:0];
-  end
-
   // Late-field sums
   always @* begin
     lp_width  = late_desc_reg[lp_slot_reg][lp_index_reg*TD_LATE_W+TD_LATE_WIDTH+:4];
@@ -992,7 +774,6 @@ module otoe_fast_path #(
     wire_slot_next  = wire_slot_reg;
     hdr_ok_next     = hdr_ok_reg;
     beat_next       = beat_reg;
-    csum_pipe_next  = {csum_pipe_reg[1:0], r_pend_reg};
     lp_valid_next   = 1'b0;
     lp_slot_next    = s_late_tag[0];
     lp_index_next   = s_late_index;
@@ -1018,7 +799,6 @@ module otoe_fast_path #(
       late_got_next[k]  = late_got_reg[k];
       late_sum_next[k]  = late_sum_reg[k];
       delta_next[k]     = delta_reg[k];
-      fill_word_next[k] = fill_word_reg[k];
       seq_next[k]       = seq_reg[k];
       ack_next[k]       = ack_reg[k];
       tsval_next[k]     = tsval_reg[k];
@@ -1042,11 +822,6 @@ module otoe_fast_path #(
     if (up_valid_reg && occ_reg[up_slot_reg] && gen_reg[up_slot_reg] == up_gen_reg) begin
       delta_next[up_slot_reg] =
           fold18({2'd0, delta_reg[up_slot_reg]} + {2'd0, up_old_reg} + {2'd0, ~up_new_reg});
-    end
-
-    // Fills
-    if (fill_grant) begin
-      fill_word_next[fill_slot] = fill_word_reg[fill_slot] + 3'd1;
     end
 
     // Descriptor copy the cycle after the accept
@@ -1093,7 +868,7 @@ module otoe_fast_path #(
 
     // Frame start, loads and end
     if (s1_reg) begin
-      ack_next[act_slot_reg]     = dyn_rdata[HS_RCV_NXT+:SEQ_W];
+      ack_next[act_slot_reg]     = start_ack;
       tsval_next[act_slot_reg]   = ts_now;
       pay_off_next[act_slot_reg] = pay_off_cur;
     end
@@ -1150,7 +925,6 @@ module otoe_fast_path #(
       pend_abort_next[trig_slot] = 1'b0;
       late_got_next[trig_slot]   = 4'd0;
       delta_next[trig_slot]      = 16'd0;
-      fill_word_next[trig_slot]  = 3'd0;
       status_next[trig_slot]     = OUT_COMMITTED;
       if (occ_reg[!trig_slot] && !(fp_end && wire_slot_reg != trig_slot) &&
           !(done_emit && done_slot != trig_slot)) begin
@@ -1159,25 +933,6 @@ module otoe_fast_path #(
         order_next = trig_slot;
       end
     end
-  end
-
-  // Checksums: the IPv4 one from the shadows, the TCP one with the sequence last
-  always @* begin
-    ip_csum_next = ~fold22({3'd0, ip_acc_reg});
-    tcp_part_next = {6'd0, port_ip_reg[31:16]} + {6'd0, port_ip_reg[15:0]} +
-                    {6'd0, remote_ip_reg[31:16]} + {6'd0, remote_ip_reg[15:0]} +
-                    {14'd0, IP_PROTO_TCP} + {6'd0, tcp_total} +
-                    {6'd0, local_port_reg} + {6'd0, remote_port_reg} +
-                    {6'd0, ack_reg[act_slot_reg][31:16]} + {6'd0, ack_reg[act_slot_reg][15:0]} +
-                    {6'd0, ts_ok_reg ? 16'h8018 : 16'h5018} + {6'd0, win_reg} +
-                    {6'd0, pay_sum_reg[act_slot_reg]} +
-                    (ts_ok_reg ? ({6'd0, 16'h0101} + {6'd0, 16'h080a} +
-                                  {6'd0, tsval_reg[act_slot_reg][31:16]} +
-                                  {6'd0, tsval_reg[act_slot_reg][15:0]} +
-                                  {6'd0, tsecr_reg[31:16]} + {6'd0, tsecr_reg[15:0]}) : 22'd0);
-    tcp_acc_next  = tcp_part_reg + {6'd0, seq_reg[wire_slot_reg][31:16]} +
-                    {6'd0, seq_reg[wire_slot_reg][15:0]};
-    tcp_csum_next = ~tcp_fold_reg;
   end
 
   always @(posedge clk) begin
@@ -1194,15 +949,12 @@ module otoe_fast_path #(
       s1_reg         <= 1'b0;
       r_pend_reg     <= 1'b0;
       beat_reg       <= 5'd0;
-      csum_pipe_reg  <= 3'd0;
       desc_pend_reg  <= 1'b0;
       lp_valid_reg   <= 1'b0;
       up_valid_reg   <= 1'b0;
-      fr_valid_reg   <= 1'b0;
       for (k = 0; k < 2; k = k + 1) begin
         phase_reg[k]     <= PH_QUEUED;
         gen_reg[k]       <= {TAG_GEN_W{1'b0}};
-        fill_word_reg[k] <= 3'd4;
         late_got_reg[k]  <= 4'd0;
         status_reg[k]    <= OUT_COMMITTED;
       end
@@ -1219,15 +971,12 @@ module otoe_fast_path #(
       s1_reg         <= fp_take;
       r_pend_reg     <= fp_load && beat_reg == 5'd0;
       beat_reg       <= beat_next;
-      csum_pipe_reg  <= csum_pipe_next;
       desc_pend_reg  <= trig_accept;
       lp_valid_reg   <= lp_valid_next;
       up_valid_reg   <= up_valid_next;
-      fr_valid_reg   <= fill_grant;
       for (k = 0; k < 2; k = k + 1) begin
         phase_reg[k]     <= phase_next[k];
         gen_reg[k]       <= gen_next[k];
-        fill_word_reg[k] <= fill_word_next[k];
         late_got_reg[k]  <= late_got_next[k];
         status_reg[k]    <= status_next[k];
       end
@@ -1260,42 +1009,6 @@ module otoe_fast_path #(
     up_gen_reg    <= up_gen_next;
     up_old_reg    <= up_old_next;
     up_new_reg    <= up_new_next;
-
-    // Template copy
-    fr_slot_reg <= fill_slot;
-    fr_word_reg <= fill_word;
-    if (fr_valid_reg) begin
-      buf_reg[fr_slot_reg][fr_word_reg*256+:256] <= fill_data;
-    end
-
-    // Header of the frame being loaded
-    if (s1_reg) begin
-      nh_mac_reg <= nh_mac_cur;
-      remote_ip_reg <= remote_ip_cur;
-      local_port_reg <= local_port_cur;
-      remote_port_reg <= remote_port_cur;
-      win_reg <= dyn_rdata[HS_WIN+:16];
-      tsecr_reg <= dyn_rdata[HS_TSECR+:TS_W];
-      ts_ok_reg <= ts_ok_cur;
-      port_mac_reg <= port_mac_cur;
-      port_ip_reg <= cfg_port_ip;
-      vlan_en_reg <= vlan_en_cur;
-      vlan_tci_reg <= vlan_tci_cur;
-      last_beat_reg <= last_byte_cur[7:3];
-      ip_acc_reg      <= 19'h0c506 + {3'd0, ip_total} + {3'd0, cfg_port_ip[31:16]} +
-                         {3'd0, cfg_port_ip[15:0]} + {3'd0, static_rdata[63:48]} +
-                         {3'd0, static_rdata[47:32]};
-    end
-    ip_csum_reg   <= ip_csum_next;
-    tcp_part_reg  <= tcp_part_next;
-    tcp_acc_reg   <= tcp_acc_next;
-    tcp_fold_reg  <= fold22(tcp_acc_reg);
-    tcp_csum_reg  <= csum_pipe_reg[2] ? tcp_csum_next : tcp_csum_reg;
-    prep_data_reg <= prep_data_next;
-    prep_keep_reg <= prep_keep_next;
-    prep_last_reg <= prep_last_next;
-    prep_code_reg <= prep_code_next;
-    prep_pos_reg  <= prep_pos_next;
   end
 
   otoe_tx_out #(
@@ -1394,7 +1107,6 @@ module otoe_fast_path #(
   assign cnt_fp            = {cnt[CNT_FP_STALE_TAG2], tx_frame, cnt[CNT_FP_STALE_TAG:0]};
 
   // Fields of the shared bundles that the fast path has no use for
-  wire unused_bits = &{1'b0, scfg_data[SCFG_W-1:SCFG_MSS], miss_first[2:0], last_byte_cur[9:8],
-                       last_byte_cur[2:0]};
+  wire unused_bits = &{1'b0, miss_first[2:0]};
 
 endmodule

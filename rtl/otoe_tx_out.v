@@ -86,6 +86,7 @@ module otoe_tx_out #(
   localparam TXQ_DEPTH = 4;
   localparam TXQ_W = SID_W + TXE_W;
   localparam ACC_W = 28;
+  localparam BEAT_SUM_W = 18;
   localparam CWQ_DEPTH = 4;
   localparam CWQ_W = 2 + 256;
   localparam CW_START = 2'd1;
@@ -207,22 +208,30 @@ module otoe_tx_out #(
   reg                                                dirty_next;
   reg     [                                     1:0] flush_pipe_reg;
   reg     [                                     1:0] flush_pipe_next;
+  reg                                                bs_valid_reg;
+  reg                                                bs_valid_next;
+  reg                                                bs_first_reg;
+  reg                                                bs_first_next;
+  reg                                                bs_swap_reg;
+  reg                                                bs_swap_next;
+  reg     [                          BEAT_SUM_W-1:0] bs_sum_reg;
+  reg     [                          BEAT_SUM_W-1:0] bs_sum_next;
   reg     [                               ACC_W-1:0] acc_reg;
   reg     [                               ACC_W-1:0] acc_next;
   reg     [                                    16:0] fold_reg;
   reg     [                                    16:0] fold_next;
   reg                                                swap_reg;
   reg                                                swap_next;
-  reg     [                                     2:0] end_pipe_reg;
-  reg     [                                     2:0] end_pipe_next;
-  reg     [                                     2:0] commit_pipe_reg;
-  reg     [                                     2:0] commit_pipe_next;
+  reg     [                                     3:0] end_pipe_reg;
+  reg     [                                     3:0] end_pipe_next;
+  reg     [                                     3:0] commit_pipe_reg;
+  reg     [                                     3:0] commit_pipe_next;
   reg     [                                    15:0] end_sum_reg;
   reg     [                                    15:0] end_sum_next;
-  reg     [                                     2:0] start_pend_reg;
-  reg     [                                     2:0] start_pend_next;
-  reg     [               3*(SID_W+SEQ_W+LEN_W)-1:0] start_info_reg;
-  reg     [               3*(SID_W+SEQ_W+LEN_W)-1:0] start_info_next;
+  reg     [                                     3:0] start_pend_reg;
+  reg     [                                     3:0] start_pend_next;
+  reg     [               4*(SID_W+SEQ_W+LEN_W)-1:0] start_info_reg;
+  reg     [               4*(SID_W+SEQ_W+LEN_W)-1:0] start_info_next;
   reg                                                word_pend_reg;
   reg                                                word_pend_next;
   reg     [                                   255:0] word_data_reg;
@@ -293,7 +302,7 @@ module otoe_tx_out #(
   reg                                                word_done;
   reg     [                                    12:0] word_top;
   reg     [                                    15:0] pair_word;
-  reg     [                               ACC_W-1:0] beat_sum;
+  reg     [                          BEAT_SUM_W-1:0] beat_sum;
   reg     [                                    16:0] fold_a;
   reg                                                dirty_base;
   integer                                            lane;
@@ -334,8 +343,9 @@ module otoe_tx_out #(
       window_reg     <= 512'd0;
       dirty_reg      <= 1'b0;
       flush_pipe_reg <= 2'd0;
-      end_pipe_reg   <= 3'd0;
-      start_pend_reg <= 3'd0;
+      end_pipe_reg   <= 4'd0;
+      start_pend_reg <= 4'd0;
+      bs_valid_reg   <= 1'b0;
       word_pend_reg  <= 1'b0;
       cwq_rd_reg     <= 2'd0;
       cwq_wr_reg     <= 2'd0;
@@ -358,6 +368,7 @@ module otoe_tx_out #(
       flush_pipe_reg <= flush_pipe_next;
       end_pipe_reg   <= end_pipe_next;
       start_pend_reg <= start_pend_next;
+      bs_valid_reg   <= bs_valid_next;
       word_pend_reg  <= word_pend_next;
       cwq_rd_reg     <= cwq_rd_next;
       cwq_wr_reg     <= cwq_wr_next;
@@ -370,6 +381,9 @@ module otoe_tx_out #(
     out_keep_reg    <= out_keep_next;
     feed_bf_reg     <= feed_bf_next;
     wire_bf_reg     <= wire_bf_next;
+    bs_first_reg    <= bs_first_next;
+    bs_swap_reg     <= bs_swap_next;
+    bs_sum_reg      <= bs_sum_next;
     acc_reg         <= acc_next;
     fold_reg        <= fold_next;
     swap_reg        <= swap_next;
@@ -450,7 +464,7 @@ module otoe_tx_out #(
     window_fill = window_reg;
     wrote_high = 1'b0;
     wrote_any  = 1'b0;
-    beat_sum   = {ACC_W{1'b0}};
+    beat_sum   = {BEAT_SUM_W{1'b0}};
     lane_index = 13'd0;
     win_pos    = 6'd0;
     lane_in    = 8'd0;
@@ -471,7 +485,7 @@ module otoe_tx_out #(
         lane_in[lane] ? out_data_reg[lane*8+:8] : 8'd0,
         lane_in[lane+1] ? out_data_reg[lane*8+8+:8] : 8'd0
       };
-      beat_sum = beat_sum + {{(ACC_W - 16) {1'b0}}, pair_word};
+      beat_sum = beat_sum + {{(BEAT_SUM_W - 16) {1'b0}}, pair_word};
     end
     word_top  = {2'd0, wword_reg, 5'd31};
     word_done = !beat_base[12] && (beat_base + 13'd7) >= word_top && {3'd0, word_top} < w_len;
@@ -486,10 +500,14 @@ module otoe_tx_out #(
     acc_next         = acc_reg;
     swap_next        = swap_reg;
     flush_pipe_next  = {flush_pipe_reg[0], 1'b0};
-    end_pipe_next    = {end_pipe_reg[1:0], 1'b0};
-    commit_pipe_next = {commit_pipe_reg[1:0], 1'b0};
-    start_pend_next  = {start_pend_reg[1:0], 1'b0};
-    start_info_next  = {start_info_reg[0+:2*(SID_W+SEQ_W+LEN_W)], {(SID_W + SEQ_W + LEN_W) {1'b0}}};
+    end_pipe_next    = {end_pipe_reg[2:0], 1'b0};
+    commit_pipe_next = {commit_pipe_reg[2:0], 1'b0};
+    start_pend_next  = {start_pend_reg[2:0], 1'b0};
+    start_info_next  = {start_info_reg[0+:3*(SID_W+SEQ_W+LEN_W)], {(SID_W + SEQ_W + LEN_W) {1'b0}}};
+    bs_valid_next    = 1'b0;
+    bs_first_next    = wbeat_reg == 9'd0;
+    bs_swap_next     = w_pay_off[0];
+    bs_sum_next      = beat_sum;
     word_pend_next   = 1'b0;
     word_data_next   = word_data_reg;
     fold_a           = {1'b0, acc_reg[15:0]} + {5'd0, acc_reg[ACC_W-1:16]};
@@ -499,18 +517,25 @@ module otoe_tx_out #(
       end_sum_next = {end_sum_next[7:0], end_sum_next[15:8]};
     end
 
+    // The beat sum is added a cycle after the beat transfers
+    if (bs_valid_reg) begin
+      acc_next = bs_first_reg ? {{(ACC_W - BEAT_SUM_W) {1'b0}}, bs_sum_reg} :
+                 acc_reg + {{(ACC_W - BEAT_SUM_W) {1'b0}}, bs_sum_reg};
+      if (bs_first_reg) begin
+        swap_next = bs_swap_reg;
+      end
+    end
+
     // The previous frame's tail may still be waiting to leave
     dirty_base = wbeat_reg != 9'd0 && dirty_reg;
 
     if (transfer && w_store && !w_raw) begin
-      wbeat_next  = wbeat_reg + 9'd1;
-      acc_next    = acc_reg + beat_sum;
-      window_next = window_fill;
+      wbeat_next    = wbeat_reg + 9'd1;
+      bs_valid_next = 1'b1;
+      window_next   = window_fill;
       if (wbeat_reg == 9'd0) begin
         start_pend_next[0]                    = 1'b1;
         start_info_next[0+:SID_W+SEQ_W+LEN_W] = {w_session, w_seq, w_len};
-        acc_next                              = beat_sum;
-        swap_next                             = w_pay_off[0];
       end
       if (word_done) begin
         word_pend_next = 1'b1;
@@ -545,25 +570,25 @@ module otoe_tx_out #(
   always @* begin
     cw_push_a = 1'b0;
     cw_entry_a = {CW_WORD, word_data_reg};
-    cw_push_b = start_pend_reg[2];
+    cw_push_b = start_pend_reg[3];
     cw_entry_b = {
       CW_START,
       {(256 - SID_W - SEQ_W - LEN_W) {1'b0}},
-      start_info_reg[2*(SID_W+SEQ_W+LEN_W)+:SID_W+SEQ_W+LEN_W]
+      start_info_reg[3*(SID_W+SEQ_W+LEN_W)+:SID_W+SEQ_W+LEN_W]
     };
     if (word_pend_reg) begin
       cw_push_a = 1'b1;
     end else if (flush_pipe_reg[1]) begin
       cw_push_a  = 1'b1;
       cw_entry_a = {CW_WORD, window_reg[255:0]};
-    end else if (end_pipe_reg[2]) begin
+    end else if (end_pipe_reg[3]) begin
       cw_push_a  = 1'b1;
-      cw_entry_a = {CW_END, 239'd0, commit_pipe_reg[2], end_sum_reg};
+      cw_entry_a = {CW_END, 239'd0, commit_pipe_reg[3], end_sum_reg};
     end
 
     cwq_next = cwq_reg;
     cwq_wr_next = cwq_wr_reg;
-    // A start waits three cycles so that the previous frame's end is always ahead of it, and
+    // A start waits four cycles so that the previous frame's end is always ahead of it, and
     // it goes ahead of an event of its own frame in the same cycle
     if (cw_push_b) begin
       cwq_next[cwq_wr_next*CWQ_W+:CWQ_W] = cw_entry_b;
