@@ -685,27 +685,58 @@ and new framing.
 Fast path, template store and output stage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``otoe_fast_path`` decides triggers, keeps two frame slots, patches late fields
-and owns the output stage. The decision (``otoe_fp_decide``) is combinational
-from flops in the trigger's cycle and checks the reasons in the order of the
-Interface specification. A session's available credit is its credit mirror less
-the bytes we have reserved for accepted triggers and granted host messages that
-W has not yet accounted. The same logic answers host reservations (``hr_*``),
-adding the check against the effective MSS, and refuses them with
-``RSN_BUSY`` in a cycle that accepts a trigger. A grant takes a token, reserves
-the bytes and reserves ``ceil(len/64)`` cells.
+``otoe_fast_path`` decides triggers, keeps two frame slots and their late
+fields, decisions and outcomes, and instantiates the rest of the transmit side
+of the fast path. Its submodules are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``otoe_fp_decide``
+     - trigger and host decisions, reserved bytes
+   * - ``otoe_fp_reader``
+     - template copies of the two slots
+   * - ``otoe_fp_beat``
+     - header shadows, checksums, beat preparation and late-field patches
+   * - ``otoe_tpl_store``
+     - template RAM, descriptors and the sum engine
+   * - ``otoe_tx_out``
+     - output register, frame choice, cell writes and transmit outcomes
+
+The decision (``otoe_fp_decide``) is combinational from flops in the trigger's
+cycle and checks the reasons in the order of the Interface specification. A
+session's available credit is its credit mirror less the bytes we have
+reserved for accepted triggers and granted host messages that W has not yet
+accounted. The same logic answers host reservations (``hr_*``), adding the
+check against the effective MSS, and refuses them with ``RSN_BUSY`` in a cycle
+that accepts a trigger. A grant takes a token, reserves the bytes and reserves
+``ceil(len/64)`` cells. The reserved-byte counters take a new reservation one
+cycle after it is made, which keeps the accept off the path into the counters.
+In that cycle the decision subtracts the reservation still in flight for its
+session, so the answers are the same as with an immediate update.
 
 An accepted trigger takes a free slot and a new tag generation. In the next
-cycle the slot copies the template descriptor, and the template's 128 bytes are
-copied from the template store into the slot's own flops, one 32-byte word a
-cycle, the oldest slot first. A slot moves through queued, taken, load, drain
-and done, and holds its frame until the outcome. The output stage takes the
-head slot when it chooses the next frame and, in the same cycle, the fast path
-reads its own copies of the static and dynamic header shadows. In the next
-cycle it starts loading beats, header first and then template bytes. The
-sequence number is taken when the first beat is presented, and the TCP checksum
-is summed from the shadows, the template's stored payload sum and the length,
-with the sequence number added last.
+cycle the slot copies the template descriptor, and ``otoe_fp_reader`` copies the
+template's 128 bytes from the template store into the slot's flops, one 32-byte
+word a cycle, the oldest slot first. The copy is what keeps an accepted frame's
+data when the template is invalidated and written again. A slot moves through
+queued, taken, load, drain and done, and holds its frame until the outcome.
+The output stage takes the head slot when it chooses the next frame and, in the
+same cycle, ``otoe_fp_beat`` reads its own copies of the static and dynamic
+header shadows. In the next cycle it starts loading beats, header first and
+then template bytes. The sequence number is taken when the first beat is
+presented, and the TCP checksum is summed from the shadows, the template's
+stored payload sum and the length, with the sequence number added last.
+
+Each beat is prepared one cycle before it loads. The payload offset (54, 58, 66
+or 70 bytes) is fixed for a frame, so the payload lanes of beat ``b`` are the
+8-byte template chunks ``b - offset/8`` and the one before it, shifted up by
+``offset mod 8`` lanes. The chunk of one beat is kept in a register for the
+next, so a beat reads one chunk of the slot's copy. For example, with a 54-byte
+offset, beat 6 carries header bytes in lanes 0 to 5 and template bytes 0 and 1
+in lanes 6 and 7, and beat 7 carries template bytes 2 to 9.
 
 .. list-table::
    :header-rows: 1
@@ -718,7 +749,7 @@ with the sequence number added last.
      - 3 cycles (choice at t+1, first beat loaded at t+2 and presented at
        t+3)
    * - template copy per slot
-     - 128 bytes in flops
+     - 128 bytes in flops, read as 16 chunks of 8 bytes
    * - late fields per slot
      - 4 of up to 8 bytes
    * - static and dynamic header shadows
@@ -753,13 +784,17 @@ decision, change.
 The output stage (``otoe_tx_out``) has one output register. It chooses the next
 frame in the cycle before its first beat would be loaded, and a queued fast-path
 frame always wins. A trigger accepted in that cycle also keeps the builder
-waiting, so that its frame wins the choice in the next cycle. As stored frames
-transfer, the payload is realigned into 32-byte words and summed, and the cell
-writes leave in frame order through a small FIFO. A frame's start event is held
-three cycles so that the previous frame's end is always ahead of it. At each
-frame end the stage pushes a transmit outcome for the pipeline and advances the
-next-sequence table (committed data and FIN by their length, a SYN by one). A
-raw host frame gives neither.
+waiting, so that its frame wins the choice in the next cycle. As a stored frame
+transfers, its payload is summed and realigned into 32-byte words. The
+realignment uses the same chunk rotation as the beat assembler in reverse. Each
+transfer completes the payload chunk that started in the previous beat, and the
+last beat also gives the chunk that starts in it. Bytes past the payload length
+are zero. Each beat's payload sum is registered and added to the frame's sum
+in the next cycle. The cell writes leave in frame order through a small FIFO,
+and a frame's start event is held four cycles so that the previous frame's end
+is always ahead of it. At each frame end the stage pushes a transmit outcome
+for the pipeline and advances the next-sequence table (committed data and FIN
+by their length, a SYN by one). A raw host frame gives neither.
 
 Transmit scheduler and builder
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -4,6 +4,8 @@
 // available credit is its credit mirror less the bytes we have reserved for
 // accepted triggers and granted host messages that its pipeline has not yet
 // accounted, and an accepted trigger refuses a host request in the same cycle.
+// A new reservation is added to the counters a cycle later, so the answers
+// also subtract the one still in flight.
 module otoe_fp_decide #(
     parameter SESSIONS  = 64,
     parameter CELLS     = 2048,
@@ -90,6 +92,11 @@ module otoe_fp_decide #(
 
   reg [SESSIONS*CREDIT_W-1:0] reserved_reg;
   reg [SESSIONS*CREDIT_W-1:0] reserved_next;
+  reg add_valid_reg;
+  reg [SID_W-1:0] add_session_reg;
+  reg [LEN_W-1:0] add_len_reg;
+  reg [LEN_W-1:0] trig_flight;
+  reg [LEN_W-1:0] host_flight;
   reg [CREDIT_W+1:0] trig_credit;
   reg [1:0] trig_cells;
   reg [CREDIT_W+1:0] host_credit;
@@ -100,8 +107,11 @@ module otoe_fp_decide #(
   // Trigger
   always @* begin
     trig_len = tpl_len[s_trig_template*8+:8];
+    trig_flight = (add_valid_reg && add_session_reg == s_trig_session) ? add_len_reg :
+        {LEN_W{1'b0}};
     trig_credit = {1'b0, 1'b0, mir_credit[s_trig_session*CREDIT_W+:CREDIT_W]} -
                   {1'b0, 1'b0, reserved_reg[s_trig_session*CREDIT_W+:CREDIT_W]} -
+                  {{(CREDIT_W + 2 - LEN_W) {1'b0}}, trig_flight} -
                   {{(CREDIT_W - 6) {1'b0}}, trig_len};
     trig_cells = trig_len[7:6] + {1'b0, trig_len[5:0] != 6'd0};
     trig_ok = 1'b0;
@@ -130,8 +140,11 @@ module otoe_fp_decide #(
 
   // Host reservation
   always @* begin
+    host_flight = (add_valid_reg && add_session_reg == hr_session) ? add_len_reg :
+        {LEN_W{1'b0}};
     host_credit = {1'b0, 1'b0, mir_credit[hr_session*CREDIT_W+:CREDIT_W]} -
                   {1'b0, 1'b0, reserved_reg[hr_session*CREDIT_W+:CREDIT_W]} -
+                  {{(CREDIT_W + 2 - LEN_W) {1'b0}}, host_flight} -
                   {{(CREDIT_W + 2 - LEN_W) {1'b0}}, hr_len};
     host_cells = {6'd0, hr_len[LEN_W-1:6]} + {{(LEN_W - 1) {1'b0}}, hr_len[5:0] != 6'd0};
     host_grant = 1'b0;
@@ -161,13 +174,9 @@ module otoe_fp_decide #(
   always @* begin
     reserved_next = reserved_reg;
     for (s = 0; s < SESSIONS; s = s + 1) begin
-      if (trig_accept && s_trig_session == s[SID_W-1:0]) begin
+      if (add_valid_reg && add_session_reg == s[SID_W-1:0]) begin
         reserved_next[s*CREDIT_W+:CREDIT_W] = reserved_next[s*CREDIT_W+:CREDIT_W] +
-                                              {{(CREDIT_W - 8) {1'b0}}, trig_len};
-      end
-      if (host_grant && hr_session == s[SID_W-1:0]) begin
-        reserved_next[s*CREDIT_W+:CREDIT_W] = reserved_next[s*CREDIT_W+:CREDIT_W] +
-                                              {{(CREDIT_W - LEN_W) {1'b0}}, hr_len};
+                                              {{(CREDIT_W - LEN_W) {1'b0}}, add_len_reg};
       end
       if (rel_valid && rel_session == s[SID_W-1:0]) begin
         reserved_next[s*CREDIT_W+:CREDIT_W] = reserved_next[s*CREDIT_W+:CREDIT_W] -
@@ -182,10 +191,14 @@ module otoe_fp_decide #(
 
   always @(posedge clk) begin
     if (rst) begin
-      reserved_reg <= {SESSIONS * CREDIT_W{1'b0}};
+      reserved_reg  <= {SESSIONS * CREDIT_W{1'b0}};
+      add_valid_reg <= 1'b0;
     end else begin
-      reserved_reg <= reserved_next;
+      reserved_reg  <= reserved_next;
+      add_valid_reg <= trig_accept || host_grant;
     end
+    add_session_reg <= trig_accept ? s_trig_session : hr_session;
+    add_len_reg     <= trig_accept ? {{(LEN_W - 8) {1'b0}}, trig_len} : hr_len;
   end
 
 endmodule

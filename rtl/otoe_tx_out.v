@@ -2,9 +2,9 @@
 //
 // One output register feeds m_axis_tx. The next frame is chosen in the cycle
 // before its first beat is loaded, and a fast-path frame always wins over the
-// builder's. As beats transfer, the payload of every stored
-// frame is realigned into 32-byte words and summed for the retransmission
-// buffer, and each frame end leaves a transmit outcome in a small FIFO.
+// builder's. As beats transfer, the payload of every stored frame is summed and
+// realigned into 32-byte words for the retransmission buffer, one 8-byte chunk
+// a beat, and each frame end leaves a transmit outcome in a small FIFO.
 module otoe_tx_out #(
     parameter SESSIONS = 64
 ) (
@@ -200,10 +200,10 @@ module otoe_tx_out #(
   // Cell writer
   reg     [                                     8:0] wbeat_reg;
   reg     [                                     8:0] wbeat_next;
-  reg     [                                     5:0] wword_reg;
-  reg     [                                     5:0] wword_next;
-  reg     [                                   511:0] window_reg;
-  reg     [                                   511:0] window_next;
+  reg     [                                    63:0] prev_reg;
+  reg     [                                    63:0] prev_next;
+  reg     [                                   255:0] word_reg;
+  reg     [                                   255:0] word_next;
   reg                                                dirty_reg;
   reg                                                dirty_next;
   reg     [                                     1:0] flush_pipe_reg;
@@ -294,13 +294,19 @@ module otoe_tx_out #(
   // Payload extraction
   reg     [                                    12:0] beat_base;
   reg     [                                    12:0] lane_index;
-  reg     [                                     5:0] win_pos;
-  reg     [                                   511:0] window_fill;
+  reg     [                                    12:0] chunk_base;
+  reg     [                                    12:0] tail_base;
+  reg     [                                   127:0] chunk_pair;
+  reg     [                                    63:0] chunk_data;
+  reg     [                                    63:0] tail_data;
+  reg                                                chunk_live;
+  reg                                                tail_live;
+  reg     [                                   255:0] word_fill;
+  reg     [                                   255:0] word_rest;
   reg     [                                     7:0] lane_in;
   reg                                                wrote_high;
   reg                                                wrote_any;
   reg                                                word_done;
-  reg     [                                    12:0] word_top;
   reg     [                                    15:0] pair_word;
   reg     [                          BEAT_SUM_W-1:0] beat_sum;
   reg     [                                    16:0] fold_a;
@@ -339,8 +345,7 @@ module otoe_tx_out #(
       feed_reg       <= FEED_NONE;
       feed_first_reg <= 1'b0;
       wbeat_reg      <= 9'd0;
-      wword_reg      <= 6'd0;
-      window_reg     <= 512'd0;
+      word_reg       <= 256'd0;
       dirty_reg      <= 1'b0;
       flush_pipe_reg <= 2'd0;
       end_pipe_reg   <= 4'd0;
@@ -362,8 +367,7 @@ module otoe_tx_out #(
       feed_reg       <= feed_next;
       feed_first_reg <= feed_first_next;
       wbeat_reg      <= wbeat_next;
-      wword_reg      <= wword_next;
-      window_reg     <= window_next;
+      word_reg       <= word_next;
       dirty_reg      <= dirty_next;
       flush_pipe_reg <= flush_pipe_next;
       end_pipe_reg   <= end_pipe_next;
@@ -385,6 +389,7 @@ module otoe_tx_out #(
     bs_swap_reg     <= bs_swap_next;
     bs_sum_reg      <= bs_sum_next;
     acc_reg         <= acc_next;
+    prev_reg        <= prev_next;
     fold_reg        <= fold_next;
     swap_reg        <= swap_next;
     commit_pipe_reg <= commit_pipe_next;
@@ -461,24 +466,12 @@ module otoe_tx_out #(
   // Payload of the beat that transfers
   always @* begin
     beat_base  = {1'b0, wbeat_reg, 3'd0} - {6'd0, w_pay_off};
-    window_fill = window_reg;
-    wrote_high = 1'b0;
-    wrote_any  = 1'b0;
     beat_sum   = {BEAT_SUM_W{1'b0}};
     lane_index = 13'd0;
-    win_pos    = 6'd0;
     lane_in    = 8'd0;
     for (lane = 0; lane < 8; lane = lane + 1) begin
       lane_index = beat_base + lane[12:0];
-      win_pos    = lane_index[5:0] - {wword_reg[0], 5'd0};
       lane_in[lane] = !lane_index[12] && {3'd0, lane_index} < w_len;
-      if (lane_in[lane] && w_store && !w_raw) begin
-        window_fill[{win_pos, 3'd0}+:8] = out_data_reg[lane*8+:8];
-        wrote_any = 1'b1;
-        if (win_pos[5]) begin
-          wrote_high = 1'b1;
-        end
-      end
     end
     for (lane = 0; lane < 8; lane = lane + 2) begin
       pair_word = {
@@ -487,15 +480,47 @@ module otoe_tx_out #(
       };
       beat_sum = beat_sum + {{(BEAT_SUM_W - 16) {1'b0}}, pair_word};
     end
-    word_top  = {2'd0, wword_reg, 5'd31};
-    word_done = !beat_base[12] && (beat_base + 13'd7) >= word_top && {3'd0, word_top} < w_len;
+  end
+
+  // Payload chunks
+  // The payload offset is fixed for a frame, so each 8-byte chunk is the upper
+  // lanes of one beat and the lower lanes of the next, turned by the offset. A
+  // frame's last beat also gives the chunk that starts in it.
+  always @* begin
+    chunk_base = {1'b0, wbeat_reg, 3'd0} - {6'd0, w_pay_off[6:3], 3'd0} - 13'd8;
+    tail_base  = chunk_base + 13'd8;
+    chunk_pair = {out_data_reg, prev_reg};
+    chunk_data = chunk_pair[{1'b0, w_pay_off[2:0], 3'd0}+:64];
+    tail_data  = out_data_reg >> {w_pay_off[2:0], 3'd0};
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      if (chunk_base[12] || {3'd0, chunk_base + lane[12:0]} >= w_len) begin
+        chunk_data[lane*8+:8] = 8'd0;
+      end
+      if (tail_base[12] || {3'd0, tail_base + lane[12:0]} >= w_len) begin
+        tail_data[lane*8+:8] = 8'd0;
+      end
+    end
+    chunk_live = w_store && !w_raw && !chunk_base[12] && {3'd0, chunk_base} < w_len;
+    tail_live  = w_store && !w_raw && tlast_w && !tail_base[12] && {3'd0, tail_base} < w_len;
+    word_done  = chunk_live && chunk_base[4:3] == 2'd3;
+
+    word_fill  = word_reg;
+    if (chunk_live) begin
+      word_fill[chunk_base[4:3]*64+:64] = chunk_data;
+    end
+    word_rest = word_done ? 256'd0 : word_fill;
+    if (tail_live) begin
+      word_rest[tail_base[4:3]*64+:64] = tail_data;
+    end
+    wrote_any  = chunk_live || tail_live;
+    wrote_high = word_done && tail_live;
   end
 
   // Cell writer
   always @* begin
     wbeat_next       = wbeat_reg;
-    window_next      = window_reg;
-    wword_next       = wword_reg;
+    word_next        = word_reg;
+    prev_next        = prev_reg;
     dirty_next       = dirty_reg;
     acc_next         = acc_reg;
     swap_next        = swap_reg;
@@ -532,16 +557,15 @@ module otoe_tx_out #(
     if (transfer && w_store && !w_raw) begin
       wbeat_next    = wbeat_reg + 9'd1;
       bs_valid_next = 1'b1;
-      window_next   = window_fill;
+      prev_next     = out_data_reg;
+      word_next     = word_rest;
       if (wbeat_reg == 9'd0) begin
         start_pend_next[0]                    = 1'b1;
         start_info_next[0+:SID_W+SEQ_W+LEN_W] = {w_session, w_seq, w_len};
       end
       if (word_done) begin
         word_pend_next = 1'b1;
-        word_data_next = window_fill[255:0];
-        window_next    = {256'd0, window_fill[511:256]};
-        wword_next     = wword_reg + 6'd1;
+        word_data_next = word_fill;
         dirty_next     = wrote_high;
       end else begin
         dirty_next = dirty_base || wrote_any;
@@ -558,11 +582,10 @@ module otoe_tx_out #(
       wbeat_next = wbeat_reg + 9'd1;
     end
 
-    // The tail word leaves two cycles after the last beat, then the window is cleared
+    // The tail word leaves two cycles after the last beat, then the word is cleared
     if (end_pipe_reg[1]) begin
-      window_next = 512'd0;
-      wword_next  = 6'd0;
-      dirty_next  = 1'b0;
+      word_next  = 256'd0;
+      dirty_next = 1'b0;
     end
   end
 
@@ -580,7 +603,7 @@ module otoe_tx_out #(
       cw_push_a = 1'b1;
     end else if (flush_pipe_reg[1]) begin
       cw_push_a  = 1'b1;
-      cw_entry_a = {CW_WORD, window_reg[255:0]};
+      cw_entry_a = {CW_WORD, word_reg};
     end else if (end_pipe_reg[3]) begin
       cw_push_a  = 1'b1;
       cw_entry_a = {CW_END, 239'd0, commit_pipe_reg[3], end_sum_reg};
