@@ -418,6 +418,8 @@ module otoe_fast_path #(
   wire [SEQ_W-1:0] start_ack;
   wire [5:0] tpl_chunk;
   wire [63:0] tpl_data;
+
+  // Late-field sum
   reg [15:0] late_word;
   reg [17:0] late_acc;
   reg [3:0] lp_width;
