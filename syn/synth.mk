@@ -34,6 +34,13 @@ SYNTH_PARAMS_otoe_rtx_buf     := SESSIONS=8 CELLS=256
 SYNTH_PARAMS_otoe_host_dma    := SESSIONS=8
 SYNTH_PARAMS_otoe_top         := SESSIONS=8 CELLS=256 TEMPLATES=256
 
+# Fast-path submodules, run one at a time (make build/synth/<module>/timing.txt)
+SYNTH_PARAMS_otoe_fp_decide   := SESSIONS=8 CELLS=256 TEMPLATES=256
+SYNTH_PARAMS_otoe_fp_reader   := TEMPLATES=256
+SYNTH_PARAMS_otoe_fp_beat     := SESSIONS=8
+SYNTH_PARAMS_otoe_tpl_store   := TEMPLATES=256
+SYNTH_PARAMS_otoe_tx_out      := SESSIONS=8
+
 SYNTH_UNITS := otoe_regs otoe_sess_table otoe_sess_exec otoe_timer_wheel \
                otoe_rx_parse otoe_rx_deliver otoe_fast_path otoe_tx_sched \
                otoe_rtx_buf otoe_host_dma
