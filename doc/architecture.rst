@@ -758,9 +758,11 @@ in lanes 6 and 7, and beat 7 carries template bytes 2 to 9.
      - 4 entries each
 
 A late field is checked against the slot's tag and, if the field's first beat
-has not been loaded, written into the slot. Its sum is folded into the running
-RFC 1624 difference, and the beat assembler puts late bytes into their lanes
-and writes the compensation field from the template's sum and the difference.
+has not been loaded, written into the slot. The field is masked to its width
+in the cycle it arrives. In the next cycle its sum is formed, and then it is
+folded into the running RFC 1624 difference. The beat assembler puts late bytes
+into their lanes and writes the compensation field from the template's sum and
+the difference.
 A field whose first beat has already been loaded is a miss and aborts the
 frame. An abort on a beat presented for the first time is ORed into ``tlast``
 and ``tuser`` of the output register. This is the only combinational path to

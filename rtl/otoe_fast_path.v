@@ -324,6 +324,8 @@ module otoe_fast_path #(
   reg [TAG_GEN_W-1:0] lp_gen_next;
   reg [63:0] lp_data_reg;
   reg [63:0] lp_data_next;
+  reg lp_odd_reg;
+  reg lp_odd_next;
   reg up_valid_reg;
   reg up_valid_next;
   reg up_slot_reg;
@@ -422,9 +424,8 @@ module otoe_fast_path #(
   // Late-field sum
   reg [15:0] late_word;
   reg [17:0] late_acc;
+  reg [47:0] lp_desc;
   reg [3:0] lp_width;
-  reg lp_odd;
-  reg [63:0] lp_masked;
 
   // Outcome
   reg out_valid;
@@ -742,23 +743,31 @@ module otoe_fast_path #(
     cnt[CNT_FP_STALE_TAG2] = dec_stale;
   end
 
-  // Late-field sums
+  // Late field masked to its width as it arrives
+  // A field can arrive in the cycle its slot copies the descriptor, so that copy
+  // is taken directly from the descriptor RAM.
   always @* begin
-    lp_width  = late_desc_reg[lp_slot_reg][lp_index_reg*TD_LATE_W+TD_LATE_WIDTH+:4];
-    lp_odd    = late_desc_reg[lp_slot_reg][lp_index_reg*TD_LATE_W+TD_LATE_OFF];
-    lp_masked = 64'd0;
+    lp_desc = (desc_pend_reg && desc_slot_reg == s_late_tag[0]) ? desc_late :
+        late_desc_reg[s_late_tag[0]];
+    lp_width = lp_desc[s_late_index*TD_LATE_W+TD_LATE_WIDTH+:4];
+    lp_odd_next = lp_desc[s_late_index*TD_LATE_W+TD_LATE_OFF];
+    lp_data_next = 64'd0;
     for (l = 0; l < 8; l = l + 1) begin
       if (l[3:0] < lp_width) begin
-        lp_masked[l*8+:8] = lp_data_reg[l*8+:8];
+        lp_data_next[l*8+:8] = s_late_data[l*8+:8];
       end
     end
+  end
+
+  // Late-field sums
+  always @* begin
     late_acc = 18'd0;
     for (l = 0; l < 8; l = l + 2) begin
-      late_word = {lp_masked[l*8+:8], lp_masked[l*8+8+:8]};
+      late_word = {lp_data_reg[l*8+:8], lp_data_reg[l*8+8+:8]};
       late_acc  = late_acc + {2'd0, late_word};
     end
     late_word = fold18(late_acc);
-    if (lp_odd) begin
+    if (lp_odd_reg) begin
       late_word = {late_word[7:0], late_word[15:8]};
     end
   end
@@ -780,7 +789,6 @@ module otoe_fast_path #(
     lp_slot_next    = s_late_tag[0];
     lp_index_next   = s_late_index;
     lp_gen_next     = s_late_tag[3:1];
-    lp_data_next    = s_late_data;
     up_valid_next   = 1'b0;
     up_slot_next    = lp_slot_reg;
     up_gen_next     = lp_gen_reg;
@@ -1007,6 +1015,7 @@ module otoe_fast_path #(
     lp_index_reg  <= lp_index_next;
     lp_gen_reg    <= lp_gen_next;
     lp_data_reg   <= lp_data_next;
+    lp_odd_reg    <= lp_odd_next;
     up_slot_reg   <= up_slot_next;
     up_gen_reg    <= up_gen_next;
     up_old_reg    <= up_old_next;
