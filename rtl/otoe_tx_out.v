@@ -2,9 +2,9 @@
 //
 // One output register feeds m_axis_tx. The next frame is chosen in the cycle
 // before its first beat is loaded, and a fast-path frame always wins over the
-// builder's. As beats transfer, the payload of every stored
-// frame is realigned into 32-byte words and summed for the retransmission
-// buffer, and each frame end leaves a transmit outcome in a small FIFO.
+// builder's. As beats transfer, the payload of every stored frame is summed and
+// realigned into 32-byte words for the retransmission buffer, one 8-byte chunk
+// a beat, and each frame end leaves a transmit outcome in a small FIFO.
 module otoe_tx_out #(
     parameter SESSIONS = 64
 ) (
@@ -86,6 +86,7 @@ module otoe_tx_out #(
   localparam TXQ_DEPTH = 4;
   localparam TXQ_W = SID_W + TXE_W;
   localparam ACC_W = 28;
+  localparam BEAT_SUM_W = 18;
   localparam CWQ_DEPTH = 4;
   localparam CWQ_W = 2 + 256;
   localparam CW_START = 2'd1;
@@ -199,30 +200,38 @@ module otoe_tx_out #(
   // Cell writer
   reg     [                                     8:0] wbeat_reg;
   reg     [                                     8:0] wbeat_next;
-  reg     [                                     5:0] wword_reg;
-  reg     [                                     5:0] wword_next;
-  reg     [                                   511:0] window_reg;
-  reg     [                                   511:0] window_next;
+  reg     [                                    63:0] prev_reg;
+  reg     [                                    63:0] prev_next;
+  reg     [                                   255:0] word_reg;
+  reg     [                                   255:0] word_next;
   reg                                                dirty_reg;
   reg                                                dirty_next;
   reg     [                                     1:0] flush_pipe_reg;
   reg     [                                     1:0] flush_pipe_next;
+  reg                                                bs_valid_reg;
+  reg                                                bs_valid_next;
+  reg                                                bs_first_reg;
+  reg                                                bs_first_next;
+  reg                                                bs_swap_reg;
+  reg                                                bs_swap_next;
+  reg     [                          BEAT_SUM_W-1:0] bs_sum_reg;
+  reg     [                          BEAT_SUM_W-1:0] bs_sum_next;
   reg     [                               ACC_W-1:0] acc_reg;
   reg     [                               ACC_W-1:0] acc_next;
   reg     [                                    16:0] fold_reg;
   reg     [                                    16:0] fold_next;
   reg                                                swap_reg;
   reg                                                swap_next;
-  reg     [                                     2:0] end_pipe_reg;
-  reg     [                                     2:0] end_pipe_next;
-  reg     [                                     2:0] commit_pipe_reg;
-  reg     [                                     2:0] commit_pipe_next;
+  reg     [                                     3:0] end_pipe_reg;
+  reg     [                                     3:0] end_pipe_next;
+  reg     [                                     3:0] commit_pipe_reg;
+  reg     [                                     3:0] commit_pipe_next;
   reg     [                                    15:0] end_sum_reg;
   reg     [                                    15:0] end_sum_next;
-  reg     [                                     2:0] start_pend_reg;
-  reg     [                                     2:0] start_pend_next;
-  reg     [               3*(SID_W+SEQ_W+LEN_W)-1:0] start_info_reg;
-  reg     [               3*(SID_W+SEQ_W+LEN_W)-1:0] start_info_next;
+  reg     [                                     3:0] start_pend_reg;
+  reg     [                                     3:0] start_pend_next;
+  reg     [               4*(SID_W+SEQ_W+LEN_W)-1:0] start_info_reg;
+  reg     [               4*(SID_W+SEQ_W+LEN_W)-1:0] start_info_next;
   reg                                                word_pend_reg;
   reg                                                word_pend_next;
   reg     [                                   255:0] word_data_reg;
@@ -285,15 +294,21 @@ module otoe_tx_out #(
   // Payload extraction
   reg     [                                    12:0] beat_base;
   reg     [                                    12:0] lane_index;
-  reg     [                                     5:0] win_pos;
-  reg     [                                   511:0] window_fill;
+  reg     [                                    12:0] chunk_base;
+  reg     [                                    12:0] tail_base;
+  reg     [                                   127:0] chunk_pair;
+  reg     [                                    63:0] chunk_data;
+  reg     [                                    63:0] tail_data;
+  reg                                                chunk_live;
+  reg                                                tail_live;
+  reg     [                                   255:0] word_fill;
+  reg     [                                   255:0] word_rest;
   reg     [                                     7:0] lane_in;
   reg                                                wrote_high;
   reg                                                wrote_any;
   reg                                                word_done;
-  reg     [                                    12:0] word_top;
   reg     [                                    15:0] pair_word;
-  reg     [                               ACC_W-1:0] beat_sum;
+  reg     [                          BEAT_SUM_W-1:0] beat_sum;
   reg     [                                    16:0] fold_a;
   reg                                                dirty_base;
   integer                                            lane;
@@ -330,12 +345,12 @@ module otoe_tx_out #(
       feed_reg       <= FEED_NONE;
       feed_first_reg <= 1'b0;
       wbeat_reg      <= 9'd0;
-      wword_reg      <= 6'd0;
-      window_reg     <= 512'd0;
+      word_reg       <= 256'd0;
       dirty_reg      <= 1'b0;
       flush_pipe_reg <= 2'd0;
-      end_pipe_reg   <= 3'd0;
-      start_pend_reg <= 3'd0;
+      end_pipe_reg   <= 4'd0;
+      start_pend_reg <= 4'd0;
+      bs_valid_reg   <= 1'b0;
       word_pend_reg  <= 1'b0;
       cwq_rd_reg     <= 2'd0;
       cwq_wr_reg     <= 2'd0;
@@ -352,12 +367,12 @@ module otoe_tx_out #(
       feed_reg       <= feed_next;
       feed_first_reg <= feed_first_next;
       wbeat_reg      <= wbeat_next;
-      wword_reg      <= wword_next;
-      window_reg     <= window_next;
+      word_reg       <= word_next;
       dirty_reg      <= dirty_next;
       flush_pipe_reg <= flush_pipe_next;
       end_pipe_reg   <= end_pipe_next;
       start_pend_reg <= start_pend_next;
+      bs_valid_reg   <= bs_valid_next;
       word_pend_reg  <= word_pend_next;
       cwq_rd_reg     <= cwq_rd_next;
       cwq_wr_reg     <= cwq_wr_next;
@@ -370,7 +385,11 @@ module otoe_tx_out #(
     out_keep_reg    <= out_keep_next;
     feed_bf_reg     <= feed_bf_next;
     wire_bf_reg     <= wire_bf_next;
+    bs_first_reg    <= bs_first_next;
+    bs_swap_reg     <= bs_swap_next;
+    bs_sum_reg      <= bs_sum_next;
     acc_reg         <= acc_next;
+    prev_reg        <= prev_next;
     fold_reg        <= fold_next;
     swap_reg        <= swap_next;
     commit_pipe_reg <= commit_pipe_next;
@@ -447,49 +466,73 @@ module otoe_tx_out #(
   // Payload of the beat that transfers
   always @* begin
     beat_base  = {1'b0, wbeat_reg, 3'd0} - {6'd0, w_pay_off};
-    window_fill = window_reg;
-    wrote_high = 1'b0;
-    wrote_any  = 1'b0;
-    beat_sum   = {ACC_W{1'b0}};
+    beat_sum   = {BEAT_SUM_W{1'b0}};
     lane_index = 13'd0;
-    win_pos    = 6'd0;
     lane_in    = 8'd0;
     for (lane = 0; lane < 8; lane = lane + 1) begin
       lane_index = beat_base + lane[12:0];
-      win_pos    = lane_index[5:0] - {wword_reg[0], 5'd0};
       lane_in[lane] = !lane_index[12] && {3'd0, lane_index} < w_len;
-      if (lane_in[lane] && w_store && !w_raw) begin
-        window_fill[{win_pos, 3'd0}+:8] = out_data_reg[lane*8+:8];
-        wrote_any = 1'b1;
-        if (win_pos[5]) begin
-          wrote_high = 1'b1;
-        end
-      end
     end
     for (lane = 0; lane < 8; lane = lane + 2) begin
       pair_word = {
         lane_in[lane] ? out_data_reg[lane*8+:8] : 8'd0,
         lane_in[lane+1] ? out_data_reg[lane*8+8+:8] : 8'd0
       };
-      beat_sum = beat_sum + {{(ACC_W - 16) {1'b0}}, pair_word};
+      beat_sum = beat_sum + {{(BEAT_SUM_W - 16) {1'b0}}, pair_word};
     end
-    word_top  = {2'd0, wword_reg, 5'd31};
-    word_done = !beat_base[12] && (beat_base + 13'd7) >= word_top && {3'd0, word_top} < w_len;
+  end
+
+  // Payload chunks
+  // The payload offset is fixed for a frame, so each 8-byte chunk is the upper
+  // lanes of one beat and the lower lanes of the next, turned by the offset. A
+  // frame's last beat also gives the chunk that starts in it.
+  always @* begin
+    chunk_base = {1'b0, wbeat_reg, 3'd0} - {6'd0, w_pay_off[6:3], 3'd0} - 13'd8;
+    tail_base  = chunk_base + 13'd8;
+    chunk_pair = {out_data_reg, prev_reg};
+    chunk_data = chunk_pair[{1'b0, w_pay_off[2:0], 3'd0}+:64];
+    tail_data  = out_data_reg >> {w_pay_off[2:0], 3'd0};
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      if (chunk_base[12] || {3'd0, chunk_base + lane[12:0]} >= w_len) begin
+        chunk_data[lane*8+:8] = 8'd0;
+      end
+      if (tail_base[12] || {3'd0, tail_base + lane[12:0]} >= w_len) begin
+        tail_data[lane*8+:8] = 8'd0;
+      end
+    end
+    chunk_live = w_store && !w_raw && !chunk_base[12] && {3'd0, chunk_base} < w_len;
+    tail_live  = w_store && !w_raw && tlast_w && !tail_base[12] && {3'd0, tail_base} < w_len;
+    word_done  = chunk_live && chunk_base[4:3] == 2'd3;
+
+    word_fill  = word_reg;
+    if (chunk_live) begin
+      word_fill[chunk_base[4:3]*64+:64] = chunk_data;
+    end
+    word_rest = word_done ? 256'd0 : word_fill;
+    if (tail_live) begin
+      word_rest[tail_base[4:3]*64+:64] = tail_data;
+    end
+    wrote_any  = chunk_live || tail_live;
+    wrote_high = word_done && tail_live;
   end
 
   // Cell writer
   always @* begin
     wbeat_next       = wbeat_reg;
-    window_next      = window_reg;
-    wword_next       = wword_reg;
+    word_next        = word_reg;
+    prev_next        = prev_reg;
     dirty_next       = dirty_reg;
     acc_next         = acc_reg;
     swap_next        = swap_reg;
     flush_pipe_next  = {flush_pipe_reg[0], 1'b0};
-    end_pipe_next    = {end_pipe_reg[1:0], 1'b0};
-    commit_pipe_next = {commit_pipe_reg[1:0], 1'b0};
-    start_pend_next  = {start_pend_reg[1:0], 1'b0};
-    start_info_next  = {start_info_reg[0+:2*(SID_W+SEQ_W+LEN_W)], {(SID_W + SEQ_W + LEN_W) {1'b0}}};
+    end_pipe_next    = {end_pipe_reg[2:0], 1'b0};
+    commit_pipe_next = {commit_pipe_reg[2:0], 1'b0};
+    start_pend_next  = {start_pend_reg[2:0], 1'b0};
+    start_info_next  = {start_info_reg[0+:3*(SID_W+SEQ_W+LEN_W)], {(SID_W + SEQ_W + LEN_W) {1'b0}}};
+    bs_valid_next    = 1'b0;
+    bs_first_next    = wbeat_reg == 9'd0;
+    bs_swap_next     = w_pay_off[0];
+    bs_sum_next      = beat_sum;
     word_pend_next   = 1'b0;
     word_data_next   = word_data_reg;
     fold_a           = {1'b0, acc_reg[15:0]} + {5'd0, acc_reg[ACC_W-1:16]};
@@ -499,24 +542,30 @@ module otoe_tx_out #(
       end_sum_next = {end_sum_next[7:0], end_sum_next[15:8]};
     end
 
+    // The beat sum is added a cycle after the beat transfers
+    if (bs_valid_reg) begin
+      acc_next = bs_first_reg ? {{(ACC_W - BEAT_SUM_W) {1'b0}}, bs_sum_reg} :
+                 acc_reg + {{(ACC_W - BEAT_SUM_W) {1'b0}}, bs_sum_reg};
+      if (bs_first_reg) begin
+        swap_next = bs_swap_reg;
+      end
+    end
+
     // The previous frame's tail may still be waiting to leave
     dirty_base = wbeat_reg != 9'd0 && dirty_reg;
 
     if (transfer && w_store && !w_raw) begin
-      wbeat_next  = wbeat_reg + 9'd1;
-      acc_next    = acc_reg + beat_sum;
-      window_next = window_fill;
+      wbeat_next    = wbeat_reg + 9'd1;
+      bs_valid_next = 1'b1;
+      prev_next     = out_data_reg;
+      word_next     = word_rest;
       if (wbeat_reg == 9'd0) begin
         start_pend_next[0]                    = 1'b1;
         start_info_next[0+:SID_W+SEQ_W+LEN_W] = {w_session, w_seq, w_len};
-        acc_next                              = beat_sum;
-        swap_next                             = w_pay_off[0];
       end
       if (word_done) begin
         word_pend_next = 1'b1;
-        word_data_next = window_fill[255:0];
-        window_next    = {256'd0, window_fill[511:256]};
-        wword_next     = wword_reg + 6'd1;
+        word_data_next = word_fill;
         dirty_next     = wrote_high;
       end else begin
         dirty_next = dirty_base || wrote_any;
@@ -533,11 +582,10 @@ module otoe_tx_out #(
       wbeat_next = wbeat_reg + 9'd1;
     end
 
-    // The tail word leaves two cycles after the last beat, then the window is cleared
+    // The tail word leaves two cycles after the last beat, then the word is cleared
     if (end_pipe_reg[1]) begin
-      window_next = 512'd0;
-      wword_next  = 6'd0;
-      dirty_next  = 1'b0;
+      word_next  = 256'd0;
+      dirty_next = 1'b0;
     end
   end
 
@@ -545,25 +593,25 @@ module otoe_tx_out #(
   always @* begin
     cw_push_a = 1'b0;
     cw_entry_a = {CW_WORD, word_data_reg};
-    cw_push_b = start_pend_reg[2];
+    cw_push_b = start_pend_reg[3];
     cw_entry_b = {
       CW_START,
       {(256 - SID_W - SEQ_W - LEN_W) {1'b0}},
-      start_info_reg[2*(SID_W+SEQ_W+LEN_W)+:SID_W+SEQ_W+LEN_W]
+      start_info_reg[3*(SID_W+SEQ_W+LEN_W)+:SID_W+SEQ_W+LEN_W]
     };
     if (word_pend_reg) begin
       cw_push_a = 1'b1;
     end else if (flush_pipe_reg[1]) begin
       cw_push_a  = 1'b1;
-      cw_entry_a = {CW_WORD, window_reg[255:0]};
-    end else if (end_pipe_reg[2]) begin
+      cw_entry_a = {CW_WORD, word_reg};
+    end else if (end_pipe_reg[3]) begin
       cw_push_a  = 1'b1;
-      cw_entry_a = {CW_END, 239'd0, commit_pipe_reg[2], end_sum_reg};
+      cw_entry_a = {CW_END, 239'd0, commit_pipe_reg[3], end_sum_reg};
     end
 
     cwq_next = cwq_reg;
     cwq_wr_next = cwq_wr_reg;
-    // A start waits three cycles so that the previous frame's end is always ahead of it, and
+    // A start waits four cycles so that the previous frame's end is always ahead of it, and
     // it goes ahead of an event of its own frame in the same cycle
     if (cw_push_b) begin
       cwq_next[cwq_wr_next*CWQ_W+:CWQ_W] = cw_entry_b;
