@@ -407,7 +407,7 @@ and WO registers read zero.
      - TW_TICKS
      - RW
      - 60000
-     - TIME_WAIT duration in ticks
+     - TIME_WAIT duration in ticks (2 x MSL)
    * - 0x0050
      - IRQ_CAUSE
      - W1C
@@ -489,6 +489,17 @@ and WO registers read zero.
      - RO
      - 0
      - [0] SQ_HALTED, [1] RQ_HALTED, [2] SQ_ERROR, [3] RQ_ERROR
+   * - 0x00C0
+     - SYN_RETRIES
+     - RW
+     - 6
+     - [3:0] SYN retransmissions before an open fails
+   * - 0x00C4
+     - KEEP_PROBES
+     - RW
+     - 9
+     - [3:0] keepalive probes without an answer before the session is reset,
+       0 acts as 1
    * - 0x0100
      - SESS_SEL
      - RW
@@ -500,7 +511,8 @@ and WO registers read zero.
      - 0
      - write 1 commits the staged configuration, 2 reads the session's
        status. Reads [0] BUSY, [1] REFUSED (the last commit found the session
-       open)
+       open or its four-tuple in use), [2] DUPLICATE (the last commit was
+       refused because another session has the same four-tuple)
    * - 0x0108
      - SESS_LOCAL_PORT
      - RW
@@ -727,7 +739,7 @@ in the descriptor store while the session lacks credit, a token or cells,
 without holding back other sessions' entries. A RAW entry carries a whole
 Ethernet frame without FCS and is sent as it is. OPEN completes when the
 pipeline has taken it, and the session event ESTABLISHED follows when the
-handshake ends. CLOSE completes with status 3 (not supported) in this release.
+handshake ends. CLOSE and ABORT are described under Connection lifecycle.
 
 .. list-table::
    :header-rows: 1
@@ -772,8 +784,8 @@ read everything below ``RQ_PI``. Header, as a 64-bit little-endian word:
    * - [23:16]
      - session (0xFF for raw frames)
    * - [31:24]
-     - code: event (1 established, 2 reset by peer, 3 closed, 4 open failed)
-       or completion status
+     - code: event (1 established, 2 reset, 3 closed, 4 open failed, 5 peer
+       closed) or completion status
    * - [47:32]
      - data length in bytes, excluding header and padding
    * - [63:48]
@@ -805,3 +817,253 @@ completes with status 4. An error response on a receive-ring write halts the
 receive ring (``RQ_HALTED``, ``RQ_ERROR``, ``IRQ_CAUSE.RQ_ERROR``). Sessions
 keep running in either case. Clearing and setting the ring's enable bit in
 ``DMA_CTRL`` restarts a halted ring from its current indices.
+
+Connection lifecycle
+--------------------
+
+A session follows the state machine of RFC 9293 without the passive open. The
+host opens it with OPEN, closes it with CLOSE (a FIN after every byte queued
+before it) or ends it at once with ABORT (an RST). The peer can close it with
+a FIN or reset it with an RST. Every change that the host needs to know about
+is a completion of its own command or a SESSION EVENT record. The state can be
+read from ``SESS_ST_STATE``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - State
+   * - 0
+     - CLOSED
+   * - 1
+     - SYN_SENT
+   * - 2
+     - ESTABLISHED
+   * - 3
+     - FIN_WAIT_1
+   * - 4
+     - FIN_WAIT_2
+   * - 5
+     - CLOSING
+   * - 6
+     - TIME_WAIT
+   * - 7
+     - CLOSE_WAIT
+   * - 8
+     - LAST_ACK
+
+Transitions. "Our FIN acknowledged" means an acceptable segment whose ACK
+number is the FIN's sequence number plus one. "Peer's FIN" means a FIN that
+arrives in order, after every byte before it has been taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Cause
+     - Next state
+     - Engine sends
+     - Host record
+   * - CLOSED
+     - OPEN
+     - SYN_SENT
+     - SYN
+     - completion 0
+   * - SYN_SENT
+     - SYN-ACK that acknowledges ISS + 1
+     - ESTABLISHED
+     - ACK
+     - event 1
+   * - SYN_SENT
+     - RST that acknowledges ISS + 1
+     - CLOSED
+     -
+     - event 2
+   * - SYN_SENT
+     - RTO expiry after ``SYN_RETRIES`` retransmissions of the SYN
+     - CLOSED
+     -
+     - event 4
+   * - ESTABLISHED
+     - CLOSE
+     - FIN_WAIT_1
+     - FIN after the queued data
+     - completion 0
+   * - ESTABLISHED
+     - peer's FIN
+     - CLOSE_WAIT
+     - ACK
+     - event 5
+   * - FIN_WAIT_1
+     - our FIN acknowledged
+     - FIN_WAIT_2
+     -
+     -
+   * - FIN_WAIT_1
+     - peer's FIN, our FIN not acknowledged
+     - CLOSING
+     - ACK
+     - event 5
+   * - FIN_WAIT_1
+     - peer's FIN that also acknowledges our FIN
+     - TIME_WAIT
+     - ACK
+     - event 5
+   * - FIN_WAIT_2
+     - peer's FIN
+     - TIME_WAIT
+     - ACK
+     - event 5
+   * - CLOSING
+     - our FIN acknowledged
+     - TIME_WAIT
+     -
+     -
+   * - TIME_WAIT
+     - the peer's FIN again
+     - TIME_WAIT, timer restarted
+     - ACK
+     -
+   * - TIME_WAIT
+     - ``TW_TICKS`` ticks since entering TIME_WAIT or the last restart
+     - CLOSED
+     -
+     - event 3
+   * - CLOSE_WAIT
+     - CLOSE
+     - LAST_ACK
+     - FIN after the queued data
+     - completion 0
+   * - LAST_ACK
+     - our FIN acknowledged
+     - CLOSED
+     -
+     - event 3
+   * - any but CLOSED
+     - ABORT
+     - CLOSED
+     - RST unless SYN_SENT
+     - completion 0
+   * - ESTABLISHED to LAST_ACK
+     - RST at exactly ``rcv_nxt``
+     - CLOSED
+     -
+     - event 2
+   * - ESTABLISHED, CLOSE_WAIT
+     - ``KEEP_PROBES`` keepalive probes without an answer
+     - CLOSED
+     - RST
+     - event 2
+
+A command in a state that the table does not list for it completes with
+status 1 and changes nothing. This covers OPEN in any state but CLOSED, CLOSE
+in CLOSED, SYN_SENT and every state after a CLOSE, and ABORT in CLOSED. Event
+5 comes once per connection, when the peer's FIN is taken, and is written
+after every MESSAGE record of the data before the FIN. Event 3 and event 2 end
+the connection, and no record of the session follows them until the next OPEN.
+
+Active close. CLOSE is applied when every SEND of the session before it in the
+submission ring has been taken by the transmit builder, so commands of a
+session wait in the descriptor store behind the session's earlier SENDs. A
+SEND after the CLOSE completes with status 1. The FIN goes out after every
+queued and in-flight data frame of the session, with the sequence number that
+follows the last data byte and with ACK set, and takes one sequence number.
+Once CLOSE is applied, triggers are refused with reason 2 (not established),
+fast-path frames that are still undecided are aborted with status 4 as for any
+session that leaves ESTABLISHED, and a frame that was already committed goes
+out before the FIN. The session keeps receiving data in FIN_WAIT_1 and
+FIN_WAIT_2.
+
+Passive close. After the peer's FIN the session is in CLOSE_WAIT and can still
+send. Host messages and triggers are accepted as in ESTABLISHED until CLOSE,
+which sends the FIN and moves to LAST_ACK. Data that the peer sends after its
+FIN is not delivered, and the segment is answered with an ACK. When both sides
+send a FIN before seeing the other's, the session goes through CLOSING
+(simultaneous close).
+
+FIN retransmission. While our FIN is unacknowledged (FIN_WAIT_1, CLOSING and
+LAST_ACK) it is resent when the session's RTO expires with nothing else before
+it unacknowledged, with the same sequence number. The interval doubles with
+each resend up to ``RTO_MAX``. The session's retransmission cells are released
+when it enters CLOSED, whatever the state it leaves.
+
+TIME_WAIT lasts ``TW_TICKS`` ticks (2 x MSL, 60 s by default). A repeat of the
+peer's FIN is answered with an ACK and restarts the timer. Other segments are
+handled as in any synchronized state: an unacceptable segment gets an ACK, an
+RST at ``rcv_nxt`` closes the session with event 2, and an in-window RST or a
+SYN gets a challenge ACK. A new OPEN of the same four-tuple is refused with
+status 1 until the session is CLOSED, and it should carry a new ISS.
+
+Received RSTs follow RFC 5961 in every synchronized state (ESTABLISHED to
+LAST_ACK, TIME_WAIT included). An RST whose sequence number is exactly
+``rcv_nxt`` resets the session, any other RST inside the receive window gets a
+challenge ACK, and one outside the window is dropped. In SYN_SENT an RST
+counts only when it carries ACK set and acknowledges ISS + 1. A reset aborts
+the session's undecided fast-path frames (status 4) and releases its cells.
+
+RST generation. The engine sends an RST in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Sequence number
+     - ACK number
+     - Flags
+   * - ABORT of a synchronized session
+     - ``snd_nxt``
+     - ``rcv_nxt``
+     - RST, ACK
+   * - keepalive limit reached
+     - ``snd_nxt``
+     - ``rcv_nxt``
+     - RST, ACK
+   * - a segment without RST for a configured session in CLOSED, with ACK set
+     - SEG.ACK
+     - SEG.SEQ + SEG.LEN
+     - RST, ACK
+   * - as above, ACK clear
+     - 0
+     - SEG.SEQ + SEG.LEN
+     - RST, ACK
+   * - a segment without RST in SYN_SENT whose ACK does not acknowledge ISS + 1
+     - SEG.ACK
+     - SEG.SEQ + SEG.LEN
+     - RST, ACK
+
+SEG.LEN counts the payload, SYN and FIN. The session stays in its state after
+the last two cases, and a SYN in SYN_SENT is resent with its own ISS. A session
+in CLOSED holds at most one such RST, so of several segments that arrive before
+it goes out only the last one is answered. TCP segments whose four-tuple
+matches no configured session are not answered. They go to the host whole as
+raw-frame records, like other frames the engine does not handle.
+
+Limits. An OPEN fails with event 4 when the RTO expires after the SYN was sent
+``SYN_RETRIES`` + 1 times in all. The RTO starts at ``RTO_INIT`` and doubles
+each time up to ``RTO_MAX``. A session with keepalives on (``KEEP_TICKS``
+not zero) sends a probe after ``KEEP_TICKS`` ticks without an acceptable
+segment and again every ``KEEP_TICKS`` ticks, and is reset (RST sent, event 2)
+when ``KEEP_PROBES`` probes in a row got no acceptable segment. Any acceptable
+segment clears the count. Zero-window probing never gives up, as RFC 9293
+requires.
+
+Idle ACK. A session with timestamps that has sent nothing for 2^30 ticks
+sends a pure ACK with sequence number ``snd_nxt`` and a current TSval. This
+keeps the peer's TS.Recent within 2^31 of the session's TSval, so that PAWS at
+the peer never rejects the session's next segment (about 12 days with the
+1 ms tick). The ACK is sent in ESTABLISHED, CLOSE_WAIT and FIN_WAIT_2.
+
+PAWS. Both sides compare timestamps as 32-bit serial numbers, so PAWS works
+across the wrap of the timestamp clock. The clock can be preset with a TS_NOW
+write to test this.
+
+Four-tuple check. A commit to SESS_CMD is refused when another session has the
+same local port, remote port and remote IP, whatever that session's state.
+SESS_CMD.REFUSED and SESS_CMD.DUPLICATE are set, the CFG_ERROR cause is raised
+and nothing changes. Recommitting a session's own four-tuple is allowed.
+
+SEND payload errors. A SEND whose payload read gets SLVERR or DECERR completes
+with status 4, and its reserved bytes, token and cells are returned to the
+session, so that later SENDs of the session see the same credit as if the SEND
+had never been granted. The submission ring halts as described under
+Interrupts and errors.
