@@ -784,7 +784,7 @@ read everything below ``RQ_PI``. Header, as a 64-bit little-endian word:
    * - [23:16]
      - session (0xFF for raw frames)
    * - [31:24]
-     - code: event (1 established, 2 reset, 3 closed, 4 open failed, 5 peer
+     - code: event (1 established, 2 reset, 3 closed, 4 open failed, 6 peer
        closed) or completion status
    * - [47:32]
      - data length in bytes, excluding header and padding
@@ -893,7 +893,7 @@ arrives in order, after every byte before it has been taken.
      - peer's FIN
      - CLOSE_WAIT
      - ACK
-     - event 5
+     - event 6
    * - FIN_WAIT_1
      - our FIN acknowledged
      - FIN_WAIT_2
@@ -903,17 +903,17 @@ arrives in order, after every byte before it has been taken.
      - peer's FIN, our FIN not acknowledged
      - CLOSING
      - ACK
-     - event 5
+     - event 6
    * - FIN_WAIT_1
      - peer's FIN that also acknowledges our FIN
      - TIME_WAIT
      - ACK
-     - event 5
+     - event 6
    * - FIN_WAIT_2
      - peer's FIN
      - TIME_WAIT
      - ACK
-     - event 5
+     - event 6
    * - CLOSING
      - our FIN acknowledged
      - TIME_WAIT
@@ -958,7 +958,7 @@ arrives in order, after every byte before it has been taken.
 A command in a state that the table does not list for it completes with
 status 1 and changes nothing. This covers OPEN in any state but CLOSED, CLOSE
 in CLOSED, SYN_SENT and every state after a CLOSE, and ABORT in CLOSED. Event
-5 comes once per connection, when the peer's FIN is taken, and is written
+6 comes once per connection, when the peer's FIN is taken, and is written
 after every MESSAGE record of the data before the FIN. Event 3 and event 2 end
 the connection, and no record of the session follows them until the next OPEN.
 

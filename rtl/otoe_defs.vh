@@ -125,6 +125,7 @@ localparam HEV_RESET       = 4'd2;
 localparam HEV_CLOSED      = 4'd3;
 localparam HEV_OPEN_FAILED = 4'd4;
 localparam HEV_COMPLETION  = 4'd5;
+localparam HEV_PEER_CLOSED = 4'd6;
 
 // Pipeline requesters
 localparam EVS_W     = 3;
@@ -258,7 +259,8 @@ localparam HS_WIN     = HS_RCV_NXT + SEQ_W;
 localparam HS_TSECR   = HS_WIN + 16;
 localparam HS_TS_OK   = HS_TSECR + TS_W;
 localparam HS_SACK_OK = HS_TS_OK + 1;
-localparam HS_W       = HS_SACK_OK + 1;
+localparam HS_AGAIN   = HS_SACK_OK + 1;
+localparam HS_W       = HS_AGAIN + 1;
 
 // Timer row, written at write-back
 localparam TMW_ARM     = 0;

@@ -1,8 +1,11 @@
 // Connection manager slice of the execute stages
 // Handles everything that is not a segment of a synchronized session: register
-// requests, host commands, transmit outcomes, the control requests of timer expiries
-// and segments that arrive in CLOSED or SYN_SENT. E1 decodes and compares, E2 writes
-// the record fields it owns and forms the host, reservation and next-sequence effects.
+// requests, host commands, transmit outcomes, timer expiries and segments that arrive
+// in CLOSED or SYN_SENT. E1 decodes and compares, E2 writes the record fields it owns
+// and forms the host, reservation and next-sequence effects. The lifecycle timer
+// (the TIME_WAIT slot of the timer row) is kept here and in the receive slice: it
+// resends the FIN while the FIN is outstanding, ends TIME_WAIT, and raises the idle
+// ACK of a timestamp session in the other synchronized states.
 module otoe_exec_conn (
     clk,
     rst,
@@ -12,6 +15,9 @@ module otoe_exec_conn (
     e1_fire,
     cfg_rcv_wscale,
     cfg_keep_on,
+    cfg_syn_retries,
+    cfg_keep_probes,
+    cfg_rto_max,
     e1_open,
     e1_est,
     e1_est_ts,
@@ -50,6 +56,9 @@ module otoe_exec_conn (
   input wire [TMK_W-1:0] e1_fire;
   input wire [3:0] cfg_rcv_wscale;
   input wire cfg_keep_on;
+  input wire [3:0] cfg_syn_retries;
+  input wire [3:0] cfg_keep_probes;
+  input wire [23:0] cfg_rto_max;
   output wire e1_open;
   output wire e1_est;
   output wire e1_est_ts;
@@ -77,6 +86,7 @@ module otoe_exec_conn (
   localparam MSS_DEFAULT = 16'd536;
   localparam MSS_FLOOR = 16'd88;
   localparam TS_OPT_BYTES = 16'd12;
+  localparam [TS_W-1:0] IDLE_TICKS = 32'h4000_0000;
 
   wire [EVS_W-1:0] src = e1_event[EV_SRC+:EVS_W];
   /* verilator lint_off UNUSEDSIGNAL */
@@ -88,6 +98,10 @@ module otoe_exec_conn (
   wire syn_sent = (state == ST_SYN_SENT);
   wire can_send = (state == ST_ESTABLISHED) || (state == ST_CLOSE_WAIT);
   wire synced = (state >= ST_ESTABLISHED) && (state <= ST_LAST_ACK);
+  wire fin_state = (state == ST_FIN_WAIT_1) || (state == ST_CLOSING) || (state == ST_LAST_ACK);
+  wire idle_state = (state == ST_ESTABLISHED) || (state == ST_CLOSE_WAIT) || (state == ST_FIN_WAIT_2);
+  wire again = e1_rec[REC_CTL_AGAIN];
+  wire fin_alone = again && (e1_rec[REC_SND_NXT+:SEQ_W] - e1_rec[REC_SND_UNA+:SEQ_W] == 32'd1);
   wire [SEQ_W-1:0] iss = e1_rec[REC_ISS+:SEQ_W];
   wire [2:0] cfg_opt = e1_rec[REC_CFG_OPT+:3];
   wire [15:0] cfg_mss = e1_rec[REC_CFG_MSS+:16];
@@ -106,13 +120,14 @@ module otoe_exec_conn (
   wire [SEQ_W-1:0] host_iss = body[HCE_ISS+:SEQ_W];
   wire open_ok = is_host && (host_op == HOP_OPEN) && closed;
   wire abort_ok = is_host && (host_op == HOP_ABORT) && !closed;
+  wire close_ok = is_host && (host_op == HOP_CLOSE) && can_send;
   reg [STATUS_W-1:0] host_status;
 
   always @* begin
     case (host_op)
       HOP_OPEN:  host_status = closed ? CPL_OK : CPL_BAD_STATE;
       HOP_ABORT: host_status = closed ? CPL_BAD_STATE : CPL_OK;
-      HOP_CLOSE: host_status = CPL_NOT_SUPPORTED;
+      HOP_CLOSE: host_status = can_send ? CPL_OK : CPL_BAD_STATE;
       default:   host_status = CPL_BAD_OPCODE;
     endcase
   end
@@ -134,10 +149,18 @@ module otoe_exec_conn (
   wire [SEQ_W-1:0] rx_seq = body[RXE_SEQ+:SEQ_W];
   wire [SEQ_W-1:0] rx_ack = body[RXE_ACK+:SEQ_W];
   wire [7:0] rx_flags = body[RXE_FLAGS+:8];
+  wire [LEN_W-1:0] rx_plen = body[RXE_PLEN+:LEN_W];
   wire rx_ack_ok = rx_flags[TCPF_ACK] && (rx_ack == iss + 32'd1);
   wire rx_early = is_rx && !synced;
   wire rx_reset = rx_early && syn_sent && rx_flags[TCPF_RST] && rx_ack_ok;
   wire rx_est = rx_early && syn_sent && !rx_flags[TCPF_RST] && rx_flags[TCPF_SYN] && rx_ack_ok;
+
+  // RST answers of RFC 9293 section 3.10.7.1 and 3.10.7.3
+  wire rx_bad_ack = syn_sent && rx_flags[TCPF_ACK] && !rx_ack_ok;
+  wire rx_answer = rx_early && !rx_flags[TCPF_RST] && (closed || rx_bad_ack);
+  wire [SEQ_W-1:0] rx_seg_end = rx_seq + {16'd0, rx_plen} + {31'd0, rx_flags[TCPF_SYN]} +
+      {31'd0, rx_flags[TCPF_FIN]};
+  wire [SEQ_W-1:0] rx_rst_seq = rx_flags[TCPF_ACK] ? rx_ack : 32'd0;
 
   // Option negotiation on the SYN-ACK
   wire ws_ok = cfg_opt[RCFG_WS] && body[RXE_WS_V];
@@ -151,14 +174,26 @@ module otoe_exec_conn (
   wire [15:0] mss_floor = (mss_base < MSS_FLOOR) ? MSS_FLOOR : mss_base;
   wire [15:0] mss_eff = mss_floor - (ts_ok ? TS_OPT_BYTES : 16'd0);
 
-  // Timer requests
+  // Timer requests and the limits
   wire is_timer = e1_valid && (src == EVS_TIMER);
+  wire [3:0] keep_sent = e1_rec[REC_KEEP_SENT+:4];
+  wire [3:0] keep_limit = (cfg_keep_probes == 4'd0) ? 4'd1 : cfg_keep_probes;
+  wire syn_give_up = is_timer && e1_fire[TMK_RTO] && syn_sent &&
+      (e1_rec[REC_BACKOFF+:4] >= cfg_syn_retries);
+  wire keep_give_up = is_timer && e1_fire[TMK_KEEP] && can_send && cfg_keep_on &&
+      (keep_sent >= keep_limit);
+  wire tw_end = is_timer && e1_fire[TMK_TW] && (state == ST_TIME_WAIT);
 
   assign e1_open = open_ok;
   assign e1_est = rx_est;
   assign e1_est_ts = ts_ok;
-  assign e1_close = abort_ok || rx_reset;
+  assign e1_close = abort_ok || rx_reset || syn_give_up || keep_give_up || tw_end;
   assign e1_mss = mss_eff;
+
+  // FIN resend interval: the RTO doubled per resend, at most RTO_MAX
+  wire [3:0] fin_tries = e1_rec[REC_FIN_TRIES+:4];
+  wire [38:0] fin_wide = {15'd0, e1_rec[REC_RTO+:24]} << fin_tries;
+  wire [SEQ_W-1:0] fin_ivl = (fin_wide > {15'd0, cfg_rto_max}) ? {8'd0, cfg_rto_max} : fin_wide[31:0];
 
   // E1 to E2
   reg cfg_ok_reg;
@@ -233,6 +268,30 @@ module otoe_exec_conn (
   reg [2:0] cfg_opt_next;
   reg keep_on_reg;
   reg keep_on_next;
+  reg close_reg;
+  reg close_next;
+  reg fin_state_reg;
+  reg fin_state_next;
+  reg idle_state_reg;
+  reg idle_state_next;
+  reg fin_alone_reg;
+  reg fin_alone_next;
+  reg ts_on_reg;
+  reg ts_on_next;
+  reg syn_give_up_reg;
+  reg syn_give_up_next;
+  reg keep_give_up_reg;
+  reg keep_give_up_next;
+  reg tw_end_reg;
+  reg tw_end_next;
+  reg rx_answer_reg;
+  reg rx_answer_next;
+  reg [SEQ_W-1:0] rst_seq_reg;
+  reg [SEQ_W-1:0] rst_seq_next;
+  reg [SEQ_W-1:0] seg_end_reg;
+  reg [SEQ_W-1:0] seg_end_next;
+  reg [SEQ_W-1:0] rto_ivl_reg;
+  reg [SEQ_W-1:0] rto_ivl_next;
 
   always @* begin
     cfg_ok_next = cfg_ok;
@@ -257,6 +316,18 @@ module otoe_exec_conn (
     fire_next = is_timer ? e1_fire : {TMK_W{1'b0}};
     tx_kind_next = tx_kind;
     keep_on_next = cfg_keep_on;
+    close_next = close_ok;
+    fin_state_next = fin_state;
+    idle_state_next = idle_state;
+    fin_alone_next = fin_alone;
+    ts_on_next = e1_rec[REC_TS_OK];
+    syn_give_up_next = syn_give_up;
+    keep_give_up_next = keep_give_up;
+    tw_end_next = tw_end;
+    rx_answer_next = rx_answer;
+    rst_seq_next = rx_rst_seq;
+    seg_end_next = rx_seg_end;
+    rto_ivl_next = fin_ivl;
 
     // Shared holders: the event source decides which fields they carry
     seq_next = is_rx ? rx_seq : is_host ? host_iss : tx_seq;
@@ -299,6 +370,15 @@ module otoe_exec_conn (
       fire_reg <= {TMK_W{1'b0}};
       tx_kind_reg <= {TXK_W{1'b0}};
       keep_on_reg <= 1'b0;
+      close_reg <= 1'b0;
+      fin_state_reg <= 1'b0;
+      idle_state_reg <= 1'b0;
+      fin_alone_reg <= 1'b0;
+      ts_on_reg <= 1'b0;
+      syn_give_up_reg <= 1'b0;
+      keep_give_up_reg <= 1'b0;
+      tw_end_reg <= 1'b0;
+      rx_answer_reg <= 1'b0;
     end else begin
       cfg_ok_reg <= cfg_ok_next;
       read_ok_reg <= read_ok_next;
@@ -322,7 +402,19 @@ module otoe_exec_conn (
       fire_reg <= fire_next;
       tx_kind_reg <= tx_kind_next;
       keep_on_reg <= keep_on_next;
+      close_reg <= close_next;
+      fin_state_reg <= fin_state_next;
+      idle_state_reg <= idle_state_next;
+      fin_alone_reg <= fin_alone_next;
+      ts_on_reg <= ts_on_next;
+      syn_give_up_reg <= syn_give_up_next;
+      keep_give_up_reg <= keep_give_up_next;
+      tw_end_reg <= tw_end_next;
+      rx_answer_reg <= rx_answer_next;
     end
+    rst_seq_reg <= rst_seq_next;
+    seg_end_reg <= seg_end_next;
+    rto_ivl_reg <= rto_ivl_next;
     seq_reg <= seq_next;
     ack_reg <= ack_next;
     end_reg <= end_next;
@@ -342,6 +434,15 @@ module otoe_exec_conn (
   // E2 record update
   wire tx_data = is_tx_reg && (tx_kind_reg == TXK_DATA);
   wire tx_sent = is_tx_reg && (tx_kind_reg != TXK_DATA_ABORT);
+  wire tx_syn = is_tx_reg && (tx_kind_reg == TXK_SYN) && syn_sent_reg;
+  wire tx_fin = is_tx_reg && (tx_kind_reg == TXK_FIN) && fin_state_reg;
+  wire tx_rst = is_tx_reg && (tx_kind_reg == TXK_RST);
+  wire idle_arm = tx_sent && idle_state_reg && ts_on_reg;
+  wire [SEQ_W-1:0] fin_end = seq_reg + 32'd1;
+  wire [3:0] fin_tries_inc = (e2_rec[REC_FIN_TRIES+:4] == 4'hF) ? 4'hF : e2_rec[REC_FIN_TRIES+:4] + 4'd1;
+  wire [3:0] keep_sent_inc = (e2_rec[REC_KEEP_SENT+:4] == 4'hF) ? 4'hF : e2_rec[REC_KEEP_SENT+:4] + 4'd1;
+  wire reset_now = rx_reset_reg || keep_give_up_reg;
+  wire ends = abort_reg || reset_now || syn_give_up_reg || tw_end_reg;
 
   always @* begin
     e2_rec_out = e2_rec;
@@ -373,6 +474,19 @@ module otoe_exec_conn (
       e2_rec_out[REC_CMD_TAG+:16] = tag_reg;
       e2_rec_out[REC_ACK_NOW] = 1'b0;
       e2_rec_out[REC_CTL+:CTL_W] = {{(CTL_W - 1) {1'b0}}, 1'b1} << CTL_SYN;
+      e2_rec_out[REC_CTL_AGAIN] = 1'b0;
+      e2_rec_out[REC_KEEP_SENT+:4] = 4'd0;
+      e2_rec_out[REC_FIN_TRIES+:4] = 4'd0;
+    end
+
+    // Close: the FIN follows the data already queued
+    if (close_reg) begin
+      e2_rec_out[REC_STATE+:ST_W] = (e2_rec[REC_STATE+:ST_W] == ST_CLOSE_WAIT) ? ST_LAST_ACK :
+          ST_FIN_WAIT_1;
+      e2_rec_out[REC_CTL+CTL_FIN] = 1'b1;
+      e2_rec_out[REC_CTL_AGAIN] = 1'b0;
+      e2_rec_out[REC_FIN_TRIES+:4] = 4'd0;
+      e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b0;
     end
 
     // Host abort: only a synchronized session asks for an RST
@@ -391,6 +505,7 @@ module otoe_exec_conn (
       e2_rec_out[REC_CTL+CTL_SYN] = 1'b0;
       if (syn_sent_reg) begin
         e2_rec_out[REC_SND_NXT+:SEQ_W] = e2_rec[REC_ISS+:SEQ_W] + 32'd1;
+        e2_rec_out[REC_CTL_AGAIN] = 1'b1;
       end
     end
     if (is_tx_reg && (tx_kind_reg == TXK_ACK)) begin
@@ -416,8 +531,31 @@ module otoe_exec_conn (
     if (is_tx_reg && (tx_kind_reg == TXK_RTX)) begin
       e2_rec_out[REC_CNT_RTX+:32] = e2_rec[REC_CNT_RTX+:32] + 32'd1;
     end
-    if (is_tx_reg && (tx_kind_reg == TXK_RST)) begin
+    if (tx_rst) begin
       e2_rec_out[REC_CTL+CTL_RST] = 1'b0;
+    end
+
+    // FIN sent: it takes one sequence number, and the resend timer starts
+    if (is_tx_reg && (tx_kind_reg == TXK_FIN)) begin
+      e2_rec_out[REC_CTL+CTL_FIN] = 1'b0;
+    end
+    if (tx_fin) begin
+      e2_rec_out[REC_SND_NXT+:SEQ_W] = fin_end;
+      e2_rec_out[REC_LAST_ACK_SENT+:SEQ_W] = ack_reg;
+      e2_rec_out[REC_CTL_AGAIN] = 1'b1;
+      e2_rec_out[REC_FIN_TRIES+:4] = fin_tries_inc;
+      e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b1;
+      e2_rec_out[REC_TMW+TMW_TW+:TS_W] = e2_now + rto_ivl_reg;
+      if (tx_ack_cur_reg) begin
+        e2_rec_out[REC_ACK_NOW] = 1'b0;
+        e2_rec_out[REC_DACK_SEGS+:2] = 2'd0;
+      end
+    end
+
+    // Idle ACK deadline, from the last frame sent
+    if (idle_arm) begin
+      e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b1;
+      e2_rec_out[REC_TMW+TMW_TW+:TS_W] = e2_now + IDLE_TICKS;
     end
 
     // Segments in CLOSED and SYN_SENT
@@ -426,6 +564,10 @@ module otoe_exec_conn (
       if (!rx_est_reg && !rx_reset_reg) begin
         e2_rec_out[REC_CNT_DROP+:32] = e2_rec[REC_CNT_DROP+:32] + 32'd1;
       end
+    end
+    if (rx_answer_reg) begin
+      e2_rec_out[REC_CTL+CTL_RST] = 1'b1;
+      e2_rec_out[REC_RCV_NXT+:SEQ_W] = seg_end_reg;
     end
     if (rx_reset_reg) begin
       e2_rec_out[REC_STATE+:ST_W] = ST_CLOSED;
@@ -453,11 +595,15 @@ module otoe_exec_conn (
       e2_rec_out[REC_DACK_SEGS+:2] = 2'd0;
       e2_rec_out[REC_ACK_NOW] = 1'b1;
       e2_rec_out[REC_CTL+:CTL_W] = {CTL_W{1'b0}};
+      e2_rec_out[REC_CTL_AGAIN] = 1'b0;
     end
 
     // Timer expiries
-    if (fire_reg[TMK_RTO] && syn_sent_reg) begin
+    if (fire_reg[TMK_RTO] && syn_sent_reg && !syn_give_up_reg) begin
       e2_rec_out[REC_CTL+CTL_SYN] = 1'b1;
+    end
+    if (fire_reg[TMK_RTO] && fin_state_reg && fin_alone_reg) begin
+      e2_rec_out[REC_CTL+CTL_FIN] = 1'b1;
     end
     if (fire_reg[TMK_DACK] && synced_reg) begin
       e2_rec_out[REC_ACK_NOW] = 1'b1;
@@ -465,21 +611,69 @@ module otoe_exec_conn (
     if (fire_reg[TMK_PERSIST] && can_send_reg) begin
       e2_rec_out[REC_CTL+CTL_PROBE] = 1'b1;
     end
-    if (fire_reg[TMK_KEEP] && can_send_reg && keep_on_reg) begin
+    if (fire_reg[TMK_KEEP] && can_send_reg && keep_on_reg && !keep_give_up_reg) begin
       e2_rec_out[REC_CTL+CTL_KEEP] = 1'b1;
+      e2_rec_out[REC_KEEP_SENT+:4] = keep_sent_inc;
+    end
+    if (fire_reg[TMK_TW]) begin
+      e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b0;
+      if (fin_state_reg && fin_alone_reg) begin
+        e2_rec_out[REC_CTL+CTL_FIN] = 1'b1;
+      end
+      if (idle_state_reg && ts_on_reg) begin
+        e2_rec_out[REC_ACK_NOW] = 1'b1;
+      end
+    end
+
+    // Session ends
+    if (keep_give_up_reg) begin
+      e2_rec_out[REC_CTL+:CTL_W] = {{(CTL_W - 1) {1'b0}}, 1'b1} << CTL_RST;
+    end
+    if (ends) begin
+      e2_rec_out[REC_STATE+:ST_W] = ST_CLOSED;
+      e2_rec_out[REC_ACK_NOW] = 1'b0;
+      e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b0;
+    end
+    if (syn_give_up_reg || tw_end_reg) begin
+      e2_rec_out[REC_CTL+:CTL_W] = {CTL_W{1'b0}};
+    end
+  end
+
+  // Next-sequence writes: open, a sent SYN or FIN (so that a resend does not
+  // move it), and the RST answer and its undo in SYN_SENT
+  reg nsw_valid;
+  reg [SEQ_W-1:0] nsw_seq;
+
+  always @* begin
+    nsw_valid = 1'b0;
+    nsw_seq = seq_reg;
+    if (open_reg) begin
+      nsw_valid = 1'b1;
+    end else if (tx_syn) begin
+      nsw_valid = 1'b1;
+      nsw_seq = e2_rec[REC_ISS+:SEQ_W] + 32'd1;
+    end else if (tx_fin) begin
+      nsw_valid = 1'b1;
+      nsw_seq = fin_end;
+    end else if (tx_rst && syn_sent_reg) begin
+      nsw_valid = 1'b1;
+      nsw_seq = e2_rec[REC_SND_NXT+:SEQ_W];
+    end else if (rx_answer_reg) begin
+      nsw_valid = 1'b1;
+      nsw_seq = rst_seq_reg;
     end
   end
 
   assign e2_rec_wr = is_tx_reg || rx_early_reg || is_timer_reg || is_host_reg || cfg_ok_reg;
-  assign e2_close = abort_reg || rx_reset_reg;
+  assign e2_close = ends;
   assign e2_hev_type = is_host_reg ? HEV_COMPLETION : rx_est_reg ? HEV_ESTABLISHED :
-      rx_reset_reg ? HEV_RESET : HEV_NONE;
+      reset_now ? HEV_RESET : syn_give_up_reg ? HEV_OPEN_FAILED : tw_end_reg ? HEV_CLOSED : HEV_NONE;
   assign e2_hev_status = is_host_reg ? status_reg : CPL_OK;
   assign e2_hev_tag = is_host_reg ? tag_reg : 16'd0;
   assign e2_rel_valid = is_tx_reg && ((tx_kind_reg == TXK_DATA) || (tx_kind_reg == TXK_DATA_ABORT));
   assign e2_rel_len = len_reg;
-  assign e2_nsw_valid = open_reg;
-  assign e2_nsw_seq = seq_reg;
+  assign e2_nsw_valid = nsw_valid;
+  assign e2_nsw_seq = nsw_seq;
   assign e2_rs_valid = is_reg_reg;
   assign e2_rs_ok = cfg_ok_reg || read_ok_reg;
 

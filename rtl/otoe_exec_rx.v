@@ -2,8 +2,8 @@
 // E1 classifies a segment of a synchronized session against rcv_nxt, the receive
 // window, PAWS and the ACK field, and publishes the flags that the congestion and
 // timer slices need in the same cycle. E2 applies the result to the record: snd_una,
-// the send window, rcv_nxt, TS.Recent, the delayed-ACK count, RST and FIN, and it
-// forms the receive verdict.
+// the send window, rcv_nxt, TS.Recent, the delayed-ACK count, RST, FIN and the
+// closing states, and it forms the receive verdict.
 module otoe_exec_rx (
     clk,
     rst,
@@ -11,6 +11,7 @@ module otoe_exec_rx (
     e1_event,
     e1_rec,
     cfg_rcv_wnd,
+    cfg_tw_ticks,
     e1_sync,
     e1_adv,
     e1_dup,
@@ -19,12 +20,14 @@ module otoe_exec_rx (
     e1_ts_sample,
     e1_close,
     e2_rec,
+    e2_now,
     e2_rec_out,
     e2_sync,
     e2_deliver,
     e2_trim,
     e2_len,
-    e2_close,
+    e2_release,
+    e2_hev_type,
     e2_dack_arm
 );
 
@@ -43,6 +46,7 @@ module otoe_exec_rx (
   input wire [REC_W-1:0] e1_rec;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [31:0] cfg_rcv_wnd;
+  input wire [31:0] cfg_tw_ticks;
   output wire e1_sync;
   output wire e1_adv;
   output wire e1_dup;
@@ -54,15 +58,18 @@ module otoe_exec_rx (
   // Slices share the whole event and record and read only their own fields
   input wire [REC_W-1:0] e2_rec;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TS_W-1:0] e2_now;
   output reg [REC_W-1:0] e2_rec_out;
   output wire e2_sync;
   output wire e2_deliver;
   output wire [LEN_W-1:0] e2_trim;
   output wire [LEN_W-1:0] e2_len;
-  output wire e2_close;
+  output wire e2_release;
+  output wire [HEV_W-1:0] e2_hev_type;
   output wire e2_dack_arm;
 
   localparam WIN_FIELD_MAX = 32'd65535;
+  localparam [TS_W-1:0] IDLE_TICKS = 32'h4000_0000;
 
   // Segment fields
   wire [RXE_W-1:0] body = e1_event[EV_BODY+:RXE_W];
@@ -97,6 +104,9 @@ module otoe_exec_rx (
 
   wire is_rx = e1_valid && (e1_event[EV_SRC+:EVS_W] == EVS_RX);
   wire synced = (state >= ST_ESTABLISHED) && (state <= ST_LAST_ACK);
+  wire takes_data = (state == ST_ESTABLISHED) || (state == ST_FIN_WAIT_1) || (state == ST_FIN_WAIT_2);
+  wire fin_out = (state == ST_FIN_WAIT_1) || (state == ST_CLOSING) || (state == ST_LAST_ACK);
+  wire fin_sent = e1_rec[REC_CTL_AGAIN];
 
   // Receive window as advertised, one entry per scale. The table is reloaded every
   // cycle from the register so that the window shifts stay out of the E1 compares.
@@ -165,14 +175,21 @@ module otoe_exec_rx (
   wire [LEN_W-1:0] trim = off_neg ? back : {LEN_W{1'b0}};
   wire [LEN_W-1:0] rest = seg_plen - trim;
   wire in_order = off_zero || off_neg;
-  wire data_ok = ack_proc && in_order && seg_pay_ok;
+  wire data_ok = ack_proc && in_order && seg_pay_ok && takes_data;
   wire out_of_order = ack_proc && !in_order && ((seg_plen != 16'd0) || seg_fin);
-  wire fin_cand = ack_proc && seg_fin && in_order && (state == ST_ESTABLISHED);
+  wire fin_cand = ack_proc && seg_fin && in_order && takes_data;
+  wire late_data = ack_proc && in_order && !takes_data && (seg_plen != 16'd0);
+
+  // Our FIN acknowledged, and a repeat of the peer's FIN in TIME_WAIT
+  wire fin_acked = ack_proc && fin_out && fin_sent && (seg_ack == snd_nxt);
+  wire [SEQ_W-1:0] fin_seq = seg_seq + {16'd0, seg_plen};
+  wire fin_again = e1_valid && seg_fin && !seg_rst && (state == ST_TIME_WAIT) &&
+      (fin_seq + 32'd1 == rcv_nxt);
   wire [SEQ_W-1:0] las_diff = seg_seq - last_ack_sent;
   wire ts_update = pass_syn && ts_ok && seg_ts_v && ((las_diff == 32'd0) || las_diff[SEQ_W-1]);
   wire              ack_want_e1 = (rst_chal || (!seg_rst && !ts_missing && (!seq_ok || paws_fail)) ||
                                 (pass_seq && seg_syn) || (pass_syn && seg_ackf && ack_too_new) ||
-                                out_of_order);
+                                out_of_order || late_data);
   wire discarded = !rst_exact && !ack_proc;
 
   assign e1_sync = is_rx && synced;
@@ -228,6 +245,16 @@ module otoe_exec_rx (
   reg [31:0] rcv_wnd_next;
   reg [1:0] dack_reg;
   reg [1:0] dack_next;
+  reg fin_acked_reg;
+  reg fin_acked_next;
+  reg fin_again_reg;
+  reg fin_again_next;
+  reg accept_reg;
+  reg accept_next;
+  reg fin_rcvd_reg;
+  reg fin_rcvd_next;
+  reg [ST_W-1:0] state_reg;
+  reg [ST_W-1:0] state_next;
 
   always @* begin
     sync_next = e1_sync;
@@ -252,6 +279,11 @@ module otoe_exec_rx (
     rest_next = rest;
     rcv_wnd_next = rcv_wnd;
     dack_next = dack_segs;
+    fin_acked_next = e1_sync && fin_acked;
+    fin_again_next = e1_sync && fin_again;
+    accept_next = e1_sync && pass_seq;
+    fin_rcvd_next = e1_rec[REC_FIN_RCVD];
+    state_next = state;
   end
 
   always @(posedge clk) begin
@@ -266,6 +298,9 @@ module otoe_exec_rx (
       fin_reg <= 1'b0;
       discarded_reg <= 1'b0;
       data_ok_reg <= 1'b0;
+      fin_acked_reg <= 1'b0;
+      fin_again_reg <= 1'b0;
+      accept_reg <= 1'b0;
     end else begin
       sync_reg <= sync_next;
       close_reg <= close_next;
@@ -277,7 +312,12 @@ module otoe_exec_rx (
       fin_reg <= fin_next;
       discarded_reg <= discarded_next;
       data_ok_reg <= data_ok_next;
+      fin_acked_reg <= fin_acked_next;
+      fin_again_reg <= fin_again_next;
+      accept_reg <= accept_next;
     end
+    fin_rcvd_reg <= fin_rcvd_next;
+    state_reg <= state_next;
     seq_reg <= seq_next;
     ack_reg <= ack_next;
     wnd_reg <= wnd_next;
@@ -302,6 +342,32 @@ module otoe_exec_rx (
   wire dack_full = delivered && (dack_inc >= 2'd2);
   wire ack_want = ack_want_reg || fin_ok || dack_full;
   wire dropped = discarded_reg || (sync_reg && ack_proc_reg && plen_nz_reg && !delivered);
+
+  // Closing states after this segment
+  wire peer_fin = fin_ok && !fin_rcvd_reg;
+  reg [ST_W-1:0] state_new;
+  always @* begin
+    state_new = state_reg;
+    case (state_reg)
+      ST_ESTABLISHED: if (fin_ok) state_new = ST_CLOSE_WAIT;
+      ST_FIN_WAIT_1: begin
+        if (fin_ok && fin_acked_reg) begin
+          state_new = ST_TIME_WAIT;
+        end else if (fin_ok) begin
+          state_new = ST_CLOSING;
+        end else if (fin_acked_reg) begin
+          state_new = ST_FIN_WAIT_2;
+        end
+      end
+      ST_FIN_WAIT_2: if (fin_ok) state_new = ST_TIME_WAIT;
+      ST_CLOSING: if (fin_acked_reg) state_new = ST_TIME_WAIT;
+      ST_LAST_ACK: if (fin_acked_reg) state_new = ST_CLOSED;
+      default: ;
+    endcase
+  end
+  wire to_time_wait = (state_new == ST_TIME_WAIT) && (state_reg != ST_TIME_WAIT);
+  wire to_fin_wait_2 = (state_new == ST_FIN_WAIT_2) && (state_reg != ST_FIN_WAIT_2);
+  wire last_acked = (state_reg == ST_LAST_ACK) && fin_acked_reg && !close_reg;
 
   // E2 record update
   always @* begin
@@ -329,14 +395,36 @@ module otoe_exec_rx (
     if (ack_want) begin
       e2_rec_out[REC_ACK_NOW] = 1'b1;
     end
+    if (accept_reg) begin
+      e2_rec_out[REC_KEEP_SENT+:4] = 4'd0;
+    end
     if (fin_ok) begin
       e2_rec_out[REC_FIN_RCVD] = 1'b1;
-      e2_rec_out[REC_STATE+:ST_W] = ST_CLOSE_WAIT;
+    end
+    e2_rec_out[REC_STATE+:ST_W] = state_new;
+
+    // Lifecycle timer: TIME_WAIT, restarted by a repeated FIN, or the idle ACK in FIN_WAIT_2
+    if (fin_acked_reg) begin
+      e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b0;
+    end
+    if (to_fin_wait_2 && e2_rec[REC_TS_OK]) begin
+      e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b1;
+      e2_rec_out[REC_TMW+TMW_TW+:TS_W] = e2_rec[REC_LAST_SEND+:TS_W] + IDLE_TICKS;
+    end
+    if (to_time_wait || fin_again_reg) begin
+      e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b1;
+      e2_rec_out[REC_TMW+TMW_TW+:TS_W] = e2_now + cfg_tw_ticks;
+    end
+    if (last_acked) begin
+      e2_rec_out[REC_ACK_NOW] = 1'b0;
+      e2_rec_out[REC_CTL+:CTL_W] = {CTL_W{1'b0}};
+      e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b0;
     end
     if (close_reg) begin
       e2_rec_out[REC_STATE+:ST_W] = ST_CLOSED;
       e2_rec_out[REC_ACK_NOW] = 1'b0;
       e2_rec_out[REC_CTL+:CTL_W] = {CTL_W{1'b0}};
+      e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b0;
     end
   end
 
@@ -344,7 +432,9 @@ module otoe_exec_rx (
   assign e2_deliver = sync_reg && delivered;
   assign e2_trim = delivered ? trim_reg : {LEN_W{1'b0}};
   assign e2_len = len2;
-  assign e2_close = close_reg;
+  assign e2_release = sync_reg && (close_reg || last_acked);
+  assign e2_hev_type = !sync_reg ? HEV_NONE : close_reg ? HEV_RESET : last_acked ? HEV_CLOSED :
+      peer_fin ? HEV_PEER_CLOSED : HEV_NONE;
   assign e2_dack_arm = sync_reg && delivered && !ack_want && !ack_now_reg;
 
 endmodule

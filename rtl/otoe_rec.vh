@@ -52,7 +52,11 @@ localparam REC_CNT_RX_SEG  = REC_CNT_TX_SEG + 32;
 localparam REC_CNT_RTX     = REC_CNT_RX_SEG + 32;
 localparam REC_CNT_DROP    = REC_CNT_RTX + 32;
 localparam REC_CNT_DUPACK  = REC_CNT_DROP + 32;
-localparam REC_W           = REC_CNT_DUPACK + 32;
+// Connection lifecycle
+localparam REC_CTL_AGAIN   = REC_CNT_DUPACK + 32;
+localparam REC_KEEP_SENT   = REC_CTL_AGAIN + 1;
+localparam REC_FIN_TRIES   = REC_KEEP_SENT + 4;
+localparam REC_W           = REC_FIN_TRIES + 4;
 
 // Bits of REC_CFG_OPT
 localparam RCFG_TS   = 0;

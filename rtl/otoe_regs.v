@@ -44,6 +44,8 @@ module otoe_regs (
     cfg_dack_ticks,
     cfg_keep_ticks,
     cfg_tw_ticks,
+    cfg_syn_retries,
+    cfg_keep_probes,
     cfg_sq_base,
     cfg_sq_size_log2,
     cfg_sq_pi,
@@ -112,6 +114,8 @@ module otoe_regs (
   localparam A_DACK_TICKS = 16'h003C;
   localparam A_KEEP_TICKS = 16'h0040;
   localparam A_TW_TICKS = 16'h0044;
+  localparam A_SYN_RETRIES = 16'h00C0;
+  localparam A_KEEP_PROBES = 16'h00C4;
   localparam A_IRQ_CAUSE = 16'h0050;
   localparam A_IRQ_MASK = 16'h0054;
   localparam A_IRQ_MOD_COUNT = 16'h0058;
@@ -209,6 +213,8 @@ module otoe_regs (
   output wire [15:0] cfg_dack_ticks;
   output wire [31:0] cfg_keep_ticks;
   output wire [31:0] cfg_tw_ticks;
+  output wire [3:0] cfg_syn_retries;
+  output wire [3:0] cfg_keep_probes;
 
   output wire [63:0] cfg_sq_base;
   output wire [3:0] cfg_sq_size_log2;
@@ -295,6 +301,10 @@ module otoe_regs (
   reg [31:0] keep_ticks_next;
   reg [31:0] tw_ticks_reg;
   reg [31:0] tw_ticks_next;
+  reg [3:0] syn_retries_reg;
+  reg [3:0] syn_retries_next;
+  reg [3:0] keep_probes_reg;
+  reg [3:0] keep_probes_next;
 
   // Interrupts and host rings
   reg [IRQ_W-1:0] irq_cause_reg;
@@ -504,6 +514,8 @@ module otoe_regs (
     dack_ticks_next = dack_ticks_reg;
     keep_ticks_next = keep_ticks_reg;
     tw_ticks_next = tw_ticks_reg;
+    syn_retries_next = syn_retries_reg;
+    keep_probes_next = keep_probes_reg;
     irq_cause_next = irq_cause_reg | irq_event;
     irq_mask_next = irq_mask_reg;
     irq_mod_count_next = irq_mod_count_reg;
@@ -600,6 +612,8 @@ module otoe_regs (
         A_DACK_TICKS: dack_ticks_next = wdata[15:0];
         A_KEEP_TICKS: keep_ticks_next = wdata;
         A_TW_TICKS: tw_ticks_next = wdata;
+        A_SYN_RETRIES: syn_retries_next = wdata[3:0];
+        A_KEEP_PROBES: keep_probes_next = wdata[3:0];
         A_IRQ_CAUSE: irq_cause_next = (irq_cause_reg & ~wdata[IRQ_W-1:0]) | irq_event;
         A_IRQ_MASK: irq_mask_next = wdata[IRQ_W-1:0];
         A_IRQ_MOD_COUNT: irq_mod_count_next = wdata[15:0];
@@ -729,6 +743,8 @@ module otoe_regs (
         A_DACK_TICKS: rdata_next = {16'd0, dack_ticks_reg};
         A_KEEP_TICKS: rdata_next = keep_ticks_reg;
         A_TW_TICKS: rdata_next = tw_ticks_reg;
+        A_SYN_RETRIES: rdata_next = {28'd0, syn_retries_reg};
+        A_KEEP_PROBES: rdata_next = {28'd0, keep_probes_reg};
         A_IRQ_CAUSE: rdata_next = {{(32 - IRQ_W) {1'b0}}, irq_cause_reg};
         A_IRQ_MASK: rdata_next = {{(32 - IRQ_W) {1'b0}}, irq_mask_reg};
         A_IRQ_MOD_COUNT: rdata_next = {16'd0, irq_mod_count_reg};
@@ -800,6 +816,8 @@ module otoe_regs (
       dack_ticks_reg <= 16'd40;
       keep_ticks_reg <= 32'd0;
       tw_ticks_reg <= 32'd60000;
+      syn_retries_reg <= 4'd6;
+      keep_probes_reg <= 4'd9;
       irq_cause_reg <= {IRQ_W{1'b0}};
       irq_mask_reg <= {IRQ_W{1'b0}};
       irq_reg <= 1'b0;
@@ -868,6 +886,8 @@ module otoe_regs (
       dack_ticks_reg <= dack_ticks_next;
       keep_ticks_reg <= keep_ticks_next;
       tw_ticks_reg <= tw_ticks_next;
+      syn_retries_reg <= syn_retries_next;
+      keep_probes_reg <= keep_probes_next;
       irq_cause_reg <= irq_cause_next;
       irq_mask_reg <= irq_mask_next;
       irq_reg <= |(irq_cause_reg & irq_mask_reg);
@@ -938,6 +958,8 @@ module otoe_regs (
   assign cfg_dack_ticks = dack_ticks_reg;
   assign cfg_keep_ticks = keep_ticks_reg;
   assign cfg_tw_ticks = tw_ticks_reg;
+  assign cfg_syn_retries = syn_retries_reg;
+  assign cfg_keep_probes = keep_probes_reg;
   assign cfg_sq_base = sq_base_reg;
   assign cfg_sq_size_log2 = sq_size_reg;
   assign cfg_sq_pi = sq_pi_reg;

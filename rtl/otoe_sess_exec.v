@@ -29,7 +29,9 @@ module otoe_sess_exec #(
     cfg_rto_init,
     cfg_dack_ticks,
     cfg_keep_ticks,
-    cfg_tw_ticks
+    cfg_tw_ticks,
+    cfg_syn_retries,
+    cfg_keep_probes
 );
 
   `include "otoe_defs.vh"
@@ -60,10 +62,9 @@ module otoe_sess_exec #(
   input wire [23:0] cfg_rto_init;
   input wire [15:0] cfg_dack_ticks;
   input wire [31:0] cfg_keep_ticks;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // TIME_WAIT is not entered yet, so its duration has no user
   input wire [31:0] cfg_tw_ticks;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [3:0] cfg_syn_retries;
+  input wire [3:0] cfg_keep_probes;
 
   // E1: slices
   wire rx_sync;
@@ -88,7 +89,8 @@ module otoe_sess_exec #(
   wire rx_deliver2;
   wire [LEN_W-1:0] rx_trim2;
   wire [LEN_W-1:0] rx_len2;
-  wire rx_close2;
+  wire rx_release2;
+  wire [HEV_W-1:0] rx_hev_type2;
   wire [REC_W-1:0] cn_rec;
   wire cn_rec_wr2;
   wire cn_close2;
@@ -112,6 +114,7 @@ module otoe_sess_exec #(
       .e1_event    (ex_in_event),
       .e1_rec      (ex_in_rec),
       .cfg_rcv_wnd (cfg_rcv_wnd),
+      .cfg_tw_ticks(cfg_tw_ticks),
       .e1_sync     (rx_sync),
       .e1_adv      (rx_adv),
       .e1_dup      (rx_dup),
@@ -120,12 +123,14 @@ module otoe_sess_exec #(
       .e1_ts_sample(rx_ts_sample),
       .e1_close    (rx_close),
       .e2_rec      (rec2),
+      .e2_now      (now2),
       .e2_rec_out  (rx_rec),
       .e2_sync     (rx_sync2),
       .e2_deliver  (rx_deliver2),
       .e2_trim     (rx_trim2),
       .e2_len      (rx_len2),
-      .e2_close    (rx_close2),
+      .e2_release  (rx_release2),
+      .e2_hev_type (rx_hev_type2),
       .e2_dack_arm (rx_dack_arm2)
   );
 
@@ -138,6 +143,9 @@ module otoe_sess_exec #(
       .e1_fire       (tm_fire),
       .cfg_rcv_wscale(cfg_rcv_wscale),
       .cfg_keep_on   (cfg_keep_ticks != 32'd0),
+      .cfg_syn_retries(cfg_syn_retries),
+      .cfg_keep_probes(cfg_keep_probes),
+      .cfg_rto_max   (cfg_rto_max),
       .e1_open       (cn_open),
       .e1_est        (cn_est),
       .e1_est_ts     (cn_est_ts),
@@ -254,7 +262,7 @@ module otoe_sess_exec #(
   reg [REC_W-1:0] merged;
   wire [SEQ_W-1:0] una_new = rx_rec[REC_SND_UNA+:SEQ_W];
   wire una_moved = rx_sync2 && (una_new != rec2_reg[REC_SND_UNA+:SEQ_W]);
-  wire close2 = rx_close2 || cn_close2;
+  wire close2 = rx_release2 || cn_close2;
 
   always @* begin
     merged = rx_sync2 ? rx_rec : cn_rec;
@@ -322,9 +330,9 @@ module otoe_sess_exec #(
     rxv_trim3_next = rx_sync2 ? rx_trim2 : {LEN_W{1'b0}};
     rxv_len3_next = rx_sync2 ? rx_len2 : {LEN_W{1'b0}};
     rxv_tag3_next = rx_tag2_reg;
-    hev_type3_next = rx_close2 ? HEV_RESET : cn_hev_type2;
-    hev_status3_next = rx_close2 ? CPL_OK : cn_hev_status2;
-    hev_tag3_next = rx_close2 ? 16'd0 : cn_hev_tag2;
+    hev_type3_next = rx_sync2 ? rx_hev_type2 : cn_hev_type2;
+    hev_status3_next = rx_sync2 ? CPL_OK : cn_hev_status2;
+    hev_tag3_next = rx_sync2 ? 16'd0 : cn_hev_tag2;
     rel_valid3_next = cn_rel_valid2;
     rel_len3_next = cn_rel_valid2 ? cn_rel_len2 : {LEN_W{1'b0}};
     nsw_valid3_next = cn_nsw_valid2;
@@ -379,8 +387,18 @@ module otoe_sess_exec #(
 
   assign rec3 = rec3_reg;
 
-  // E3: final record, credit and mirrors
-  wire [REC_W-1:0] final_rec = wr3_reg ? tm_rec : rec3_reg;
+  // E3: final record, credit and mirrors. The lifecycle timer (the TIME_WAIT slot)
+  // is set in E2 by the receive slice and the connection manager.
+  reg [REC_W-1:0] final_rec;
+
+  always @* begin
+    final_rec = wr3_reg ? tm_rec : rec3_reg;
+    if (wr3_reg) begin
+      final_rec[REC_TMW+TMW_ARM+TMK_TW] = rec3_reg[REC_TMW+TMW_ARM+TMK_TW] &&
+          (rec3_reg[REC_STATE+:ST_W] != ST_CLOSED);
+      final_rec[REC_TMW+TMW_TW+:TS_W] = rec3_reg[REC_TMW+TMW_TW+:TS_W];
+    end
+  end
   wire [ST_W-1:0] state3 = rec3_reg[REC_STATE+:ST_W];
   wire may_send = (state3 == ST_ESTABLISHED) || (state3 == ST_CLOSE_WAIT);
   wire [SEQ_W:0] flight_fit = {1'b0, flight3_reg};
@@ -417,6 +435,7 @@ module otoe_sess_exec #(
     fx[FX_HS+HS_TSECR+:TS_W] = final_rec[REC_TS_RECENT+:TS_W];
     fx[FX_HS+HS_TS_OK] = final_rec[REC_TS_OK];
     fx[FX_HS+HS_SACK_OK] = final_rec[REC_SACK_OK];
+    fx[FX_HS+HS_AGAIN] = final_rec[REC_CTL_AGAIN];
     fx[FX_TMW_WR] = wr3_reg;
     fx[FX_TMW+:TMW_W] = final_rec[REC_TMW+:TMW_W];
     fx[FX_RBU_OP+:RBU_W] = rbu_op3_reg;

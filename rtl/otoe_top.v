@@ -138,6 +138,8 @@ module otoe_top #(
   wire [                   15:0] cfg_dack_ticks;
   wire [                   31:0] cfg_keep_ticks;
   wire [                   31:0] cfg_tw_ticks;
+  wire [                    3:0] cfg_syn_retries;
+  wire [                    3:0] cfg_keep_probes;
 
   // Host DMA configuration and status
   wire [                   63:0] cfg_sq_base;
@@ -407,6 +409,8 @@ module otoe_top #(
       .cfg_dack_ticks   (cfg_dack_ticks),
       .cfg_keep_ticks   (cfg_keep_ticks),
       .cfg_tw_ticks     (cfg_tw_ticks),
+      .cfg_syn_retries  (cfg_syn_retries),
+      .cfg_keep_probes  (cfg_keep_probes),
       .cfg_sq_base      (cfg_sq_base),
       .cfg_sq_size_log2 (cfg_sq_size_log2),
       .cfg_sq_pi        (cfg_sq_pi),
@@ -547,7 +551,9 @@ module otoe_top #(
       .cfg_rto_init  (cfg_rto_init),
       .cfg_dack_ticks(cfg_dack_ticks),
       .cfg_keep_ticks(cfg_keep_ticks),
-      .cfg_tw_ticks  (cfg_tw_ticks)
+      .cfg_tw_ticks  (cfg_tw_ticks),
+      .cfg_syn_retries(cfg_syn_retries),
+      .cfg_keep_probes(cfg_keep_probes)
   );
 
   otoe_timer_wheel #(

@@ -315,6 +315,8 @@ module otoe_tx_builder #(
   reg                f_vlan_next;
   reg  [  TXK_W-1:0] f_kind_reg;
   reg  [  TXK_W-1:0] f_kind_next;
+  reg                f_again_reg;
+  reg                f_again_next;
 
   // Header and partial sums
   reg  [  HDR_W-1:0] pr_hdr_reg;
@@ -588,6 +590,7 @@ module otoe_tx_builder #(
     f_tcp_len_next    = f_tcp_len_reg;
     f_vlan_next       = f_vlan_reg;
     f_kind_next       = f_kind_reg;
+    f_again_next      = f_again_reg;
     pr_hdr_next       = pr_hdr_reg;
     for (i = 0; i < 5; i = i + 1) begin
       tcp_group_next[i] = tcp_group_reg[i];
@@ -651,9 +654,11 @@ module otoe_tx_builder #(
       end
 
       PS_FIELDS: begin
+        // A resent SYN or FIN takes the sequence number it had and does not advance
+        f_again_next = dyn_row[HS_AGAIN] && (pr_syn || pr_fin);
         if (pr_rtx) begin
           f_seq_next = 32'd0;
-        end else if (pr_probe) begin
+        end else if (pr_probe || (dyn_row[HS_AGAIN] && (pr_syn || pr_fin))) begin
           f_seq_next = slot_nsq - 32'd1;
         end else begin
           f_seq_next = slot_nsq;
@@ -944,6 +949,7 @@ module otoe_tx_builder #(
     f_tcp_len_reg   <= f_tcp_len_next;
     f_vlan_reg      <= f_vlan_next;
     f_kind_reg      <= f_kind_next;
+    f_again_reg     <= f_again_next;
     pr_hdr_reg      <= pr_hdr_next;
     for (i = 0; i < 5; i = i + 1) begin
       tcp_group_reg[i] <= tcp_group_next[i];
@@ -960,7 +966,8 @@ module otoe_tx_builder #(
   assign slot_session = pr_session_reg;
   assign take_fire = take;
   assign take_session = pr_session_reg;
-  assign take_adv = pr_syn || pr_fin || (pr_host && !pr_raw_reg && pr_hm_len_reg != {LEN_W{1'b0}});
+  assign take_adv = ((pr_syn || pr_fin) && !f_again_reg) ||
+      (pr_host && !pr_raw_reg && pr_hm_len_reg != {LEN_W{1'b0}});
   assign take_adv_len = pr_host ? pr_hm_len_reg : {{(LEN_W - 1) {1'b0}}, 1'b1};
   assign stream_count = !stream_raw;
 
@@ -981,7 +988,7 @@ module otoe_tx_builder #(
   assign bf_rel = (pr_host && !pr_raw_reg) ? pr_hm_len_reg : {LEN_W{1'b0}};
   assign bf_ack = f_ack_reg;
   assign bf_tsval = f_tsval_reg;
-  assign bf_fin = pr_fin;
+  assign bf_fin = pr_fin && !f_again_reg;
   assign bf_store = pr_host && !pr_raw_reg;
   assign bf_pay_off = f_pay_off_reg;
 

@@ -22,6 +22,8 @@
 #define OTOE_DACK_TICKS       0x003Cu
 #define OTOE_KEEP_TICKS       0x0040u
 #define OTOE_TW_TICKS         0x0044u
+#define OTOE_SYN_RETRIES      0x00C0u
+#define OTOE_KEEP_PROBES      0x00C4u
 #define OTOE_IRQ_CAUSE        0x0050u
 #define OTOE_IRQ_MASK         0x0054u
 #define OTOE_IRQ_MOD_COUNT    0x0058u
@@ -116,6 +118,7 @@
 #define OTOE_SESS_CMD_READ       2u
 #define OTOE_SESS_CMD_BUSY       (1u << 0)
 #define OTOE_SESS_CMD_REFUSED    (1u << 1)
+#define OTOE_SESS_CMD_DUPLICATE  (1u << 2)
 #define OTOE_SESS_OPT_TS         (1u << 4)
 #define OTOE_SESS_OPT_SACK       (1u << 5)
 #define OTOE_SESS_OPT_WS         (1u << 6)
