@@ -477,6 +477,7 @@ module otoe_exec_conn (
       e2_rec_out[REC_CTL_AGAIN] = 1'b0;
       e2_rec_out[REC_KEEP_SENT+:4] = 4'd0;
       e2_rec_out[REC_FIN_TRIES+:4] = 4'd0;
+      e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b0;
     end
 
     // Close: the FIN follows the data already queued

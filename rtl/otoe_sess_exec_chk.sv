@@ -102,10 +102,10 @@ module otoe_sess_exec_chk #(
 
   a_nsw_src :
   assert property (@(posedge clk) disable iff (rst)
-      ready && ex_out_fx[FX_NSW_VALID] |-> $past(in_host, 3))
+      ready && ex_out_fx[FX_NSW_VALID] |-> $past(in_host || in_tx || in_rx, 3))
   else begin
     errors++;
-    $display("ERROR otoe_sess_exec_chk: next-sequence write from an event that is not a host command");
+    $display("ERROR otoe_sess_exec_chk: next-sequence write from a timer or register event");
   end
 
   // Mirror invariants

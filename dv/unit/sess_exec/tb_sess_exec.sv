@@ -41,6 +41,8 @@ module tb_sess_exec;
   logic [15:0] cfg_dack_ticks = 16'd40;
   logic [31:0] cfg_keep_ticks = 32'd0;
   logic [31:0] cfg_tw_ticks = 32'd60000;
+  logic [3:0] cfg_syn_retries = 4'd6;
+  logic [3:0] cfg_keep_probes = 4'd9;
 
   otoe_sess_exec #(
       .SESSIONS(SESSIONS)
@@ -67,7 +69,9 @@ module tb_sess_exec;
       .cfg_rto_init  (cfg_rto_init),
       .cfg_dack_ticks(cfg_dack_ticks),
       .cfg_keep_ticks(cfg_keep_ticks),
-      .cfg_tw_ticks  (cfg_tw_ticks)
+      .cfg_tw_ticks  (cfg_tw_ticks),
+      .cfg_syn_retries(cfg_syn_retries),
+      .cfg_keep_probes(cfg_keep_probes)
   );
 
   bind otoe_sess_exec otoe_sess_exec_chk #(
@@ -112,6 +116,8 @@ module tb_sess_exec;
     logic [3:0]  probes;
     logic [15:0] cmd_tag;
     logic [31:0] c_tx, c_rx, c_rtx, c_drop, c_dup;
+    logic        again;
+    logic [3:0]  keep_sent, fin_tries;
   } sess_t;
 
   function automatic sess_t unpack_rec(rec_t r);
@@ -165,6 +171,9 @@ module tb_sess_exec;
     s.c_rtx = r[REC_CNT_RTX+:32];
     s.c_drop = r[REC_CNT_DROP+:32];
     s.c_dup = r[REC_CNT_DUPACK+:32];
+    s.again = r[REC_CTL_AGAIN];
+    s.keep_sent = r[REC_KEEP_SENT+:4];
+    s.fin_tries = r[REC_FIN_TRIES+:4];
     return s;
   endfunction
 
@@ -220,6 +229,9 @@ module tb_sess_exec;
     r[REC_CNT_RTX+:32] = s.c_rtx;
     r[REC_CNT_DROP+:32] = s.c_drop;
     r[REC_CNT_DUPACK+:32] = s.c_dup;
+    r[REC_CTL_AGAIN] = s.again;
+    r[REC_KEEP_SENT+:4] = s.keep_sent;
+    r[REC_FIN_TRIES+:4] = s.fin_tries;
     return r;
   endfunction
 
@@ -254,6 +266,17 @@ module tb_sess_exec;
   function automatic bit sending_state(logic [3:0] st);
     return (st == ST_ESTABLISHED) || (st == ST_CLOSE_WAIT);
   endfunction
+  // Lifecycle groups: our FIN outstanding, the idle ACK, data still taken
+  function automatic bit fin_state(logic [3:0] st);
+    return (st == ST_FIN_WAIT_1) || (st == ST_CLOSING) || (st == ST_LAST_ACK);
+  endfunction
+  function automatic bit idle_state(logic [3:0] st);
+    return (st == ST_ESTABLISHED) || (st == ST_CLOSE_WAIT) || (st == ST_FIN_WAIT_2);
+  endfunction
+  function automatic bit data_state(logic [3:0] st);
+    return (st == ST_ESTABLISHED) || (st == ST_FIN_WAIT_1) || (st == ST_FIN_WAIT_2);
+  endfunction
+  localparam logic [31:0] IDLE_ACK_TICKS = 32'h4000_0000;
 
   // RFC 6298 with RFC 7323 samples, all in ticks
   function automatic void rtt_sample(inout sess_t s, input logic [31:0] now, input logic [31:0] tsecr);
@@ -381,6 +404,9 @@ module tb_sess_exec;
             s.rttvar = 0;
             s.rtt_ok = 0;
             s.arm = 0;
+            s.again = 0;
+            s.keep_sent = 0;
+            s.fin_tries = 0;
             nsw_v = 1;
             nsw_seq = iss;
           end else hev_status = CPL_BAD_STATE;
@@ -391,7 +417,16 @@ module tb_sess_exec;
             go_closed(s);
             rbu_op = RBU_RELEASE;
           end else hev_status = CPL_BAD_STATE;
-        end else if (op == HOP_CLOSE) hev_status = CPL_NOT_SUPPORTED;
+        end else if (op == HOP_CLOSE) begin
+          if (sending_state(s.st)) begin
+            hev_status = CPL_OK;
+            s.st = (s.st == ST_CLOSE_WAIT) ? ST_LAST_ACK : ST_FIN_WAIT_1;
+            s.ctl[CTL_FIN] = 1;
+            s.again = 0;
+            s.fin_tries = 0;
+            s.arm[TMK_TW] = 0;
+          end else hev_status = CPL_BAD_STATE;
+        end
         else hev_status = CPL_BAD_OPCODE;
       end
 
@@ -401,10 +436,17 @@ module tb_sess_exec;
         logic [15:0] len = b[TXE_LEN+:16];
         logic [31:0] ack = b[TXE_ACK+:32];
         if (kind != TXK_DATA_ABORT) s.last_send = now;
+        if (kind != TXK_DATA_ABORT && idle_state(s.st) && s.ts_ok) begin
+          s.arm[TMK_TW] = 1;
+          s.dl[TMK_TW] = now + IDLE_ACK_TICKS;
+        end
         case (kind)
           TXK_SYN: begin
             s.ctl[CTL_SYN] = 0;
             if (s.st == ST_SYN_SENT) begin
+              s.again = 1;
+              nsw_v = 1;
+              nsw_seq = s.iss + 1;
               s.nxt = s.iss + 1;
               s.arm[TMK_RTO] = 1;
               s.dl[TMK_RTO] = now + 32'(s.rto);
@@ -449,7 +491,32 @@ module tb_sess_exec;
               s.dl[TMK_RTO] = now + 32'(s.rto);
             end
           end
-          TXK_RST: s.ctl[CTL_RST] = 0;
+          TXK_RST: begin
+            s.ctl[CTL_RST] = 0;
+            if (s.st == ST_SYN_SENT) begin
+              nsw_v = 1;
+              nsw_seq = s.nxt;
+            end
+          end
+          TXK_FIN: begin
+            s.ctl[CTL_FIN] = 0;
+            if (fin_state(s.st)) begin
+              logic [38:0] ivl = 39'(rto_in) << s.fin_tries;
+              if (ivl > 39'(cfg_rto_max)) ivl = 39'(cfg_rto_max);
+              s.nxt = seq + 1;
+              s.las = ack;
+              s.again = 1;
+              s.fin_tries = sat4(s.fin_tries);
+              s.arm[TMK_TW] = 1;
+              s.dl[TMK_TW] = now + ivl[31:0];
+              if (ack == s.rnxt) begin
+                s.ack_now = 0;
+                s.dack_segs = 0;
+              end
+              nsw_v = 1;
+              nsw_seq = seq + 1;
+            end
+          end
           default: ;
         endcase
       end
@@ -461,11 +528,17 @@ module tb_sess_exec;
         end
         if (fire[TMK_RTO]) begin
           if (s.st == ST_SYN_SENT) begin
-            s.ctl[CTL_SYN] = 1;
+            if (s.backoff >= cfg_syn_retries) begin
+              s.ctl = 0;
+              go_closed(s);
+              hev = HEV_OPEN_FAILED;
+              rbu_op = RBU_RELEASE;
+            end else s.ctl[CTL_SYN] = 1;
             s.rto = rto_doubled(s.rto);
             s.backoff = sat4(s.backoff);
             s.arm[TMK_RTO] = 0;
           end else if (synced_state(s.st) && s.nxt != s.una) begin
+            if (fin_state(s.st) && s.again && (s.nxt - s.una == 1)) s.ctl[CTL_FIN] = 1;
             if (s.backoff == 0) s.ssth = loss_ssthresh(s);
             s.cwnd = 32'(s.mss);
             s.ba = 0;
@@ -498,9 +571,31 @@ module tb_sess_exec;
         if (fire[TMK_KEEP]) begin
           if (sending_state(s.st) && keep_on) begin
             s.ctl[CTL_KEEP] = 1;
+            s.keep_sent = sat4(s.keep_sent);
             s.arm[TMK_KEEP] = 1;
             s.dl[TMK_KEEP] = now + cfg_keep_ticks;
           end else s.arm[TMK_KEEP] = 0;
+        end
+        if (fire[TMK_TW]) begin
+          s.arm[TMK_TW] = 0;
+          if (fin_state(s.st) && s.again && (s.nxt - s.una == 1)) s.ctl[CTL_FIN] = 1;
+          if (idle_state(s.st) && s.ts_ok) s.ack_now = 1;
+        end
+
+        // Ends of a session: keepalive limit, TIME_WAIT over
+        if (fire[TMK_KEEP] && sending_state(s.st) && keep_on &&
+            (unpack_rec(rin).keep_sent >= ((cfg_keep_probes == 0) ? 4'd1 : cfg_keep_probes))) begin
+          s.ctl = 5'd1 << CTL_RST;
+          s.keep_sent = unpack_rec(rin).keep_sent;
+          go_closed(s);
+          hev = HEV_RESET;
+          rbu_op = RBU_RELEASE;
+        end
+        if (fire[TMK_TW] && s.st == ST_TIME_WAIT) begin
+          s.ctl = 0;
+          go_closed(s);
+          hev = HEV_CLOSED;
+          rbu_op = RBU_RELEASE;
         end
       end
 
@@ -550,6 +645,7 @@ module tb_sess_exec;
             s.dack_segs = 0;
             s.ack_now = 1;
             s.ctl = 0;
+            s.again = 0;
             s.st = ST_ESTABLISHED;
             iw = umin32(4 * 32'(s.mss), umax32(2 * 32'(s.mss), 32'd4380));
             s.cwnd = iw;
@@ -567,16 +663,39 @@ module tb_sess_exec;
               s.dl[TMK_KEEP] = now + cfg_keep_ticks;
             end
             hev = HEV_ESTABLISHED;
-          end else s.c_drop++;
+          end else begin
+            s.c_drop++;
+            // RFC 9293 3.10.7.3: an unacceptable ACK gets <SEQ=SEG.ACK><CTL=RST>
+            if (!f_rst && f_ack && !ack_ok) begin
+              s.ctl[CTL_RST] = 1;
+              s.rnxt = seq + 32'(plen) + 32'(f_syn) + 32'(f_fin);
+              nsw_v = 1;
+              nsw_seq = ack;
+            end
+          end
         end else if (!synced_state(s.st)) begin
           s.c_drop++;
+          // RFC 9293 3.10.7.1
+          if (!f_rst) begin
+            s.ctl[CTL_RST] = 1;
+            s.rnxt = seq + 32'(plen) + 32'(f_syn) + 32'(f_fin);
+            nsw_v = 1;
+            nsw_seq = f_ack ? ack : 32'd0;
+          end
         end else begin : synced_rx
           logic [31:0] field = cfg_rcv_wnd >> s.rscale;
           logic [31:0] rwnd;
           logic [31:0] seglen = 32'(plen) + 32'(f_syn) + 32'(f_fin);
           bit acceptable;
+          logic [3:0] st_in = s.st;
+          bit fin_acked = 0, fin_taken = 0;
           if (field > 65535) field = 65535;
           rwnd = field << s.rscale;
+          // A repeat of the peer's FIN restarts TIME_WAIT
+          if (!f_rst && f_fin && s.st == ST_TIME_WAIT && (seq + 32'(plen) + 1 == s.rnxt)) begin
+            s.arm[TMK_TW] = 1;
+            s.dl[TMK_TW] = now + cfg_tw_ticks;
+          end
           // Segment acceptability table of RFC 9293 3.10.7.4
           if (seglen == 0) begin
             if (rwnd == 0) acceptable = (seq == s.rnxt);
@@ -606,6 +725,7 @@ module tb_sess_exec;
             logic [31:0] flight = s.nxt - s.una;
             logic [31:0] acked = ack - s.una;
             bit adv, dup, wupd;
+            s.keep_sent = 0;
             if (keep_on) begin
               s.arm[TMK_KEEP] = 1;
               s.dl[TMK_KEEP] = now + cfg_keep_ticks;
@@ -622,6 +742,7 @@ module tb_sess_exec;
                 s.c_drop++;
               end else begin : ack_ok
                 logic [31:0] rcv_in = s.rnxt;
+                fin_acked = fin_state(st_in) && s.again && (ack == s.nxt);
                 adv = (acked != 0) && (acked <= flight);
                 dup = (acked == 0) && (plen == 0) && !f_fin && ((32'(wnd) << s.sscale) == s.swnd) &&
                     (flight != 0);
@@ -691,14 +812,19 @@ module tb_sess_exec;
                   if (seq_gt(seq, rcv_in)) begin
                     s.ack_now = 1;
                     if (plen != 0) s.c_drop++;
+                  end else if (!data_state(st_in)) begin
+                    // Nothing is taken after the peer's FIN
+                    if (plen != 0) begin
+                      s.ack_now = 1;
+                      s.c_drop++;
+                    end
                   end else begin
                     logic [31:0] skip = rcv_in - seq;
                     logic [15:0] rest = plen - skip[15:0];
                     logic [15:0] take = (32'(rest) > rwnd) ? rwnd[15:0] : rest;
                     logic [15:0] got = pay_ok ? take : 16'd0;
-                    bit fin_taken = f_fin && s.st == ST_ESTABLISHED &&
-                        (rest == 0 || (pay_ok && 32'(rest) <= rwnd));
                     bit ack_pending_in = s.ack_now;
+                    fin_taken = f_fin && (rest == 0 || (pay_ok && 32'(rest) <= rwnd));
                     if (got != 0) begin
                       rxv_del = 1;
                       rxv_trim = skip[15:0];
@@ -713,11 +839,39 @@ module tb_sess_exec;
                     end else if (plen != 0) s.c_drop++;
                     if (fin_taken) begin
                       s.rnxt = s.rnxt + 1;
+                      if (!s.fin_rcvd) hev = HEV_PEER_CLOSED;
                       s.fin_rcvd = 1;
-                      s.st = ST_CLOSE_WAIT;
                       s.ack_now = 1;
                     end
                   end
+                end
+
+                // Closing states (RFC 9293 3.10.7.4, eighth step and the ACK of our FIN)
+                case (st_in)
+                  ST_ESTABLISHED: if (fin_taken) s.st = ST_CLOSE_WAIT;
+                  ST_FIN_WAIT_1:
+                  if (fin_taken && fin_acked) s.st = ST_TIME_WAIT;
+                  else if (fin_taken) s.st = ST_CLOSING;
+                  else if (fin_acked) s.st = ST_FIN_WAIT_2;
+                  ST_FIN_WAIT_2: if (fin_taken) s.st = ST_TIME_WAIT;
+                  ST_CLOSING: if (fin_acked) s.st = ST_TIME_WAIT;
+                  ST_LAST_ACK: if (fin_acked) s.st = ST_CLOSED;
+                  default: ;
+                endcase
+                if (fin_acked) s.arm[TMK_TW] = 0;
+                if (s.st == ST_FIN_WAIT_2 && st_in != ST_FIN_WAIT_2 && s.ts_ok) begin
+                  s.arm[TMK_TW] = 1;
+                  s.dl[TMK_TW] = s.last_send + IDLE_ACK_TICKS;
+                end
+                if (s.st == ST_TIME_WAIT && st_in != ST_TIME_WAIT) begin
+                  s.arm[TMK_TW] = 1;
+                  s.dl[TMK_TW] = now + cfg_tw_ticks;
+                end
+                if (s.st == ST_CLOSED) begin
+                  s.ctl = 0;
+                  go_closed(s);
+                  hev = HEV_CLOSED;
+                  rbu_op = RBU_RELEASE;
                 end
               end
             end
@@ -739,7 +893,6 @@ module tb_sess_exec;
         s.dl[TMK_PERSIST] = now + 32'(rto_in);
       end
       if (!keep_on) s.arm[TMK_KEEP] = 0;
-      s.arm[TMK_TW] = 0;
       if (s.st == ST_CLOSED) s.arm = 0;
       res.rec = pack_rec(s, rin);
     end else begin
@@ -774,6 +927,7 @@ module tb_sess_exec;
       res.fx[FX_HS+HS_TSECR+:32] = s.tsrec;
       res.fx[FX_HS+HS_TS_OK] = s.ts_ok;
       res.fx[FX_HS+HS_SACK_OK] = s.sack_ok;
+      res.fx[FX_HS+HS_AGAIN] = s.again;
       res.fx[FX_TMW_WR] = res.wr;
       res.fx[FX_TMW+:TMW_W] = res.rec[REC_TMW+:TMW_W];
       res.fx[FX_RBU_OP+:RBU_W] = rbu_op;
