@@ -45,7 +45,10 @@ module otoe_dma_desc #(
 
     output wire        lc_valid,
     input  wire        lc_ready,
-    output wire [63:0] lc_data
+    output wire [63:0] lc_data,
+
+    input wire                        msg_done_valid,
+    input wire [$clog2(SESSIONS)-1:0] msg_done_session
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -249,6 +252,27 @@ module otoe_dma_desc #(
     endcase
   end
 
+  // Granted SENDs per session that have not left staging. A command waits behind
+  // them, so that a CLOSE puts its FIN after the session's earlier messages.
+  localparam OPEN_W = 5;
+  reg [SESSIONS*OPEN_W-1:0] sends_open_reg;
+  reg [SESSIONS*OPEN_W-1:0] sends_open_next;
+  integer o;
+  always @* begin
+    for (o = 0; o < SESSIONS; o = o + 1) begin
+      sends_open_next[o*OPEN_W+:OPEN_W] = sends_open_reg[o*OPEN_W+:OPEN_W]
+          + {{(OPEN_W - 1) {1'b0}}, q_send && hr_grant && (q_list_reg == o[LIST_W-1:0])}
+          - {{(OPEN_W - 1) {1'b0}}, msg_done_valid && (msg_done_session == o[SID_W-1:0])};
+    end
+  end
+  always @(posedge clk) begin
+    if (rst) begin
+      sends_open_reg <= {(SESSIONS * OPEN_W) {1'b0}};
+    end else begin
+      sends_open_reg <= sends_open_next;
+    end
+  end
+
   // Pick
   wire    [ JOB_W-1:0] job_data;
   wire                 job_valid;
@@ -263,7 +287,9 @@ module otoe_dma_desc #(
     for (l = 0; l < LISTS; l = l + 1) begin
       eligible[l] = (count_reg[l*CNT_W+:CNT_W] != {CNT_W{1'b0}}) && !refill_reg[l]
           && !(q_valid_reg && (q_list_reg == l[LIST_W-1:0]))
-          && ((kind_reg[l*2+:2] != KIND_CMD) || cmd_allow) && job_room;
+          && ((kind_reg[l*2+:2] != KIND_CMD) || cmd_allow) && job_room
+          && ((kind_reg[l*2+:2] != KIND_CMD) || (l >= SESSIONS)
+              || (sends_open_reg[(l%SESSIONS)*OPEN_W+:OPEN_W] == {OPEN_W{1'b0}}));
     end
     pick_valid = 1'b0;
     pick_list  = {LIST_W{1'b0}};

@@ -51,7 +51,10 @@ module otoe_dma_send #(
     output wire                        hd_last,
 
     output wire payload_error,
-    output wire axi_error_event
+    output wire axi_error_event,
+
+    output wire                        msg_done_valid,
+    output wire [$clog2(SESSIONS)-1:0] msg_done_session
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -640,5 +643,9 @@ module otoe_dma_send #(
   assign hd_data    = cur_word_reg[d_beat_reg[1:0]*64+:64];
   assign hd_keep    = beat_last ? last_keep : 8'hFF;
   assign hd_last    = beat_last;
+
+  // A SEND message has left staging, taken by the builder or dropped on a read error
+  assign msg_done_valid = ((hm_valid && hm_ready) || d_skip) && !msg_raw;
+  assign msg_done_session = msg_session[SID_W-1:0];
 
 endmodule

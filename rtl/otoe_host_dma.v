@@ -124,6 +124,8 @@ module otoe_host_dma #(
   wire        sq_r_valid;
   wire        credit_return;
   wire        payload_error;
+  wire        msg_done_valid;
+  wire [$clog2(SESSIONS)-1:0] msg_done_session;
   wire        ap_valid;
   wire [ 7:0] ap_op;
   wire [ 7:0] ap_session;
@@ -286,7 +288,9 @@ module otoe_host_dma #(
       .fj_addr      (fj_addr),
       .lc_valid     (lc_valid),
       .lc_ready     (lc_ready),
-      .lc_data      (lc_data)
+      .lc_data      (lc_data),
+      .msg_done_valid  (msg_done_valid),
+      .msg_done_session(msg_done_session)
   );
 
   otoe_dma_send #(
@@ -325,6 +329,8 @@ module otoe_host_dma #(
       .hd_keep        (hd_keep),
       .hd_last        (hd_last),
       .payload_error  (payload_error),
+      .msg_done_valid (msg_done_valid),
+      .msg_done_session(msg_done_session),
       .axi_error_event(pl_axi_error)
   );
 
