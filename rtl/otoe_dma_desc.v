@@ -48,7 +48,8 @@ module otoe_dma_desc #(
     output wire [63:0] lc_data,
 
     input wire                        msg_done_valid,
-    input wire [$clog2(SESSIONS)-1:0] msg_done_session
+    input wire [$clog2(SESSIONS)-1:0] msg_done_session,
+    input wire [        SESSIONS-1:0] sess_drained
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -72,6 +73,9 @@ module otoe_dma_desc #(
   localparam KIND_CMD = 2'd1;
   localparam KIND_RAW = 2'd2;
   localparam KIND_NOW = 2'd3;
+
+  // An OPEN is marked in its slot metadata, whose length field a command does not use
+  localparam CMD_OPEN_BIT = 15;
 
   localparam JOB_FETCH = 2'd0;
   localparam JOB_CMD = 2'd1;
@@ -104,6 +108,7 @@ module otoe_dma_desc #(
       end else if (ap_op != SQ_OP_SEND) begin
         ap_list = ap_session[LIST_W-1:0];
         ap_kind = KIND_CMD;
+        ap_meta_len[CMD_OPEN_BIT] = (ap_op == SQ_OP_OPEN);
       end else if (ap_len != 16'd0) begin
         ap_list = ap_session[LIST_W-1:0];
         ap_kind = KIND_SEND;
@@ -289,7 +294,9 @@ module otoe_dma_desc #(
           && !(q_valid_reg && (q_list_reg == l[LIST_W-1:0]))
           && ((kind_reg[l*2+:2] != KIND_CMD) || cmd_allow) && job_room
           && ((kind_reg[l*2+:2] != KIND_CMD) || (l >= SESSIONS)
-              || (sends_open_reg[(l%SESSIONS)*OPEN_W+:OPEN_W] == {OPEN_W{1'b0}}));
+              || (sends_open_reg[(l%SESSIONS)*OPEN_W+:OPEN_W] == {OPEN_W{1'b0}}))
+          && ((kind_reg[l*2+:2] != KIND_CMD) || (l >= SESSIONS) || !len_reg[l*16+CMD_OPEN_BIT]
+              || sess_drained[l%SESSIONS]);
     end
     pick_valid = 1'b0;
     pick_list  = {LIST_W{1'b0}};

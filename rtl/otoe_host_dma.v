@@ -64,6 +64,7 @@ module otoe_host_dma #(
     input wire [ 1:0] cfg_dma_en,
     input wire [15:0] cfg_irq_mod_count,
     input wire [31:0] cfg_irq_mod_time,
+    input wire [SESSIONS-1:0] sess_drained,
 
     output wire [15:0] dma_sq_ci,
     output wire [31:0] dma_rq_pi,
@@ -290,7 +291,8 @@ module otoe_host_dma #(
       .lc_ready     (lc_ready),
       .lc_data      (lc_data),
       .msg_done_valid  (msg_done_valid),
-      .msg_done_session(msg_done_session)
+      .msg_done_session(msg_done_session),
+      .sess_drained    (sess_drained)
   );
 
   otoe_dma_send #(

@@ -17,6 +17,7 @@ module otoe_rtx_buf #(
     scfg_data,
     cells_avail,
     cells_room,
+    sess_drained,
     rsv_valid,
     rsv_session,
     rsv_len,
@@ -117,6 +118,7 @@ module otoe_rtx_buf #(
 
   output wire [CCNT_W-1:0] cells_avail;
   output wire [SESSIONS*CCNT_W-1:0] cells_room;
+  output wire [SESSIONS-1:0] sess_drained;
   input wire rsv_valid;
   input wire [SID_W-1:0] rsv_session;
   input wire [LEN_W-1:0] rsv_len;
@@ -203,6 +205,8 @@ module otoe_rtx_buf #(
   reg  [  SESSIONS*ENT_W-1:0] slots_reg;
   reg  [  SESSIONS*ENT_W-1:0] slots_next;
   reg  [  SESSIONS*ENT_W-1:0] frames_reg;
+  reg  [        SESSIONS-1:0] drained_reg;
+  reg  [        SESSIONS-1:0] drained_next;
   reg  [  SESSIONS*ENT_W-1:0] frames_next;
   reg  [        SESSIONS-1:0] split_reg;
   reg  [        SESSIONS-1:0] split_next;
@@ -865,6 +869,10 @@ module otoe_rtx_buf #(
       end
       frames_next[sess_index*ENT_W+:ENT_W] = frames_sum;
 
+      // No cell, index entry or reservation of the session left, whatever its generation
+      drained_next[sess_index] = (load_sum[CCNT_W-1:0] == {CCNT_W{1'b0}}) &&
+          (slots_sum == {ENT_W{1'b0}}) && (frames_sum == {ENT_W{1'b0}});
+
       // After a release the next frame opens a group row, so the newest row counts as full
       split_next[sess_index] = split_reg[sess_index];
       if (commit_done && commit_session == sess_index[SID_W-1:0] &&
@@ -893,6 +901,7 @@ module otoe_rtx_buf #(
 
   assign cells_avail = avail_reg;
   assign cells_room  = room_reg;
+  assign sess_drained = drained_reg;
 
   // Units
   otoe_rtx_index #(
@@ -1057,6 +1066,7 @@ module otoe_rtx_buf #(
       room_reg         <= {SESSIONS * CCNT_W{1'b0}};
       slots_reg        <= {SESSIONS * ENT_W{1'b0}};
       frames_reg       <= {SESSIONS * ENT_W{1'b0}};
+      drained_reg      <= {SESSIONS{1'b1}};
       split_reg        <= {SESSIONS{1'b0}};
       avail_reg        <= CELLS[CCNT_W-1:0];
       rsv_total_reg    <= {CCNT_W{1'b0}};
@@ -1077,6 +1087,7 @@ module otoe_rtx_buf #(
       room_reg         <= room_next;
       slots_reg        <= slots_next;
       frames_reg       <= frames_next;
+      drained_reg      <= drained_next;
       split_reg        <= split_next;
       avail_reg        <= avail_next;
       rsv_total_reg    <= rsv_total_next;

@@ -258,6 +258,7 @@ module otoe_top #(
   wire [           SESSIONS-1:0] sess_busy;
   wire [             CCNT_W-1:0] cells_avail;
   wire [    SESSIONS*CCNT_W-1:0] cells_room;
+  wire [           SESSIONS-1:0] sess_drained;
   wire                           rsv_valid;
   wire [              SID_W-1:0] rsv_session;
   wire [              LEN_W-1:0] rsv_len;
@@ -860,6 +861,7 @@ module otoe_top #(
       .scfg_data       (scfg_data),
       .cells_avail     (cells_avail),
       .cells_room      (cells_room),
+      .sess_drained    (sess_drained),
       .rsv_valid       (rsv_valid),
       .rsv_session     (rsv_session),
       .rsv_len         (rsv_len),
@@ -908,6 +910,7 @@ module otoe_top #(
       .clk              (clk),
       .rst              (rst),
       .init_done        (init_done),
+      .sess_drained     (sess_drained),
       .m_axi_awvalid    (m_axi_awvalid),
       .m_axi_awready    (m_axi_awready),
       .m_axi_awid       (m_axi_awid),

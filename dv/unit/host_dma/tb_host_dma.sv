@@ -174,6 +174,7 @@ module tb_host_dma;
   logic [63:0] rxr_data;
   logic rxr_last;
   logic [3:0] cnt_dma;
+  logic [SESSIONS-1:0] sess_drained = '1;
 
   otoe_host_dma #(.SESSIONS(SESSIONS)) dut (.*);
 
