@@ -496,15 +496,12 @@ expired persist or keepalive timer sets ``CTL_PROBE`` or ``CTL_KEEP``, and the
 scheduler answers it with a pure ACK whose sequence is one below the next new
 byte.
 
-The connection manager does active open only. An OPEN in CLOSED moves to
+The connection manager does the active open. An OPEN in CLOSED moves to
 SYN_SENT, asks for a SYN and sets the next-sequence table (``nsw_*``). A SYN-ACK
 that acknowledges ISS + 1 establishes the session and fixes the options, and
 the effective MSS becomes ``max(min(peer MSS, SESS_MSS), 88)`` less 12 with
-timestamps, with 536 taken when the peer sent no MSS. A CLOSE completes with
-status 3 (not supported) in this release, so the engine never sends a FIN, and a
-FIN from the peer moves ESTABLISHED to CLOSE_WAIT. An ABORT closes at once and
-asks for an RST if the session was synchronized. Segments for a session in
-CLOSED are counted as drops and get no RST, and there is no passive open.
+timestamps, with 536 taken when the peer sent no MSS. There is no passive open.
+The closing states are described under Connection lifecycle below.
 
 The credit mirror is ``min(snd_wnd - flight, cwnd - flight)`` with flight
 ``snd_nxt - snd_una``, saturated to 17 bits and zero unless the session is
@@ -522,12 +519,96 @@ Some parts are not built yet. SACK-permitted is negotiated and received SACK
 blocks are parsed and carried in ``RXE_SACK``, but there is no SACK recovery.
 The scoreboard fields of the record (``REC_SACK``, ``REC_PIPE``,
 ``REC_HIGH_RXT``) are never written, the engine sends no SACK blocks, and no
-loss is found from SACK. The pure ACK that a timestamp session should send
-after a long idle time is missing, and ``REC_LAST_SEND`` is recorded but not
-read. A SYN is resent with backoff for as long as the session stays in
-SYN_SENT, so the open-failed event is never raised. Neither the RTO nor the
-keepalive gives up on a silent peer. Active close (FIN_WAIT, CLOSING,
-TIME_WAIT and LAST_ACK) is not built.
+loss is found from SACK.
+
+Connection lifecycle
+~~~~~~~~~~~~~~~~~~~~
+
+The close is split between the two slices by the event that drives it. The
+connection manager takes the host's CLOSE and ABORT, the FIN and RST outcomes
+and the timer expiries, and the receive slice takes every segment of a
+synchronized session, so it finds the peer's FIN and the ACK of our FIN. Both
+write the state and the lifecycle timer in E2, and no slice waits for another.
+
+A CLOSE in ESTABLISHED or CLOSE_WAIT moves to FIN_WAIT_1 or LAST_ACK and sets
+``CTL_FIN``. From that write-back the credit mirror is zero, so no trigger or
+host reservation is granted, while frames that were granted before still go
+out. The scheduler holds a session's control frames while it has a queued or
+undecided fast-path frame or a builder frame whose outcome has not come back,
+and takes the FIN's sequence number from the next-sequence table, so the FIN
+follows the last data byte. SENDs that the descriptor store granted before the
+CLOSE are a different matter, because they sit in staging where the scheduler
+cannot see them. The store therefore counts each session's granted SENDs until
+the builder takes them (or their payload read fails), and a command of the
+session waits at the head of its queue until the count is zero.
+
+The FIN outcome sets snd_nxt to the FIN's sequence number plus one, writes the
+same value into the next-sequence table and sets ``REC_CTL_AGAIN``. That bit
+goes to the builder in the header-shadow row (``HS_AGAIN``). A SYN or FIN built
+while it is set takes the next sequence number less one and does not advance
+the table, which is how a resent SYN or FIN keeps its own sequence number. The
+output stage still advances the table by one for a resent SYN, and the
+write-back of the SYN outcome puts it back to ISS + 1.
+
+The TIME_WAIT slot of the timer row is the session's lifecycle timer, and the
+timer slice leaves it alone. Its meaning depends on the state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - States
+     - Deadline
+     - On expiry
+   * - FIN_WAIT_1, CLOSING, LAST_ACK (after the FIN went out)
+     - the FIN outcome plus the RTO shifted by the resend count, at most
+       RTO_MAX
+     - ``CTL_FIN`` again if only the FIN is unacknowledged
+   * - TIME_WAIT
+     - entry or the last repeated FIN plus TW_TICKS
+     - CLOSED, closed event, cells released
+   * - ESTABLISHED, CLOSE_WAIT, FIN_WAIT_2 with timestamps
+     - the last frame sent plus 2^30 ticks
+     - ``ACK_NOW``, a pure ACK at snd_nxt
+
+An RTO that expires while only the FIN is unacknowledged also sets ``CTL_FIN``.
+The RTO timer is armed for a FIN only when data was still in flight, so the
+lifecycle timer is what resends a FIN that went out alone. The resend keeps
+going until the FIN is acknowledged or the session is reset.
+
+In the receive slice, a FIN is taken in ESTABLISHED, FIN_WAIT_1 and FIN_WAIT_2
+when it is in order and every byte before it was taken. The slice also finds
+"our FIN acknowledged" (``REC_CTL_AGAIN`` set in FIN_WAIT_1, CLOSING or LAST_ACK
+and an acceptable ACK of snd_nxt) and forms the next state from the two. Data
+in a later state is not taken and is answered with an ACK. A FIN in TIME_WAIT
+whose end is rcv_nxt (a repeat) restarts the timer, and the ACK for it comes
+from the usual answer to an unacceptable segment. The peer-closed event leaves
+with the write-back of the segment that carried the FIN.
+
+The limits are counted in the record. The SYN limit uses the RTO backoff count,
+so an RTO in SYN_SENT whose backoff has reached SYN_RETRIES closes the session
+with the open-failed event. ``REC_KEEP_SENT`` counts keepalive probes and is
+cleared by every acceptable segment, and a keepalive expiry that finds it at
+KEEP_PROBES resets the session with an RST.
+
+A segment of a configured session in CLOSED, or one in SYN_SENT whose ACK is
+not ISS + 1, asks for an RST through the same ``CTL_RST`` request as ABORT. Its
+sequence number goes into the next-sequence table and SEG.SEQ + SEG.LEN into
+rcv_nxt, which the builder reads as the ACK number from the header shadow. In
+SYN_SENT the RST outcome writes snd_nxt back into the table, so a later SYN
+resend is not disturbed.
+
+Every entry into CLOSED releases the session's chain in the retransmission
+buffer, which advances the session's 4-bit generation. We do not widen the
+generation. Instead an OPEN waits in the descriptor store until the buffer
+reports the session drained (no cell, index entry or reservation left,
+``sess_drained``), so no segment or commit of an older generation exists when
+the session opens again, however many resets came before.
+
+Some lifecycle parts are not built yet. A commit to SESS_CMD does not check
+for a duplicate four-tuple, so SESS_CMD.DUPLICATE never reads 1. A SEND whose
+payload read fails still keeps its reservation (see Host DMA). The peer-closed
+event comes from the write-back, not from rx deliver, so it can reach the
+receive ring ahead of the MESSAGE records of the data before the FIN.
 
 Timer wheel
 ~~~~~~~~~~~
@@ -550,7 +631,8 @@ quiet session never holds it up.
    * - Item
      - Value
    * - timer kinds per session
-     - 5 (RTO, delayed ACK, persist, keepalive, TIME_WAIT)
+     - 5 (RTO, delayed ACK, persist, keepalive, lifecycle in the TIME_WAIT
+       slot)
    * - rows read per cycle
      - 1, so a full sweep takes ``SESSIONS`` cycles when no hint waits
    * - hints waiting
@@ -1058,6 +1140,11 @@ event that still finds it full is dropped and counted in RQ_DROP, as is a record
 larger than the ring. A SEND whose payload read fails completes with status 4
 and is never offered, but its reservation of bytes, token and cells is not
 returned, because the fast path has no port for it.
+
+The store keeps a count per session of SENDs that were granted and have not yet
+left staging. A command waits while its session's count is not zero, so a CLOSE
+follows the session's earlier messages, and an OPEN also waits until the
+retransmission buffer reports the session drained.
 
 Memories
 --------
