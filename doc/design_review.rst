@@ -62,9 +62,11 @@ First review
        new ones.
      - critical
      - Entering CLOSED releases the session's whole chain and advances its
-       generation. A commit of an older generation frees its cells.
+       generation. A commit of an older generation frees its cells. An OPEN
+       waits until the buffer reports the session drained, so 16 resets in a
+       row cannot bring an old generation back.
      - retransmission buffer unit test, DR-4 case. The top-level RST and
-       abort test is not built yet
+       abort test that counts every cell is not built yet
      - unit test passes, top-level test not built yet
    * - DR-5
      - The scheduler picked a 1,460-byte host frame four cycles before the
@@ -99,10 +101,12 @@ First review
        more than 2^31 ahead of the peer's TS.Recent, and PAWS drops it.
      - major
      - Default tick 1 ms. A session with timestamps that has sent nothing for
-       2^30 ticks sends a pure ACK at snd_nxt.
-     - test with the clock preset near the idle limit and its wrap, not built
-       yet
-     - not built yet
+       2^30 ticks sends a pure ACK at snd_nxt. The deadline sits in the
+       lifecycle timer (the TIME_WAIT slot) in ESTABLISHED, CLOSE_WAIT and
+       FIN_WAIT_2 and moves with every frame sent.
+     - lifecycle unit test, ``idle_ack`` and ``paws_wrap`` cases with the
+       clock just below its wrap. The top-level test is not built yet
+     - unit test passes, top-level test not built yet
    * - DR-9
      - The same-session stall adds 3 cycles and puts the retransmission at 17
        cycles. A frame already on the wire also delays it.
@@ -224,8 +228,8 @@ requirements and the changed plan.
        checks the generation at each step.
      - retransmission buffer unit test, ``dr16`` cases (release in the ACK's
        cycle and in the middle of a long retirement) and the bound checker
-       (every cell and group row freed exactly once). The top-level close and
-       RST tests need active close, which is not built yet
+       (every cell and group row freed exactly once). Active close is built
+       now, and the top-level close and RST tests are not built yet
      - unit test passes, top-level close and RST tests not built yet
    * - DR-17
      - 64 sessions each hold a partly retired oldest group row, a full row
