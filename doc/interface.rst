@@ -942,7 +942,7 @@ arrives in order, after every byte before it has been taken.
    * - any but CLOSED
      - ABORT
      - CLOSED
-     - RST unless SYN_SENT
+     - RST from ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2 and CLOSE_WAIT
      - completion 0
    * - ESTABLISHED to LAST_ACK
      - RST at exactly ``rcv_nxt``
@@ -1010,7 +1010,7 @@ RST generation. The engine sends an RST in these cases:
      - Sequence number
      - ACK number
      - Flags
-   * - ABORT of a synchronized session
+   * - ABORT in ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2 or CLOSE_WAIT
      - ``snd_nxt``
      - ``rcv_nxt``
      - RST, ACK

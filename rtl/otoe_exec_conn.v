@@ -99,6 +99,7 @@ module otoe_exec_conn (
   wire can_send = (state == ST_ESTABLISHED) || (state == ST_CLOSE_WAIT);
   wire synced = (state >= ST_ESTABLISHED) && (state <= ST_LAST_ACK);
   wire fin_state = (state == ST_FIN_WAIT_1) || (state == ST_CLOSING) || (state == ST_LAST_ACK);
+  wire abort_rst = can_send || (state == ST_FIN_WAIT_1) || (state == ST_FIN_WAIT_2);
   wire idle_state = (state == ST_ESTABLISHED) || (state == ST_CLOSE_WAIT) || (state == ST_FIN_WAIT_2);
   wire again = e1_rec[REC_CTL_AGAIN];
   wire fin_alone = again && (e1_rec[REC_SND_NXT+:SEQ_W] - e1_rec[REC_SND_UNA+:SEQ_W] == 32'd1);
@@ -210,6 +211,8 @@ module otoe_exec_conn (
   reg abort_next;
   reg synced_reg;
   reg synced_next;
+  reg abort_rst_reg;
+  reg abort_rst_next;
   reg is_tx_reg;
   reg is_tx_next;
   reg can_send_reg;
@@ -301,6 +304,7 @@ module otoe_exec_conn (
     open_next = open_ok;
     abort_next = abort_ok;
     synced_next = synced;
+    abort_rst_next = abort_rst;
     is_tx_next = is_tx;
     can_send_next = can_send;
     syn_sent_next = syn_sent;
@@ -355,6 +359,7 @@ module otoe_exec_conn (
       open_reg <= 1'b0;
       abort_reg <= 1'b0;
       synced_reg <= 1'b0;
+      abort_rst_reg <= 1'b0;
       is_tx_reg <= 1'b0;
       can_send_reg <= 1'b0;
       syn_sent_reg <= 1'b0;
@@ -387,6 +392,7 @@ module otoe_exec_conn (
       open_reg <= open_next;
       abort_reg <= abort_next;
       synced_reg <= synced_next;
+      abort_rst_reg <= abort_rst_next;
       is_tx_reg <= is_tx_next;
       can_send_reg <= can_send_next;
       syn_sent_reg <= syn_sent_next;
@@ -490,11 +496,11 @@ module otoe_exec_conn (
       e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b0;
     end
 
-    // Host abort: only a synchronized session asks for an RST
+    // Host abort: RST from the states of RFC 9293 section 3.10.5
     if (abort_reg) begin
       e2_rec_out[REC_STATE+:ST_W] = ST_CLOSED;
       e2_rec_out[REC_ACK_NOW] = 1'b0;
-      e2_rec_out[REC_CTL+:CTL_W] = synced_reg ? ({{(CTL_W - 1) {1'b0}}, 1'b1} << CTL_RST) :
+      e2_rec_out[REC_CTL+:CTL_W] = abort_rst_reg ? ({{(CTL_W - 1) {1'b0}}, 1'b1} << CTL_RST) :
           {CTL_W{1'b0}};
     end
 
@@ -518,7 +524,8 @@ module otoe_exec_conn (
         e2_rec_out[REC_DACK_SEGS+:2] = 2'd0;
       end
     end
-    if (tx_data && can_send_reg) begin
+    // A frame granted before a CLOSE can end after it, and still moves snd_nxt
+    if (tx_data && (can_send_reg || fin_state_reg)) begin
       e2_rec_out[REC_CNT_TX_SEG+:32] = e2_rec[REC_CNT_TX_SEG+:32] + 32'd1;
       e2_rec_out[REC_LAST_ACK_SENT+:SEQ_W] = ack_reg;
       if (tx_extends_reg) begin

@@ -413,7 +413,9 @@ module tb_sess_exec;
         end else if (op == HOP_ABORT) begin
           if (s.st != ST_CLOSED) begin
             hev_status = CPL_OK;
-            s.ctl = synced_state(s.st) ? (5'd1 << CTL_RST) : 5'd0;
+            // RFC 9293 3.10.5: no RST from CLOSING, LAST_ACK or TIME_WAIT
+            s.ctl = (sending_state(s.st) || s.st == ST_FIN_WAIT_1 || s.st == ST_FIN_WAIT_2) ?
+                (5'd1 << CTL_RST) : 5'd0;
             go_closed(s);
             rbu_op = RBU_RELEASE;
           end else hev_status = CPL_BAD_STATE;
@@ -465,6 +467,16 @@ module tb_sess_exec;
           TXK_DATA: begin
             rel_v = 1;
             rel_len = b[TXE_REL+:16];
+            if (fin_state(s.st)) begin
+              // granted before the CLOSE, ended after it
+              s.c_tx++;
+              s.las = ack;
+              if (seq_gt(seq + 32'(len), s.nxt)) s.nxt = seq + 32'(len);
+              if (ack == s.rnxt) begin
+                s.ack_now = 0;
+                s.dack_segs = 0;
+              end
+            end
             if (sending_state(s.st)) begin
               s.c_tx++;
               s.las = ack;

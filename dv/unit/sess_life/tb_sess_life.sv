@@ -337,6 +337,31 @@ module tb_sess_life;
     step(ev_rx(IRS + 2, 0, F_RST, 0, 0, 0));
     expect_closed(HEV_RESET);
 
+    // ABORT sends an RST from FIN_WAIT_2 but not from TIME_WAIT (RFC 9293 3.10.5)
+    case_name = "abort_states";
+    establish(1'b0);
+    send_data_and_close(1'b0);
+    step(ev_rx(IRS + 1, FIN_SEQ + 1, F_ACK, 0, 0, 0));
+    step(ev_host(HOP_ABORT, 16'h55, 0));
+    expect_eq("ABORT status", fx[FX_HEV_STATUS+:STATUS_W], CPL_OK);
+    expect_eq("RST from FIN_WAIT_2", fx[FX_MIR_CTL+CTL_RST], 1);
+    expect_eq("state", state(), ST_CLOSED);
+    expect_eq("cell release", fx[FX_RBU_OP+:RBU_W], RBU_RELEASE);
+    establish(1'b0);
+    send_data_and_close(1'b0);
+    step(ev_rx(IRS + 1, FIN_SEQ + 1, F_FIN | F_ACK, 0, 0, 0));
+    step(ev_host(HOP_ABORT, 16'h56, 0));
+    expect_eq("no RST from TIME_WAIT", fx[FX_MIR_CTL+CTL_RST], 0);
+    expect_eq("state", state(), ST_CLOSED);
+
+    // A data frame that ends after the CLOSE still moves snd_nxt
+    case_name = "data_after_close";
+    establish(1'b0);
+    step(ev_host(HOP_CLOSE, 16'h57, 0));
+    step(ev_tx(TXK_DATA, ISS + 1, 16'd50, IRS + 1));
+    expect_eq("snd_nxt after the late data", rec[REC_SND_NXT+:32], ISS + 51);
+    expect_eq("FIN still requested", fx[FX_MIR_CTL+CTL_FIN], 1);
+
     // SYN retries: with two allowed, the third expiry fails the open
     case_name = "syn_retries";
     rec = '0;
