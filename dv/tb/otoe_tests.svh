@@ -524,8 +524,8 @@ task automatic t_host_many();
   host_send(9, random_bytes(rng, 10), 1);
   e = env.host.submit(9, 1, no_bytes);
   e.exp_status = 5;
-  e = env.host.submit(OP_CLOSE, 1, no_bytes);
-  e.exp_status = 3;
+  e = env.host.submit(OP_CLOSE, 9, no_bytes);
+  e.exp_status = 1;
   e = env.host.submit(OP_NOP, 1, no_bytes);
   e.exp_status = 0;
   `OTOE_WAIT(all_complete(), 20000, "status entries")
