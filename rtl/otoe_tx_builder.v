@@ -213,17 +213,6 @@ module otoe_tx_builder #(
   // retransmission terms added before the fold
   localparam SUM_W = 22;
 
-  // Byte order helpers
-  function automatic [HDR_W-1:0] wire_to_lanes;
-    input [HDR_W-1:0] wire_order;
-    integer i;
-    begin
-      for (i = 0; i < HDR_BYTES; i = i + 1) begin
-        wire_to_lanes[8*i+:8] = wire_order[HDR_W-8-8*i+:8];
-      end
-    end
-  endfunction
-
   function automatic [15:0] fold_sum;
     input [SUM_W-1:0] sum;
     reg [16:0] first;
@@ -232,17 +221,6 @@ module otoe_tx_builder #(
       first    = {1'b0, sum[15:0]} + {{(33 - SUM_W) {1'b0}}, sum[SUM_W-1:16]};
       second   = first[15:0] + {15'd0, first[16]};
       fold_sum = second;
-    end
-  endfunction
-
-  function automatic [18:0] add5;
-    input [15:0] a;
-    input [15:0] b;
-    input [15:0] c;
-    input [15:0] d;
-    input [15:0] e;
-    begin
-      add5 = {3'd0, a} + {3'd0, b} + {3'd0, c} + {3'd0, d} + {3'd0, e};
     end
   endfunction
 
@@ -327,16 +305,13 @@ module otoe_tx_builder #(
   reg  [       18:0] ip_group_next     [0:1];
 
   // Retransmission read
-  reg                rr_open_reg;
-  reg                rr_open_next;
-  reg  [WORDS_W-1:0] pr_words_reg;
-  reg  [WORDS_W-1:0] pr_words_next;
-  reg  [WORDS_W-1:0] need_reg;
-  reg  [WORDS_W-1:0] need_next;
-  reg                words_ok_reg;
-  reg                words_ok_next;
-  reg                words_near_reg;
-  reg                words_near_next;
+  wire               rr_open_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the words still in the stream FIFO matter when a read is dropped
+  wire [WORDS_W-1:0] pr_words_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire               words_ok_reg;
+  wire               words_near_reg;
 
   // Shadow memories
   wire [   SS_W-1:0] static_rdata;
@@ -393,13 +368,6 @@ module otoe_tx_builder #(
   // by fast-path frames never keeps the builder
   wire stale_drop = pr_rtx && rsp_done_reg && rr_stale && (ps_reg != PS_IDLE);
 
-  function automatic [WORDS_W-1:0] rr_rsp_len_words;
-    input [LEN_W-1:0] len;
-    begin
-      rr_rsp_len_words = len[LEN_W-1:5] + {{(WORDS_W - 1) {1'b0}}, len[4:0] != 5'd0};
-    end
-  endfunction
-
   wire stream_free;
   wire stream_raw;
   wire offer = (ps_reg == PS_READY) && stream_free && !hold_busy && !hold_quiet && rtx_go && !stale_drop;
@@ -407,93 +375,57 @@ module otoe_tx_builder #(
 
   integer i;
 
-  // Prepare fields
+  // Header fields, bytes and checksum groups
   reg [HS_W-1:0] dyn_row;
-  reg ts_layout;
-  reg [5:0] syn_opt_len;
-  reg [OPT_W-1:0] syn_opt;
-  reg [5:0] tcp_hlen;
-  reg [LEN_W-1:0] pay_len;
-  reg [6:0] pay_off;
-  wire [15:0] wire_mss = static_rdata[SCFG_MSS+:16];
-  wire [3:0] wire_ws = static_rdata[SCFG_WSCALE+:4];
-  wire opt_ts = static_rdata[SCFG_OPT_TS];
-  wire opt_sack = static_rdata[SCFG_OPT_SACK];
-  wire opt_ws = static_rdata[SCFG_OPT_WS];
+  wire ts_layout;
+  wire [OPT_W-1:0] syn_opt;
+  wire [5:0] tcp_hlen;
+  wire [LEN_W-1:0] pay_len;
+  wire [6:0] pay_off;
+  wire [HDR_W-1:0] hdr_lanes;
+  wire [5*19-1:0] tcp_groups;
+  wire [2*19-1:0] ip_groups;
 
   always @* begin
-    dyn_row   = bypass_valid_reg ? bypass_data_reg : dyn_rdata;
-    ts_layout = dyn_row[HS_TS_OK] && !pr_syn && !pr_rst;
-
-    // SYN options in order MSS, SACK-permitted, timestamps, NOP and window scale
-    case ({
-      opt_sack, opt_ts, opt_ws
-    })
-      3'b000: begin
-        syn_opt     = {16'h0204, wire_mss, 128'd0};
-        syn_opt_len = 6'd4;
-      end
-      3'b100: begin
-        syn_opt     = {16'h0204, wire_mss, 16'h0402, 16'h0101, 96'd0};
-        syn_opt_len = 6'd8;
-      end
-      3'b010: begin
-        syn_opt     = {16'h0204, wire_mss, 16'h080a, ts_now, 32'd0, 16'h0101, 32'd0};
-        syn_opt_len = 6'd16;
-      end
-      3'b110: begin
-        syn_opt     = {16'h0204, wire_mss, 16'h0402, 16'h080a, ts_now, 32'd0, 32'd0};
-        syn_opt_len = 6'd16;
-      end
-      3'b001: begin
-        syn_opt     = {16'h0204, wire_mss, 16'h0103, 4'h0, 4'h3, 4'h0, wire_ws, 96'd0};
-        syn_opt_len = 6'd8;
-      end
-      3'b101: begin
-        syn_opt = {
-          16'h0204, wire_mss, 16'h0402, 16'h0103, 4'h0, 4'h3, 4'h0, wire_ws, 16'h0101, 64'd0
-        };
-        syn_opt_len = 6'd12;
-      end
-      3'b011: begin
-        syn_opt = {
-          16'h0204, wire_mss, 16'h080a, ts_now, 32'd0, 16'h0103, 4'h0, 4'h3, 4'h0, wire_ws, 16'h0101
-        };
-        syn_opt_len = 6'd20;
-      end
-      default: begin
-        syn_opt = {
-          16'h0204, wire_mss, 16'h0402, 16'h080a, ts_now, 32'd0, 16'h0103, 4'h0, 4'h3, 4'h0, wire_ws
-        };
-        syn_opt_len = 6'd20;
-      end
-    endcase
-
-    if (pr_syn) begin
-      tcp_hlen = 6'd20 + syn_opt_len;
-    end else if (ts_layout) begin
-      tcp_hlen = 6'd32;
-    end else begin
-      tcp_hlen = 6'd20;
-    end
-
-    if (pr_host) begin
-      pay_len = pr_hm_len_reg;
-    end else begin
-      pay_len = {LEN_W{1'b0}};
-    end
-
-    pay_off = (cfg_vlan_en ? 7'd38 : 7'd34) + {1'b0, tcp_hlen};
+    dyn_row = bypass_valid_reg ? bypass_data_reg : dyn_rdata;
   end
 
-  // Header assembly
-  reg  [HDR_W-1:0] hdr_wire;
-  reg  [    111:0] eth_plain;
-  reg  [    143:0] eth_vlan;
-  reg  [    159:0] ip_hdr;
-  reg  [    159:0] tcp_hdr;
-  reg  [     15:0] tcp_fold;
-  reg  [     15:0] ip_fold;
+  otoe_tx_bld_hdr #(
+      .SS_W(SS_W)
+  ) u_hdr (
+      .cfg_port_mac(cfg_port_mac),
+      .cfg_port_ip (cfg_port_ip),
+      .cfg_vlan_en (cfg_vlan_en),
+      .cfg_vlan_id (cfg_vlan_id),
+      .cfg_vlan_pcp(cfg_vlan_pcp),
+      .ts_now      (ts_now),
+      .static_row  (static_rdata),
+      .dyn_ts_ok   (dyn_row[HS_TS_OK]),
+      .pr_syn      (pr_syn),
+      .pr_rst      (pr_rst),
+      .pr_host     (pr_host),
+      .pr_hm_len   (pr_hm_len_reg),
+      .ts_layout   (ts_layout),
+      .syn_opt     (syn_opt),
+      .tcp_hlen    (tcp_hlen),
+      .pay_len     (pay_len),
+      .pay_off     (pay_off),
+      .f_seq       (f_seq_reg),
+      .f_ack       (f_ack_reg),
+      .f_win       (f_win_reg),
+      .f_flags     (f_flags_reg),
+      .f_data_off  (f_tcp_hlen_reg[5:2]),
+      .f_pay_sum   (f_pay_sum_reg),
+      .f_opt       (f_opt_reg),
+      .f_ip_total  (f_ip_total_reg),
+      .f_tcp_len   (f_tcp_len_reg),
+      .f_vlan      (f_vlan_reg),
+      .hdr_lanes   (hdr_lanes),
+      .tcp_groups  (tcp_groups),
+      .ip_groups   (ip_groups)
+  );
+
+  // Checksums and the retransmission fields that arrive with the descriptor
   reg              fix_found;
   reg  [SEQ_W-1:0] fix_seq;
   reg  [LEN_W-1:0] fix_len;
@@ -501,52 +433,10 @@ module otoe_tx_builder #(
   reg  [     15:0] fix_ip_total;
   reg  [     15:0] tcp_csum;
   reg  [     15:0] ip_csum;
-  wire [     47:0] next_hop_mac = static_rdata[SCFG_NH_MAC+:48];
-  wire [     31:0] remote_ip = static_rdata[SCFG_REMOTE_IP+:32];
-  wire [     15:0] local_port = static_rdata[SCFG_LOCAL_PORT+:16];
-  wire [     15:0] remote_port = static_rdata[SCFG_REMOTE_PORT+:16];
 
   always @* begin
-    eth_plain = {next_hop_mac, cfg_port_mac, ETHERTYPE_IPV4};
-    eth_vlan = {
-      next_hop_mac, cfg_port_mac, ETHERTYPE_VLAN, cfg_vlan_pcp, 1'b0, cfg_vlan_id, ETHERTYPE_IPV4
-    };
-    ip_hdr = {
-      8'h45,
-      8'h00,
-      f_ip_total_reg,
-      16'h0000,
-      16'h4000,
-      8'd64,
-      IP_PROTO_TCP,
-      16'h0000,
-      cfg_port_ip,
-      remote_ip
-    };
-    tcp_hdr = {
-      local_port,
-      remote_port,
-      f_seq_reg,
-      f_ack_reg,
-      f_tcp_hlen_reg[5:2],
-      4'h0,
-      f_flags_reg,
-      f_win_reg,
-      16'h0000,
-      16'h0000
-    };
-    if (f_vlan_reg) begin
-      hdr_wire = {eth_vlan, ip_hdr, tcp_hdr, f_opt_reg, 16'd0};
-    end else begin
-      hdr_wire = {eth_plain, ip_hdr, tcp_hdr, f_opt_reg, 48'd0};
-    end
-
-    tcp_fold = fold_sum(tcp_sum_reg);
-    ip_fold = fold_sum(ip_sum_reg);
-    tcp_csum = ~tcp_fold;
-    ip_csum = ~ip_fold;
-
-    // Retransmission fields that arrive with the descriptor
+    tcp_csum = ~fold_sum(tcp_sum_reg);
+    ip_csum = ~fold_sum(ip_sum_reg);
     fix_found = rsp_take ? rr_rsp_found : rsp_found_reg;
     fix_seq = rsp_take ? rr_rsp_seq : pr_rsp_seq_reg;
     fix_len = rsp_take ? rr_rsp_len : pr_rsp_len_reg;
@@ -716,44 +606,13 @@ module otoe_tx_builder #(
       end
 
       PS_SUM1: begin
-        pr_hdr_next = wire_to_lanes(hdr_wire);
-        tcp_group_next[0] = add5(
-          cfg_port_ip[31:16],
-          cfg_port_ip[15:0],
-          remote_ip[31:16],
-          remote_ip[15:0],
-          {
-            8'd0, IP_PROTO_TCP
-          }
-        );
-        tcp_group_next[1] =
-            add5(f_tcp_len_reg, local_port, remote_port, f_seq_reg[31:16], f_seq_reg[15:0]);
-        tcp_group_next[2] = add5(
-          f_ack_reg[31:16],
-          f_ack_reg[15:0],
-          {
-            f_tcp_hlen_reg[5:2], 4'h0, f_flags_reg
-          },
-          f_win_reg,
-          f_pay_sum_reg
-        );
-        tcp_group_next[3] = add5(
-          f_opt_reg[144+:16],
-          f_opt_reg[128+:16],
-          f_opt_reg[112+:16],
-          f_opt_reg[96+:16],
-          f_opt_reg[80+:16]
-        );
-        tcp_group_next[4] = add5(
-          f_opt_reg[64+:16],
-          f_opt_reg[48+:16],
-          f_opt_reg[32+:16],
-          f_opt_reg[16+:16],
-          f_opt_reg[0+:16]
-        );
-        ip_group_next[0] =
-            add5(16'hc506, f_ip_total_reg, cfg_port_ip[31:16], cfg_port_ip[15:0], 16'd0);
-        ip_group_next[1] = add5(remote_ip[31:16], remote_ip[15:0], 16'd0, 16'd0, 16'd0);
+        pr_hdr_next = hdr_lanes;
+        for (i = 0; i < 5; i = i + 1) begin
+          tcp_group_next[i] = tcp_groups[i*19+:19];
+        end
+        for (i = 0; i < 2; i = i + 1) begin
+          ip_group_next[i] = ip_groups[i*19+:19];
+        end
         ps_next = PS_SUM2;
       end
 
@@ -829,35 +688,23 @@ module otoe_tx_builder #(
   end
 
   // Retransmission words received for the prepared frame
-  reg [WORDS_W-1:0] rsp_words;
-
-  always @* begin
-    rr_open_next  = rr_open_reg;
-    pr_words_next = pr_words_reg;
-    need_next     = need_reg;
-
-    // The read is open from the request until its last word, a not-found
-    // response or an abort. The first word may come with the response.
-    if (rr_req_valid && rr_req_ready) begin
-      rr_open_next = 1'b1;
-    end
-    if (rsp_take) begin
-      pr_words_next = {{(WORDS_W - 1) {1'b0}}, fifo_push};
-    end else if (fifo_push && pr_words_reg != {WORDS_W{1'b1}}) begin
-      pr_words_next = pr_words_reg + 1'b1;
-    end
-    if ((rsp_take && !rr_rsp_found) || (fifo_push && rr_data_last) || stale_drop) begin
-      rr_open_next = 1'b0;
-    end
-
-    // Words needed before the offer
-    rsp_words = rr_rsp_len_words(rr_rsp_len);
-    if (rsp_take) begin
-      need_next = (rsp_words < RTX_PREFETCH[WORDS_W-1:0]) ? rsp_words : RTX_PREFETCH[WORDS_W-1:0];
-    end
-    words_ok_next   = pr_words_next >= need_next;
-    words_near_next = pr_words_next + 1'b1 >= need_next;
-  end
+  otoe_tx_bld_words #(
+      .RTX_PREFETCH(RTX_PREFETCH)
+  ) u_words (
+      .clk       (clk),
+      .rst       (rst),
+      .req_fire  (rr_req_valid && rr_req_ready),
+      .rsp_take  (rsp_take),
+      .rsp_found (rr_rsp_found),
+      .rsp_len   (rr_rsp_len),
+      .word_push (fifo_push),
+      .word_last (rr_data_last),
+      .drop      (stale_drop),
+      .rr_open   (rr_open_reg),
+      .words     (pr_words_reg),
+      .words_ok  (words_ok_reg),
+      .words_near(words_near_reg)
+  );
 
   otoe_tx_stream #(
       .SESSIONS(SESSIONS)
@@ -899,22 +746,12 @@ module otoe_tx_builder #(
       rr_req_valid_reg <= 1'b0;
       rsp_wait_reg     <= 1'b0;
       rsp_done_reg     <= 1'b0;
-      rr_open_reg      <= 1'b0;
-      pr_words_reg     <= {WORDS_W{1'b0}};
-      need_reg         <= {WORDS_W{1'b0}};
-      words_ok_reg     <= 1'b0;
-      words_near_reg   <= 1'b0;
       bypass_valid_reg <= 1'b0;
     end else begin
       ps_reg           <= ps_next;
       rr_req_valid_reg <= rr_req_valid_next;
       rsp_wait_reg     <= rsp_wait_next;
       rsp_done_reg     <= rsp_done_next;
-      rr_open_reg      <= rr_open_next;
-      pr_words_reg     <= pr_words_next;
-      need_reg         <= need_next;
-      words_ok_reg     <= words_ok_next;
-      words_near_reg   <= words_near_next;
       bypass_valid_reg <= bypass_valid_next;
     end
   end
