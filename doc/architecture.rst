@@ -338,6 +338,13 @@ quotas and the receive framing) takes its copy from that broadcast. A refused
 commit sets SESS_CMD.REFUSED and the CFG_ERROR cause. A status read is a
 ``ROP_READ`` whose answer fills the SESS_ST registers from ``presp_rec``.
 
+A commit first checks its four-tuple. The registers keep their own copy of the
+receive CAM (``otoe_rx_cam``), loaded from the same broadcast, and look it up
+with the captured configuration for three cycles. A hit on another session
+refuses the commit here and sets SESS_CMD.DUPLICATE, and only a commit that
+passes goes to the pipeline. The copy costs a second set of CAM flops, which a
+second compare port on the rx parse CAM would save.
+
 Templates take the same route. TPL_DATA is sent to the template store as a
 whole 32-byte word (``tw_*``), and a valid command broadcasts the checked
 descriptor on ``td_*``. We keep a valid bit per template here only to refuse
@@ -604,9 +611,8 @@ reports the session drained (no cell, index entry or reservation left,
 ``sess_drained``), so no segment or commit of an older generation exists when
 the session opens again, however many resets came before.
 
-Some lifecycle parts are not built yet. A commit to SESS_CMD does not check
-for a duplicate four-tuple, so SESS_CMD.DUPLICATE never reads 1. A SEND whose
-payload read fails still keeps its reservation (see Host DMA). The peer-closed
+Some lifecycle parts are not built yet. A SEND whose payload read fails still
+keeps its reservation (see Host DMA). The peer-closed
 event comes from the write-back, not from rx deliver, so it can reach the
 receive ring ahead of the MESSAGE records of the data before the FIN.
 

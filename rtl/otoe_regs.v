@@ -368,6 +368,16 @@ module otoe_regs (
   reg [SCFG_W-1:0] preg_cfg_next;
   reg scfg_valid_reg;
   reg scfg_valid_next;
+
+  // Four-tuple check of a commit: a copy of the receive CAM, looked up with the
+  // captured configuration for CHECK_CYCLES cycles before the pipeline request
+  localparam CHECK_CYCLES = 2'd3;
+  reg [1:0] check_reg;
+  reg [1:0] check_next;
+  reg sess_dup_reg;
+  reg sess_dup_next;
+  wire dup_hit;
+  wire [SID_W-1:0] dup_sid;
   reg [31:0] sess_status_reg[0:9];
   reg [31:0] sess_status_next[0:9];
 
@@ -541,6 +551,8 @@ module otoe_regs (
     sess_busy_next = sess_busy_reg;
     sess_refused_next = sess_refused_reg;
     preg_valid_next = preg_valid_reg && !preg_ready;
+    check_next = check_reg;
+    sess_dup_next = sess_dup_reg;
     preg_session_next = preg_session_reg;
     preg_op_next = preg_op_reg;
     preg_cfg_next = preg_cfg_reg;
@@ -568,6 +580,21 @@ module otoe_regs (
     end
     if (write_fire) begin
       bvalid_next = 1'b1;
+    end
+
+    // End of the four-tuple check: refuse here or send the commit on
+    if (check_reg != 2'd0) begin
+      check_next = check_reg - 2'd1;
+      if (check_reg == 2'd1) begin
+        sess_dup_next = dup_hit && (dup_sid != preg_session_reg);
+        if (dup_hit && (dup_sid != preg_session_reg)) begin
+          sess_busy_next = 1'b0;
+          sess_refused_next = 1'b1;
+          irq_cause_next[IRQ_CFG_ERROR] = 1'b1;
+        end else begin
+          preg_valid_next = 1'b1;
+        end
+      end
     end
 
     // Pipeline answer
@@ -634,7 +661,8 @@ module otoe_regs (
         A_SESS_CMD: begin
           if (!sess_busy_reg && (wdata == SESS_CMD_COMMIT || wdata == SESS_CMD_READ)) begin
             sess_busy_next = 1'b1;
-            preg_valid_next = 1'b1;
+            preg_valid_next = (wdata == SESS_CMD_READ);
+            check_next = (wdata == SESS_CMD_COMMIT) ? CHECK_CYCLES : 2'd0;
             preg_session_next = sess_sel_reg;
             preg_op_next = (wdata == SESS_CMD_COMMIT) ? ROP_CONFIG : ROP_READ;
             preg_cfg_next = sess_cfg;
@@ -762,7 +790,7 @@ module otoe_regs (
         A_DMA_CTRL: rdata_next = {30'd0, dma_en_reg};
         A_DMA_STATUS: rdata_next = {24'd0, dma_status};
         A_SESS_SEL: rdata_next = {{(32 - SID_W) {1'b0}}, sess_sel_reg};
-        A_SESS_CMD: rdata_next = {30'd0, sess_refused_reg, sess_busy_reg};
+        A_SESS_CMD: rdata_next = {29'd0, sess_dup_reg, sess_refused_reg, sess_busy_reg};
         A_SESS_LOCAL_PORT: rdata_next = {16'd0, sess_local_port_reg};
         A_SESS_REMOTE_PORT: rdata_next = {16'd0, sess_remote_port_reg};
         A_SESS_REMOTE_IP: rdata_next = sess_remote_ip_reg;
@@ -843,6 +871,8 @@ module otoe_regs (
       sess_quota_reg <= 12'd2048;
       sess_busy_reg <= 1'b0;
       sess_refused_reg <= 1'b0;
+      check_reg <= 2'd0;
+      sess_dup_reg <= 1'b0;
       preg_valid_reg <= 1'b0;
       preg_session_reg <= {SID_W{1'b0}};
       preg_op_reg <= {ROP_W{1'b0}};
@@ -913,6 +943,8 @@ module otoe_regs (
       sess_quota_reg <= sess_quota_next;
       sess_busy_reg <= sess_busy_next;
       sess_refused_reg <= sess_refused_next;
+      check_reg <= check_next;
+      sess_dup_reg <= sess_dup_next;
       preg_valid_reg <= preg_valid_next;
       preg_session_reg <= preg_session_next;
       preg_op_reg <= preg_op_next;
@@ -975,6 +1007,22 @@ module otoe_regs (
   assign preg_session = preg_session_reg;
   assign preg_op = preg_op_reg;
   assign preg_cfg = preg_cfg_reg;
+  otoe_rx_cam #(
+      .SESSIONS(SESSIONS)
+  ) u_dup_cam (
+      .clk         (clk),
+      .rst         (rst),
+      .scfg_valid  (scfg_valid_reg),
+      .scfg_session(preg_session_reg),
+      .scfg_data   (preg_cfg_reg),
+      .src_ip      (preg_cfg_reg[SCFG_REMOTE_IP+:32]),
+      .lookup      (1'b1),
+      .remote_port (preg_cfg_reg[SCFG_REMOTE_PORT+:16]),
+      .local_port  (preg_cfg_reg[SCFG_LOCAL_PORT+:16]),
+      .cam_hit     (dup_hit),
+      .cam_sid     (dup_sid)
+  );
+
   assign scfg_valid = scfg_valid_reg;
   assign scfg_session = preg_session_reg;
   assign scfg_data = preg_cfg_reg;
