@@ -992,7 +992,9 @@ peer's FIN is answered with an ACK and restarts the timer. Other segments are
 handled as in any synchronized state: an unacceptable segment gets an ACK, an
 RST at ``rcv_nxt`` closes the session with event 2, and an in-window RST or a
 SYN gets a challenge ACK. A new OPEN of the same four-tuple is refused with
-status 1 until the session is CLOSED, and it should carry a new ISS.
+status 1 until the session is CLOSED, and it should carry a new ISS. An OPEN
+also waits in the descriptor store until every retransmission cell that the
+session held before it entered CLOSED has been freed.
 
 Received RSTs follow RFC 5961 in every synchronized state (ESTABLISHED to
 LAST_ACK, TIME_WAIT included). An RST whose sequence number is exactly
