@@ -212,7 +212,8 @@ enum otoe_rq_event {
   OTOE_EV_ESTABLISHED = 1,
   OTOE_EV_RESET = 2,
   OTOE_EV_CLOSED = 3,
-  OTOE_EV_OPEN_FAILED = 4
+  OTOE_EV_OPEN_FAILED = 4,
+  OTOE_EV_PEER_CLOSED = 6
 };
 
 #define OTOE_RQ_MSG_START       (1u << 0)
