@@ -588,8 +588,11 @@ when it is in order and every byte before it was taken. The slice also finds
 and an acceptable ACK of snd_nxt) and forms the next state from the two. Data
 in a later state is not taken and is answered with an ACK. A FIN in TIME_WAIT
 whose end is rcv_nxt (a repeat) restarts the timer, and the ACK for it comes
-from the usual answer to an unacceptable segment. The peer-closed event leaves
-with the write-back of the segment that carried the FIN.
+from the usual answer to an unacceptable segment. The peer's FIN is not a host
+event from the write-back. It rides on the segment's verdict (``RXV_FIN``), and
+rx deliver writes the peer-closed record when it has finished that frame, so
+the record always follows the MESSAGE records of the data before the FIN, and
+also comes for a frame whose payload was not delivered.
 
 The limits are counted in the record. The SYN limit uses the RTO backoff count,
 so an RTO in SYN_SENT whose backoff has reached SYN_RETRIES closes the session
@@ -612,9 +615,7 @@ reports the session drained (no cell, index entry or reservation left,
 the session opens again, however many resets came before.
 
 Some lifecycle parts are not built yet. A SEND whose payload read fails still
-keeps its reservation (see Host DMA). The peer-closed
-event comes from the write-back, not from rx deliver, so it can reach the
-receive ring ahead of the MESSAGE records of the data before the FIN.
+keeps its reservation (see Host DMA).
 
 Timer wheel
 ~~~~~~~~~~~

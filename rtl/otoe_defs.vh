@@ -125,7 +125,6 @@ localparam HEV_RESET       = 4'd2;
 localparam HEV_CLOSED      = 4'd3;
 localparam HEV_OPEN_FAILED = 4'd4;
 localparam HEV_COMPLETION  = 4'd5;
-localparam HEV_PEER_CLOSED = 4'd6;
 
 // Pipeline requesters
 localparam EVS_W     = 3;
@@ -308,14 +307,16 @@ localparam FX_NSW_VALID   = FX_REL_LEN + LEN_W;
 localparam FX_NSW_SEQ     = FX_NSW_VALID + 1;
 localparam FX_RS_VALID    = FX_NSW_SEQ + SEQ_W;
 localparam FX_RS_OK       = FX_RS_VALID + 1;
-localparam FX_W           = FX_RS_OK + 1;
+localparam FX_RXV_FIN     = FX_RS_OK + 1;
+localparam FX_W           = FX_RXV_FIN + 1;
 
 // Verdict to rx delivery
 localparam RXV_DELIVER = 0;
 localparam RXV_TRIM    = RXV_DELIVER + 1;
 localparam RXV_LEN     = RXV_TRIM + LEN_W;
 localparam RXV_TAG     = RXV_LEN + LEN_W;
-localparam RXV_W       = RXV_TAG + RX_TAG_W;
+localparam RXV_FIN     = RXV_TAG + RX_TAG_W;
+localparam RXV_W       = RXV_FIN + 1;
 
 // Host event to host DMA
 localparam HEVB_TYPE   = 0;

@@ -28,6 +28,7 @@ module otoe_exec_rx (
     e2_len,
     e2_release,
     e2_hev_type,
+    e2_fin,
     e2_dack_arm
 );
 
@@ -66,6 +67,7 @@ module otoe_exec_rx (
   output wire [LEN_W-1:0] e2_len;
   output wire e2_release;
   output wire [HEV_W-1:0] e2_hev_type;
+  output wire e2_fin;
   output wire e2_dack_arm;
 
   localparam WIN_FIELD_MAX = 32'd65535;
@@ -434,7 +436,9 @@ module otoe_exec_rx (
   assign e2_len = len2;
   assign e2_release = sync_reg && (close_reg || last_acked);
   assign e2_hev_type = !sync_reg ? HEV_NONE : close_reg ? HEV_RESET : last_acked ? HEV_CLOSED :
-      peer_fin ? HEV_PEER_CLOSED : HEV_NONE;
+      HEV_NONE;
+  // The peer-closed record is written by rx deliver after the segment's data
+  assign e2_fin = sync_reg && peer_fin;
   assign e2_dack_arm = sync_reg && delivered && !ack_want && !ack_now_reg;
 
 endmodule

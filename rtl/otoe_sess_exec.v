@@ -91,6 +91,7 @@ module otoe_sess_exec #(
   wire [LEN_W-1:0] rx_len2;
   wire rx_release2;
   wire [HEV_W-1:0] rx_hev_type2;
+  wire rx_fin2;
   wire [REC_W-1:0] cn_rec;
   wire cn_rec_wr2;
   wire cn_close2;
@@ -131,6 +132,7 @@ module otoe_sess_exec #(
       .e2_len      (rx_len2),
       .e2_release  (rx_release2),
       .e2_hev_type (rx_hev_type2),
+      .e2_fin      (rx_fin2),
       .e2_dack_arm (rx_dack_arm2)
   );
 
@@ -297,6 +299,8 @@ module otoe_sess_exec #(
   reg [LEN_W-1:0] rxv_len3_next;
   reg [RX_TAG_W-1:0] rxv_tag3_reg;
   reg [RX_TAG_W-1:0] rxv_tag3_next;
+  reg rxv_fin3_reg;
+  reg rxv_fin3_next;
   reg [HEV_W-1:0] hev_type3_reg;
   reg [HEV_W-1:0] hev_type3_next;
   reg [STATUS_W-1:0] hev_status3_reg;
@@ -330,6 +334,7 @@ module otoe_sess_exec #(
     rxv_trim3_next = rx_sync2 ? rx_trim2 : {LEN_W{1'b0}};
     rxv_len3_next = rx_sync2 ? rx_len2 : {LEN_W{1'b0}};
     rxv_tag3_next = rx_tag2_reg;
+    rxv_fin3_next = rx_fin2;
     hev_type3_next = rx_sync2 ? rx_hev_type2 : cn_hev_type2;
     hev_status3_next = rx_sync2 ? CPL_OK : cn_hev_status2;
     hev_tag3_next = rx_sync2 ? 16'd0 : cn_hev_tag2;
@@ -377,6 +382,7 @@ module otoe_sess_exec #(
     rxv_trim3_reg <= rxv_trim3_next;
     rxv_len3_reg <= rxv_len3_next;
     rxv_tag3_reg <= rxv_tag3_next;
+    rxv_fin3_reg <= rxv_fin3_next;
     hev_status3_reg <= hev_status3_next;
     hev_tag3_reg <= hev_tag3_next;
     rel_len3_reg <= rel_len3_next;
@@ -445,6 +451,7 @@ module otoe_sess_exec #(
     fx[FX_RXV_TRIM+:LEN_W] = rxv_trim3_reg;
     fx[FX_RXV_LEN+:LEN_W] = rxv_len3_reg;
     fx[FX_RXV_TAG+:RX_TAG_W] = rxv_tag3_reg;
+    fx[FX_RXV_FIN] = rxv_valid3_reg && rxv_fin3_reg;
     fx[FX_HEV_TYPE+:HEV_W] = hev_type3_reg;
     fx[FX_HEV_STATUS+:STATUS_W] = hev_status3_reg;
     fx[FX_HEV_TAG+:16] = hev_tag3_reg;

@@ -553,6 +553,7 @@ module otoe_sess_table #(
   assign rxv_data[RXV_TRIM+:LEN_W]       = w_fx_reg[FX_RXV_TRIM+:LEN_W];
   assign rxv_data[RXV_LEN+:LEN_W]        = w_fx_reg[FX_RXV_LEN+:LEN_W];
   assign rxv_data[RXV_TAG+:RX_TAG_W]     = w_fx_reg[FX_RXV_TAG+:RX_TAG_W];
+  assign rxv_data[RXV_FIN]               = w_fx_reg[FX_RXV_FIN];
 
   assign hev_valid                       = hev_valid_reg;
   assign hev_session                     = w_session_reg;

@@ -336,7 +336,7 @@ module tb_sess_exec;
     // side effects
     logic [1:0] rbu_op = 0;
     logic [31:0] rbu_seq = 0;
-    bit rxv_valid = 0, rxv_del = 0;
+    bit rxv_valid = 0, rxv_del = 0, rxv_fin = 0;
     logic [15:0] rxv_trim = 0, rxv_len = 0;
     logic [3:0] hev = HEV_NONE, hev_status = 0;
     logic [15:0] hev_tag = 0;
@@ -851,7 +851,7 @@ module tb_sess_exec;
                     end else if (plen != 0) s.c_drop++;
                     if (fin_taken) begin
                       s.rnxt = s.rnxt + 1;
-                      if (!s.fin_rcvd) hev = HEV_PEER_CLOSED;
+                      if (!s.fin_rcvd) rxv_fin = 1;
                       s.fin_rcvd = 1;
                       s.ack_now = 1;
                     end
@@ -949,6 +949,7 @@ module tb_sess_exec;
       res.fx[FX_RXV_TRIM+:16] = rxv_trim;
       res.fx[FX_RXV_LEN+:16] = rxv_len;
       res.fx[FX_RXV_TAG+:RX_TAG_W] = b[RXE_TAG+:RX_TAG_W];
+      res.fx[FX_RXV_FIN] = rxv_fin;
       res.fx[FX_HEV_TYPE+:HEV_W] = hev;
       res.fx[FX_HEV_STATUS+:STATUS_W] = hev_status;
       res.fx[FX_HEV_TAG+:16] = hev_tag;
