@@ -113,10 +113,7 @@ module otoe_rx_deliver #(
   input wire [LEN_W-1:0] pfd_len;
   output wire pfd_stored;
   input wire rxv_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Verdicts are matched by tag, so the session is not needed
   input wire [SID_W-1:0] rxv_session;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [RXV_W-1:0] rxv_data;
   input wire scfg_valid;
   input wire [SID_W-1:0] scfg_session;
@@ -267,8 +264,20 @@ module otoe_rx_deliver #(
   reg cfg_hit_next;
 
   wire pfd_tcp = pfd_valid && (pfd_kind == PFD_TCP);
-  wire pfd_keeps = pfd_valid && ((pfd_kind == PFD_RAW) || (pfd_tcp && (pfd_len != {LEN_W{1'b0}})));
   wire [RX_TAG_W-1:0] rxv_tag = rxv_data[RXV_TAG+:RX_TAG_W];
+
+  // A FIN without payload still needs a queue entry for its peer-closed record. When
+  // its verdict is already here the frame is kept with no rows, and when the verdict
+  // comes after the frame was discarded, an entry is added at the tail.
+  wire fin_now = rxv_valid && (rxv_tag == rx_tag_reg) && rxv_data[RXV_FIN];
+  wire fin_early = (vt_state_reg[rx_tag_reg*2+:2] == VT_EARLY) &&
+      vt_data_reg[rx_tag_reg*RXV_W+RXV_FIN];
+  wire pfd_keeps = pfd_valid && ((pfd_kind == PFD_RAW) ||
+      (pfd_tcp && ((pfd_len != {LEN_W{1'b0}}) || fin_now || fin_early)));
+  reg fin_pend_reg;
+  reg fin_pend_next;
+  reg [SID_W-1:0] fin_sid_reg;
+  reg [SID_W-1:0] fin_sid_next;
   integer v;
 
   always @* begin
@@ -286,6 +295,8 @@ module otoe_rx_deliver #(
     vt_slot_next = vt_slot_reg;
     vt_data_next = vt_data_reg;
     rx_tag_next = rx_tag_reg;
+    fin_pend_next = fin_pend_reg;
+    fin_sid_next = fin_sid_reg;
     vq_set = 1'b0;
     vq_set_slot = vt_slot_reg[rxv_tag*FQ_AW+:FQ_AW];
     vq_put = 1'b0;
@@ -354,6 +365,10 @@ module otoe_rx_deliver #(
         end
         VT_DISCARD: begin
           vt_state_next[rxv_tag*2+:2] = VT_IDLE;
+          if (rxv_data[RXV_FIN]) begin
+            fin_pend_next = 1'b1;
+            fin_sid_next = rxv_session;
+          end
         end
         default: begin
           vt_state_next[rxv_tag*2+:2] = VT_EARLY;
@@ -379,6 +394,16 @@ module otoe_rx_deliver #(
         vt_state_next[rx_tag_reg*2+:2] = keep_frame ? VT_FRAME : VT_DISCARD;
         vt_slot_next[rx_tag_reg*FQ_AW+:FQ_AW] = fq_tail_reg;
       end
+    end
+
+    // Late FIN entry, in a cycle without a frame end
+    if (fin_pend_reg && !pfd_valid && (fq_count_reg < FQ_DEPTH[FQ_AW:0])) begin
+      fin_pend_next = 1'b0;
+      fq_next[fq_tail_reg*FQ_W+:FQ_W] = {fin_sid_reg, {LEN_W{1'b0}}, base_reg, 1'b0};
+      fq_tail_next = fq_tail_reg + 1'b1;
+      vq_put = 1'b1;
+      vq_put_data = {RXV_W{1'b0}};
+      vq_put_data[RXV_FIN] = 1'b1;
     end
 
     oq_count_next = 5'd0;
@@ -946,6 +971,7 @@ module otoe_rx_deliver #(
       fq_tail_reg <= {FQ_AW{1'b0}};
       fq_count_reg <= {(FQ_AW + 1) {1'b0}};
       oq_count_reg <= 5'd0;
+      fin_pend_reg <= 1'b0;
       vq_valid_reg <= {VQ_DEPTH{1'b0}};
       vq_count_reg <= {(VQ_AW + 1) {1'b0}};
       vt_state_reg <= {(RX_TAGS * 2) {1'b0}};
@@ -978,6 +1004,7 @@ module otoe_rx_deliver #(
       fq_tail_reg <= fq_tail_next;
       fq_count_reg <= fq_count_next;
       oq_count_reg <= oq_count_next;
+      fin_pend_reg <= fin_pend_next;
       vq_valid_reg <= vq_valid_next;
       vq_count_reg <= vq_count_next;
       vt_state_reg <= vt_state_next;
@@ -1011,6 +1038,7 @@ module otoe_rx_deliver #(
     cur_sid_reg <= cur_sid_next;
     cur_raw_reg <= cur_raw_next;
     cur_fin_reg <= cur_fin_next;
+    fin_sid_reg <= fin_sid_next;
     pos_reg <= pos_next;
     end_reg <= end_next;
     rec_len_reg <= rec_len_next;
