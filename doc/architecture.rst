@@ -186,8 +186,9 @@ side effect in the same cycle as the record write:
    * - ``rxv_*``
      - rx deliver
      - the verdict of each receive event: deliver or drop, bytes to trim at the
-       front, bytes to deliver, and the frame's tag (``RXV_TAG``). Verdicts of
-       different frames may come in any order
+       front, bytes to deliver, the frame's tag (``RXV_TAG``) and whether the
+       segment brought the peer's FIN (``RXV_FIN``). Verdicts of different
+       frames may come in any order
    * - ``hev_*``
      - host DMA
      - session events and command completions (``HEVB_*``)
@@ -731,6 +732,15 @@ descriptors from reset to know each frame's tag, because rx parse sends one
 descriptor per frame. A verdict that arrives before its descriptor waits on its
 tag, and the verdict of a frame that kept no payload is dropped. A verdict must
 come back before the descriptor of the eighth frame after its own.
+
+A FIN without payload is the exception, because its verdict carries the
+peer-closed record. When the verdict with ``RXV_FIN`` is already there at the
+descriptor, the frame is queued with no rows. When it comes after the frame
+was discarded, one pending entry is added at the tail of the frame queue in the
+next cycle without a descriptor. The frames it passes in the queue hold no data
+of its session that could be delivered, because nothing after the FIN is
+taken. After a frame whose verdict has ``RXV_FIN`` the engine writes a SESSION
+EVENT record with code 6 (one header word).
 
 .. list-table::
    :header-rows: 1
