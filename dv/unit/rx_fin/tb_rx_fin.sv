@@ -1,0 +1,181 @@
+// Peer-closed records of rx deliver: after the FIN segment's data, and for a FIN
+// without payload whose verdict comes before or after the frame's end
+module tb_rx_fin;
+
+`include "otoe_defs.vh"
+
+  localparam int SESSIONS = 8;
+  localparam int SID_W = $clog2(SESSIONS);
+  localparam int TEMPLATES = 256;
+  localparam logic [1:0] PFD_TCP = 2'd1;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+
+  logic pb_frame_start = 1'b0;
+  logic pbw_valid = 1'b0;
+  logic [63:0] pbw_data = '0;
+  logic [7:0] pbw_keep = '0;
+  logic pfd_valid = 1'b0;
+  logic [1:0] pfd_kind = '0;
+  logic [SID_W-1:0] pfd_session = '0;
+  logic [LEN_W-1:0] pfd_len = '0;
+  logic pfd_stored;
+  logic rxv_valid = 1'b0;
+  logic [SID_W-1:0] rxv_session = '0;
+  logic [RXV_W-1:0] rxv_data = '0;
+  logic rxr_valid;
+  logic [63:0] rxr_data;
+  logic rxr_last;
+  logic [CNT_RXD_W-1:0] cnt_rxd;
+
+  otoe_rx_deliver #(
+      .SESSIONS (SESSIONS),
+      .TEMPLATES(TEMPLATES),
+      .BUF_ROWS (64)
+  ) dut (
+      .clk           (clk),
+      .rst           (rst),
+      .init_done     (!rst),
+      .pb_frame_start(pb_frame_start),
+      .pbw_valid     (pbw_valid),
+      .pbw_data      (pbw_data),
+      .pbw_keep      (pbw_keep),
+      .pfd_valid     (pfd_valid),
+      .pfd_kind      (pfd_kind),
+      .pfd_session   (pfd_session),
+      .pfd_len       (pfd_len),
+      .pfd_stored    (pfd_stored),
+      .rxv_valid     (rxv_valid),
+      .rxv_session   (rxv_session),
+      .rxv_data      (rxv_data),
+      .scfg_valid    (1'b0),
+      .scfg_session  ('0),
+      .scfg_data     ('0),
+      .td_valid      (1'b0),
+      .td_template   ('0),
+      .td_data       ('0),
+      .rxr_valid     (rxr_valid),
+      .rxr_ready     (1'b1),
+      .rxr_data      (rxr_data),
+      .rxr_last      (rxr_last),
+      .cnt_rxd       (cnt_rxd)
+  );
+
+  // Every word the engine writes, in order
+  logic [64:0] words[$];
+  always @(posedge clk) begin
+    if (!rst && rxr_valid) words.push_back({rxr_last, rxr_data});
+  end
+
+  int errors = 0;
+  int checks = 0;
+  logic [RX_TAG_W-1:0] tag = '0;
+
+  task automatic frame(logic [SID_W-1:0] session, int len);
+    @(negedge clk);
+    pb_frame_start = 1'b1;
+    @(negedge clk);
+    pb_frame_start = 1'b0;
+    for (int w = 0; w < (len + 7) / 8; w++) begin
+      pbw_valid = 1'b1;
+      pbw_data = {8{8'(w + 1)}};
+      pbw_keep = 8'hFF;
+      @(negedge clk);
+    end
+    pbw_valid = 1'b0;
+    pfd_valid = 1'b1;
+    pfd_kind = PFD_TCP;
+    pfd_session = session;
+    pfd_len = LEN_W'(len);
+    @(negedge clk);
+    pfd_valid = 1'b0;
+  endtask
+
+  task automatic verdict(logic [SID_W-1:0] session, logic [RX_TAG_W-1:0] frame_tag, int len, bit fin);
+    @(negedge clk);
+    rxv_valid = 1'b1;
+    rxv_session = session;
+    rxv_data = '0;
+    rxv_data[RXV_DELIVER] = (len != 0);
+    rxv_data[RXV_LEN+:LEN_W] = LEN_W'(len);
+    rxv_data[RXV_TAG+:RX_TAG_W] = frame_tag;
+    rxv_data[RXV_FIN] = fin;
+    @(negedge clk);
+    rxv_valid = 1'b0;
+  endtask
+
+  task automatic expect_header(string what, logic [7:0] rtype, logic [7:0] code,
+                               logic [SID_W-1:0] session, int len);
+    logic [64:0] w;
+    checks++;
+    if (words.size() == 0) begin
+      errors++;
+      $display("ERROR %s: no record", what);
+      return;
+    end
+    w = words.pop_front();
+    if (w[7:0] !== rtype || w[31:24] !== code || w[23:16] !== 8'(session) || w[47:32] !== 16'(len)) begin
+      errors++;
+      $display("ERROR %s: header %h", what, w[63:0]);
+    end
+    for (int i = 0; i < (len + 7) / 8; i++) begin
+      if (words.size() != 0) void'(words.pop_front());
+    end
+  endtask
+
+  initial begin
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+    repeat (4) @(negedge clk);
+
+    // FIN with 20 bytes of data: the MESSAGE record first, then the event
+    frame(3, 20);
+    verdict(3, tag, 20, 1);
+    tag++;
+    repeat (40) @(negedge clk);
+    expect_header("data of the FIN segment", RQ_REC_MSG, 8'd0, 3, 20);
+    expect_header("peer closed after data", RQ_REC_EVENT, 8'd6, 3, 0);
+
+    // FIN without payload, verdict before the frame's end
+    verdict(5, tag, 0, 1);
+    frame(5, 0);
+    tag++;
+    repeat (20) @(negedge clk);
+    expect_header("peer closed, early verdict", RQ_REC_EVENT, 8'd6, 5, 0);
+
+    // FIN without payload, verdict after the frame's end
+    frame(6, 0);
+    verdict(6, tag, 0, 1);
+    tag++;
+    repeat (20) @(negedge clk);
+    expect_header("peer closed, late verdict", RQ_REC_EVENT, 8'd6, 6, 0);
+
+    // Data of another session ahead of a late FIN keeps its place
+    frame(1, 16);
+    frame(2, 0);
+    verdict(2, tag + 3'd1, 0, 1);
+    verdict(1, tag, 16, 0);
+    tag += 3'd2;
+    repeat (40) @(negedge clk);
+    expect_header("data queued before the FIN", RQ_REC_MSG, 8'd0, 1, 16);
+    expect_header("peer closed behind it", RQ_REC_EVENT, 8'd6, 2, 0);
+
+    // A pure ACK writes nothing
+    frame(4, 0);
+    verdict(4, tag, 0, 0);
+    tag++;
+    repeat (20) @(negedge clk);
+    checks++;
+    if (words.size() != 0) begin
+      errors++;
+      $display("ERROR pure ACK: %0d words written", words.size());
+    end
+
+    if (errors == 0) $display("PASS rx_fin: %0d checks", checks);
+    else $display("FAIL rx_fin: %0d of %0d checks failed", errors, checks);
+    $finish;
+  end
+
+endmodule
