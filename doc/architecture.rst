@@ -187,8 +187,9 @@ side effect in the same cycle as the record write:
    * - ``rxv_*``
      - rx deliver
      - the verdict of each receive event: deliver or drop, bytes to trim at the
-       front, bytes to deliver, and the frame's tag (``RXV_TAG``). Verdicts of
-       different frames may come in any order
+       front, bytes to deliver, the frame's tag (``RXV_TAG``) and whether the
+       segment brought the peer's FIN (``RXV_FIN``). Verdicts of different
+       frames may come in any order
    * - ``hev_*``
      - host DMA
      - session events and command completions (``HEVB_*``)
@@ -338,6 +339,13 @@ is broadcast on ``scfg_*``, and every unit that keeps per-session configuration
 quotas and the receive framing) takes its copy from that broadcast. A refused
 commit sets SESS_CMD.REFUSED and the CFG_ERROR cause. A status read is a
 ``ROP_READ`` whose answer fills the SESS_ST registers from ``presp_rec``.
+
+A commit first checks its four-tuple. The registers keep their own copy of the
+receive CAM (``otoe_rx_cam``), loaded from the same broadcast, and look it up
+with the captured configuration for three cycles. A hit on another session
+refuses the commit here and sets SESS_CMD.DUPLICATE, and only a commit that
+passes goes to the pipeline. The copy costs a second set of CAM flops, which a
+second compare port on the rx parse CAM would save.
 
 Templates take the same route. TPL_DATA is sent to the template store as a
 whole 32-byte word (``tw_*``), and a valid command broadcasts the checked
@@ -497,15 +505,12 @@ expired persist or keepalive timer sets ``CTL_PROBE`` or ``CTL_KEEP``, and the
 scheduler answers it with a pure ACK whose sequence is one below the next new
 byte.
 
-The connection manager does active open only. An OPEN in CLOSED moves to
+The connection manager does the active open. An OPEN in CLOSED moves to
 SYN_SENT, asks for a SYN and sets the next-sequence table (``nsw_*``). A SYN-ACK
 that acknowledges ISS + 1 establishes the session and fixes the options, and
 the effective MSS becomes ``max(min(peer MSS, SESS_MSS), 88)`` less 12 with
-timestamps, with 536 taken when the peer sent no MSS. A CLOSE completes with
-status 3 (not supported) in this release, so the engine never sends a FIN, and a
-FIN from the peer moves ESTABLISHED to CLOSE_WAIT. An ABORT closes at once and
-asks for an RST if the session was synchronized. Segments for a session in
-CLOSED are counted as drops and get no RST, and there is no passive open.
+timestamps, with 536 taken when the peer sent no MSS. There is no passive open.
+The closing states are described under Connection lifecycle below.
 
 The credit mirror is ``min(snd_wnd - flight, cwnd - flight)`` with flight
 ``snd_nxt - snd_una``, saturated to 17 bits and zero unless the session is
@@ -523,12 +528,96 @@ Some parts are not built yet. SACK-permitted is negotiated and received SACK
 blocks are parsed and carried in ``RXE_SACK``, but there is no SACK recovery.
 The scoreboard fields of the record (``REC_SACK``, ``REC_PIPE``,
 ``REC_HIGH_RXT``) are never written, the engine sends no SACK blocks, and no
-loss is found from SACK. The pure ACK that a timestamp session should send
-after a long idle time is missing, and ``REC_LAST_SEND`` is recorded but not
-read. A SYN is resent with backoff for as long as the session stays in
-SYN_SENT, so the open-failed event is never raised. Neither the RTO nor the
-keepalive gives up on a silent peer. Active close (FIN_WAIT, CLOSING,
-TIME_WAIT and LAST_ACK) is not built.
+loss is found from SACK.
+
+Connection lifecycle
+~~~~~~~~~~~~~~~~~~~~
+
+The close is split between the two slices by the event that drives it. The
+connection manager takes the host's CLOSE and ABORT, the FIN and RST outcomes
+and the timer expiries, and the receive slice takes every segment of a
+synchronized session, so it finds the peer's FIN and the ACK of our FIN. Both
+write the state and the lifecycle timer in E2, and no slice waits for another.
+
+A CLOSE in ESTABLISHED or CLOSE_WAIT moves to FIN_WAIT_1 or LAST_ACK and sets
+``CTL_FIN``. From that write-back the credit mirror is zero, so no trigger or
+host reservation is granted, while frames that were granted before still go
+out. The scheduler holds a session's control frames while it has a queued or
+undecided fast-path frame or a builder frame whose outcome has not come back,
+and takes the FIN's sequence number from the next-sequence table, so the FIN
+follows the last data byte. SENDs that the descriptor store granted before the
+CLOSE are a different matter, because they sit in staging where the scheduler
+cannot see them. The store therefore counts each session's granted SENDs until
+the builder takes them (or their payload read fails), and a command of the
+session waits at the head of its queue until the count is zero.
+
+The FIN outcome sets snd_nxt to the FIN's sequence number plus one, writes the
+same value into the next-sequence table and sets ``REC_CTL_AGAIN``. That bit
+goes to the builder in the header-shadow row (``HS_AGAIN``). A SYN or FIN built
+while it is set takes the next sequence number less one and does not advance
+the table, which is how a resent SYN or FIN keeps its own sequence number. The
+output stage still advances the table by one for a resent SYN, and the
+write-back of the SYN outcome puts it back to ISS + 1.
+
+The TIME_WAIT slot of the timer row is the session's lifecycle timer, and the
+timer slice leaves it alone. Its meaning depends on the state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - States
+     - Deadline
+     - On expiry
+   * - FIN_WAIT_1, CLOSING, LAST_ACK (after the FIN went out)
+     - the FIN outcome plus the RTO shifted by the resend count, at most
+       RTO_MAX
+     - ``CTL_FIN`` again if only the FIN is unacknowledged
+   * - TIME_WAIT
+     - entry or the last repeated FIN plus TW_TICKS
+     - CLOSED, closed event, cells released
+   * - ESTABLISHED, CLOSE_WAIT, FIN_WAIT_2 with timestamps
+     - the last frame sent plus 2^30 ticks
+     - ``ACK_NOW``, a pure ACK at snd_nxt
+
+An RTO that expires while only the FIN is unacknowledged also sets ``CTL_FIN``.
+The RTO timer is armed for a FIN only when data was still in flight, so the
+lifecycle timer is what resends a FIN that went out alone. The resend keeps
+going until the FIN is acknowledged or the session is reset.
+
+In the receive slice, a FIN is taken in ESTABLISHED, FIN_WAIT_1 and FIN_WAIT_2
+when it is in order and every byte before it was taken. The slice also finds
+"our FIN acknowledged" (``REC_CTL_AGAIN`` set in FIN_WAIT_1, CLOSING or LAST_ACK
+and an acceptable ACK of snd_nxt) and forms the next state from the two. Data
+in a later state is not taken and is answered with an ACK. A FIN in TIME_WAIT
+whose end is rcv_nxt (a repeat) restarts the timer, and the ACK for it comes
+from the usual answer to an unacceptable segment. The peer's FIN is not a host
+event from the write-back. It rides on the segment's verdict (``RXV_FIN``), and
+rx deliver writes the peer-closed record when it has finished that frame, so
+the record always follows the MESSAGE records of the data before the FIN, and
+also comes for a frame whose payload was not delivered.
+
+The limits are counted in the record. The SYN limit uses the RTO backoff count,
+so an RTO in SYN_SENT whose backoff has reached SYN_RETRIES closes the session
+with the open-failed event. ``REC_KEEP_SENT`` counts keepalive probes and is
+cleared by every acceptable segment, and a keepalive expiry that finds it at
+KEEP_PROBES resets the session with an RST.
+
+A segment of a configured session in CLOSED, or one in SYN_SENT whose ACK is
+not ISS + 1, asks for an RST through the same ``CTL_RST`` request as ABORT. Its
+sequence number goes into the next-sequence table and SEG.SEQ + SEG.LEN into
+rcv_nxt, which the builder reads as the ACK number from the header shadow. In
+SYN_SENT the RST outcome writes snd_nxt back into the table, so a later SYN
+resend is not disturbed.
+
+Every entry into CLOSED releases the session's chain in the retransmission
+buffer, which advances the session's 4-bit generation. We do not widen the
+generation. Instead an OPEN waits in the descriptor store until the buffer
+reports the session drained (no cell, index entry or reservation left,
+``sess_drained``), so no segment or commit of an older generation exists when
+the session opens again, however many resets came before.
+
+Some lifecycle parts are not built yet. A SEND whose payload read fails still
+keeps its reservation (see Host DMA).
 
 Timer wheel
 ~~~~~~~~~~~
@@ -551,7 +640,8 @@ quiet session never holds it up.
    * - Item
      - Value
    * - timer kinds per session
-     - 5 (RTO, delayed ACK, persist, keepalive, TIME_WAIT)
+     - 5 (RTO, delayed ACK, persist, keepalive, lifecycle in the TIME_WAIT
+       slot)
    * - rows read per cycle
      - 1, so a full sweep takes ``SESSIONS`` cycles when no hint waits
    * - hints waiting
@@ -694,6 +784,15 @@ descriptors from reset to know each frame's tag, because rx parse sends one
 descriptor per frame. A verdict that arrives before its descriptor waits on its
 tag, and the verdict of a frame that kept no payload is dropped. A verdict must
 come back before the descriptor of the eighth frame after its own.
+
+A FIN without payload is the exception, because its verdict carries the
+peer-closed record. When the verdict with ``RXV_FIN`` is already there at the
+descriptor, the frame is queued with no rows. When it comes after the frame
+was discarded, one pending entry is added at the tail of the frame queue in the
+next cycle without a descriptor. The frames it passes in the queue hold no data
+of its session that could be delivered, because nothing after the FIN is
+taken. After a frame whose verdict has ``RXV_FIN`` the engine writes a SESSION
+EVENT record with code 6 (one header word).
 
 .. list-table::
    :header-rows: 1
@@ -1210,6 +1309,11 @@ event that still finds it full is dropped and counted in RQ_DROP, as is a record
 larger than the ring. A SEND whose payload read fails completes with status 4
 and is never offered, but its reservation of bytes, token and cells is not
 returned, because the fast path has no port for it.
+
+The store keeps a count per session of SENDs that were granted and have not yet
+left staging. A command waits while its session's count is not zero, so a CLOSE
+follows the session's earlier messages, and an OPEN also waits until the
+retransmission buffer reports the session drained.
 
 Memories
 --------

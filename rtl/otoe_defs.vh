@@ -258,7 +258,8 @@ localparam HS_WIN     = HS_RCV_NXT + SEQ_W;
 localparam HS_TSECR   = HS_WIN + 16;
 localparam HS_TS_OK   = HS_TSECR + TS_W;
 localparam HS_SACK_OK = HS_TS_OK + 1;
-localparam HS_W       = HS_SACK_OK + 1;
+localparam HS_AGAIN   = HS_SACK_OK + 1;
+localparam HS_W       = HS_AGAIN + 1;
 
 // Timer row, written at write-back
 localparam TMW_ARM     = 0;
@@ -306,14 +307,16 @@ localparam FX_NSW_VALID   = FX_REL_LEN + LEN_W;
 localparam FX_NSW_SEQ     = FX_NSW_VALID + 1;
 localparam FX_RS_VALID    = FX_NSW_SEQ + SEQ_W;
 localparam FX_RS_OK       = FX_RS_VALID + 1;
-localparam FX_W           = FX_RS_OK + 1;
+localparam FX_RXV_FIN     = FX_RS_OK + 1;
+localparam FX_W           = FX_RXV_FIN + 1;
 
 // Verdict to rx delivery
 localparam RXV_DELIVER = 0;
 localparam RXV_TRIM    = RXV_DELIVER + 1;
 localparam RXV_LEN     = RXV_TRIM + LEN_W;
 localparam RXV_TAG     = RXV_LEN + LEN_W;
-localparam RXV_W       = RXV_TAG + RX_TAG_W;
+localparam RXV_FIN     = RXV_TAG + RX_TAG_W;
+localparam RXV_W       = RXV_FIN + 1;
 
 // Host event to host DMA
 localparam HEVB_TYPE   = 0;

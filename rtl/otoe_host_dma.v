@@ -64,6 +64,7 @@ module otoe_host_dma #(
     input wire [ 1:0] cfg_dma_en,
     input wire [15:0] cfg_irq_mod_count,
     input wire [31:0] cfg_irq_mod_time,
+    input wire [SESSIONS-1:0] sess_drained,
 
     output wire [15:0] dma_sq_ci,
     output wire [31:0] dma_rq_pi,
@@ -124,6 +125,8 @@ module otoe_host_dma #(
   wire        sq_r_valid;
   wire        credit_return;
   wire        payload_error;
+  wire        msg_done_valid;
+  wire [$clog2(SESSIONS)-1:0] msg_done_session;
   wire        ap_valid;
   wire [ 7:0] ap_op;
   wire [ 7:0] ap_session;
@@ -286,7 +289,10 @@ module otoe_host_dma #(
       .fj_addr      (fj_addr),
       .lc_valid     (lc_valid),
       .lc_ready     (lc_ready),
-      .lc_data      (lc_data)
+      .lc_data      (lc_data),
+      .msg_done_valid  (msg_done_valid),
+      .msg_done_session(msg_done_session),
+      .sess_drained    (sess_drained)
   );
 
   otoe_dma_send #(
@@ -325,6 +331,8 @@ module otoe_host_dma #(
       .hd_keep        (hd_keep),
       .hd_last        (hd_last),
       .payload_error  (payload_error),
+      .msg_done_valid (msg_done_valid),
+      .msg_done_session(msg_done_session),
       .axi_error_event(pl_axi_error)
   );
 

@@ -44,6 +44,8 @@ module otoe_regs (
     cfg_dack_ticks,
     cfg_keep_ticks,
     cfg_tw_ticks,
+    cfg_syn_retries,
+    cfg_keep_probes,
     cfg_sq_base,
     cfg_sq_size_log2,
     cfg_sq_pi,
@@ -113,6 +115,8 @@ module otoe_regs (
   localparam A_DACK_TICKS = 16'h003C;
   localparam A_KEEP_TICKS = 16'h0040;
   localparam A_TW_TICKS = 16'h0044;
+  localparam A_SYN_RETRIES = 16'h00C0;
+  localparam A_KEEP_PROBES = 16'h00C4;
   localparam A_IRQ_CAUSE = 16'h0050;
   localparam A_IRQ_MASK = 16'h0054;
   localparam A_IRQ_MOD_COUNT = 16'h0058;
@@ -212,6 +216,8 @@ module otoe_regs (
   output wire [15:0] cfg_dack_ticks;
   output wire [31:0] cfg_keep_ticks;
   output wire [31:0] cfg_tw_ticks;
+  output wire [3:0] cfg_syn_retries;
+  output wire [3:0] cfg_keep_probes;
 
   output wire [63:0] cfg_sq_base;
   output wire [3:0] cfg_sq_size_log2;
@@ -299,6 +305,10 @@ module otoe_regs (
   reg [31:0] keep_ticks_next;
   reg [31:0] tw_ticks_reg;
   reg [31:0] tw_ticks_next;
+  reg [3:0] syn_retries_reg;
+  reg [3:0] syn_retries_next;
+  reg [3:0] keep_probes_reg;
+  reg [3:0] keep_probes_next;
 
   // Interrupts and host rings
   reg [IRQ_W-1:0] irq_cause_reg;
@@ -363,6 +373,16 @@ module otoe_regs (
   reg [SCFG_W-1:0] preg_cfg_next;
   reg scfg_valid_reg;
   reg scfg_valid_next;
+
+  // Four-tuple check of a commit: a copy of the receive CAM, looked up with the
+  // captured configuration for CHECK_CYCLES cycles before the pipeline request
+  localparam CHECK_CYCLES = 2'd3;
+  reg [1:0] check_reg;
+  reg [1:0] check_next;
+  reg sess_dup_reg;
+  reg sess_dup_next;
+  wire dup_hit;
+  wire [SID_W-1:0] dup_sid;
   reg [31:0] sess_status_reg[0:9];
   reg [31:0] sess_status_next[0:9];
 
@@ -512,6 +532,8 @@ module otoe_regs (
     dack_ticks_next = dack_ticks_reg;
     keep_ticks_next = keep_ticks_reg;
     tw_ticks_next = tw_ticks_reg;
+    syn_retries_next = syn_retries_reg;
+    keep_probes_next = keep_probes_reg;
     irq_cause_next = irq_cause_reg | irq_event;
     cfg_refused_now = 1'b0;
     st_dup_acks_next = st_dup_acks_reg;
@@ -539,6 +561,8 @@ module otoe_regs (
     sess_busy_next = sess_busy_reg;
     sess_refused_next = sess_refused_reg;
     preg_valid_next = preg_valid_reg && !preg_ready;
+    check_next = check_reg;
+    sess_dup_next = sess_dup_reg;
     preg_session_next = preg_session_reg;
     preg_op_next = preg_op_reg;
     preg_cfg_next = preg_cfg_reg;
@@ -566,6 +590,21 @@ module otoe_regs (
     end
     if (write_fire) begin
       bvalid_next = 1'b1;
+    end
+
+    // End of the four-tuple check: refuse here or send the commit on
+    if (check_reg != 2'd0) begin
+      check_next = check_reg - 2'd1;
+      if (check_reg == 2'd1) begin
+        sess_dup_next = dup_hit && (dup_sid != preg_session_reg);
+        if (dup_hit && (dup_sid != preg_session_reg)) begin
+          sess_busy_next = 1'b0;
+          sess_refused_next = 1'b1;
+          irq_cause_next[IRQ_CFG_ERROR] = 1'b1;
+        end else begin
+          preg_valid_next = 1'b1;
+        end
+      end
     end
 
     // Pipeline answer
@@ -612,6 +651,8 @@ module otoe_regs (
         A_DACK_TICKS: dack_ticks_next = wdata[15:0];
         A_KEEP_TICKS: keep_ticks_next = wdata;
         A_TW_TICKS: tw_ticks_next = wdata;
+        A_SYN_RETRIES: syn_retries_next = wdata[3:0];
+        A_KEEP_PROBES: keep_probes_next = wdata[3:0];
         // A refusal answered in the same cycle as the acknowledge must not be lost
         A_IRQ_CAUSE: begin
           irq_cause_next = (irq_cause_reg & ~wdata[IRQ_W-1:0]) | irq_event |
@@ -636,7 +677,8 @@ module otoe_regs (
         A_SESS_CMD: begin
           if (!sess_busy_reg && (wdata == SESS_CMD_COMMIT || wdata == SESS_CMD_READ)) begin
             sess_busy_next = 1'b1;
-            preg_valid_next = 1'b1;
+            preg_valid_next = (wdata == SESS_CMD_READ);
+            check_next = (wdata == SESS_CMD_COMMIT) ? CHECK_CYCLES : 2'd0;
             preg_session_next = sess_sel_reg;
             preg_op_next = (wdata == SESS_CMD_COMMIT) ? ROP_CONFIG : ROP_READ;
             preg_cfg_next = sess_cfg;
@@ -745,6 +787,8 @@ module otoe_regs (
         A_DACK_TICKS: rdata_next = {16'd0, dack_ticks_reg};
         A_KEEP_TICKS: rdata_next = keep_ticks_reg;
         A_TW_TICKS: rdata_next = tw_ticks_reg;
+        A_SYN_RETRIES: rdata_next = {28'd0, syn_retries_reg};
+        A_KEEP_PROBES: rdata_next = {28'd0, keep_probes_reg};
         A_IRQ_CAUSE: rdata_next = {{(32 - IRQ_W) {1'b0}}, irq_cause_reg};
         A_IRQ_MASK: rdata_next = {{(32 - IRQ_W) {1'b0}}, irq_mask_reg};
         A_IRQ_MOD_COUNT: rdata_next = {16'd0, irq_mod_count_reg};
@@ -762,7 +806,7 @@ module otoe_regs (
         A_DMA_CTRL: rdata_next = {30'd0, dma_en_reg};
         A_DMA_STATUS: rdata_next = {24'd0, dma_status};
         A_SESS_SEL: rdata_next = {{(32 - SID_W) {1'b0}}, sess_sel_reg};
-        A_SESS_CMD: rdata_next = {30'd0, sess_refused_reg, sess_busy_reg};
+        A_SESS_CMD: rdata_next = {29'd0, sess_dup_reg, sess_refused_reg, sess_busy_reg};
         A_SESS_LOCAL_PORT: rdata_next = {16'd0, sess_local_port_reg};
         A_SESS_REMOTE_PORT: rdata_next = {16'd0, sess_remote_port_reg};
         A_SESS_REMOTE_IP: rdata_next = sess_remote_ip_reg;
@@ -818,6 +862,8 @@ module otoe_regs (
       dack_ticks_reg <= 16'd40;
       keep_ticks_reg <= 32'd0;
       tw_ticks_reg <= 32'd60000;
+      syn_retries_reg <= 4'd6;
+      keep_probes_reg <= 4'd9;
       irq_cause_reg <= {IRQ_W{1'b0}};
       irq_mask_reg <= {IRQ_W{1'b0}};
       irq_reg <= 1'b0;
@@ -843,6 +889,8 @@ module otoe_regs (
       sess_quota_reg <= 12'd2048;
       sess_busy_reg <= 1'b0;
       sess_refused_reg <= 1'b0;
+      check_reg <= 2'd0;
+      sess_dup_reg <= 1'b0;
       preg_valid_reg <= 1'b0;
       preg_session_reg <= {SID_W{1'b0}};
       preg_op_reg <= {ROP_W{1'b0}};
@@ -886,6 +934,8 @@ module otoe_regs (
       dack_ticks_reg <= dack_ticks_next;
       keep_ticks_reg <= keep_ticks_next;
       tw_ticks_reg <= tw_ticks_next;
+      syn_retries_reg <= syn_retries_next;
+      keep_probes_reg <= keep_probes_next;
       irq_cause_reg <= irq_cause_next;
       irq_mask_reg <= irq_mask_next;
       irq_reg <= |(irq_cause_reg & irq_mask_reg);
@@ -911,6 +961,8 @@ module otoe_regs (
       sess_quota_reg <= sess_quota_next;
       sess_busy_reg <= sess_busy_next;
       sess_refused_reg <= sess_refused_next;
+      check_reg <= check_next;
+      sess_dup_reg <= sess_dup_next;
       preg_valid_reg <= preg_valid_next;
       preg_session_reg <= preg_session_next;
       preg_op_reg <= preg_op_next;
@@ -974,6 +1026,8 @@ module otoe_regs (
   assign cfg_dack_ticks = dack_ticks_reg;
   assign cfg_keep_ticks = keep_ticks_reg;
   assign cfg_tw_ticks = tw_ticks_reg;
+  assign cfg_syn_retries = syn_retries_reg;
+  assign cfg_keep_probes = keep_probes_reg;
   assign cfg_sq_base = sq_base_reg;
   assign cfg_sq_size_log2 = sq_size_reg;
   assign cfg_sq_pi = sq_pi_reg;
@@ -989,6 +1043,22 @@ module otoe_regs (
   assign preg_session = preg_session_reg;
   assign preg_op = preg_op_reg;
   assign preg_cfg = preg_cfg_reg;
+  otoe_rx_cam #(
+      .SESSIONS(SESSIONS)
+  ) u_dup_cam (
+      .clk         (clk),
+      .rst         (rst),
+      .scfg_valid  (scfg_valid_reg),
+      .scfg_session(preg_session_reg),
+      .scfg_data   (preg_cfg_reg),
+      .src_ip      (preg_cfg_reg[SCFG_REMOTE_IP+:32]),
+      .lookup      (1'b1),
+      .remote_port (preg_cfg_reg[SCFG_REMOTE_PORT+:16]),
+      .local_port  (preg_cfg_reg[SCFG_LOCAL_PORT+:16]),
+      .cam_hit     (dup_hit),
+      .cam_sid     (dup_sid)
+  );
+
   assign scfg_valid = scfg_valid_reg;
   assign scfg_session = preg_session_reg;
   assign scfg_data = preg_cfg_reg;

@@ -18,6 +18,7 @@ module otoe_rtx_buf #(
     scfg_data,
     cells_avail,
     cells_room,
+    sess_drained,
     rsv_valid,
     rsv_session,
     rsv_len,
@@ -89,6 +90,7 @@ module otoe_rtx_buf #(
 
   output wire [CCNT_W-1:0] cells_avail;
   output wire [SESSIONS*CCNT_W-1:0] cells_room;
+  output wire [SESSIONS-1:0] sess_drained;
   input wire rsv_valid;
   input wire [SID_W-1:0] rsv_session;
   input wire [LEN_W-1:0] rsv_len;
@@ -593,7 +595,8 @@ module otoe_rtx_buf #(
       .rsv_sum         (rsv_sum),
       .load_reg        (load_reg),
       .slots_reg       (slots_reg),
-      .frames_reg      (frames_reg)
+      .frames_reg      (frames_reg),
+      .sess_drained    (sess_drained)
   );
 
   // Units

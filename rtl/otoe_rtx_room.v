@@ -47,7 +47,8 @@ module otoe_rtx_room #(
     rsv_sum,
     load_reg,
     slots_reg,
-    frames_reg
+    frames_reg,
+    sess_drained
 );
 
   `include "otoe_defs.vh"
@@ -109,6 +110,7 @@ module otoe_rtx_room #(
   output reg [SESSIONS*CCNT_W-1:0] load_reg;
   output reg [SESSIONS*ENT_W-1:0] slots_reg;
   output reg [SESSIONS*ENT_W-1:0] frames_reg;
+  output wire [SESSIONS-1:0] sess_drained;
 
   function automatic [ACC_W-1:0] widen_count;
     input [CCNT_W-1:0] count;
@@ -138,6 +140,8 @@ module otoe_rtx_room #(
   reg  [  SESSIONS*ENT_W-1:0] slots_next;
   reg  [  SESSIONS*ENT_W-1:0] frames_next;
   reg  [        SESSIONS-1:0] split_reg;
+  reg  [        SESSIONS-1:0] drained_reg;
+  reg  [        SESSIONS-1:0] drained_next;
   reg  [        SESSIONS-1:0] split_next;
 
   // Reservation of the last cycle
@@ -190,6 +194,7 @@ module otoe_rtx_room #(
     full_next   = full_reg;
     last_next   = last_reg;
     split_next  = split_reg;
+    drained_next = drained_reg;
     slots_next  = slots_reg;
     frames_next = frames_reg;
     load_sum    = {ACC_W{1'b0}};
@@ -240,6 +245,10 @@ module otoe_rtx_room #(
       end
       frames_next[sess_index*ENT_W+:ENT_W] = frames_sum;
 
+      // No cell, index entry or reservation of the session left, whatever its generation
+      drained_next[sess_index] = (load_sum[CCNT_W-1:0] == {CCNT_W{1'b0}}) &&
+          (slots_sum == {ENT_W{1'b0}}) && (frames_sum == {ENT_W{1'b0}}) && !held_hit_next[sess_index];
+
       // After a release the next frame opens a group row, so the newest row counts as full
       split_next[sess_index] = split_reg[sess_index];
       if (commit_done && commit_session == sess_index[SID_W-1:0] &&
@@ -269,6 +278,7 @@ module otoe_rtx_room #(
   wire [ACC_W-1:0] avail_out = widen_count(avail_reg) - widen_frame(held_cells);
   /* verilator lint_on UNUSEDSIGNAL */
   assign cells_avail = avail_out[CCNT_W-1:0];
+  assign sess_drained = drained_reg;
 
   always @* begin
     out_sum   = {ROOM_W{1'b0}};
@@ -304,6 +314,7 @@ module otoe_rtx_room #(
       slots_reg      <= {SESSIONS * ENT_W{1'b0}};
       frames_reg     <= {SESSIONS * ENT_W{1'b0}};
       split_reg      <= {SESSIONS{1'b0}};
+      drained_reg    <= {SESSIONS{1'b1}};
       held_hit_reg   <= {SESSIONS{1'b0}};
       held_valid_reg <= 1'b0;
     end else begin
@@ -317,6 +328,7 @@ module otoe_rtx_room #(
       slots_reg      <= slots_next;
       frames_reg     <= frames_next;
       split_reg      <= split_next;
+      drained_reg    <= drained_next;
       held_hit_reg   <= held_hit_next;
       held_valid_reg <= rsv_valid;
     end

@@ -138,6 +138,8 @@ module otoe_top #(
   wire [                   15:0] cfg_dack_ticks;
   wire [                   31:0] cfg_keep_ticks;
   wire [                   31:0] cfg_tw_ticks;
+  wire [                    3:0] cfg_syn_retries;
+  wire [                    3:0] cfg_keep_probes;
 
   // Host DMA configuration and status
   wire [                   63:0] cfg_sq_base;
@@ -257,6 +259,7 @@ module otoe_top #(
   wire                           tx_end = m_axis_tx_tvalid && m_axis_tx_tready && m_axis_tx_tlast;
   wire [             CCNT_W-1:0] cells_avail;
   wire [    SESSIONS*CCNT_W-1:0] cells_room;
+  wire [           SESSIONS-1:0] sess_drained;
   wire                           rsv_valid;
   wire [              SID_W-1:0] rsv_session;
   wire [              LEN_W-1:0] rsv_len;
@@ -409,6 +412,8 @@ module otoe_top #(
       .cfg_dack_ticks   (cfg_dack_ticks),
       .cfg_keep_ticks   (cfg_keep_ticks),
       .cfg_tw_ticks     (cfg_tw_ticks),
+      .cfg_syn_retries  (cfg_syn_retries),
+      .cfg_keep_probes  (cfg_keep_probes),
       .cfg_sq_base      (cfg_sq_base),
       .cfg_sq_size_log2 (cfg_sq_size_log2),
       .cfg_sq_pi        (cfg_sq_pi),
@@ -550,7 +555,9 @@ module otoe_top #(
       .cfg_rto_init  (cfg_rto_init),
       .cfg_dack_ticks(cfg_dack_ticks),
       .cfg_keep_ticks(cfg_keep_ticks),
-      .cfg_tw_ticks  (cfg_tw_ticks)
+      .cfg_tw_ticks  (cfg_tw_ticks),
+      .cfg_syn_retries(cfg_syn_retries),
+      .cfg_keep_probes(cfg_keep_probes)
   );
 
   otoe_timer_wheel #(
@@ -861,6 +868,7 @@ module otoe_top #(
       .scfg_data       (scfg_data),
       .cells_avail     (cells_avail),
       .cells_room      (cells_room),
+      .sess_drained    (sess_drained),
       .rsv_valid       (rsv_valid),
       .rsv_session     (rsv_session),
       .rsv_len         (rsv_len),
@@ -909,6 +917,7 @@ module otoe_top #(
       .clk              (clk),
       .rst              (rst),
       .init_done        (init_done),
+      .sess_drained     (sess_drained),
       .m_axi_awvalid    (m_axi_awvalid),
       .m_axi_awready    (m_axi_awready),
       .m_axi_awid       (m_axi_awid),
