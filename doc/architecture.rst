@@ -142,12 +142,14 @@ Execute stages
 ``{body, source}`` laid out by ``EV_*``. Exactly ``EXEC_LAT`` (3) cycles later
 ``ex_out_*`` returns the new record, a write enable and the side-effect bundle
 ``FX_*``. The execute stages never stall and hold no per-session state.
-``rtq_*`` leaves the execute stages early, one cycle after the event enters E1,
-when it detects a loss (third duplicate ACK, a NewReno partial ACK, or RTO),
-and asks the scheduler to retransmit from ``rtq_seq``. The same pulse goes to
-the retransmission buffer as a lookup hint (``lk_*``), so that the index reads
-run while the scheduler and the builder act on it. Loss detection from SACK
-blocks is not built.
+``rtq_*`` leaves the execute stages from the stage that detects a loss and
+asks the scheduler to retransmit the segment that holds ``rtq_seq``. A third
+duplicate ACK, a NewReno partial ACK or an RTO is found in E1 and its request
+leaves one cycle after the event enters. A loss found from SACK blocks, and the
+next segment of SACK recovery or go-back-N, is found in E3 and leaves three
+cycles after. The same pulse goes to the retransmission buffer as a lookup hint
+(``lk_*``), so that the index reads run while the scheduler and the builder act
+on it.
 
 Write-back side effects
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -453,6 +455,10 @@ from it.
    * - ``otoe_exec_rtt``
      - every event
      - SRTT, RTTVAR, RTO, backoff, probe count, every deadline and armed bit
+   * - ``otoe_exec_sack``
+     - every event
+     - SACK scoreboard, HighRxt, pipe, the go-back-N and waiting flags, and
+       cwnd, ssthresh and recover when SACK information starts recovery
    * - ``otoe_exec_conn``
      - register requests, host commands, transmit outcomes, timer requests,
        segments in CLOSED and SYN_SENT
@@ -473,15 +479,15 @@ with ``RXE_PAY_OK`` clear and is not taken.
 
 The congestion slice does slow start and congestion avoidance by byte
 counting, with an initial window of ``min(4*MSS, max(2*MSS, 4380))``. The third
-duplicate ACK enters fast retransmit with ssthresh ``max(flight/2, 2*MSS)`` and
-cwnd ssthresh plus three MSS, and each further duplicate ACK adds one MSS. A
-partial ACK deflates cwnd and retransmits from the ACK, and a full ACK ends
-recovery with cwnd at ssthresh (NewReno). An RTO sets cwnd to one MSS and cuts
-ssthresh only on the first expiry of a loss, not on the backed-off ones. The
-retransmission request ``rtq_*`` is registered from the E1 compares and leaves
-in the E2 cycle, three cycles ahead of W, so that the scheduler can start the
-retransmission early. Today it is raised for the third duplicate ACK, a partial
-ACK and an RTO.
+duplicate ACK enters fast retransmit with ssthresh ``max(flight/2, 2*MSS)``.
+A session without SACK sets cwnd to ssthresh plus three MSS, adds one MSS for
+each further duplicate ACK, and on a partial ACK deflates cwnd and retransmits
+from the ACK (NewReno). A SACK session sets cwnd to ssthresh and leaves it
+there until recovery ends. A full ACK ends recovery with cwnd at ssthresh. An
+RTO sets cwnd to one MSS and cuts ssthresh only on the first expiry of a loss,
+not on the backed-off ones. The slice's retransmission request is registered
+from the E1 compares and leaves in the E2 cycle, three cycles ahead of W, so
+that the scheduler can start the retransmission early.
 
 The timer slice keeps SRTT and RTTVAR in the RFC 6298 form with shifts only.
 Samples come from the echoed timestamp of an ACK that advances snd_una, so a
@@ -506,27 +512,88 @@ FIN from the peer moves ESTABLISHED to CLOSE_WAIT. An ABORT closes at once and
 asks for an RST if the session was synchronized. Segments for a session in
 CLOSED are counted as drops and get no RST, and there is no passive open.
 
-The credit mirror is ``min(snd_wnd - flight, cwnd - flight)`` with flight
+The credit mirror is ``min(snd_wnd - flight, cwnd - pipe)`` with flight
 ``snd_nxt - snd_una``, saturated to 17 bits and zero unless the session is
-ESTABLISHED or CLOSE_WAIT. ``mir_cwnd_lim`` says which limit was smaller, and
-the fast path uses it for the refusal reason. Until SACK recovery is built the
-credit uses the flight size where the Write-back side effects table names
-pipe.
+ESTABLISHED or CLOSE_WAIT. pipe is the SACK slice's figure during SACK recovery
+and go-back-N, and the flight otherwise. ``mir_cwnd_lim`` says which limit was
+smaller, and the fast path uses it for the refusal reason.
+
+Loss recovery
+^^^^^^^^^^^^^
+
+The SACK slice (``otoe_exec_sack``) keeps the scoreboard, finds lost holes and
+picks the next segment to resend. Interface specification, Loss recovery,
+gives the rules. Here is how the three stages share the work so that no stage
+is deeper than about two 32-bit compares.
+
+The scoreboard sits in the record as up to four ranges of absolute sequence
+numbers (``REC_SACK``, count in ``REC_SACK_N``), ordered, apart and at or above
+snd_una. Inside the slice every edge is an 18-bit offset from snd_una, which is
+exact because the flight never exceeds the retransmission buffer (2^17 bytes at
+full size). A session whose flight does not fit in 17 bits takes no blocks and
+drops its ranges, which can only happen with a larger buffer.
+
+E1 treats the four stored ranges and the four blocks of the event as eight
+intervals. It checks each block against snd_una and snd_nxt, recognises the
+D-SACK, and forms every edge both as an offset from the old snd_una and, trimmed,
+as an offset from the ACK. In the same cycle it compares every pair of edges
+(left against right, right against right, left against left), 192 small
+compares in parallel. E2 picks the offsets from the ACK when the ACK advanced
+snd_una. An interval's left edge is a left edge of the union when no other live
+interval starts below it and reaches it, and likewise for right edges, with
+equal edges kept once by index. The rank of an edge is the number of union edges
+below it, so the k-th range of the union is the left edge of rank k with the
+right edge of rank k. E2 keeps ranks 0 to 3 and registers the four ranges, their
+sizes and the gaps below them.
+
+E3 works on those four ranges. A hole below range k is lost when three ranges
+lie above it or the SACKed bytes above it exceed two SMSS. Only the top two
+holes can fail the first test, so one addition of the top two sizes decides
+every hole, and the lost holes are always the lowest ones. pipe is the unSACKed
+flight, less the gaps of the lost holes, plus the unSACKed bytes below HighRxt.
+NextSeg is HighRxt, or the end of the range that holds it, when some range
+still lies above. The slice raises its request when cwnd less pipe is at least
+one SMSS, no earlier request of the session waits for its transmit outcome
+(``REC_LR_WAIT``), and E1 did not already raise one for the event. A partial
+ACK that leaves no range asks for snd_una without these checks. The slice then
+sets HighRxt one byte past the requested sequence and the waiting flag. The
+``TXK_RTX`` outcome moves HighRxt to the segment's end and clears the flag, and
+so does an ACK that reaches HighRxt, because the buffer drops a retransmission
+that has become stale and no outcome would come.
+
+After an RTO the slice clears the scoreboard and runs go-back-N
+(``REC_LR_GBN``) until snd_una reaches the recovery point. It treats every
+unSACKed byte below the recovery point as lost, so the same NextSeg and pipe
+logic resends the flight in order as the ACKs open cwnd. The recovery point is
+taken from the record as the event found it, so its offset is formed in E1.
+
+E3 forms pipe, and cwnd less pipe, once for every possible number of lost holes
+(none to four, and go-back-N) in parallel with the IsLost compares, and picks
+one at the end. The sizes, the gaps and the SACKed bytes of each range below
+HighRxt come registered from E2, so each candidate is one multi-operand sum.
+
+Requests from E1 and from E3 share ``rtq_*``. An E1 request of one event and an
+E3 request of an event two cycles older can meet. They always belong to
+different sessions, because events of one session enter at least four cycles
+apart. The E1 request goes first and the other waits in a two-entry queue, which
+is enough because each event makes at most one request.
+
+The RTO limit lives in the timer slice. An RTO expiry with data in flight
+whose backoff count has reached RTO_LIMIT does not resend. E2 then closes the
+session as an abort does: state CLOSED, the RST request as the only control
+request, the reset event and ``RBU_RELEASE``.
 
 A few rules here are deliberate. A timer hint is only a hint, and E1 fires a
 timer only if the record has it armed and its deadline has passed, so a stale
 hint does nothing. A data outcome moves snd_nxt only when the frame ends beyond
 it, so a late outcome never moves snd_nxt back.
 
-Some parts are not built yet. SACK-permitted is negotiated and received SACK
-blocks are parsed and carried in ``RXE_SACK``, but there is no SACK recovery.
-The scoreboard fields of the record (``REC_SACK``, ``REC_PIPE``,
-``REC_HIGH_RXT``) are never written, the engine sends no SACK blocks, and no
-loss is found from SACK. The pure ACK that a timestamp session should send
+Some parts are not built yet. The engine receives SACK blocks but sends none
+of its own. The pure ACK that a timestamp session should send
 after a long idle time is missing, and ``REC_LAST_SEND`` is recorded but not
 read. A SYN is resent with backoff for as long as the session stays in
-SYN_SENT, so the open-failed event is never raised. Neither the RTO nor the
-keepalive gives up on a silent peer. Active close (FIN_WAIT, CLOSING,
+SYN_SENT, so the open-failed event is never raised. The keepalive never gives
+up on a silent peer. Active close (FIN_WAIT, CLOSING,
 TIME_WAIT and LAST_ACK) is not built.
 
 Timer wheel

@@ -50,12 +50,16 @@ First review
      - Segments are found through a per-session segment index of fixed depth
        (summary row, group row, head cell), three reads wherever the hole
        lies. Freeing runs in the walker behind snd_una and never delays a
-       lookup, which has the metadata port first. See DR-16 to DR-20.
+       lookup, which has the metadata port first. See DR-16 to DR-20. SACK
+       recovery now finds holes far above snd_una and asks for the segment
+       that holds the hole's first byte, which the index finds in the same
+       three reads.
      - retransmission buffer unit test, ``dr15`` case (lookup latency the same
        for the first and the 250th segment) and ``random`` runs with holes far
-       above snd_una. The top-level far-hole case needs SACK recovery, which
-       is not built yet
-     - unit test passes, top-level far-hole test not built yet
+       above snd_una. Execute-stage unit test ``sess_exec_sack_recovery``
+       (far hole at a SACK right edge). The top-level far-hole case is not
+       built yet
+     - unit tests pass, top-level far-hole test not built yet
    * - DR-4
      - An RST or host abort leaves six unacknowledged segments whose cells are
        never freed, and after a reopen the stale segments sit ahead of the
@@ -110,6 +114,10 @@ First review
      - The request leaves from the detecting execute stage (14 cycles with the
        stall). A frame on the wire finishes first, and the retransmission then
        starts within 3 cycles of its last beat, after queued fast-path frames.
+       Duplicate ACKs, partial ACKs and RTOs are detected in E1. A loss found
+       from SACK blocks, and every later SACK retransmission, is detected in E3
+       and its request leaves two cycles later than an E1 request, or three
+       when it meets an E1 request of another session.
      - top-level test ``rtx_latency`` (latency of every fast retransmission
        asserted, idle port, behind host frames and behind fast-path frames)
      - passes (53 resends within the rule)
@@ -178,7 +186,8 @@ Second review
      - major
      - The persist timer runs whenever nothing is in flight and the peer's
        window is below the effective MSS, whether or not data is queued, and
-       its probe elicits an ACK.
+       its probe elicits an ACK. Loss recovery does not change this: with data
+       in flight the RTO, go-back-N and the RTO limit apply instead.
      - persist test with a dropped window update, not built yet
      - persist timer built, test not built yet
    * - DR-15
@@ -187,11 +196,13 @@ Second review
        cell by cell takes about 460 reads, against 3 cycles in the budget.
      - major
      - The segment index finds segment 21 in three reads, the same as
-       segment 1 (DR-16 to DR-20).
-     - retransmission buffer unit test, ``dr15`` case. The top-level case
-       with one stretch ACK and SACK blocks needs SACK recovery, which is not
+       segment 1 (DR-16 to DR-20). The SACK blocks of the stretch ACK make
+       segment 21 lost (three segments SACKed above it), so the ACK itself
+       starts SACK recovery and the request for segment 21 leaves from E3.
+     - retransmission buffer unit test, ``dr15`` case. Execute-stage unit test
+       ``sess_exec_sack_recovery`` (the same ACK). The top-level case is not
        built yet
-     - unit test passes, top-level test not built yet
+     - unit tests pass, top-level test not built yet
 
 Segment index review
 --------------------

@@ -176,7 +176,8 @@ A trigger names a session and a template. It is answered in the same cycle.
        limit
 
 The available credit of a session is
-``min(snd_una + snd_wnd - snd_nxt, cwnd - flight)`` less the bytes already
+``min(snd_una + snd_wnd - snd_nxt, cwnd - flight)``, with pipe in place of
+flight during SACK recovery and go-back-N (see Loss recovery), less the bytes already
 reserved by accepted triggers and granted host messages that have not yet been
 accounted by the session's pipeline. An accepted trigger reserves the
 template's length of sequence space, one token and ``ceil(length/64)`` cells.
@@ -304,6 +305,94 @@ Requests that meet
    * - host command and receive event of one session in one cycle
      - the pipeline takes the receive event first
 
+Loss recovery
+-------------
+
+A session that negotiated SACK recovers from loss as RFC 6675 describes, with
+DupThresh 3. A session without SACK uses NewReno (RFC 6582), and every session
+backs off its RTO as RFC 6298 describes. This section gives the rules that are
+visible on the wire and the choices that the RFCs leave open.
+
+The engine keeps a scoreboard of up to four SACKed ranges per session. Every
+ACK that passes the sequence checks and acknowledges something between snd_una
+and snd_nxt updates it, whether or not it advances snd_una. A block is taken
+when ``snd_una < left < right <= snd_nxt``, all compared with the snd_una and
+snd_nxt that the ACK found. The first block is a D-SACK (RFC 2883) and is
+ignored when its left edge is below the ACK number, or when the ACK carries a
+second block and the first lies inside it. Blocks that overlap or touch a range,
+or each other, are merged with it, and a range is trimmed at the new snd_una.
+The ranges are kept in sequence order, apart from one another and at or above
+snd_una.
+
+When the stored ranges and the new blocks make five or more ranges, the engine
+keeps the lowest four and forgets the rest, highest first. A forgotten range
+lies above every range that is kept, so no lost hole is found below it, and it
+is learned again when the peer repeats it. As long as the peer holds at most
+four ranges, nothing is forgotten, and no SACKed byte is ever resent. As an
+example, ranges at offsets 500 to 800, 2000 to 6000, 6900 to 7500 and 8000 to
+8500 from snd_una, and a block for 9000 to 9500, leave the four ranges as they
+are, while a block for 100 to 200 drops 8000 to 8500.
+
+Loss recovery starts on the third duplicate ACK, or, with SACK, on any such ACK
+after which the first hole above snd_una counts as lost. A hole counts as lost
+(IsLost) when three ranges, or more than two SMSS of SACKed bytes, lie above
+it. On entry the segment at snd_una is resent, ssthresh becomes
+``max(FlightSize/2, 2*SMSS)`` and the recovery point is snd_nxt. A SACK session
+then holds cwnd at ssthresh, and a NewReno session inflates it by three SMSS
+and by one SMSS per further duplicate ACK. Recovery ends with the first ACK at
+or above the recovery point, with cwnd at ssthresh. A new recovery does not
+start until snd_una has reached the last recovery point.
+
+During SACK recovery the engine asks for a retransmission whenever
+``cwnd - pipe >= SMSS`` and no earlier retransmission of the session is still
+waiting for its transmit outcome. It resends the stored segment that holds the
+first unSACKed byte at or above HighRxt, provided some range lies above that
+byte (NextSeg rule 1 for a lost hole, rule 3 otherwise). New data (rule 2) goes
+out through the send credit, as at any other time, and the rescue
+retransmission of rule 4 is not sent. HighRxt is set one byte past the
+requested sequence number when the request is made and moves to the end of the
+segment when its outcome comes back. pipe counts the unSACKed bytes that are
+not lost and the unSACKed bytes below HighRxt. A partial ACK that leaves the
+scoreboard empty resends the segment at the ACK number, as NewReno does,
+because NextSeg finds nothing without a SACKed range above. A NewReno session
+resends the segment at the ACK number for every partial ACK.
+
+An RTO resends the segment at snd_una, sets cwnd to one SMSS, cuts ssthresh on
+the first expiry of a loss only, doubles the RTO up to RTO_MAX, clears the
+scoreboard and sets the recovery point to snd_nxt. The engine then resends the
+rest of the flight in order (go-back-N). Each ACK and each retransmission
+outcome asks for the next segment from HighRxt, one at a time, while
+``cwnd - pipe >= SMSS`` and HighRxt is below the recovery point. In this phase
+pipe counts the retransmitted bytes and the bytes sent after the recovery point.
+SACK information that arrives meanwhile is kept and skipped over.
+
+An expiry that finds RTO_LIMIT expiries in a row already behind it, with no ACK
+of new data between them, resets the session instead. The session goes to
+CLOSED, an RST is sent and a session event with code 2 (reset) is posted. With
+the reset value of 8, a segment is sent once and resent eight times, and the
+session is reset at the ninth expiry. An RTO_LIMIT of 0 disables the limit. The
+limit applies to synchronized sessions. A SYN in SYN_SENT is resent with
+backoff as before.
+
+During SACK recovery and go-back-N the send credit uses ``cwnd - pipe`` in place
+of ``cwnd - flight``. Retransmissions count in the counters below, and in the
+session's retransmission counter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Counts
+   * - FAST_RTX
+     - retransmission requests from duplicate ACKs, partial ACKs and SACK
+       recovery
+   * - RTO_EXPIRED
+     - RTO expiries with data in flight, the resets by RTO_LIMIT included
+   * - RECOVERIES
+     - entries into loss recovery by duplicate ACKs or by SACK
+   * - RTX_SEGMENTS
+     - retransmitted segments sent, all causes
+
 Registers
 ---------
 
@@ -408,6 +497,12 @@ and WO registers read zero.
      - RW
      - 60000
      - TIME_WAIT duration in ticks
+   * - 0x0048
+     - RTO_LIMIT
+     - RW
+     - 8
+     - [3:0] RTO expiries in a row after which a session is reset, 0 for no
+       limit
    * - 0x0050
      - IRQ_CAUSE
      - W1C
@@ -606,7 +701,7 @@ and WO registers read zero.
      - 0
      - [0] ENABLE, [7:1] offset, [10:8] width 1 to 4, [11] big endian,
        [31:16] signed adjustment. Message length = field value + adjustment
-   * - 0x0300 to 0x0354
+   * - 0x0300 to 0x0364
      - counters
      - RO
      - 0
@@ -671,6 +766,14 @@ Counters are 32 bits and wrap.
      - AXI_ERRORS
    * - 0x0354
      - RQ_DROP
+   * - 0x0358
+     - FAST_RTX
+   * - 0x035C
+     - RTO_EXPIRED
+   * - 0x0360
+     - RECOVERIES
+   * - 0x0364
+     - RTX_SEGMENTS
 
 Session configuration is staged in the SESS registers and takes effect when 1
 is written to SESS_CMD while the session is CLOSED. A status read (2 written to

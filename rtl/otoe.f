@@ -8,6 +8,7 @@ rtl/otoe_exec_cc.v
 rtl/otoe_exec_conn.v
 rtl/otoe_exec_rtt.v
 rtl/otoe_exec_rx.v
+rtl/otoe_exec_sack.v
 rtl/otoe_fast_path.v
 rtl/otoe_fp_decide.v
 rtl/otoe_host_dma.v

@@ -350,6 +350,13 @@ localparam CNT_DMA_RQ_RECORDS = 1;
 localparam CNT_DMA_AXI_ERROR  = 2;
 localparam CNT_DMA_RQ_DROP    = 3;
 
+// Loss recovery counter pulses from the execute stages
+localparam CNT_LR_FAST    = 0;
+localparam CNT_LR_RTO     = 1;
+localparam CNT_LR_EPISODE = 2;
+localparam CNT_LR_RTX     = 3;
+localparam CNT_LR_W       = 4;
+
 // Interrupt causes
 localparam IRQ_W         = 4;
 localparam IRQ_RQ        = 0;

@@ -1,8 +1,10 @@
 // Congestion and recovery slice of the execute stages
-// Slow start, congestion avoidance by byte counting, fast retransmit and NewReno
-// recovery, and the cut after a retransmission timeout. E1 takes the ACK class from
-// the receive slice, makes every compare and raises the retransmission request at
-// once. E2 writes cwnd, ssthresh, bytes_acked, dupacks, recover and the recovery flag.
+// Slow start, congestion avoidance by byte counting, fast retransmit, NewReno
+// recovery for sessions without SACK, and the cut after a retransmission timeout.
+// E1 takes the ACK class from the receive slice, makes every compare and raises the
+// retransmission request at once. E2 writes cwnd, ssthresh, bytes_acked, dupacks,
+// recover and the recovery flag. A SACK session keeps cwnd at ssthresh through
+// recovery, and the SACK slice sends its further retransmissions.
 module otoe_exec_cc #(
     parameter SESSIONS = 64
 ) (
@@ -18,6 +20,9 @@ module otoe_exec_cc #(
     e1_est,
     e1_mss,
     e1_rto_fire,
+    e1_rto_giveup,
+    e1_fr_enter,
+    e1_partial,
     rtq_valid,
     rtq_session,
     rtq_seq,
@@ -50,6 +55,9 @@ module otoe_exec_cc #(
   input wire e1_est;
   input wire [15:0] e1_mss;
   input wire e1_rto_fire;
+  input wire e1_rto_giveup;
+  output wire e1_fr_enter;
+  output wire e1_partial;
   output wire rtq_valid;
   output wire [SID_W-1:0] rtq_session;
   output wire [SEQ_W-1:0] rtq_seq;
@@ -73,6 +81,7 @@ module otoe_exec_cc #(
   wire [SEQ_W-1:0] recover = e1_rec[REC_RECOVER+:SEQ_W];
   wire [3:0] dupacks = e1_rec[REC_DUPACKS+:4];
   wire in_recovery = e1_rec[REC_IN_RECOVERY];
+  wire sack_on = e1_rec[REC_SACK_OK];
   wire [15:0] smss = e1_rec[REC_MSS+:16];
 
   // Compares on the incoming record
@@ -89,8 +98,8 @@ module otoe_exec_cc #(
   wire full_ack = !ack_recover[SEQ_W-1];
   wire recover_stale = full_ack && (ack_recover != 32'd0);
   wire fr_enter = e1_dup && !in_recovery && (dupacks == 4'd2) && !una_recover[SEQ_W-1];
-  wire partial = e1_adv && in_recovery && !full_ack;
-  wire rto_loss = e1_rto_fire && synced && (flight != 32'd0);
+  wire partial = e1_adv && in_recovery && !full_ack && !sack_on;
+  wire rto_loss = e1_rto_fire && synced && (flight != 32'd0) && !e1_rto_giveup;
   wire cwnd_gt_acked = (cwnd > acked);
 
   // Retransmission request, straight from E1
@@ -140,6 +149,8 @@ module otoe_exec_cc #(
   reg [SEQ_W-1:0] seq_next;
   reg [15:0] mss_reg;
   reg [15:0] mss_next;
+  reg sack_reg;
+  reg sack_next;
 
   always @* begin
     open_next = e1_open;
@@ -158,6 +169,7 @@ module otoe_exec_cc #(
     cut_next = ssthresh_cut;
     seq_next = e1_open ? body[HCE_ISS+:SEQ_W] : e1_rec[REC_ISS+:SEQ_W];
     mss_next = e1_mss;
+    sack_next = sack_on;
   end
 
   always @(posedge clk) begin
@@ -190,8 +202,11 @@ module otoe_exec_cc #(
     cut_reg <= cut_next;
     seq_reg <= seq_next;
     mss_reg <= mss_next;
+    sack_reg <= sack_next;
   end
 
+  assign e1_fr_enter = fr_enter;
+  assign e1_partial = partial;
   assign rtq_valid = rtq_valid_reg;
   assign rtq_session = rtq_session_reg;
   assign rtq_seq = rtq_seq_reg;
@@ -250,7 +265,7 @@ module otoe_exec_cc #(
           e2_rec_out[REC_IN_RECOVERY] = 1'b0;
           e2_rec_out[REC_CWND+:SEQ_W] = ssthresh2;
           e2_rec_out[REC_BYTES_ACKED+:SEQ_W] = 32'd0;
-        end else begin
+        end else if (!sack_reg) begin
           e2_rec_out[REC_CWND+:SEQ_W] = deflated;
         end
       end else begin
@@ -275,9 +290,10 @@ module otoe_exec_cc #(
       if (fr_enter_reg) begin
         e2_rec_out[REC_IN_RECOVERY] = 1'b1;
         e2_rec_out[REC_SSTHRESH+:SEQ_W] = cut_reg;
-        e2_rec_out[REC_CWND+:SEQ_W] = cut_reg + smss2 + {smss2[SEQ_W-2:0], 1'b0};
+        e2_rec_out[REC_CWND+:SEQ_W] = sack_reg ? cut_reg :
+            cut_reg + smss2 + {smss2[SEQ_W-2:0], 1'b0};
         e2_rec_out[REC_RECOVER+:SEQ_W] = e2_rec[REC_SND_NXT+:SEQ_W];
-      end else if (e2_rec[REC_IN_RECOVERY]) begin
+      end else if (e2_rec[REC_IN_RECOVERY] && !sack_reg) begin
         e2_rec_out[REC_CWND+:SEQ_W] = cwnd2 + smss2;
       end
     end

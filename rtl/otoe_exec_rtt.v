@@ -15,6 +15,7 @@ module otoe_exec_rtt (
     cfg_rto_init,
     cfg_dack_ticks,
     cfg_keep_ticks,
+    cfg_rto_limit,
     e1_rx_sync,
     e1_rx_adv,
     e1_rx_all_acked,
@@ -26,6 +27,7 @@ module otoe_exec_rtt (
     e1_est_ts,
     e1_conn_close,
     e1_fire,
+    e1_rto_giveup,
     e2_rec,
     e2_rx_dack_arm,
     e3_rec,
@@ -52,6 +54,7 @@ module otoe_exec_rtt (
   input wire [23:0] cfg_rto_init;
   input wire [15:0] cfg_dack_ticks;
   input wire [31:0] cfg_keep_ticks;
+  input wire [3:0] cfg_rto_limit;
   input wire e1_rx_sync;
   input wire e1_rx_adv;
   input wire e1_rx_all_acked;
@@ -63,6 +66,7 @@ module otoe_exec_rtt (
   input wire e1_est_ts;
   input wire e1_conn_close;
   output wire [TMK_W-1:0] e1_fire;
+  output wire e1_rto_giveup;
   /* verilator lint_off UNUSEDSIGNAL */
   // Slices share the whole event and record and read only their own fields
   input wire [REC_W-1:0] e2_rec;
@@ -119,6 +123,11 @@ module otoe_exec_rtt (
   wire is_timer = e1_valid && (src == EVS_TIMER);
   wire [TMK_W-1:0] fire = is_timer ? (body[TME_KIND+:TMK_W] & armed & passed) : {TMK_W{1'b0}};
   assign e1_fire = fire;
+
+  // Consecutive expiries without progress reset the session
+  wire giveup = fire[TMK_RTO] && synced && flight_nz && (cfg_rto_limit != 4'd0) &&
+      (backoff >= cfg_rto_limit);
+  assign e1_rto_giveup = giveup;
 
   // Transmit outcomes that arm or clear timers
   wire is_tx = e1_valid && (src == EVS_TX);
@@ -204,6 +213,8 @@ module otoe_exec_rtt (
       if (syn_sent) begin
         rto_src = RS_DOUBLE;
         bump_backoff = 1'b1;
+        rto_act = TA_DISARM;
+      end else if (giveup) begin
         rto_act = TA_DISARM;
       end else if (synced && flight_nz) begin
         rto_src = RS_DOUBLE;

@@ -52,7 +52,10 @@ localparam REC_CNT_RX_SEG  = REC_CNT_TX_SEG + 32;
 localparam REC_CNT_RTX     = REC_CNT_RX_SEG + 32;
 localparam REC_CNT_DROP    = REC_CNT_RTX + 32;
 localparam REC_CNT_DUPACK  = REC_CNT_DROP + 32;
-localparam REC_W           = REC_CNT_DUPACK + 32;
+// Loss recovery: a retransmission is outstanding, go-back-N after an RTO
+localparam REC_LR_WAIT     = REC_CNT_DUPACK + 32;
+localparam REC_LR_GBN      = REC_LR_WAIT + 1;
+localparam REC_W           = REC_LR_GBN + 1;
 
 // Bits of REC_CFG_OPT
 localparam RCFG_TS   = 0;

@@ -44,6 +44,7 @@ module otoe_regs (
     cfg_dack_ticks,
     cfg_keep_ticks,
     cfg_tw_ticks,
+    cfg_rto_limit,
     cfg_sq_base,
     cfg_sq_size_log2,
     cfg_sq_pi,
@@ -81,7 +82,8 @@ module otoe_regs (
     cnt_rxp,
     cnt_rxd,
     cnt_fp,
-    cnt_dma
+    cnt_dma,
+    cnt_lr
 );
 
   parameter SESSIONS = 64;
@@ -92,7 +94,7 @@ module otoe_regs (
 
   localparam SID_W = $clog2(SESSIONS);
   localparam TPL_W = $clog2(TEMPLATES);
-  localparam COUNTERS = 22;
+  localparam COUNTERS = 26;
 
   // Register addresses
   localparam A_ID = 16'h0000;
@@ -112,6 +114,7 @@ module otoe_regs (
   localparam A_DACK_TICKS = 16'h003C;
   localparam A_KEEP_TICKS = 16'h0040;
   localparam A_TW_TICKS = 16'h0044;
+  localparam A_RTO_LIMIT = 16'h0048;
   localparam A_IRQ_CAUSE = 16'h0050;
   localparam A_IRQ_MASK = 16'h0054;
   localparam A_IRQ_MOD_COUNT = 16'h0058;
@@ -209,6 +212,7 @@ module otoe_regs (
   output wire [15:0] cfg_dack_ticks;
   output wire [31:0] cfg_keep_ticks;
   output wire [31:0] cfg_tw_ticks;
+  output wire [3:0] cfg_rto_limit;
 
   output wire [63:0] cfg_sq_base;
   output wire [3:0] cfg_sq_size_log2;
@@ -255,6 +259,7 @@ module otoe_regs (
   input wire [CNT_RXD_W-1:0] cnt_rxd;
   input wire [CNT_FP_W-1:0] cnt_fp;
   input wire [CNT_DMA_W-1:0] cnt_dma;
+  input wire [CNT_LR_W-1:0] cnt_lr;
 
   integer i;
 
@@ -295,6 +300,8 @@ module otoe_regs (
   reg [31:0] keep_ticks_next;
   reg [31:0] tw_ticks_reg;
   reg [31:0] tw_ticks_next;
+  reg [3:0] rto_limit_reg;
+  reg [3:0] rto_limit_next;
 
   // Interrupts and host rings
   reg [IRQ_W-1:0] irq_cause_reg;
@@ -504,6 +511,7 @@ module otoe_regs (
     dack_ticks_next = dack_ticks_reg;
     keep_ticks_next = keep_ticks_reg;
     tw_ticks_next = tw_ticks_reg;
+    rto_limit_next = rto_limit_reg;
     irq_cause_next = irq_cause_reg | irq_event;
     irq_mask_next = irq_mask_reg;
     irq_mod_count_next = irq_mod_count_reg;
@@ -600,6 +608,7 @@ module otoe_regs (
         A_DACK_TICKS: dack_ticks_next = wdata[15:0];
         A_KEEP_TICKS: keep_ticks_next = wdata;
         A_TW_TICKS: tw_ticks_next = wdata;
+        A_RTO_LIMIT: rto_limit_next = wdata[3:0];
         A_IRQ_CAUSE: irq_cause_next = (irq_cause_reg & ~wdata[IRQ_W-1:0]) | irq_event;
         A_IRQ_MASK: irq_mask_next = wdata[IRQ_W-1:0];
         A_IRQ_MOD_COUNT: irq_mod_count_next = wdata[15:0];
@@ -699,6 +708,10 @@ module otoe_regs (
     counter_inc[19*2+:2] = {1'b0, cnt_dma[CNT_DMA_RQ_RECORDS]};
     counter_inc[20*2+:2] = {1'b0, cnt_dma[CNT_DMA_AXI_ERROR]};
     counter_inc[21*2+:2] = {1'b0, cnt_dma[CNT_DMA_RQ_DROP]};
+    counter_inc[22*2+:2] = {1'b0, cnt_lr[CNT_LR_FAST]};
+    counter_inc[23*2+:2] = {1'b0, cnt_lr[CNT_LR_RTO]};
+    counter_inc[24*2+:2] = {1'b0, cnt_lr[CNT_LR_EPISODE]};
+    counter_inc[25*2+:2] = {1'b0, cnt_lr[CNT_LR_RTX]};
   end
 
   // Read mux
@@ -729,6 +742,7 @@ module otoe_regs (
         A_DACK_TICKS: rdata_next = {16'd0, dack_ticks_reg};
         A_KEEP_TICKS: rdata_next = keep_ticks_reg;
         A_TW_TICKS: rdata_next = tw_ticks_reg;
+        A_RTO_LIMIT: rdata_next = {28'd0, rto_limit_reg};
         A_IRQ_CAUSE: rdata_next = {{(32 - IRQ_W) {1'b0}}, irq_cause_reg};
         A_IRQ_MASK: rdata_next = {{(32 - IRQ_W) {1'b0}}, irq_mask_reg};
         A_IRQ_MOD_COUNT: rdata_next = {16'd0, irq_mod_count_reg};
@@ -800,6 +814,7 @@ module otoe_regs (
       dack_ticks_reg <= 16'd40;
       keep_ticks_reg <= 32'd0;
       tw_ticks_reg <= 32'd60000;
+      rto_limit_reg <= 4'd8;
       irq_cause_reg <= {IRQ_W{1'b0}};
       irq_mask_reg <= {IRQ_W{1'b0}};
       irq_reg <= 1'b0;
@@ -868,6 +883,7 @@ module otoe_regs (
       dack_ticks_reg <= dack_ticks_next;
       keep_ticks_reg <= keep_ticks_next;
       tw_ticks_reg <= tw_ticks_next;
+      rto_limit_reg <= rto_limit_next;
       irq_cause_reg <= irq_cause_next;
       irq_mask_reg <= irq_mask_next;
       irq_reg <= |(irq_cause_reg & irq_mask_reg);
@@ -938,6 +954,7 @@ module otoe_regs (
   assign cfg_dack_ticks = dack_ticks_reg;
   assign cfg_keep_ticks = keep_ticks_reg;
   assign cfg_tw_ticks = tw_ticks_reg;
+  assign cfg_rto_limit = rto_limit_reg;
   assign cfg_sq_base = sq_base_reg;
   assign cfg_sq_size_log2 = sq_size_reg;
   assign cfg_sq_pi = sq_pi_reg;

@@ -1,9 +1,10 @@
 // Execute stages E1 to E3 of the session pipeline
-// Each event walks through the four slices with the record it came with. In E2 the
+// Each event walks through the five slices with the record it came with. In E2 the
 // record from the receive slice (segments of synchronized sessions) or from the
 // connection manager (everything else) is merged with the congestion fields, in E3
-// the timer slice settles RTO and deadlines, and the mirrors, header shadow and the
-// other side effects are formed from the final record.
+// the timer slice settles RTO and deadlines and the SACK slice its scoreboard, and
+// the mirrors, header shadow and the other side effects are formed from the final
+// record. Retransmission requests of E1 and E3 share one port through a short queue.
 module otoe_sess_exec #(
     parameter SESSIONS = 64
 ) (
@@ -21,6 +22,7 @@ module otoe_sess_exec #(
     rtq_valid,
     rtq_session,
     rtq_seq,
+    cnt_lr,
     ts_now,
     cfg_rcv_wnd,
     cfg_rcv_wscale,
@@ -29,6 +31,7 @@ module otoe_sess_exec #(
     cfg_rto_init,
     cfg_dack_ticks,
     cfg_keep_ticks,
+    cfg_rto_limit,
     cfg_tw_ticks
 );
 
@@ -52,6 +55,7 @@ module otoe_sess_exec #(
   output wire rtq_valid;
   output wire [SID_W-1:0] rtq_session;
   output wire [SEQ_W-1:0] rtq_seq;
+  output wire [CNT_LR_W-1:0] cnt_lr;
   input wire [TS_W-1:0] ts_now;
   input wire [31:0] cfg_rcv_wnd;
   input wire [3:0] cfg_rcv_wscale;
@@ -60,6 +64,7 @@ module otoe_sess_exec #(
   input wire [23:0] cfg_rto_init;
   input wire [15:0] cfg_dack_ticks;
   input wire [31:0] cfg_keep_ticks;
+  input wire [3:0] cfg_rto_limit;
   /* verilator lint_off UNUSEDSIGNAL */
   // TIME_WAIT is not entered yet, so its duration has no user
   input wire [31:0] cfg_tw_ticks;
@@ -80,6 +85,20 @@ module otoe_sess_exec #(
   wire cn_close;
   wire [15:0] cn_mss;
   wire [TMK_W-1:0] tm_fire;
+  wire tm_giveup;
+  wire cc_fr_enter;
+  wire cc_partial;
+  wire cc_rtq_valid;
+  wire [SID_W-1:0] cc_rtq_session;
+  wire [SEQ_W-1:0] cc_rtq_seq;
+  wire [REC_W-1:0] sk_rec_in;
+  wire [REC_W-1:0] sk_rec;
+  wire sk_pipe_on;
+  wire [SEQ_W+1:0] sk_cwnd_room;
+  wire sk_rtq_valid;
+  wire [SID_W-1:0] sk_rtq_session;
+  wire [SEQ_W-1:0] sk_rtq_seq;
+  wire [CNT_LR_W-1:0] sk_count;
 
   wire [REC_W-1:0] rec2;
   wire [TS_W-1:0] now2;
@@ -174,9 +193,12 @@ module otoe_sess_exec #(
       .e1_est     (cn_est),
       .e1_mss     (cn_mss),
       .e1_rto_fire(tm_fire[TMK_RTO]),
-      .rtq_valid  (rtq_valid),
-      .rtq_session(rtq_session),
-      .rtq_seq    (rtq_seq),
+      .e1_rto_giveup(tm_giveup),
+      .e1_fr_enter(cc_fr_enter),
+      .e1_partial (cc_partial),
+      .rtq_valid  (cc_rtq_valid),
+      .rtq_session(cc_rtq_session),
+      .rtq_seq    (cc_rtq_seq),
       .e2_rec     (rec2),
       .e2_rec_out (cc_rec)
   );
@@ -193,6 +215,7 @@ module otoe_sess_exec #(
       .cfg_rto_init   (cfg_rto_init),
       .cfg_dack_ticks (cfg_dack_ticks),
       .cfg_keep_ticks (cfg_keep_ticks),
+      .cfg_rto_limit  (cfg_rto_limit),
       .e1_rx_sync     (rx_sync),
       .e1_rx_adv      (rx_adv),
       .e1_rx_all_acked(rx_all_acked),
@@ -204,6 +227,7 @@ module otoe_sess_exec #(
       .e1_est_ts      (cn_est_ts),
       .e1_conn_close  (cn_close),
       .e1_fire        (tm_fire),
+      .e1_rto_giveup  (tm_giveup),
       .e2_rec         (rec2),
       .e2_rx_dack_arm (rx_dack_arm2),
       .e3_rec         (rec3),
@@ -223,6 +247,8 @@ module otoe_sess_exec #(
   reg [TS_W-1:0] now2_next;
   reg [RX_TAG_W-1:0] rx_tag2_reg;
   reg [RX_TAG_W-1:0] rx_tag2_next;
+  reg giveup2_reg;
+  reg giveup2_next;
 
   always @* begin
     valid2_next = ex_in_valid;
@@ -231,15 +257,18 @@ module otoe_sess_exec #(
     rec2_next = ex_in_rec;
     now2_next = ts_now;
     rx_tag2_next = ex_in_event[EV_BODY+RXE_TAG+:RX_TAG_W];
+    giveup2_next = ex_in_valid && tm_giveup;
   end
 
   always @(posedge clk) begin
     if (rst) begin
       valid2_reg <= 1'b0;
       is_rx2_reg <= 1'b0;
+      giveup2_reg <= 1'b0;
     end else begin
       valid2_reg <= valid2_next;
       is_rx2_reg <= is_rx2_next;
+      giveup2_reg <= giveup2_next;
     end
     session2_reg <= session2_next;
     rec2_reg <= rec2_next;
@@ -254,7 +283,7 @@ module otoe_sess_exec #(
   reg [REC_W-1:0] merged;
   wire [SEQ_W-1:0] una_new = rx_rec[REC_SND_UNA+:SEQ_W];
   wire una_moved = rx_sync2 && (una_new != rec2_reg[REC_SND_UNA+:SEQ_W]);
-  wire close2 = rx_close2 || cn_close2;
+  wire close2 = rx_close2 || cn_close2 || giveup2_reg;
 
   always @* begin
     merged = rx_sync2 ? rx_rec : cn_rec;
@@ -264,6 +293,14 @@ module otoe_sess_exec #(
     merged[REC_DUPACKS+:4] = cc_rec[REC_DUPACKS+:4];
     merged[REC_IN_RECOVERY] = cc_rec[REC_IN_RECOVERY];
     merged[REC_RECOVER+:SEQ_W] = cc_rec[REC_RECOVER+:SEQ_W];
+
+    // Too many RTOs in a row: reset, as an abort does
+    if (giveup2_reg) begin
+      merged[REC_STATE+:ST_W] = ST_CLOSED;
+      merged[REC_ACK_NOW] = 1'b0;
+      merged[REC_CTL+:CTL_W] = {CTL_W{1'b0}};
+      merged[REC_CTL+CTL_RST] = 1'b1;
+    end
   end
 
   // E2 to E3
@@ -322,9 +359,9 @@ module otoe_sess_exec #(
     rxv_trim3_next = rx_sync2 ? rx_trim2 : {LEN_W{1'b0}};
     rxv_len3_next = rx_sync2 ? rx_len2 : {LEN_W{1'b0}};
     rxv_tag3_next = rx_tag2_reg;
-    hev_type3_next = rx_close2 ? HEV_RESET : cn_hev_type2;
-    hev_status3_next = rx_close2 ? CPL_OK : cn_hev_status2;
-    hev_tag3_next = rx_close2 ? 16'd0 : cn_hev_tag2;
+    hev_type3_next = (rx_close2 || giveup2_reg) ? HEV_RESET : cn_hev_type2;
+    hev_status3_next = (rx_close2 || giveup2_reg) ? CPL_OK : cn_hev_status2;
+    hev_tag3_next = (rx_close2 || giveup2_reg) ? 16'd0 : cn_hev_tag2;
     rel_valid3_next = cn_rel_valid2;
     rel_len3_next = cn_rel_valid2 ? cn_rel_len2 : {LEN_W{1'b0}};
     nsw_valid3_next = cn_nsw_valid2;
@@ -379,15 +416,46 @@ module otoe_sess_exec #(
 
   assign rec3 = rec3_reg;
 
+  otoe_exec_sack #(
+      .SESSIONS(SESSIONS)
+  ) u_sack (
+      .clk           (clk),
+      .rst           (rst),
+      .e1_valid      (ex_in_valid),
+      .e1_session    (ex_in_session),
+      .e1_event      (ex_in_event),
+      .e1_rec        (ex_in_rec),
+      .e1_adv        (rx_adv),
+      .e1_accept     (rx_accept),
+      .e1_open       (cn_open),
+      .e1_est        (cn_est),
+      .e1_rto_fire   (tm_fire[TMK_RTO]),
+      .e1_rto_giveup (tm_giveup),
+      .e1_fr_enter   (cc_fr_enter),
+      .e1_partial    (cc_partial),
+      .e3_wr         (wr3_reg),
+      .e3_rec        (sk_rec_in),
+      .e3_flight     (flight3_reg),
+      .e3_rec_out    (sk_rec),
+      .e3_pipe_on    (sk_pipe_on),
+      .e3_cwnd_room  (sk_cwnd_room),
+      .e3_rtq_valid  (sk_rtq_valid),
+      .e3_rtq_session(sk_rtq_session),
+      .e3_rtq_seq    (sk_rtq_seq),
+      .e3_count      (sk_count)
+  );
+
   // E3: final record, credit and mirrors
-  wire [REC_W-1:0] final_rec = wr3_reg ? tm_rec : rec3_reg;
+  assign sk_rec_in = wr3_reg ? tm_rec : rec3_reg;
+  wire [REC_W-1:0] final_rec = wr3_reg ? sk_rec : rec3_reg;
   wire [ST_W-1:0] state3 = rec3_reg[REC_STATE+:ST_W];
   wire may_send = (state3 == ST_ESTABLISHED) || (state3 == ST_CLOSE_WAIT);
   wire [SEQ_W:0] flight_fit = {1'b0, flight3_reg};
 
   // Window and cwnd room, signed with one spare bit
   wire [SEQ_W+1:0] wnd_room = {2'b00, rec3_reg[REC_SND_WND+:SEQ_W]} - {1'b0, flight_fit};
-  wire [SEQ_W+1:0] cwnd_room = {2'b00, rec3_reg[REC_CWND+:SEQ_W]} - {1'b0, flight_fit};
+  wire [SEQ_W+1:0] cwnd_flight = {2'b00, rec3_reg[REC_CWND+:SEQ_W]} - {1'b0, flight_fit};
+  wire [SEQ_W+1:0] cwnd_room = sk_pipe_on ? sk_cwnd_room : cwnd_flight;
   wire cwnd_smaller = ($signed(cwnd_room) < $signed(wnd_room));
   wire [SEQ_W+1:0] room = cwnd_smaller ? cwnd_room : wnd_room;
   wire room_neg = room[SEQ_W+1];
@@ -448,6 +516,8 @@ module otoe_sess_exec #(
   reg [REC_W-1:0] out_rec_next;
   reg [FX_W-1:0] out_fx_reg;
   reg [FX_W-1:0] out_fx_next;
+  reg [CNT_LR_W-1:0] cnt_lr_reg;
+  reg [CNT_LR_W-1:0] cnt_lr_next;
 
   always @* begin
     out_valid_next = valid3_reg;
@@ -455,6 +525,7 @@ module otoe_sess_exec #(
     out_wr_next = valid3_reg && wr3_reg;
     out_rec_next = final_rec;
     out_fx_next = valid3_reg ? fx : {FX_W{1'b0}};
+    cnt_lr_next = valid3_reg ? sk_count : {CNT_LR_W{1'b0}};
   end
 
   always @(posedge clk) begin
@@ -462,10 +533,12 @@ module otoe_sess_exec #(
       out_valid_reg <= 1'b0;
       out_wr_reg <= 1'b0;
       out_fx_reg <= {FX_W{1'b0}};
+      cnt_lr_reg <= {CNT_LR_W{1'b0}};
     end else begin
       out_valid_reg <= out_valid_next;
       out_wr_reg <= out_wr_next;
       out_fx_reg <= out_fx_next;
+      cnt_lr_reg <= cnt_lr_next;
     end
     out_session_reg <= out_session_next;
     out_rec_reg <= out_rec_next;
@@ -476,5 +549,68 @@ module otoe_sess_exec #(
   assign ex_out_rec_wr = out_wr_reg;
   assign ex_out_rec = out_rec_reg;
   assign ex_out_fx = out_fx_reg;
+  assign cnt_lr = cnt_lr_reg;
+
+  // Retransmission requests. A request from E1 (duplicate ACK, partial ACK, RTO)
+  // leaves in the E2 cycle and one from E3 (SACK and go-back-N) in the write-back
+  // cycle. Events of one session enter four cycles apart, so two requests that meet
+  // are of different sessions. The E1 request goes first and the other waits.
+  localparam RTQ_W = SID_W + SEQ_W;
+  reg [1:0] rq_count_reg;
+  reg [1:0] rq_count_next;
+  reg [RTQ_W-1:0] rq_slot_reg[0:1];
+  reg [RTQ_W-1:0] rq_slot_next[0:1];
+  reg [RTQ_W-1:0] rq_list[0:3];
+  reg [2:0] rq_total;
+  reg rq_out_valid;
+  reg [RTQ_W-1:0] rq_out;
+  reg sk_rtq_pend_reg;
+  reg [RTQ_W-1:0] sk_rtq_pend_reg_data;
+  integer slot;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sk_rtq_pend_reg <= 1'b0;
+    end else begin
+      sk_rtq_pend_reg <= valid3_reg && sk_rtq_valid;
+    end
+    sk_rtq_pend_reg_data <= {sk_rtq_session, sk_rtq_seq};
+  end
+
+  always @* begin
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      rq_list[slot] = {RTQ_W{1'b0}};
+    end
+    rq_total = {1'b0, rq_count_reg};
+    rq_list[0] = rq_slot_reg[0];
+    rq_list[1] = rq_slot_reg[1];
+    if (cc_rtq_valid) begin
+      rq_list[rq_total[1:0]] = {cc_rtq_session, cc_rtq_seq};
+      rq_total = rq_total + 3'd1;
+    end
+    if (sk_rtq_pend_reg) begin
+      rq_list[rq_total[1:0]] = sk_rtq_pend_reg_data;
+      rq_total = rq_total + 3'd1;
+    end
+    rq_out_valid = (rq_total != 3'd0);
+    rq_out = rq_list[0];
+    rq_slot_next[0] = rq_list[1];
+    rq_slot_next[1] = rq_list[2];
+    rq_count_next = rq_out_valid ? rq_total[1:0] - 2'd1 : 2'd0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rq_count_reg <= 2'd0;
+    end else begin
+      rq_count_reg <= rq_count_next;
+    end
+    rq_slot_reg[0] <= rq_slot_next[0];
+    rq_slot_reg[1] <= rq_slot_next[1];
+  end
+
+  assign rtq_valid = rq_out_valid;
+  assign rtq_session = rq_out[SEQ_W+:SID_W];
+  assign rtq_seq = rq_out[SEQ_W-1:0];
 
 endmodule

@@ -10,11 +10,13 @@ module otoe_sess_exec_chk #(
     ex_out_valid,
     ex_out_session,
     ex_out_rec_wr,
+    ex_out_rec,
     ex_out_fx,
     rtq_valid
 );
 
 `include "otoe_defs.vh"
+`include "otoe_rec.vh"
 
   localparam SID_W = $clog2(SESSIONS);
 
@@ -26,6 +28,7 @@ module otoe_sess_exec_chk #(
   input logic ex_out_valid;
   input logic [SID_W-1:0] ex_out_session;
   input logic ex_out_rec_wr;
+  input logic [REC_W-1:0] ex_out_rec;
   input logic [FX_W-1:0] ex_out_fx;
   input logic rtq_valid;
 
@@ -141,12 +144,62 @@ module otoe_sess_exec_chk #(
     $display("ERROR otoe_sess_exec_chk: delivery of zero bytes");
   end
 
-  // The retransmission request leaves one cycle after its event enters
+  // A retransmission request leaves one cycle (E1) or three cycles (E3) after its
+  // event enters, or waits at most two cycles behind other requests
+  logic [4:0] in_history;
+  always_ff @(posedge clk) begin
+    if (rst) in_history <= '0;
+    else in_history <= {in_history[3:0], ex_in_valid};
+  end
+  wire recent_event = (in_history != '0);
+
   a_rtq_src :
-  assert property (@(posedge clk) disable iff (rst) ready && rtq_valid |-> $past(ex_in_valid))
+  assert property (@(posedge clk) disable iff (rst) ready && rtq_valid |-> recent_event)
   else begin
     errors++;
     $display("ERROR otoe_sess_exec_chk: retransmission request without an event");
+  end
+
+  // Scoreboard of every written record: at most four ranges, each non-empty,
+  // at or above snd_una, at or below snd_nxt, in order and neither overlapping nor
+  // touching the next
+  wire [SEQ_W-1:0] w_una = ex_out_rec[REC_SND_UNA+:SEQ_W];
+  wire [SEQ_W-1:0] w_nxt = ex_out_rec[REC_SND_NXT+:SEQ_W];
+  wire [2:0] w_n = ex_out_rec[REC_SACK_N+:3];
+  logic sb_ok;
+
+  always_comb begin
+    logic [SEQ_W-1:0] l, r, prev_r, flight;
+    sb_ok = (w_n <= 3'd4);
+    flight = w_nxt - w_una;
+    prev_r = '0;
+    for (int k = 0; k < 4; k++) begin
+      l = ex_out_rec[REC_SACK+64*k+:SEQ_W] - w_una;
+      r = ex_out_rec[REC_SACK+64*k+32+:SEQ_W] - w_una;
+      if (k < w_n) begin
+        if (!(l < r) || r > flight) sb_ok = 1'b0;
+        if (k > 0 && !(prev_r < l)) sb_ok = 1'b0;
+        prev_r = r;
+      end
+    end
+  end
+
+  a_scoreboard :
+  assert property (@(posedge clk) disable iff (rst) ex_out_rec_wr |-> sb_ok)
+  else begin
+    errors++;
+    $display("ERROR otoe_sess_exec_chk: scoreboard of session %0d is not ordered, disjoint and above snd_una (%0d ranges, una %h nxt %h, %h)",
+             ex_out_session, w_n, w_una, w_nxt, ex_out_rec[REC_SACK+:256]);
+  end
+
+  // pipe is kept only in loss recovery
+  a_pipe_recovery :
+  assert property (@(posedge clk) disable iff (rst)
+      ex_out_rec_wr && (ex_out_rec[REC_PIPE+:SEQ_W] != '0) |->
+      (ex_out_rec[REC_IN_RECOVERY] || ex_out_rec[REC_LR_GBN]))
+  else begin
+    errors++;
+    $display("ERROR otoe_sess_exec_chk: pipe kept outside loss recovery");
   end
 
 endmodule

@@ -138,6 +138,7 @@ module otoe_top #(
   wire [                   15:0] cfg_dack_ticks;
   wire [                   31:0] cfg_keep_ticks;
   wire [                   31:0] cfg_tw_ticks;
+  wire [                    3:0] cfg_rto_limit;
 
   // Host DMA configuration and status
   wire [                   63:0] cfg_sq_base;
@@ -363,6 +364,7 @@ module otoe_top #(
   wire [          CNT_RXD_W-1:0] cnt_rxd;
   wire [           CNT_FP_W-1:0] cnt_fp;
   wire [          CNT_DMA_W-1:0] cnt_dma;
+  wire [           CNT_LR_W-1:0] cnt_lr;
 
   otoe_regs #(
       .SESSIONS (SESSIONS),
@@ -407,6 +409,7 @@ module otoe_top #(
       .cfg_dack_ticks   (cfg_dack_ticks),
       .cfg_keep_ticks   (cfg_keep_ticks),
       .cfg_tw_ticks     (cfg_tw_ticks),
+      .cfg_rto_limit    (cfg_rto_limit),
       .cfg_sq_base      (cfg_sq_base),
       .cfg_sq_size_log2 (cfg_sq_size_log2),
       .cfg_sq_pi        (cfg_sq_pi),
@@ -444,7 +447,8 @@ module otoe_top #(
       .cnt_rxp          (cnt_rxp),
       .cnt_rxd          (cnt_rxd),
       .cnt_fp           (cnt_fp),
-      .cnt_dma          (cnt_dma)
+      .cnt_dma          (cnt_dma),
+      .cnt_lr           (cnt_lr)
   );
 
   otoe_sess_table #(
@@ -539,6 +543,7 @@ module otoe_top #(
       .rtq_valid     (rtq_valid),
       .rtq_session   (rtq_session),
       .rtq_seq       (rtq_seq),
+      .cnt_lr        (cnt_lr),
       .ts_now        (ts_now),
       .cfg_rcv_wnd   (cfg_rcv_wnd),
       .cfg_rcv_wscale(cfg_rcv_wscale),
@@ -547,6 +552,7 @@ module otoe_top #(
       .cfg_rto_init  (cfg_rto_init),
       .cfg_dack_ticks(cfg_dack_ticks),
       .cfg_keep_ticks(cfg_keep_ticks),
+      .cfg_rto_limit (cfg_rto_limit),
       .cfg_tw_ticks  (cfg_tw_ticks)
   );
 

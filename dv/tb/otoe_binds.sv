@@ -186,6 +186,7 @@ bind otoe_sess_exec otoe_sess_exec_chk #(
     .ex_out_valid  (ex_out_valid),
     .ex_out_session(ex_out_session),
     .ex_out_rec_wr (ex_out_rec_wr),
+    .ex_out_rec    (ex_out_rec),
     .ex_out_fx     (ex_out_fx),
     .rtq_valid     (rtq_valid)
 );

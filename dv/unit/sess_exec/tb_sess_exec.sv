@@ -41,6 +41,8 @@ module tb_sess_exec;
   logic [15:0] cfg_dack_ticks = 16'd40;
   logic [31:0] cfg_keep_ticks = 32'd0;
   logic [31:0] cfg_tw_ticks = 32'd60000;
+  logic [3:0] cfg_rto_limit = 4'd8;
+  logic [CNT_LR_W-1:0] cnt_lr;
 
   otoe_sess_exec #(
       .SESSIONS(SESSIONS)
@@ -59,6 +61,7 @@ module tb_sess_exec;
       .rtq_valid     (rtq_valid),
       .rtq_session   (rtq_session),
       .rtq_seq       (rtq_seq),
+      .cnt_lr        (cnt_lr),
       .ts_now        (ts_now),
       .cfg_rcv_wnd   (cfg_rcv_wnd),
       .cfg_rcv_wscale(cfg_rcv_wscale),
@@ -67,6 +70,7 @@ module tb_sess_exec;
       .cfg_rto_init  (cfg_rto_init),
       .cfg_dack_ticks(cfg_dack_ticks),
       .cfg_keep_ticks(cfg_keep_ticks),
+      .cfg_rto_limit (cfg_rto_limit),
       .cfg_tw_ticks  (cfg_tw_ticks)
   );
 
@@ -81,6 +85,7 @@ module tb_sess_exec;
       .ex_out_valid  (ex_out_valid),
       .ex_out_session(ex_out_session),
       .ex_out_rec_wr (ex_out_rec_wr),
+      .ex_out_rec    (ex_out_rec),
       .ex_out_fx     (ex_out_fx),
       .rtq_valid     (rtq_valid)
   );
@@ -112,6 +117,10 @@ module tb_sess_exec;
     logic [3:0]  probes;
     logic [15:0] cmd_tag;
     logic [31:0] c_tx, c_rx, c_rtx, c_drop, c_dup;
+    logic [2:0]  sack_n;
+    logic [31:0] sl[4], sr[4];
+    logic [31:0] hrxt, pipe;
+    logic        lr_wait, lr_gbn;
   } sess_t;
 
   function automatic sess_t unpack_rec(rec_t r);
@@ -165,6 +174,15 @@ module tb_sess_exec;
     s.c_rtx = r[REC_CNT_RTX+:32];
     s.c_drop = r[REC_CNT_DROP+:32];
     s.c_dup = r[REC_CNT_DUPACK+:32];
+    s.sack_n = r[REC_SACK_N+:3];
+    for (int k = 0; k < 4; k++) begin
+      s.sl[k] = r[REC_SACK+64*k+:32];
+      s.sr[k] = r[REC_SACK+64*k+32+:32];
+    end
+    s.hrxt = r[REC_HIGH_RXT+:32];
+    s.pipe = r[REC_PIPE+:32];
+    s.lr_wait = r[REC_LR_WAIT];
+    s.lr_gbn = r[REC_LR_GBN];
     return s;
   endfunction
 
@@ -220,6 +238,15 @@ module tb_sess_exec;
     r[REC_CNT_RTX+:32] = s.c_rtx;
     r[REC_CNT_DROP+:32] = s.c_drop;
     r[REC_CNT_DUPACK+:32] = s.c_dup;
+    r[REC_SACK_N+:3] = s.sack_n;
+    for (int k = 0; k < 4; k++) begin
+      r[REC_SACK+64*k+:32] = s.sl[k];
+      r[REC_SACK+64*k+32+:32] = s.sr[k];
+    end
+    r[REC_HIGH_RXT+:32] = s.hrxt;
+    r[REC_PIPE+:32] = s.pipe;
+    r[REC_LR_WAIT] = s.lr_wait;
+    r[REC_LR_GBN] = s.lr_gbn;
     return r;
   endfunction
 
@@ -295,12 +322,204 @@ module tb_sess_exec;
     return umax32(flight / 2, 32'(s.mss) * 2);
   endfunction
 
+  // Loss recovery (RFC 6675 with RFC 2883 D-SACK, go-back-N after an RTO). Facts
+  // of one event taken on the record as it came in.
+  typedef struct {
+    bit          sb_ack;
+    bit          adv;
+    logic [31:0] ack;
+    bit          rtx_out;
+    logic [31:0] rtx_end;
+    bit          clr;
+    bit          rto;
+    bit          giveup;
+    bit          fr;
+    bit          partial;
+  } lr_in_t;
+
+  typedef struct {
+    logic [31:0] l;
+    logic [31:0] r;
+  } span_t;
+
+  localparam logic [31:0] FLIGHT_LIMIT = 32'h0002_0000;
+  localparam logic [31:0] OFF_MASK = 32'h0003_FFFF;
+
+  // Union of the stored ranges and the acceptable blocks, trimmed at the new
+  // snd_una, as offsets from it, lowest four kept
+  function automatic void sb_union(input sess_t s0, input logic [EV_BODY_W-1:0] b,
+                                   input lr_in_t f, output span_t u[$]);
+    logic [31:0] una0 = s0.una;
+    logic [31:0] flight0 = s0.nxt - s0.una;
+    logic [31:0] acked = f.adv ? f.ack - una0 : 32'd0;
+    bit fits = flight0 < FLIGHT_LIMIT;
+    span_t iv[$];
+    span_t t[$];
+    span_t cur;
+    u = {};
+    if (fits) begin
+      for (int k = 0; k < 4 && k < int'(s0.sack_n); k++) iv.push_back('{s0.sl[k] - una0, s0.sr[k] - una0});
+    end
+    if (f.sb_ack && s0.sack_ok && fits) begin
+      int nb = int'(b[RXE_SACK_N+:3]);
+      logic [31:0] l0 = b[RXE_SACK+:32], r0 = b[RXE_SACK+32+:32];
+      logic [31:0] l1 = b[RXE_SACK+64+:32], r1 = b[RXE_SACK+96+:32];
+      bit dsack = seq_lt(l0, f.ack) ||
+          (nb >= 2 && (l0 - una0) >= (l1 - una0) && (r0 - una0) <= (r1 - una0));
+      for (int k = 0; k < 4 && k < nb; k++) begin
+        logic [31:0] dl = b[RXE_SACK+64*k+:32] - una0;
+        logic [31:0] dr = b[RXE_SACK+64*k+32+:32] - una0;
+        if (dl != 0 && dl < dr && dr <= flight0 && !(k == 0 && dsack)) iv.push_back('{dl, dr});
+      end
+    end
+    foreach (iv[i]) begin
+      if (!f.adv) t.push_back(iv[i]);
+      else if (iv[i].r > acked) t.push_back('{(iv[i].l < acked) ? 32'd0 : iv[i].l - acked, iv[i].r - acked});
+    end
+    t.sort with (item.l);
+    foreach (t[i]) begin
+      if (i == 0) cur = t[i];
+      else if (t[i].l <= cur.r) begin
+        if (t[i].r > cur.r) cur.r = t[i].r;
+      end else begin
+        u.push_back(cur);
+        cur = t[i];
+      end
+    end
+    if (t.size() != 0) u.push_back(cur);
+    while (u.size() > 4) void'(u.pop_back());
+  endfunction
+
+  // Scoreboard, pipe, NextSeg and the recovery moves on the final record
+  function automatic void loss_recovery(inout sess_t s, input sess_t s0,
+                                        input logic [EV_BODY_W-1:0] b, input lr_in_t f,
+                                        input bit wr, output bit pipe_on,
+                                        output logic [31:0] pipe, output bit rtq3,
+                                        output logic [31:0] seq3, output bit entry);
+    span_t u[$];
+    logic [31:0] una0 = s0.una;
+    logic [31:0] flight0 = s0.nxt - s0.una;
+    bit fits = flight0 < FLIGHT_LIMIT;
+    logic [31:0] acked = f.adv ? f.ack - una0 : 32'd0;
+    logic [31:0] hr_in, hoff, h, cut;
+    bit hr_clear;
+    logic [31:0] una3 = s.una;
+    logic [31:0] flight3 = s.nxt - s.una;
+    logic [31:0] smss2 = 2 * 32'(s.mss);
+    bit synced3 = synced_state(s.st);
+    bit rec_ahead = seq_gt(s.recover, una3);
+    logic [31:0] rec_off = 0;
+    logic [31:0] sacked = 0, lost_bytes = 0, below_h = 0, above_loss, next_off, limit;
+    int n;
+    bit recovering, wait3, room_ok, next_go, bare;
+    longint room;
+
+    sb_union(s0, b, f, u);
+    n = u.size();
+
+    // HighRxt moves up to the end of a retransmission reported back
+    hr_in = (f.rtx_out && seq_gt(f.rtx_end, s0.hrxt)) ? f.rtx_end : s0.hrxt;
+    hoff = hr_in - una0;
+    if (hoff[31] || !fits) hoff = 0;
+    else if (hoff > flight0) hoff = flight0;
+    hr_clear = f.adv && (hoff <= acked);
+    h = !f.adv ? hoff : (hoff <= acked) ? 32'd0 : hoff - acked;
+    cut = umax32(flight0 / 2, 2 * 32'(s0.mss));
+
+    // Go-back-N runs up to the recovery point as the event found it
+    begin
+      logic [31:0] una1 = f.adv ? f.ack : una0;
+      if (fits && seq_gt(s0.recover, una1)) rec_off = umin32(s0.recover - una1, s0.nxt - una1);
+    end
+
+    // IsLost: three ranges or more than 2 SMSS SACKed above a hole
+    for (int k = 0; k < n; k++) begin
+      logic [31:0] above = 0;
+      logic [31:0] gap = u[k].l - ((k == 0) ? 32'd0 : u[k-1].r);
+      for (int j = k; j < n; j++) above += u[j].r - u[j].l;
+      sacked += u[k].r - u[k].l;
+      if ((n - k) >= 3 || above > smss2) lost_bytes += gap;
+      if (h >= u[k].r) below_h += u[k].r - u[k].l;
+      else if (h > u[k].l) below_h += h - u[k].l;
+    end
+    next_off = h;
+    for (int k = 0; k < n; k++) if (h >= u[k].l && h < u[k].r) next_off = u[k].r;
+    above_loss = s.lr_gbn ? flight3 - rec_off : flight3 - sacked - lost_bytes;
+    pipe = (above_loss + h - below_h) & OFF_MASK;
+
+    // Entry when the first hole is lost, that is IsLost(snd_una)
+    entry = wr && f.sb_ack && s.sack_ok && synced3 && !s.in_rec && !rec_ahead && n > 0 &&
+        (n >= 3 || sacked > smss2) && u[0].l != 0 && !f.giveup;
+    recovering = ((s.sack_ok && s.in_rec) || s.lr_gbn) && synced3 && rec_ahead;
+    wait3 = s0.lr_wait && !(f.rtx_out || hr_clear || f.clr || f.rto);
+    room = longint'(s.cwnd) - longint'(pipe);
+    room_ok = room >= longint'(s.mss);
+    limit = s.lr_gbn ? rec_off : (n > 0) ? u[n-1].l : 32'd0;
+    next_go = wr && recovering && !wait3 && !f.fr && !f.rto && !f.giveup && next_off < limit && room_ok;
+    // A partial ACK with an empty scoreboard resends from snd_una (NewReno)
+    bare = wr && f.adv && s.sack_ok && s.in_rec && synced3 && rec_ahead && n == 0 && !f.giveup;
+    rtq3 = entry || next_go || bare;
+    seq3 = una3 + ((entry || bare) ? 32'd0 : next_off);
+    pipe_on = synced3 && !f.clr && !f.giveup && !f.rto &&
+        ((s.sack_ok && (s.in_rec || entry)) || (s.lr_gbn && rec_ahead));
+    if (!wr) return;
+
+    for (int k = 0; k < 4; k++) begin
+      s.sl[k] = (k < n) ? una3 + u[k].l : 32'd0;
+      s.sr[k] = (k < n) ? una3 + u[k].r : 32'd0;
+    end
+    s.sack_n = 3'(n);
+    s.hrxt = una3 + h;
+    s.pipe = pipe_on ? pipe : 32'd0;
+    s.lr_wait = wait3 && recovering;
+    s.lr_gbn = s.lr_gbn && rec_ahead;
+    if (entry) begin
+      s.in_rec = 1;
+      s.ssth = cut;
+      s.cwnd = cut;
+      s.ba = 0;
+      s.recover = s.nxt;
+    end
+    if (rtq3) begin
+      s.hrxt = seq3 + 1;
+      s.lr_wait = 1;
+    end
+    if (f.fr && s.sack_ok) begin
+      s.hrxt = una3 + 1;
+      s.lr_wait = 1;
+    end
+    if (f.rto) begin
+      s.sack_n = 0;
+      for (int k = 0; k < 4; k++) begin
+        s.sl[k] = 0;
+        s.sr[k] = 0;
+      end
+      s.hrxt = una3 + 1;
+      s.lr_wait = 1;
+      s.lr_gbn = 1;
+    end
+    if (f.clr || f.giveup) begin
+      s.sack_n = 0;
+      for (int k = 0; k < 4; k++) begin
+        s.sl[k] = 0;
+        s.sr[k] = 0;
+      end
+      s.hrxt = una3;
+      s.pipe = 0;
+      s.lr_wait = 0;
+      s.lr_gbn = 0;
+    end
+  endfunction
+
   typedef struct {
     bit          wr;
     fx_t         fx;
     rec_t        rec;
     bit          rtq;
     logic [31:0] rtq_seq;
+    bit          rtq3;
+    logic [31:0] rtq3_seq;
+    logic [CNT_LR_W-1:0] cnt;
   } result_t;
 
   function automatic result_t model(ev_t ev, rec_t rin, logic [31:0] now);
@@ -322,9 +541,15 @@ module tb_sess_exec;
     bit nsw_v = 0;
     logic [31:0] nsw_seq = 0;
     bit rs_v = 0, rs_ok = 0;
+    sess_t s0 = s;
+    lr_in_t f = '{default: 0};
+    bit pipe_on, entry;
+    logic [31:0] pipe;
     res.wr = 1;
     res.rtq = 0;
     res.rtq_seq = 0;
+    res.rtq3 = 0;
+    res.rtq3_seq = 0;
 
     case (src)
       EVS_REG: begin
@@ -383,6 +608,7 @@ module tb_sess_exec;
             s.arm = 0;
             nsw_v = 1;
             nsw_seq = iss;
+            f.clr = 1;
           end else hev_status = CPL_BAD_STATE;
         end else if (op == HOP_ABORT) begin
           if (s.st != ST_CLOSED) begin
@@ -443,6 +669,8 @@ module tb_sess_exec;
             rel_len = b[TXE_REL+:16];
           end
           TXK_RTX: begin
+            f.rtx_out = 1;
+            f.rtx_end = seq + 32'(len);
             s.c_rtx++;
             if (synced_state(s.st) && s.nxt != s.una) begin
               s.arm[TMK_RTO] = 1;
@@ -465,7 +693,13 @@ module tb_sess_exec;
             s.rto = rto_doubled(s.rto);
             s.backoff = sat4(s.backoff);
             s.arm[TMK_RTO] = 0;
+          end else if (synced_state(s.st) && s.nxt != s.una && cfg_rto_limit != 0 &&
+                       s.backoff >= cfg_rto_limit) begin
+            // Too many expiries in a row
+            f.giveup = 1;
+            s.arm[TMK_RTO] = 0;
           end else if (synced_state(s.st) && s.nxt != s.una) begin
+            f.rto = 1;
             if (s.backoff == 0) s.ssth = loss_ssthresh(s);
             s.cwnd = 32'(s.mss);
             s.ba = 0;
@@ -501,6 +735,13 @@ module tb_sess_exec;
             s.arm[TMK_KEEP] = 1;
             s.dl[TMK_KEEP] = now + cfg_keep_ticks;
           end else s.arm[TMK_KEEP] = 0;
+        end
+        if (f.giveup) begin
+          s.ctl = 5'd1 << CTL_RST;
+          go_closed(s);
+          hev = HEV_RESET;
+          hev_status = CPL_OK;
+          rbu_op = RBU_RELEASE;
         end
       end
 
@@ -567,6 +808,7 @@ module tb_sess_exec;
               s.dl[TMK_KEEP] = now + cfg_keep_ticks;
             end
             hev = HEV_ESTABLISHED;
+            f.clr = 1;
           end else s.c_drop++;
         end else if (!synced_state(s.st)) begin
           s.c_drop++;
@@ -627,6 +869,9 @@ module tb_sess_exec;
                     (flight != 0);
                 wupd = (adv || acked == 0) &&
                     (seq_gt(seq, s.wl1) || (seq == s.wl1 && seq_ge(ack, s.wl2)));
+                f.sb_ack = (acked <= flight);
+                f.adv = adv;
+                f.ack = ack;
                 if (adv) begin
                   s.una = ack;
                   rbu_op = RBU_ACK;
@@ -638,11 +883,12 @@ module tb_sess_exec;
                       s.in_rec = 0;
                       s.cwnd = s.ssth;
                       s.ba = 0;
-                    end else begin
+                    end else if (!s.sack_ok) begin
                       s.cwnd = ((s.cwnd > acked) ? s.cwnd - acked : 0) +
                           ((acked >= 32'(s.mss)) ? 32'(s.mss) : 0);
                       res.rtq = 1;
                       res.rtq_seq = ack;
+                      f.partial = 1;
                     end
                   end else begin
                     logic [31:0] cw = s.cwnd;
@@ -674,11 +920,13 @@ module tb_sess_exec;
                   if (!s.in_rec && prior == 2 && seq_ge(s.una, s.recover)) begin
                     s.in_rec = 1;
                     s.ssth = loss_ssthresh(s);
-                    s.cwnd = s.ssth + 3 * 32'(s.mss);
+                    // RFC 6675 keeps cwnd at ssthresh, RFC 6582 inflates it
+                    s.cwnd = s.sack_ok ? s.ssth : s.ssth + 3 * 32'(s.mss);
                     s.recover = s.nxt;
                     res.rtq = 1;
                     res.rtq_seq = s.una;
-                  end else if (s.in_rec) s.cwnd = s.cwnd + 32'(s.mss);
+                    f.fr = 1;
+                  end else if (s.in_rec && !s.sack_ok) s.cwnd = s.cwnd + 32'(s.mss);
                 end
                 if (wupd) begin
                   s.swnd = 32'(wnd) << s.sscale;
@@ -741,18 +989,24 @@ module tb_sess_exec;
       if (!keep_on) s.arm[TMK_KEEP] = 0;
       s.arm[TMK_TW] = 0;
       if (s.st == ST_CLOSED) s.arm = 0;
+      loss_recovery(s, s0, b, f, 1'b1, pipe_on, pipe, res.rtq3, res.rtq3_seq, entry);
       res.rec = pack_rec(s, rin);
     end else begin
       res.rec = rin;
       s = unpack_rec(rin);
+      loss_recovery(s, s0, b, f, 1'b0, pipe_on, pipe, res.rtq3, res.rtq3_seq, entry);
     end
+    res.cnt[CNT_LR_FAST] = f.fr || f.partial || res.rtq3;
+    res.cnt[CNT_LR_RTO] = f.rto || f.giveup;
+    res.cnt[CNT_LR_EPISODE] = f.fr || entry;
+    res.cnt[CNT_LR_RTX] = f.rtx_out;
 
     // Mirrors and side effects
     begin
       bit est = sending_state(s.st);
       logic [31:0] flight = s.nxt - s.una;
       longint w = longint'(s.swnd) - longint'(flight);
-      longint c = longint'(s.cwnd) - longint'(flight);
+      longint c = longint'(s.cwnd) - longint'(pipe_on ? pipe : flight);
       longint m = (c < w) ? c : w;
       logic [16:0] credit;
       logic [31:0] field = cfg_rcv_wnd >> s.rscale;
@@ -887,11 +1141,20 @@ module tb_sess_exec;
     end
   endtask
 
-  // Compare every result with the model's, and the early retransmission request
+  // Compare every result with the model's, and the retransmission requests. A
+  // request from E1 leaves one cycle after its event and one from E3 three cycles
+  // after. When they meet, the E1 request goes first and the other waits its turn.
+  typedef struct {
+    logic [SID_W-1:0] session;
+    logic [31:0]      seq;
+  } rtq_t;
+  rtq_t rtq_expect[$];
+
   always @(negedge clk) begin
     if (!rst) begin
       int slot;
       int rslot;
+      rtq_t want;
       slot = (cycle + RING - 3) % RING;
       rslot = (cycle + RING - 1) % RING;
       if (out_valid !== exp_valid[slot]) begin
@@ -901,27 +1164,35 @@ module tb_sess_exec;
       end else if (exp_valid[slot]) begin
         checked++;
         if (out_session !== exp_session[slot] || out_wr !== exp_res[slot].wr ||
-            out_rec !== exp_res[slot].rec || out_fx !== exp_res[slot].fx) begin
+            out_rec !== exp_res[slot].rec || out_fx !== exp_res[slot].fx ||
+            cnt_lr !== exp_res[slot].cnt) begin
           errors++;
           if (errors < 20) begin
-            $display("ERROR %s cycle %0d: result differs from the model (wr %b/%b)", test_name,
-                     cycle, out_wr, exp_res[slot].wr);
+            $display("ERROR %s cycle %0d: result differs from the model (wr %b/%b, counts %b/%b)",
+                     test_name, cycle, out_wr, exp_res[slot].wr, cnt_lr, exp_res[slot].cnt);
             report_diff(slot);
           end
         end
+      end else if (cnt_lr !== '0) begin
+        errors++;
+        $display("ERROR %s cycle %0d: counter pulse without a result", test_name, cycle);
       end
-      if (rtq_valid !== (exp_valid[rslot] && exp_res[rslot].rtq)) begin
+      if (exp_valid[rslot] && exp_res[rslot].rtq) rtq_expect.push_back('{exp_session[rslot], exp_res[rslot].rtq_seq});
+      if (exp_valid[slot] && exp_res[slot].rtq3) rtq_expect.push_back('{exp_session[slot], exp_res[slot].rtq3_seq});
+      if (rtq_valid !== (rtq_expect.size() != 0)) begin
         errors++;
         if (errors < 20)
           $display("ERROR %s cycle %0d: rtq_valid %b expected %b", test_name, cycle, rtq_valid,
-                   exp_valid[rslot] && exp_res[rslot].rtq);
+                   rtq_expect.size() != 0);
+        rtq_expect = {};
       end else if (rtq_valid) begin
         rtq_seen++;
-        if (rtq_seq !== exp_res[rslot].rtq_seq || rtq_session !== exp_session[rslot]) begin
+        want = rtq_expect.pop_front();
+        if (rtq_seq !== want.seq || rtq_session !== want.session) begin
           errors++;
           if (errors < 20)
             $display("ERROR %s cycle %0d: rtq %0d/%h expected %0d/%h", test_name, cycle,
-                     rtq_session, rtq_seq, exp_session[rslot], exp_res[rslot].rtq_seq);
+                     rtq_session, rtq_seq, want.session, want.seq);
         end
       end
     end
@@ -953,12 +1224,17 @@ module tb_sess_exec;
     H_DACK_ARM,
     H_CONFIG,
     H_OPEN,
+    H_SACK_MERGE,
+    H_SACK_ENTRY,
+    H_NEXTSEG,
+    H_GIVEUP,
+    H_PIPE,
     H_NUM
   } hit_t;
   int hits[H_NUM];
   string hit_names[H_NUM] = '{"rtq", "deliver", "trim", "establish", "advance", "dupack", "reset",
       "close_wait", "rtt_sample", "cwnd_limit", "credit_sat", "probe", "keep", "dack_arm", "config",
-      "open"};
+      "open", "sack_merge", "sack_entry", "nextseg", "giveup", "pipe"};
 
   function automatic void tally(result_t r, rec_t rin);
     if (r.rtq) hits[H_RTQ]++;
@@ -977,6 +1253,11 @@ module tb_sess_exec;
     if (r.rec[REC_TMW+TMW_ARM+TMK_DACK] && !rin[REC_TMW+TMW_ARM+TMK_DACK]) hits[H_DACK_ARM]++;
     if (r.fx[FX_RS_OK] && r.wr) hits[H_CONFIG]++;
     if (r.fx[FX_NSW_VALID]) hits[H_OPEN]++;
+    if (r.wr && r.rec[REC_SACK_N+:3] < rin[REC_SACK_N+:3] && r.rec[REC_SACK_N+:3] != 0) hits[H_SACK_MERGE]++;
+    if (r.cnt[CNT_LR_EPISODE] && r.rtq3) hits[H_SACK_ENTRY]++;
+    if (r.rtq3 && !r.cnt[CNT_LR_EPISODE]) hits[H_NEXTSEG]++;
+    if (r.cnt[CNT_LR_RTO] && r.fx[FX_HEV_TYPE+:4] == HEV_RESET) hits[H_GIVEUP]++;
+    if (r.wr && r.rec[REC_PIPE+:32] != 0) hits[H_PIPE]++;
   endfunction
 
   // Drive one event (or none) for the current cycle, at the negative edge
@@ -991,7 +1272,10 @@ module tb_sess_exec;
     if (valid) begin
       exp_res[slot] = model(ev, rec, ts_now);
       tally(exp_res[slot], rec);
-    end else exp_res[slot].rtq = 0;
+    end else begin
+      exp_res[slot].rtq = 0;
+      exp_res[slot].rtq3 = 0;
+    end
     @(negedge clk);
   endtask
 
@@ -1005,6 +1289,7 @@ module tb_sess_exec;
     idle(2);
     fx = out_fx;
     if (out_wr) rec = out_rec;
+    idle(1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1310,6 +1595,214 @@ module tb_sess_exec;
     end_case();
   endtask
 
+  // ACK without data carrying up to four SACK blocks, offsets from base
+  function automatic ev_t ev_sack(logic [31:0] rnxt, logic [31:0] ack, logic [31:0] base,
+                                  int nb, int l0, int r0, int l1 = 0, int r1 = 0,
+                                  int l2 = 0, int r2 = 0, int l3 = 0, int r3 = 0);
+    ev_t e = ev_rx(rnxt, ack, 16'd65535, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0);
+    int l[4] = '{l0, l1, l2, l3};
+    int r[4] = '{r0, r1, r2, r3};
+    e[EV_BODY+RXE_SACK_N+:3] = 3'(nb);
+    for (int k = 0; k < 4; k++) begin
+      e[EV_BODY+RXE_SACK+64*k+:32] = base + 32'(l[k]);
+      e[EV_BODY+RXE_SACK+64*k+32+:32] = base + 32'(r[k]);
+    end
+    return e;
+  endfunction
+
+  // Scoreboard as offsets from base, for compact checks
+  function automatic logic [63:0] sb_range(rec_t rec, int k, logic [31:0] base);
+    return {rec[REC_SACK+64*k+:32] - base, rec[REC_SACK+64*k+32+:32] - base};
+  endfunction
+
+  // An established session with count segments of len bytes in flight
+  task automatic sack_session(inout rec_t rec, input bit sack, input int count, input int len,
+                              output logic [31:0] una, output logic [31:0] rnxt);
+    fx_t fx;
+    open_session(rec, 32'd5000, 32'd9000, 4'd0, 1'b0, 32'd0);
+    rec[REC_SACK_OK] = sack;
+    rec[REC_CWND+:32] = 32'd200000;
+    una = rec[REC_SND_UNA+:32];
+    rnxt = rec[REC_RCV_NXT+:32];
+    for (int k = 0; k < count; k++) begin
+      step(ev_tx(TXK_DATA, una + 32'(k * len), 16'(len), 16'(len), rnxt), rec, fx);
+    end
+  endtask
+
+  task automatic run_loss_directed();
+    rec_t rec;
+    fx_t fx;
+    logic [31:0] una, rnxt;
+    localparam int SEG = 1448;
+
+    // Validation, merge, D-SACK, trim and the fifth range
+    begin_case("sess_exec_sack_scoreboard");
+    ts_now = 32'd100;
+    sack_session(rec, 1'b1, 10, 1000, una, rnxt);
+    step(ev_sack(rnxt, una, una, 1, 2000, 3000), rec, fx);
+    expect_eq("one range", rec[REC_SACK_N+:3], 3'd1);
+    expect_eq("range 0", sb_range(rec, 0, una), {32'd2000, 32'd3000});
+    step(ev_sack(rnxt, una, una, 1, 3000, 4000), rec, fx);
+    expect_eq("adjacent block merged", sb_range(rec, 0, una), {32'd2000, 32'd4000});
+    expect_eq("still one range", rec[REC_SACK_N+:3], 3'd1);
+    // D-SACK below the ACK, then a D-SACK inside the second block
+    step(ev_sack(rnxt, una, una, 2, -500, 0, 5000, 6000), rec, fx);
+    expect_eq("D-SACK below snd_una ignored", rec[REC_SACK_N+:3], 3'd2);
+    expect_eq("second block taken", sb_range(rec, 1, una), {32'd5000, 32'd6000});
+    step(ev_sack(rnxt, una, una, 2, 7000, 7200, 6900, 7500), rec, fx);
+    expect_eq("D-SACK inside the second block ignored", sb_range(rec, 2, una), {32'd6900, 32'd7500});
+    // Blocks that are not above snd_una, beyond snd_nxt, or empty
+    step(ev_sack(rnxt, una, una, 3, 0, 100, 9500, 10500, 8200, 8200), rec, fx);
+    expect_eq("invalid blocks ignored", rec[REC_SACK_N+:3], 3'd3);
+    // Overlap of two ranges by one block
+    step(ev_sack(rnxt, una, una, 1, 3500, 5500), rec, fx);
+    expect_eq("bridging block", sb_range(rec, 0, una), {32'd2000, 32'd6000});
+    expect_eq("two ranges after bridging", rec[REC_SACK_N+:3], 3'd2);
+    step(ev_sack(rnxt, una, una, 2, 8000, 8500, 9000, 9500), rec, fx);
+    expect_eq("four ranges", rec[REC_SACK_N+:3], 3'd4);
+    // A fifth range below the others pushes out the highest
+    step(ev_sack(rnxt, una, una, 1, 500, 800), rec, fx);
+    expect_eq("four ranges kept", rec[REC_SACK_N+:3], 3'd4);
+    expect_eq("new lowest range", sb_range(rec, 0, una), {32'd500, 32'd800});
+    expect_eq("fourth range", sb_range(rec, 3, una), {32'd8000, 32'd8500});
+    // A fifth range above the others is dropped
+    step(ev_sack(rnxt, una, una, 1, 9000, 9500), rec, fx);
+    expect_eq("fifth range dropped", sb_range(rec, 3, una), {32'd8000, 32'd8500});
+    // Cumulative ACK in the middle of a range trims it
+    step(ev_sack(rnxt, una + 2500, una, 0, 0, 0), rec, fx);
+    una = una + 2500;
+    expect_eq("trimmed ranges", rec[REC_SACK_N+:3], 3'd3);
+    expect_eq("range at snd_una", sb_range(rec, 0, una), {32'd0, 32'd3500});
+    end_case();
+
+    // The DR-15 case: one ACK acknowledges 1 to 20 and SACKs 22 to 24 of 30
+    begin_case("sess_exec_sack_recovery");
+    ts_now = 32'd200;
+    sack_session(rec, 1'b1, 30, SEG, una, rnxt);
+    rtq_seen = 0;
+    step(ev_sack(rnxt, una + 20 * SEG, una, 1, 21 * SEG, 24 * SEG), rec, fx);
+    idle(2);
+    expect_eq("entry request", rtq_seen, 1);
+    expect_eq("in recovery", rec[REC_IN_RECOVERY], 1);
+    expect_eq("ssthresh half the flight", rec[REC_SSTHRESH+:32], 32'(15 * SEG));
+    expect_eq("cwnd = ssthresh", rec[REC_CWND+:32], 32'(15 * SEG));
+    expect_eq("recovery point", rec[REC_RECOVER+:32], una + 30 * SEG);
+    expect_eq("pipe (segments 25 to 30)", rec[REC_PIPE+:32], 32'(6 * SEG));
+    expect_eq("HighRxt at the request", rec[REC_HIGH_RXT+:32], una + 20 * SEG + 1);
+    una = una + 20 * SEG;
+    // The retransmission goes out, HighRxt moves to its end
+    step(ev_tx(TXK_RTX, una, 16'(SEG), 16'd0, rnxt), rec, fx);
+    expect_eq("HighRxt at the segment end", rec[REC_HIGH_RXT+:32], una + SEG);
+    expect_eq("pipe with the retransmission", rec[REC_PIPE+:32], 32'(7 * SEG));
+    // A far hole: 22 to 24 and 26 to 30 SACKed, 25 lost
+    rtq_seen = 0;
+    step(ev_sack(rnxt, una, una, 2, 5 * SEG, 10 * SEG, SEG, 4 * SEG), rec, fx);
+    idle(2);
+    expect_eq("far hole request", rtq_seen, 1);
+    expect_eq("HighRxt at the far hole", rec[REC_HIGH_RXT+:32], una + 4 * SEG + 1);
+    step(ev_tx(TXK_RTX, una + 4 * SEG, 16'(SEG), 16'd0, rnxt), rec, fx);
+    expect_eq("pipe, both retransmissions", rec[REC_PIPE+:32], 32'(2 * SEG));
+    // Nothing more to resend
+    rtq_seen = 0;
+    step(ev_sack(rnxt, una, una, 2, 5 * SEG, 10 * SEG, SEG, 4 * SEG), rec, fx);
+    idle(2);
+    expect_eq("no request without a hole", rtq_seen, 0);
+    // The full ACK ends recovery
+    step(ev_sack(rnxt, una + 10 * SEG, una, 0, 0, 0), rec, fx);
+    expect_eq("recovery over", rec[REC_IN_RECOVERY], 0);
+    expect_eq("cwnd at ssthresh", rec[REC_CWND+:32], 32'(15 * SEG));
+    expect_eq("scoreboard empty", rec[REC_SACK_N+:3], 3'd0);
+    expect_eq("pipe cleared", rec[REC_PIPE+:32], 32'd0);
+    end_case();
+
+    // Three duplicate ACKs with SACK, then NextSeg by rule 1 as the outcomes arrive
+    begin_case("sess_exec_sack_dupack");
+    ts_now = 32'd300;
+    sack_session(rec, 1'b1, 10, 1000, una, rnxt);
+    rtq_seen = 0;
+    step(ev_sack(rnxt, una, una, 1, 1000, 2000), rec, fx);
+    step(ev_sack(rnxt, una, una, 1, 3000, 4000), rec, fx);
+    expect_eq("no entry on two ranges of 1000", rec[REC_IN_RECOVERY], 0);
+    step(ev_sack(rnxt, una, una, 1, 4000, 9000), rec, fx);
+    idle(2);
+    expect_eq("third duplicate ACK enters", rec[REC_IN_RECOVERY], 1);
+    expect_eq("one request", rtq_seen, 1);
+    expect_eq("cwnd = ssthresh = flight/2", rec[REC_CWND+:32], 32'd5000);
+    expect_eq("pipe, the last segment", rec[REC_PIPE+:32], 32'd1000);
+    step(ev_tx(TXK_RTX, una, 16'd1000, 16'd0, rnxt), rec, fx);
+    idle(2);
+    expect_eq("next lost hole after the outcome", rtq_seen, 2);
+    expect_eq("HighRxt in the second hole", rec[REC_HIGH_RXT+:32], una + 2001);
+    step(ev_tx(TXK_RTX, una + 2000, 16'd1000, 16'd0, rnxt), rec, fx);
+    idle(2);
+    expect_eq("no request once the holes are resent", rtq_seen, 2);
+    expect_eq("pipe", rec[REC_PIPE+:32], 32'd3000);
+    end_case();
+
+    // NewReno with two losses in one window
+    begin_case("sess_exec_newreno_two_losses");
+    ts_now = 32'd400;
+    sack_session(rec, 1'b0, 8, 1000, una, rnxt);
+    rtq_seen = 0;
+    for (int k = 0; k < 3; k++) step(ev_sack(rnxt, una, una, 0, 0, 0), rec, fx);
+    expect_eq("fast retransmit", rtq_seen, 1);
+    expect_eq("inflated cwnd", rec[REC_CWND+:32], 32'd4000 + 3 * 1460);
+    step(ev_sack(rnxt, una + 3000, una, 0, 0, 0), rec, fx);
+    idle(2);
+    expect_eq("partial ACK resends", rtq_seen, 2);
+    expect_eq("still in recovery", rec[REC_IN_RECOVERY], 1);
+    step(ev_sack(rnxt, una + 8000, una, 0, 0, 0), rec, fx);
+    idle(2);
+    expect_eq("no request on the full ACK", rtq_seen, 2);
+    expect_eq("recovery over", rec[REC_IN_RECOVERY], 0);
+    end_case();
+
+    // RTO backoff to RTO_MAX, go-back-N, then the reset limit
+    begin_case("sess_exec_rto_limit");
+    cfg_rto_max = 24'd4000;
+    cfg_rto_limit = 4'd3;
+    ts_now = 32'd500;
+    sack_session(rec, 1'b1, 4, 1000, una, rnxt);
+    for (int k = 0; k < 3; k++) begin
+      logic [23:0] want = (k == 0) ? 24'd2000 : 24'd4000;
+      ts_now = rec[REC_TMW+TMW_RTO+:32];
+      rtq_seen = 0;
+      step(ev_timer(5'b00001), rec, fx);
+      idle(2);
+      expect_eq("request per expiry", rtq_seen, 1);
+      expect_eq("RTO doubled to RTO_MAX", rec[REC_RTO+:24], want);
+      expect_eq("backoff", rec[REC_BACKOFF+:4], 4'(k + 1));
+      expect_eq("go-back-N", rec[REC_LR_GBN], 1);
+    end
+    ts_now = rec[REC_TMW+TMW_RTO+:32];
+    rtq_seen = 0;
+    step(ev_timer(5'b00001), rec, fx);
+    idle(2);
+    expect_eq("no request at the limit", rtq_seen, 0);
+    expect_eq("reset", {rec[REC_STATE+:4], fx[FX_MIR_CTL+CTL_RST], fx[FX_HEV_TYPE+:4],
+              fx[FX_RBU_OP+:2]}, {ST_CLOSED, 1'b1, HEV_RESET, RBU_RELEASE});
+    cfg_rto_max = 24'd60000;
+    cfg_rto_limit = 4'd8;
+    end_case();
+
+    // Go-back-N after one RTO: each ACK resends from snd_una
+    begin_case("sess_exec_rto_gobackn");
+    ts_now = 32'd600;
+    sack_session(rec, 1'b0, 4, 1000, una, rnxt);
+    ts_now = rec[REC_TMW+TMW_RTO+:32];
+    step(ev_timer(5'b00001), rec, fx);
+    step(ev_tx(TXK_RTX, una, 16'd1000, 16'd0, rnxt), rec, fx);
+    rtq_seen = 0;
+    step(ev_sack(rnxt, una + 1000, una, 0, 0, 0), rec, fx);
+    idle(2);
+    expect_eq("go-back-N request", rtq_seen, 1);
+    expect_eq("HighRxt", rec[REC_HIGH_RXT+:32], una + 1001);
+    step(ev_tx(TXK_RTX, una + 1000, 16'd1000, 16'd0, rnxt), rec, fx);
+    step(ev_sack(rnxt, una + 4000, una, 0, 0, 0), rec, fx);
+    expect_eq("go-back-N over", rec[REC_LR_GBN], 0);
+    end_case();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random events on random records
   // ---------------------------------------------------------------------------
@@ -1358,6 +1851,33 @@ module tb_sess_exec;
     s.probes = 4'($urandom_range(0, 3));
     s.cfg_mss = 16'($urandom_range(0, 3000));
     for (int k = 0; k < 5; k++) s.dl[k] = now + 32'($urandom_range(0, 200)) - 32'd100;
+    // A scoreboard that keeps its invariants: ordered ranges above snd_una, apart
+    begin
+      logic [31:0] flight = s.nxt - s.una;
+      logic [31:0] pos = ($urandom_range(0, 9) == 0) ? 32'd0 : 32'($urandom_range(1, 3000));
+      int want = $urandom_range(0, 4);
+      s.sack_n = 0;
+      // Only a synchronized session holds ranges, OPEN and establishment clear them
+      if (!synced_state(s.st)) want = 0;
+      for (int k = 0; k < 4; k++) begin
+        logic [31:0] len = 32'($urandom_range(1, 4000));
+        s.sl[k] = 0;
+        s.sr[k] = 0;
+        if (k < want && pos + len <= flight) begin
+          s.sl[k] = s.una + pos;
+          s.sr[k] = s.una + pos + len;
+          s.sack_n = 3'(k + 1);
+          pos = pos + len + 32'($urandom_range(1, 3000));
+        end else pos = flight + 1;
+      end
+      s.hrxt = ($urandom_range(0, 4) == 0) ? $urandom : s.una + 32'($urandom_range(0, 20000));
+      s.lr_wait = ($urandom_range(0, 2) == 0);
+      s.lr_gbn = ($urandom_range(0, 3) == 0);
+      s.pipe = $urandom;
+      if ($urandom_range(0, 1)) s.in_rec = 1'b1;
+      if ($urandom_range(0, 1)) s.sack_ok = 1'b1;
+      s.cwnd = ($urandom_range(0, 1)) ? s.cwnd : 32'($urandom_range(0, 60000));
+    end
     return pack_rec(s, base);
   endfunction
 
@@ -1398,6 +1918,21 @@ module tb_sess_exec;
       e[EV_BODY+RXE_WS+:4] = $urandom;
       e[EV_BODY+RXE_SACKP] = $urandom_range(0, 1);
       e[EV_BODY+RXE_SACK_N+:3] = $urandom;
+      // Blocks around the flight, now and then a D-SACK or a block at snd_una
+      for (int k = 0; k < 4; k++) begin
+        if ($urandom_range(0, 4) != 0) begin
+          logic [31:0] l = s.una + 32'($urandom_range(0, 44000)) - 32'd2000;
+          logic [31:0] r = l + 32'($urandom_range(0, 6000));
+          if ($urandom_range(0, 9) == 0) l = s.una;
+          if ($urandom_range(0, 9) == 0) r = s.nxt;
+          e[EV_BODY+RXE_SACK+64*k+:32] = l;
+          e[EV_BODY+RXE_SACK+64*k+32+:32] = r;
+        end
+      end
+      if ($urandom_range(0, 9) == 0) begin
+        e[EV_BODY+RXE_SACK+:32] = e[EV_BODY+RXE_SACK+64+:32] + 32'($urandom_range(0, 100));
+        e[EV_BODY+RXE_SACK+32+:32] = e[EV_BODY+RXE_SACK+96+:32];
+      end
       // Duplicate-ACK shaped segments
       if ($urandom_range(0, 9) == 0) begin
         e[EV_BODY+RXE_SEQ+:32] = s.rnxt;
@@ -1434,6 +1969,7 @@ module tb_sess_exec;
       if ($urandom_range(0, 999) == 0) ts_now = $urandom;
       else ts_now = ts_now + 32'($urandom_range(0, 3));
       if ($urandom_range(0, 4999) == 0) cfg_keep_ticks = $urandom_range(0, 1) ? 32'd0 : 32'd7200;
+      if ($urandom_range(0, 999) == 0) cfg_rto_limit = 4'($urandom_range(0, 4));
       rec = random_rec(ts_now);
       if ($urandom_range(0, 3) == 0) drive(0, '0, '0, '0);
       else drive(1, SID_W'($urandom), random_event(rec, ts_now), rec);
@@ -1456,6 +1992,7 @@ module tb_sess_exec;
     repeat (4) @(negedge clk);
     rst = 1'b0;
     run_directed();
+    run_loss_directed();
     cfg_keep_ticks = 32'd7200;
     run_random(count);
     idle(4);
