@@ -314,8 +314,8 @@ backs off its RTO as RFC 6298 describes. This section gives the rules that are
 visible on the wire and the choices that the RFCs leave open.
 
 The engine keeps a scoreboard of up to four SACKed ranges per session. Every
-ACK that passes the sequence checks and acknowledges something between snd_una
-and snd_nxt updates it, whether or not it advances snd_una. A block is taken
+ACK that passes the sequence checks and whose ACK number lies from snd_una to
+snd_nxt updates it, whether or not it advances snd_una. A block is taken
 when ``snd_una < left < right <= snd_nxt``, all compared with the snd_una and
 snd_nxt that the ACK found. The first block is a D-SACK (RFC 2883) and is
 ignored when its left edge is below the ACK number, or when the ACK carries a
@@ -326,15 +326,17 @@ snd_una.
 
 When the stored ranges and the new blocks make five or more ranges, the engine
 keeps the lowest four and forgets the rest, highest first. A forgotten range
-lies above every range that is kept, so no lost hole is found below it, and it
-is learned again when the peer repeats it. As long as the peer holds at most
-four ranges, nothing is forgotten, and no SACKed byte is ever resent. As an
-example, ranges at offsets 500 to 800, 2000 to 6000, 6900 to 7500 and 8000 to
-8500 from snd_una, and a block for 9000 to 9500, leave the four ranges as they
-are, while a block for 100 to 200 drops 8000 to 8500.
+lies above every range that is kept, and SACK recovery never resends a byte at
+or above the left edge of the highest kept range, so a forgotten range is never
+resent. It counts in pipe as data in flight until the peer reports it again.
+When the peer holds at most four ranges and its ACKs arrive, nothing is
+forgotten at all. As an example, ranges at offsets 500 to 800, 2000 to 6000,
+6900 to 7500 and 8000 to 8500 from snd_una, and a block for 9000 to 9500, leave
+the four ranges as they are, while a block for 100 to 200 drops 8000 to 8500.
 
-Loss recovery starts on the third duplicate ACK, or, with SACK, on any such ACK
-after which the first hole above snd_una counts as lost. A hole counts as lost
+Loss recovery starts on the third duplicate ACK, or, with SACK, on any ACK
+that updates the scoreboard and leaves the first hole above snd_una lost, also
+one that advances snd_una. A hole counts as lost
 (IsLost) when three ranges, or more than two SMSS of SACKed bytes, lie above
 it. On entry the segment at snd_una is resent, ssthresh becomes
 ``max(FlightSize/2, 2*SMSS)`` and the recovery point is snd_nxt. A SACK session

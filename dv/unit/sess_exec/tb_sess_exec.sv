@@ -1513,6 +1513,8 @@ module tb_sess_exec;
     begin_case("sess_exec_dupack");
     ts_now = 32'd1000;
     open_session(rec, 32'd100, 32'd200, 4'd0, 1'b0, 32'd0);
+    // NewReno applies to a session without SACK
+    rec[REC_SACK_OK] = 1'b0;
     rec[REC_CWND+:32] = 32'd20000;
     step(ev_tx(TXK_DATA, 32'd101, 16'd1000, 16'd1000, 32'd201), rec, fx);
     step(ev_tx(TXK_DATA, 32'd1101, 16'd1000, 16'd1000, 32'd201), rec, fx);
