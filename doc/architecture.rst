@@ -523,8 +523,10 @@ Loss recovery
 
 The SACK slice (``otoe_exec_sack``) keeps the scoreboard, finds lost holes and
 picks the next segment to resend. Interface specification, Loss recovery,
-gives the rules. Here is how the three stages share the work so that no stage
-is deeper than about two 32-bit compares.
+gives the rules. Here is how the three stages share the work. The edge
+compares run in E1 and the union in E2, so that neither waits on the other, and
+E3 is left with the IsLost decision, which picks one of several sums formed in
+parallel.
 
 The scoreboard sits in the record as up to four ranges of absolute sequence
 numbers (``REC_SACK``, count in ``REC_SACK_N``), ordered, apart and at or above
