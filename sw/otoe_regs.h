@@ -22,6 +22,7 @@
 #define OTOE_DACK_TICKS       0x003Cu
 #define OTOE_KEEP_TICKS       0x0040u
 #define OTOE_TW_TICKS         0x0044u
+#define OTOE_RTO_LIMIT        0x0048u
 #define OTOE_IRQ_CAUSE        0x0050u
 #define OTOE_IRQ_MASK         0x0054u
 #define OTOE_IRQ_MOD_COUNT    0x0058u
@@ -96,6 +97,10 @@
 #define OTOE_CNT_RQ_RECORDS      0x034Cu
 #define OTOE_CNT_AXI_ERRORS      0x0350u
 #define OTOE_CNT_RQ_DROP         0x0354u
+#define OTOE_CNT_FAST_RTX        0x0358u
+#define OTOE_CNT_RTO_EXPIRED     0x035Cu
+#define OTOE_CNT_RECOVERIES      0x0360u
+#define OTOE_CNT_RTX_SEGMENTS    0x0364u
 
 /* Register fields */
 #define OTOE_ID_VALUE            0x4F544F45u
