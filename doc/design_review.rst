@@ -50,12 +50,16 @@ First review
      - Segments are found through a per-session segment index of fixed depth
        (summary row, group row, head cell), three reads wherever the hole
        lies. Freeing runs in the walker behind snd_una and never delays a
-       lookup, which has the metadata port first. See DR-16 to DR-20.
+       lookup, which has the metadata port first. See DR-16 to DR-20. SACK
+       recovery now finds holes far above snd_una and asks for the segment
+       that holds the hole's first byte, which the index finds in the same
+       three reads.
      - retransmission buffer unit test, ``dr15`` case (lookup latency the same
        for the first and the 250th segment) and ``random`` runs with holes far
-       above snd_una. Top-level ``dr15_sack`` (segment 25 of 30 lost while
-       snd_una is at segment 5)
-     - unit test passes, top-level far-hole test not built yet
+       above snd_una. Execute-stage unit test ``sess_exec_sack_recovery``
+       (far hole at a SACK right edge) and top-level ``dr15_sack`` (segment
+       25 of 30 lost while snd_una is at segment 5)
+     - unit tests pass, top-level test status in the verification results
    * - DR-4
      - An RST or host abort leaves six unacknowledged segments whose cells are
        never freed, and after a reopen the stale segments sit ahead of the
@@ -114,6 +118,10 @@ First review
      - The request leaves from the detecting execute stage (14 cycles with the
        stall). A frame on the wire finishes first, and the retransmission then
        starts within 3 cycles of its last beat, after queued fast-path frames.
+       Duplicate ACKs, partial ACKs and RTOs are detected in E1. A loss found
+       from SACK blocks, and every later SACK retransmission, is detected in E3
+       and its request leaves two cycles later than an E1 request, or three
+       when it meets an E1 request of another session.
      - top-level test ``rtx_latency`` (latency of every fast retransmission
        asserted, idle port, behind host frames and behind fast-path frames).
        The loss recovery tests ``dr15_sack``, ``newreno_two``,
@@ -186,7 +194,8 @@ Second review
      - major
      - The persist timer runs whenever nothing is in flight and the peer's
        window is below the effective MSS, whether or not data is queued, and
-       its probe elicits an ACK.
+       its probe elicits an ACK. Loss recovery does not change this: with data
+       in flight the RTO, go-back-N and the RTO limit apply instead.
      - top-level test ``dr14_persist`` (640-byte window, 1,000-byte message,
        window update lost, then zero-window probes and keepalives under
        loss)
@@ -197,11 +206,14 @@ Second review
        cell by cell takes about 460 reads, against 3 cycles in the budget.
      - major
      - The segment index finds segment 21 in three reads, the same as
-       segment 1 (DR-16 to DR-20).
-     - retransmission buffer unit test, ``dr15`` case. Top-level
-       ``dr15_sack`` (one stretch ACK of 1 to 20 with SACK 22 to 24, exactly
-       segment 21 resent within the budget)
-     - unit test passes, top-level test not built yet
+       segment 1 (DR-16 to DR-20). The SACK blocks of the stretch ACK make
+       segment 21 lost (three segments SACKed above it), so the ACK itself
+       starts SACK recovery and the request for segment 21 leaves from E3.
+     - retransmission buffer unit test, ``dr15`` case. Execute-stage unit test
+       ``sess_exec_sack_recovery`` (the same ACK). Top-level ``dr15_sack``
+       (one stretch ACK of 1 to 20 with SACK 22 to 24, exactly segment 21
+       resent within the budget)
+     - unit tests pass, top-level test status in the verification results
 
 Segment index review
 --------------------

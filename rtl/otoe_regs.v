@@ -46,6 +46,7 @@ module otoe_regs (
     cfg_tw_ticks,
     cfg_syn_retries,
     cfg_keep_probes,
+    cfg_rto_limit,
     cfg_sq_base,
     cfg_sq_size_log2,
     cfg_sq_pi,
@@ -84,7 +85,8 @@ module otoe_regs (
     cnt_rxd,
     cnt_fp,
     cnt_dma,
-    cnt_evq_drop
+    cnt_evq_drop,
+    cnt_lr
 );
 
   parameter SESSIONS = 64;
@@ -95,7 +97,7 @@ module otoe_regs (
 
   localparam SID_W = $clog2(SESSIONS);
   localparam TPL_W = $clog2(TEMPLATES);
-  localparam COUNTERS = 22;
+  localparam COUNTERS = 26;
 
   // Register addresses
   localparam A_ID = 16'h0000;
@@ -117,6 +119,7 @@ module otoe_regs (
   localparam A_TW_TICKS = 16'h0044;
   localparam A_SYN_RETRIES = 16'h00C0;
   localparam A_KEEP_PROBES = 16'h00C4;
+  localparam A_RTO_LIMIT = 16'h0048;
   localparam A_IRQ_CAUSE = 16'h0050;
   localparam A_IRQ_MASK = 16'h0054;
   localparam A_IRQ_MOD_COUNT = 16'h0058;
@@ -155,7 +158,7 @@ module otoe_regs (
   localparam A_TPL_COMP = 16'h0254;
   localparam A_TPL_MLEN = 16'h0258;
   localparam A_CNT_BASE = 16'h0300;
-  localparam A_RX_EVQ_DROP = 16'h0358;
+  localparam A_RX_EVQ_DROP = 16'h0368;
   localparam A_SESS_ST_DUP_ACKS = 16'h0168;
 
   localparam ID_VALUE = 32'h4F544F45;
@@ -218,6 +221,7 @@ module otoe_regs (
   output wire [31:0] cfg_tw_ticks;
   output wire [3:0] cfg_syn_retries;
   output wire [3:0] cfg_keep_probes;
+  output wire [3:0] cfg_rto_limit;
 
   output wire [63:0] cfg_sq_base;
   output wire [3:0] cfg_sq_size_log2;
@@ -265,6 +269,7 @@ module otoe_regs (
   input wire [CNT_FP_W-1:0] cnt_fp;
   input wire [CNT_DMA_W-1:0] cnt_dma;
   input wire cnt_evq_drop;
+  input wire [CNT_LR_W-1:0] cnt_lr;
 
   integer i;
 
@@ -309,6 +314,8 @@ module otoe_regs (
   reg [3:0] syn_retries_next;
   reg [3:0] keep_probes_reg;
   reg [3:0] keep_probes_next;
+  reg [3:0] rto_limit_reg;
+  reg [3:0] rto_limit_next;
 
   // Interrupts and host rings
   reg [IRQ_W-1:0] irq_cause_reg;
@@ -534,6 +541,7 @@ module otoe_regs (
     tw_ticks_next = tw_ticks_reg;
     syn_retries_next = syn_retries_reg;
     keep_probes_next = keep_probes_reg;
+    rto_limit_next = rto_limit_reg;
     irq_cause_next = irq_cause_reg | irq_event;
     cfg_refused_now = 1'b0;
     st_dup_acks_next = st_dup_acks_reg;
@@ -658,6 +666,7 @@ module otoe_regs (
           irq_cause_next = (irq_cause_reg & ~wdata[IRQ_W-1:0]) | irq_event |
                            ({{(IRQ_W - 1) {1'b0}}, cfg_refused_now} << IRQ_CFG_ERROR);
         end
+        A_RTO_LIMIT: rto_limit_next = wdata[3:0];
         A_IRQ_MASK: irq_mask_next = wdata[IRQ_W-1:0];
         A_IRQ_MOD_COUNT: irq_mod_count_next = wdata[15:0];
         A_IRQ_MOD_TIME: irq_mod_time_next = wdata;
@@ -757,6 +766,10 @@ module otoe_regs (
     counter_inc[19*2+:2] = {1'b0, cnt_dma[CNT_DMA_RQ_RECORDS]};
     counter_inc[20*2+:2] = {1'b0, cnt_dma[CNT_DMA_AXI_ERROR]};
     counter_inc[21*2+:2] = {1'b0, cnt_dma[CNT_DMA_RQ_DROP]};
+    counter_inc[22*2+:2] = {1'b0, cnt_lr[CNT_LR_FAST]};
+    counter_inc[23*2+:2] = {1'b0, cnt_lr[CNT_LR_RTO]};
+    counter_inc[24*2+:2] = {1'b0, cnt_lr[CNT_LR_EPISODE]};
+    counter_inc[25*2+:2] = {1'b0, cnt_lr[CNT_LR_RTX]};
   end
 
   // Read mux
@@ -789,6 +802,7 @@ module otoe_regs (
         A_TW_TICKS: rdata_next = tw_ticks_reg;
         A_SYN_RETRIES: rdata_next = {28'd0, syn_retries_reg};
         A_KEEP_PROBES: rdata_next = {28'd0, keep_probes_reg};
+        A_RTO_LIMIT: rdata_next = {28'd0, rto_limit_reg};
         A_IRQ_CAUSE: rdata_next = {{(32 - IRQ_W) {1'b0}}, irq_cause_reg};
         A_IRQ_MASK: rdata_next = {{(32 - IRQ_W) {1'b0}}, irq_mask_reg};
         A_IRQ_MOD_COUNT: rdata_next = {16'd0, irq_mod_count_reg};
@@ -864,6 +878,7 @@ module otoe_regs (
       tw_ticks_reg <= 32'd60000;
       syn_retries_reg <= 4'd6;
       keep_probes_reg <= 4'd9;
+      rto_limit_reg <= 4'd8;
       irq_cause_reg <= {IRQ_W{1'b0}};
       irq_mask_reg <= {IRQ_W{1'b0}};
       irq_reg <= 1'b0;
@@ -936,6 +951,7 @@ module otoe_regs (
       tw_ticks_reg <= tw_ticks_next;
       syn_retries_reg <= syn_retries_next;
       keep_probes_reg <= keep_probes_next;
+      rto_limit_reg <= rto_limit_next;
       irq_cause_reg <= irq_cause_next;
       irq_mask_reg <= irq_mask_next;
       irq_reg <= |(irq_cause_reg & irq_mask_reg);
@@ -1028,6 +1044,7 @@ module otoe_regs (
   assign cfg_tw_ticks = tw_ticks_reg;
   assign cfg_syn_retries = syn_retries_reg;
   assign cfg_keep_probes = keep_probes_reg;
+  assign cfg_rto_limit = rto_limit_reg;
   assign cfg_sq_base = sq_base_reg;
   assign cfg_sq_size_log2 = sq_size_reg;
   assign cfg_sq_pi = sq_pi_reg;

@@ -140,6 +140,7 @@ module otoe_top #(
   wire [                   31:0] cfg_tw_ticks;
   wire [                    3:0] cfg_syn_retries;
   wire [                    3:0] cfg_keep_probes;
+  wire [                    3:0] cfg_rto_limit;
 
   // Host DMA configuration and status
   wire [                   63:0] cfg_sq_base;
@@ -368,6 +369,7 @@ module otoe_top #(
   wire [           CNT_FP_W-1:0] cnt_fp;
   wire [          CNT_DMA_W-1:0] cnt_dma;
   wire                           evq_drop;
+  wire [           CNT_LR_W-1:0] cnt_lr;
 
   otoe_regs #(
       .SESSIONS (SESSIONS),
@@ -414,6 +416,7 @@ module otoe_top #(
       .cfg_tw_ticks     (cfg_tw_ticks),
       .cfg_syn_retries  (cfg_syn_retries),
       .cfg_keep_probes  (cfg_keep_probes),
+      .cfg_rto_limit    (cfg_rto_limit),
       .cfg_sq_base      (cfg_sq_base),
       .cfg_sq_size_log2 (cfg_sq_size_log2),
       .cfg_sq_pi        (cfg_sq_pi),
@@ -452,7 +455,8 @@ module otoe_top #(
       .cnt_rxd          (cnt_rxd),
       .cnt_fp           (cnt_fp),
       .cnt_dma          (cnt_dma),
-      .cnt_evq_drop     (evq_drop)
+      .cnt_evq_drop     (evq_drop),
+      .cnt_lr           (cnt_lr)
   );
 
   otoe_sess_table #(
@@ -547,6 +551,7 @@ module otoe_top #(
       .rtq_valid     (rtq_valid),
       .rtq_session   (rtq_session),
       .rtq_seq       (rtq_seq),
+      .cnt_lr        (cnt_lr),
       .ts_now        (ts_now),
       .cfg_rcv_wnd   (cfg_rcv_wnd),
       .cfg_rcv_wscale(cfg_rcv_wscale),
@@ -557,7 +562,8 @@ module otoe_top #(
       .cfg_keep_ticks(cfg_keep_ticks),
       .cfg_tw_ticks  (cfg_tw_ticks),
       .cfg_syn_retries(cfg_syn_retries),
-      .cfg_keep_probes(cfg_keep_probes)
+      .cfg_keep_probes(cfg_keep_probes),
+      .cfg_rto_limit (cfg_rto_limit)
   );
 
   otoe_timer_wheel #(
