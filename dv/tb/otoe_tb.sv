@@ -117,6 +117,8 @@ module otoe_tb;
   longint  max_cycles = 200000;
   string   pcap_name = "";
   bit      finished = 0;
+  bit      test_go = 0;
+  bit      test_known = 0;
 
   always @(posedge clk) if (env != null) env.step();
 
@@ -142,7 +144,11 @@ module otoe_tb;
     if (pcap_name != "") env.pcap.open(pcap_name);
     idle_inputs();
     tbif.rst = 1'b1;
-    run_test(test_name);
-    finish_test();
+    test_go = 1;
+    #1;
+    if (!test_known) begin
+      fail_now($sformatf("unknown test %s", test_name));
+      finish_test();
+    end
   end
 endmodule

@@ -851,40 +851,49 @@ endtask
 `include "otoe_tests_loss.svh"
 `include "otoe_tests_scale.svh"
 
-task automatic run_test(string name);
-  case (name)
-    "rtx_latency": t_rtx_latency();
-    "rtx_hold": t_rtx_hold();
-    "rtx_stale": t_rtx_stale();
-    "dr15_sack": t_dr15_sack();
-    "dr20_top": t_dr20_top();
-    "sack_rtx_race": t_sack_rtx_race();
-    "newreno_two": t_newreno_two();
-    "rto_backoff": t_rto_backoff();
-    "wrap_ws14": t_wrap_ws14();
-    "dr14_persist": t_dr14_persist();
-    "loss_1pct": t_loss_1pct();
-    "newreno_stream": t_newreno_stream();
-    "selftest_pcap": t_selftest_pcap();
-    "dupack_data": t_dupack_data();
-    "e2e_basic": t_e2e_basic();
-    "trig_latency": t_trig_latency();
-    "reset_traffic": t_reset_traffic();
-    "abort_spec": t_abort_spec();
-    "dr1_seq": t_dr1_seq();
-    "rx_stream": t_rx_stream();
-    "refusals": t_refusals();
-    "host_many": t_host_many();
-    "rto_basic": t_rto_basic();
-    "regs_rw": t_regs_rw();
-    "trig_10k": t_trig_10k();
-    "abort_streams": t_abort_streams();
-    "fill_98": t_fill("fill_98", 64, 1448, 40, 1);
-    "fill_98_1460": t_fill("fill_98_1460", 1460, 1460, 24, 0);
-    "fill_98_64": t_fill("fill_98_64", 64, 64, 250, 1);
-    "rx_linerate": t_rx_linerate();
-    "irq_host": t_irq_host();
-    "rx_edge": t_rx_edge();
-    default: fail_now($sformatf("unknown test %s", name));
-  endcase
-endtask
+// Each test runs in a process of its own, so that the generated C++ has one
+// function per test rather than one function holding every test.
+`define OTOE_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_known = 1; \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
+`OTOE_TEST("rtx_latency", t_rtx_latency())
+`OTOE_TEST("rtx_hold", t_rtx_hold())
+`OTOE_TEST("rtx_stale", t_rtx_stale())
+`OTOE_TEST("dr15_sack", t_dr15_sack())
+`OTOE_TEST("dr20_top", t_dr20_top())
+`OTOE_TEST("sack_rtx_race", t_sack_rtx_race())
+`OTOE_TEST("newreno_two", t_newreno_two())
+`OTOE_TEST("rto_backoff", t_rto_backoff())
+`OTOE_TEST("wrap_ws14", t_wrap_ws14())
+`OTOE_TEST("dr14_persist", t_dr14_persist())
+`OTOE_TEST("loss_1pct", t_loss_1pct())
+`OTOE_TEST("newreno_stream", t_newreno_stream())
+`OTOE_TEST("selftest_pcap", t_selftest_pcap())
+`OTOE_TEST("dupack_data", t_dupack_data())
+`OTOE_TEST("e2e_basic", t_e2e_basic())
+`OTOE_TEST("trig_latency", t_trig_latency())
+`OTOE_TEST("reset_traffic", t_reset_traffic())
+`OTOE_TEST("abort_spec", t_abort_spec())
+`OTOE_TEST("dr1_seq", t_dr1_seq())
+`OTOE_TEST("rx_stream", t_rx_stream())
+`OTOE_TEST("refusals", t_refusals())
+`OTOE_TEST("host_many", t_host_many())
+`OTOE_TEST("rto_basic", t_rto_basic())
+`OTOE_TEST("regs_rw", t_regs_rw())
+`OTOE_TEST("trig_10k", t_trig_10k())
+`OTOE_TEST("abort_streams", t_abort_streams())
+`OTOE_TEST("fill_98", t_fill("fill_98", 64, 1448, 40, 1))
+`OTOE_TEST("fill_98_1460", t_fill("fill_98_1460", 1460, 1460, 24, 0))
+`OTOE_TEST("fill_98_64", t_fill("fill_98_64", 64, 64, 250, 1))
+`OTOE_TEST("rx_linerate", t_rx_linerate())
+`OTOE_TEST("irq_host", t_irq_host())
+`OTOE_TEST("rx_edge", t_rx_edge())
+
+`undef OTOE_TEST
