@@ -40,6 +40,7 @@ class otoe_env;
   otoe_tx_rec resends[$];  // every resent data segment
   otoe_rx_item rx_log[$];  // recent peer frames handed to the receive MAC
   bit aborted[int];  // sessions whose connection the host aborted
+  bit rst_expected[int];  // sessions whose RSTs a lifecycle test expects
 
   function new(virtual otoe_tb_if vif, longint unsigned seed);
     this.vif    = vif;
@@ -101,6 +102,9 @@ class otoe_env;
         if (dupack_ok && seq_le(inject_lo, g.ack) && seq_le(g.ack, inject_hi)) kind = "dupack";
         last_ack[ps.index] = g.ack;
       end
+      if ((g.flags & (TCP_SYN | TCP_FIN)) && g.payload.size() == 0 && m.wire_init &&
+          g.seq + 32'd1 == m.wire_nxt)
+        kind = "retrans";
       if (g.flags & TCP_SYN) begin
         m.wire_nxt  = g.seq + 1;
         m.wire_init = 1;
@@ -130,6 +134,7 @@ class otoe_env;
       if ((g.flags & TCP_FIN) && !f.bad && g.seq + 32'(g.payload.size()) == m.wire_nxt)
         m.wire_nxt += 1;
       if ((g.flags & TCP_RST) && aborted.exists(ps.index)) kind = "rst";
+      if ((g.flags & TCP_RST) && rst_expected.exists(ps.index)) kind = "rst";
     end
     tx_hist.push_back(rec);
     if (tx_hist.size() > 512) void'(tx_hist.pop_front());
@@ -242,6 +247,7 @@ class otoe_env;
     foreach (host.entries[tag]) begin
       otoe_sq_entry e = host.entries[tag];
       if (e.opcode != OP_SEND || e.status != 0) continue;
+      if (e.retired) continue;
       if (!trig.ms.exists(e.session)) trig.ms[e.session] = new();
       trig.ms[e.session].host_msgs.push_back(e.payload);
     end

@@ -93,6 +93,7 @@ class otoe_sq_entry;
   int            status        = -1;
   int            completions   = 0;
   longint        submit_cycle;
+  bit            retired       = 0;  // belongs to a connection that a reopen replaced
 endclass
 
 class otoe_rq_record;

@@ -573,3 +573,193 @@ class otoe_trig_drv;
           ));
   endfunction
 endclass
+
+// Connection lifecycle of the Interface specification: RFC 9293 states without
+// the passive open, RFC 5961 for received RSTs
+
+typedef enum int {
+  ST_CLOSED      = 0,
+  ST_SYN_SENT    = 1,
+  ST_ESTABLISHED = 2,
+  ST_FIN_WAIT_1  = 3,
+  ST_FIN_WAIT_2  = 4,
+  ST_CLOSING     = 5,
+  ST_TIME_WAIT   = 6,
+  ST_CLOSE_WAIT  = 7,
+  ST_LAST_ACK    = 8
+} otoe_tcp_state_e;
+
+// session events in the receive ring
+localparam int EV_ESTABLISHED = 1;
+localparam int EV_RESET = 2;
+localparam int EV_CLOSED = 3;
+localparam int EV_OPEN_FAILED = 4;
+localparam int EV_PEER_CLOSED = 5;
+
+typedef enum int {
+  CAUSE_OPEN,
+  CAUSE_SYNACK,
+  CAUSE_SYN_SENT_RST,  // RST that acknowledges ISS + 1
+  CAUSE_SYN_GIVEUP,
+  CAUSE_CLOSE,
+  CAUSE_PEER_FIN,
+  CAUSE_FIN_ACKED,
+  CAUSE_PEER_FIN_ACKING,  // the peer's FIN also acknowledges ours
+  CAUSE_TW_FIN,
+  CAUSE_TW_EXPIRE,
+  CAUSE_ABORT,
+  CAUSE_RST_EXACT,
+  CAUSE_KEEP_GIVEUP
+} otoe_life_cause_e;
+
+typedef enum int {
+  RST_DROP,
+  RST_CHALLENGE,
+  RST_RESET
+} otoe_rst_verdict_e;
+
+class otoe_life_model;
+  otoe_tcp_state_e st        [int];
+  bit              closed_cmd[int];  // a CLOSE was applied in this connection
+  int              events    [int] [$];  // expected event codes in order
+
+  function otoe_tcp_state_e state(int s);
+    return st.exists(s) ? st[s] : ST_CLOSED;
+  endfunction
+
+  function bit synchronized(otoe_tcp_state_e q);
+    return q != ST_CLOSED && q != ST_SYN_SENT;
+  endfunction
+
+  // Status of a host command in the session's present state
+  function int command_status(int s, int opcode);
+    otoe_tcp_state_e q = state(s);
+    bit after_close = closed_cmd.exists(s) && closed_cmd[s];
+    case (opcode)
+      OP_OPEN:  return q == ST_CLOSED ? 0 : 1;
+      OP_CLOSE: return (q == ST_ESTABLISHED || q == ST_CLOSE_WAIT) && !after_close ? 0 : 1;
+      OP_ABORT: return q == ST_CLOSED ? 1 : 0;
+      OP_SEND:  return (q == ST_ESTABLISHED || q == ST_CLOSE_WAIT) && !after_close ? 0 : 1;
+      default:  return -1;
+    endcase
+  endfunction
+
+  // Trigger reason 2 applies outside ESTABLISHED and CLOSE_WAIT, and after a CLOSE
+  function bit trig_allowed(int s);
+    return command_status(s, OP_SEND) == 0;
+  endfunction
+
+  function void add_event(int s, int code);
+    events[s].push_back(code);
+  endfunction
+
+  // One transition of the table. A cause that the state does not take is a test bug.
+  function otoe_tcp_state_e apply(int s, otoe_life_cause_e c);
+    otoe_tcp_state_e q = state(s);
+    otoe_tcp_state_e n = q;
+    int ev = 0;
+    case (c)
+      CAUSE_OPEN: if (q == ST_CLOSED) n = ST_SYN_SENT;
+      CAUSE_SYNACK: if (q == ST_SYN_SENT) begin
+          n  = ST_ESTABLISHED;
+          ev = EV_ESTABLISHED;
+        end
+      CAUSE_SYN_SENT_RST: if (q == ST_SYN_SENT) begin
+          n  = ST_CLOSED;
+          ev = EV_RESET;
+        end
+      CAUSE_SYN_GIVEUP: if (q == ST_SYN_SENT) begin
+          n  = ST_CLOSED;
+          ev = EV_OPEN_FAILED;
+        end
+      CAUSE_CLOSE:
+      if (q == ST_ESTABLISHED) n = ST_FIN_WAIT_1;
+      else if (q == ST_CLOSE_WAIT) n = ST_LAST_ACK;
+      CAUSE_PEER_FIN:
+      case (q)
+        ST_ESTABLISHED: begin
+          n  = ST_CLOSE_WAIT;
+          ev = EV_PEER_CLOSED;
+        end
+        ST_FIN_WAIT_1:  begin
+          n  = ST_CLOSING;
+          ev = EV_PEER_CLOSED;
+        end
+        ST_FIN_WAIT_2:  begin
+          n  = ST_TIME_WAIT;
+          ev = EV_PEER_CLOSED;
+        end
+        default: ;
+      endcase
+      CAUSE_PEER_FIN_ACKING:
+      if (q == ST_FIN_WAIT_1 || q == ST_FIN_WAIT_2) begin
+          n  = ST_TIME_WAIT;
+          ev = EV_PEER_CLOSED;
+        end
+      CAUSE_FIN_ACKED:
+      case (q)
+        ST_FIN_WAIT_1: n = ST_FIN_WAIT_2;
+        ST_CLOSING:    n = ST_TIME_WAIT;
+        ST_LAST_ACK:   begin
+          n  = ST_CLOSED;
+          ev = EV_CLOSED;
+        end
+        default: ;
+      endcase
+      CAUSE_TW_FIN: ;
+      CAUSE_TW_EXPIRE: if (q == ST_TIME_WAIT) begin
+          n  = ST_CLOSED;
+          ev = EV_CLOSED;
+        end
+      CAUSE_ABORT: n = ST_CLOSED;
+      CAUSE_RST_EXACT: if (synchronized(q)) begin
+          n  = ST_CLOSED;
+          ev = EV_RESET;
+        end
+      CAUSE_KEEP_GIVEUP:
+      if (q == ST_ESTABLISHED || q == ST_CLOSE_WAIT) begin
+          n  = ST_CLOSED;
+          ev = EV_RESET;
+        end
+      default: ;
+    endcase
+    if (n == q && c != CAUSE_TW_FIN)
+      otoe_log::error($sformatf("test bug: session %0d in state %0d does not take cause %0d", s, q,
+                                c));
+    if (c == CAUSE_CLOSE) closed_cmd[s] = 1;
+    if (n == ST_CLOSED) closed_cmd[s] = 0;
+    if (ev != 0) add_event(s, ev);
+    st[s] = n;
+    return n;
+  endfunction
+
+  // RFC 5961 section 3.2 in a synchronized state
+  function otoe_rst_verdict_e rst_verdict(bit [31:0] seq, bit [31:0] rcv_nxt, int unsigned wnd);
+    if (seq == rcv_nxt) return RST_RESET;
+    if (seq_lt(rcv_nxt, seq) && seq_lt(seq, rcv_nxt + wnd)) return RST_CHALLENGE;
+    return RST_DROP;
+  endfunction
+
+  // The engine's RST for a segment in CLOSED, or in SYN_SENT with a bad ACK
+  function void rst_reply(otoe_seg g, output bit [31:0] seq, output bit [31:0] ack,
+                          output bit [7:0] flags);
+    seq   = (g.flags & TCP_ACK) ? g.ack : 32'h0;
+    ack   = g.seq + 32'(g.seg_len());
+    flags = TCP_RST | TCP_ACK;
+  endfunction
+
+  // Ticks from the first SYN to the open-failed event
+  function longint syn_giveup_ticks(int retries, int rto_init, int rto_max);
+    longint total = 0;
+    longint rto = rto_init;
+    for (int k = 0; k <= retries; k++) begin
+      total += rto > rto_max ? rto_max : rto;
+      rto = rto * 2;
+    end
+    return total;
+  endfunction
+
+  function int cells(int len);
+    return (len + 63) / 64;
+  endfunction
+endclass

@@ -146,6 +146,8 @@ class otoe_channel;
   endfunction
 endclass
 
+typedef class otoe_peer_life;
+
 class otoe_peer;
   otoe_peer_sess        sess      [$];
   otoe_mac_rx           mac_rx;
@@ -160,6 +162,8 @@ class otoe_peer;
   int                   tx_bad         = 0;
   bit                   ack_hold       = 0;  // no ACKs at all
   bit                   reassemble     = 0;  // keep out-of-order data instead of dropping it
+  otoe_peer_life        life;  // close, resets and a silent peer
+  bit            [31:0] ts_shift       = 0;  // moves the peer's timestamp clock
 
   function new(otoe_mac_rx mac_rx, otoe_channel to_engine);
     this.mac_rx    = mac_rx;
@@ -201,7 +205,7 @@ class otoe_peer;
   endfunction
 
   function bit [31:0] now_ts(longint cycle);
-    return 32'(cycle / ts_div) + 32'h7000_0000;
+    return 32'(cycle / ts_div) + 32'h7000_0000 + ts_shift;
   endfunction
 
   function int adv_window(otoe_peer_sess s);
@@ -345,6 +349,8 @@ class otoe_peer;
 
   function void segment(otoe_peer_sess s, otoe_seg g, longint cycle, bit late = 0);
     int len = g.payload.size();
+
+    if (life != null && life.segment(this, s, g, cycle)) return;
 
     if (g.flags & TCP_RST) begin
       otoe_log::info($sformatf("peer %0d: RST", s.index));
@@ -505,6 +511,7 @@ class otoe_peer;
   endfunction
 
   function void step(longint cycle);
+    if (life != null) life.step(this, cycle);
     foreach (sess[i]) begin
       otoe_peer_sess s = sess[i];
       if (s.state != PEER_ESTABLISHED) continue;
@@ -535,6 +542,273 @@ class otoe_peer;
         emit(g, cycle);
         if (s.snd_una == s.snd_nxt) s.progress_cycle = cycle;
         s.snd_nxt += 32'(n);
+        s.ack_pending  = 0;
+        s.unacked_segs = 0;
+      end
+    end
+  endfunction
+endclass
+
+// Close, resets and a silent peer (RFC 9293). The peer session stays
+// PEER_ESTABLISHED from the handshake until the connection is fully closed, so
+// that the data, ACK and go-back code above keeps running while FINs are
+// exchanged. The hook sees every engine segment first.
+
+typedef enum int {
+  LIFE_OPEN,
+  LIFE_CLOSE_WAIT,
+  LIFE_LAST_ACK,
+  LIFE_FIN_WAIT_1,
+  LIFE_FIN_WAIT_2,
+  LIFE_CLOSING,
+  LIFE_TIME_WAIT,
+  LIFE_CLOSED
+} otoe_life_state_e;
+
+// An engine segment as the peer saw it
+class otoe_life_seen;
+  longint    cycle;
+  bit [31:0] seq;
+  bit [31:0] ack;
+  bit [ 7:0] flags;
+  int        len;
+  bit        has_ts;
+  bit [31:0] tsval;
+  otoe_life_state_e state;  // the peer's state when it arrived
+endclass
+
+class otoe_life_sess;
+  otoe_life_state_e state = LIFE_OPEN;
+  bit close_req = 0;  // FIN after the queued data
+  bit fin_in = 0;
+  bit [31:0] fin_in_seq;  // sequence number of the engine's FIN
+  bit fin_out = 0;
+  bit fin_acked = 0;
+  bit [31:0] fin_out_seq;
+  int fin_out_count = 0;
+  int fin_in_count = 0;
+  bit dead = 0;  // answers nothing
+  bit rst_reply = 0;  // answer segments after CLOSED with an RST
+  int syns = 0;
+  int probes = 0;  // segments one below rcv_nxt without data
+  int strays = 0;  // segments after CLOSED
+  int rsts = 0;
+  int late_data = 0;  // data bytes beyond the engine's FIN
+  longint tw_end;
+  otoe_life_seen seen[$];
+endclass
+
+class otoe_peer_life;
+  otoe_life_sess ls[int];
+  int tw_cycles = 20000;
+  int relistens = 0;
+
+  function otoe_life_sess get(int index);
+    if (!ls.exists(index)) ls[index] = new();
+    return ls[index];
+  endfunction
+
+  function void close(int index);
+    get(index).close_req = 1;
+  endfunction
+
+  // Data the peer would send. Refused after the peer's own close.
+  function bit offer(otoe_peer p, int index, bytes_t data);
+    otoe_life_sess l = get(index);
+    if (l.close_req || l.state == LIFE_CLOSED) begin
+      otoe_log::info($sformatf("peer %0d: data after its FIN refused", index));
+      return 0;
+    end
+    p.send_data(index, data);
+    return 1;
+  endfunction
+
+  // A segment built from the peer's state that the test changes and sends.
+  function otoe_seg craft(otoe_peer p, int index, bit [7:0] flags, longint cycle);
+    otoe_peer_sess s = p.by_index(index);
+    return p.make(s, flags, cycle);
+  endfunction
+
+  // A fresh listening session for a reopen, with a new ISS.
+  function otoe_peer_sess relisten(otoe_peer p, int index);
+    otoe_peer_sess old = p.by_index(index);
+    otoe_peer_sess s;
+    foreach (p.sess[i])
+    if (p.sess[i] == old) begin
+      p.sess.delete(i);
+      break;
+    end
+    s = p.add(index, old.ip, old.port, old.engine_port, old.mac);
+    relistens++;
+    s.iss = old.iss + 32'h0101_0000 * 32'(relistens);
+    ls[index] = new();
+    return s;
+  endfunction
+
+  function bit is_probe(otoe_peer_sess s, otoe_seg g);
+    return g.payload.size() == 0 && !(g.flags & (TCP_SYN | TCP_FIN | TCP_RST)) &&
+        g.seq + 32'd1 == s.rcv_nxt;
+  endfunction
+
+  // RFC 9293 section 3.10.7.1, for a peer that has closed
+  function void reply_rst(otoe_peer p, otoe_peer_sess s, otoe_seg g, longint cycle);
+    otoe_seg r = p.make(s, TCP_RST | TCP_ACK, cycle);
+    r.options = {};
+    r.seq     = (g.flags & TCP_ACK) ? g.ack : 32'h0;
+    r.ack     = g.seq + 32'(g.seg_len());
+    if (g.flags & TCP_ACK) r.flags = TCP_RST;
+    p.emit(r, cycle, "rst");
+  endfunction
+
+  // Returns 1 when the segment is handled here.
+  function bit segment(otoe_peer p, otoe_peer_sess s, otoe_seg g, longint cycle);
+    otoe_life_sess l = get(s.index);
+    otoe_life_seen v = new();
+    int len = g.payload.size();
+    v.cycle  = cycle;
+    v.seq    = g.seq;
+    v.ack    = g.ack;
+    v.flags  = g.flags;
+    v.len    = len;
+    v.has_ts = g.has_ts;
+    v.tsval  = g.tsval;
+    v.state  = l.state;
+    l.seen.push_back(v);
+    if (l.seen.size() > 4096) void'(l.seen.pop_front());
+
+    if (l.dead) begin
+      if (g.flags & TCP_SYN) l.syns++;
+      else if (s.state == PEER_ESTABLISHED && is_probe(s, g)) l.probes++;
+      s.ack_pending = 0;
+      return 1;
+    end
+
+    // RFC 5961: only an RST at exactly rcv_nxt resets a synchronized peer
+    if (g.flags & TCP_RST) begin
+      l.rsts++;
+      otoe_log::info($sformatf("peer %0d: RST seq %0d rcv_nxt %0d", s.index, g.seq, s.rcv_nxt));
+      if (s.state == PEER_ESTABLISHED && l.state != LIFE_CLOSED && g.seq == s.rcv_nxt) begin
+        l.state = LIFE_CLOSED;
+        s.state = PEER_CLOSED;
+      end
+      return 1;
+    end
+
+    if (l.state == LIFE_CLOSED) begin
+      l.strays++;
+      if (l.rst_reply) reply_rst(p, s, g, cycle);
+      return 1;
+    end
+
+    if (l.state == LIFE_TIME_WAIT) begin
+      if ((g.flags & TCP_FIN) && g.seq + 32'(len) == l.fin_in_seq) begin
+        l.fin_in_count++;
+        l.tw_end = cycle + tw_cycles;
+        p.send_ack(s, cycle, "retrans");
+      end else l.strays++;
+      return 1;
+    end
+
+    if (s.state != PEER_ESTABLISHED) return 0;
+
+    // keepalive or window probe
+    if (is_probe(s, g)) begin
+      l.probes++;
+      p.send_ack(s, cycle, "dupack");
+      return 1;
+    end
+
+    if (l.fin_in && len != 0 && seq_lt(l.fin_in_seq, g.seq + 32'(len))) begin
+      l.late_data += len;
+      otoe_log::error($sformatf(
+                      "peer %0d: data to %0d after the engine's FIN at %0d",
+                      s.index,
+                      g.seq + 32'(len),
+                      l.fin_in_seq
+                      ));
+      return 1;
+    end
+
+    // the ACK of our FIN
+    if (l.fin_out && !l.fin_acked && (g.flags & TCP_ACK) && g.ack == l.fin_out_seq + 32'd1) begin
+      l.fin_acked = 1;
+      case (l.state)
+        LIFE_FIN_WAIT_1: l.state = LIFE_FIN_WAIT_2;
+        LIFE_CLOSING: begin
+          l.state  = LIFE_TIME_WAIT;
+          l.tw_end = cycle + tw_cycles;
+        end
+        LIFE_LAST_ACK: begin
+          s.snd_una = g.ack;
+          l.state   = LIFE_CLOSED;
+          s.state   = PEER_CLOSED;
+          return 1;
+        end
+        default: ;
+      endcase
+    end
+
+    // the engine's FIN, first or again
+    if (g.flags & TCP_FIN) begin
+      l.fin_in_count++;
+      if (l.fin_in) begin
+        if (g.seq + 32'(len) != l.fin_in_seq)
+          otoe_log::error($sformatf(
+                          "peer %0d: FIN at %0d, the first was at %0d",
+                          s.index,
+                          g.seq + 32'(len),
+                          l.fin_in_seq
+                          ));
+        p.send_ack(s, cycle, "retrans");
+        return 1;
+      end
+      if (g.seq == s.rcv_nxt) begin
+        l.fin_in     = 1;
+        l.fin_in_seq = g.seq + 32'(len);
+        case (l.state)
+          LIFE_OPEN: l.state = LIFE_CLOSE_WAIT;
+          LIFE_FIN_WAIT_1: l.state = LIFE_CLOSING;
+          LIFE_FIN_WAIT_2: begin
+            l.state  = LIFE_TIME_WAIT;
+            l.tw_end = cycle + tw_cycles;
+          end
+          default: ;
+        endcase
+      end
+    end
+    return 0;
+  endfunction
+
+  function void step(otoe_peer p, longint cycle);
+    foreach (p.sess[i]) begin
+      otoe_peer_sess s = p.sess[i];
+      otoe_life_sess l;
+      if (!ls.exists(s.index)) continue;
+      l = ls[s.index];
+      if (l.dead) begin
+        s.ack_pending = 0;
+        continue;
+      end
+      if (l.state == LIFE_TIME_WAIT && cycle >= l.tw_end) begin
+        l.state = LIFE_CLOSED;
+        s.state = PEER_CLOSED;
+      end
+      if (s.state != PEER_ESTABLISHED || !l.close_req || l.fin_acked) continue;
+      if (l.state == LIFE_TIME_WAIT || l.state == LIFE_CLOSED) continue;
+
+      // FIN after the last data byte, and again after a go-back
+      if (s.snd_nxt == s.iss + 32'd1 + 32'(s.out.size()) &&
+          p.mac_rx.queue.size() + p.to_engine.items.size() < 2) begin
+        otoe_seg g = p.make(s, TCP_FIN | TCP_ACK, cycle);
+        p.emit(g, cycle, l.fin_out ? "retrans" : "");
+        if (!l.fin_out) begin
+          l.fin_out     = 1;
+          l.fin_out_seq = s.snd_nxt;
+          l.state       = l.state == LIFE_CLOSE_WAIT ? LIFE_LAST_ACK : LIFE_FIN_WAIT_1;
+        end
+        l.fin_out_count++;
+        if (s.snd_una == s.snd_nxt) s.progress_cycle = cycle;
+        s.snd_nxt += 1;
         s.ack_pending  = 0;
         s.unacked_segs = 0;
       end

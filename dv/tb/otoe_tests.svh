@@ -843,6 +843,7 @@ task automatic t_regs_rw();
 endtask
 
 `include "otoe_tests_rtx.svh"
+`include "otoe_tests_life.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -861,6 +862,16 @@ task automatic run_test(string name);
     "host_many": t_host_many();
     "rto_basic": t_rto_basic();
     "regs_rw": t_regs_rw();
+    "life_active_close": t_life_active_close();
+    "life_passive_close": t_life_passive_close();
+    "life_simul_close": t_life_simul_close();
+    "life_spec_ack_rst": t_life_spec_ack_rst();
+    "life_rst_states": t_life_rst_states();
+    "life_dead_peer": t_life_dead_peer();
+    "life_idle_ack": t_life_idle_ack();
+    "life_paws_wrap": t_life_paws_wrap();
+    "life_send_slverr": t_life_send_slverr();
+    "life_dup_tuple": t_life_dup_tuple();
     default: fail_now($sformatf("unknown test %s", name));
   endcase
 endtask
