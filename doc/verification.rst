@@ -299,6 +299,75 @@ is not listed in ``dv/tests/known_issues.txt``. A single test runs as
        duplicate ACK, with its resend waiting behind fast-path frames. The
        stale and abort rules above are checked, with the stream and tshark
        checks
+   * - ``life_active_close``
+     - data both ways with a fast-path order, then CLOSE behind three host
+       messages that wait for a zero window and a SEND after the CLOSE
+       (status 1). The FIN must follow the last data byte, the session must
+       still take peer data in FIN_WAIT_2 and refuse triggers (reason 2). The
+       peer's FIN moves it to TIME_WAIT (event 5), a repeat of that FIN must be
+       answered with an ACK and restart the timer, an OPEN in TIME_WAIT
+       completes with status 1, and the closed event must come ``TW_TICKS``
+       (300) to 320 ticks after the repeat. The same four-tuple then reopens
+       with a new ISS and carries data both ways
+   * - ``life_passive_close``
+     - the peer's data and FIN, event 5 after the last MESSAGE record, data
+       after the FIN refused by the peer model and, sent anyway, neither
+       delivered nor acknowledged beyond the FIN. Host messages and a
+       fast-path order in CLOSE_WAIT, then CLOSE through LAST_ACK to the
+       closed event, and a trigger, a SEND and a CLOSE afterwards (reason 2,
+       status 1, status 1)
+   * - ``life_simul_close``
+     - session 0: the peer ignores the engine's FIN and sends its own, so the
+       engine goes through CLOSING (event 5), must resend its FIN on the RTO
+       with the same sequence number, and reaches TIME_WAIT and the closed
+       event. Session 1: the peer's FIN carries the ACK of the engine's FIN,
+       so FIN_WAIT_1 goes straight to TIME_WAIT
+   * - ``life_spec_ack_rst``
+     - an ACK for a host message whose last beat arrives in the fourth beat of
+       a 25-beat fast-path frame (the frame must commit with status 0), then
+       an RST at ``rcv_nxt`` arriving the same way into a frame committed
+       early. That frame must end early with ``tuser`` set and status 4, the
+       reset event must follow, and nothing more may be sent
+   * - ``life_rst_states``
+     - ABORT with four fast-path frames unacknowledged, repeated over 18
+       connections of one session with a quota of 8 cells, each RST checked
+       against ``snd_nxt`` and ``rcv_nxt`` and the quota refilled exactly
+       (the fifth frame refused with reason 8) after every reopen. In
+       SYN_SENT a SYN-ACK with a bad ACK (RST expected), RSTs without the
+       right ACK (dropped) and one that acknowledges the SYN (event 2). In
+       ESTABLISHED, FIN_WAIT_2 and TIME_WAIT, RSTs below and above the window
+       (no answer), in the window (challenge ACK), a SYN (challenge ACK) and
+       at ``rcv_nxt`` (event 2, no answer). RSTs for data with ACK and a FIN
+       without ACK in CLOSED, an old segment in TIME_WAIT (ACK), and a segment
+       of no session passed to the host with no answer
+   * - ``life_dead_peer``
+     - SYN to a silent peer with ``SYN_RETRIES`` 2 and ``RTO_MAX`` 200: three
+       SYNs 100 and 200 ticks apart and the open-failed event 500 ticks after
+       the first. Keepalives every 50 ticks (``KEEP_TICKS``) that the peer
+       answers, then three unanswered ones (``KEEP_PROBES`` 3) and the RST and
+       reset event. Eight zero-window probes without a reset
+   * - ``life_idle_ack``
+     - sessions in ESTABLISHED, CLOSE_WAIT and FIN_WAIT_2, the clock preset to
+       25 ticks below 2^30 after their last segments, twice. Each must send
+       exactly one pure ACK at ``snd_nxt`` with a TSval 2^30 (within one tick
+       earlier and four later) after its last segment, and the peer must take
+       the data that follows
+   * - ``life_paws_wrap``
+     - both timestamp clocks preset just below 2^32 before the handshake and
+       30 rounds of data both ways across both wraps, then a peer segment with
+       a TSval from before the wrap, which must be dropped, answered with an
+       ACK and not delivered
+   * - ``life_send_slverr``
+     - a 1,400-byte SEND whose payload read gets SLVERR (status 4), then with
+       the peer's ACKs held four SENDs that need exactly the initial cwnd
+       (4,380 bytes), the session's quota (69 cells) and its burst of tokens.
+       All of them must reach the peer without an ACK
+   * - ``life_dup_tuple``
+     - configuration commits of a four-tuple that a configured, an open and a
+       closed session already has (``REFUSED``, ``DUPLICATE`` and
+       ``CFG_ERROR`` expected), commits that differ in one field and a
+       recommit of a session's own tuple (accepted). The session whose commit
+       was refused must still open on its old tuple
 
 Cover points
 ------------
@@ -328,6 +397,14 @@ checks, not by a coverage database yet.
   the third duplicate ACK's last beat.
 * Covering ACK while a resend waits behind fast-path frames, and a host abort
   while a resend waits.
+* Every transition of the lifecycle table of the Interface specification,
+  including CLOSING, the FIN that also acknowledges ours, and TIME_WAIT
+  restarted by a repeat of the peer's FIN.
+* RST below, inside and above the window and at ``rcv_nxt`` in SYN_SENT,
+  ESTABLISHED, FIN_WAIT_2 and TIME_WAIT, and each case of the RST generation
+  table.
+* More reopens of one session than its generation counter counts, each after
+  an abort with cells in use.
 
 Known issues
 ------------
@@ -448,8 +525,7 @@ Not built yet
   keepalives. The channel model supports them. The fast retransmission
   latency of a partial ACK and of an RTO is not measured.
 * scapy-built edge-case receive frames (bad checksums, wrong ports, odd
-  options), VLAN, sequence wrap at 2^32 with window scale 14, the timestamp
-  clock near wrap under PAWS, RST and FIN handling.
+  options), VLAN, sequence wrap at 2^32 with window scale 14.
 * Random ``tready`` backpressure in every test. Only ``abort_spec`` uses it.
 * Interrupt moderation and ``irq``.
 

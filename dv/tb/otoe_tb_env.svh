@@ -41,6 +41,8 @@ class otoe_env;
   otoe_rx_item rx_log[$];  // recent peer frames handed to the receive MAC
   bit aborted[int];  // sessions whose connection the host aborted
   bit rst_expected[int];  // sessions whose RSTs a lifecycle test expects
+  int inject_port = -1;  // peer port whose frames follow a segment a test injected
+  longint inject_until = 0;
 
   function new(virtual otoe_tb_if vif, longint unsigned seed);
     this.vif    = vif;
@@ -135,6 +137,7 @@ class otoe_env;
         m.wire_nxt += 1;
       if ((g.flags & TCP_RST) && aborted.exists(ps.index)) kind = "rst";
       if ((g.flags & TCP_RST) && rst_expected.exists(ps.index)) kind = "rst";
+      if (kind == "" && int'(ps.port) == inject_port && cycle < inject_until) kind = "inject";
     end
     tx_hist.push_back(rec);
     if (tx_hist.size() > 512) void'(tx_hist.pop_front());
@@ -169,6 +172,8 @@ class otoe_env;
   // the sequence analysis of tshark, which also reads the aborted frame.
   function string peer_kind(bytes_t f, string kind);
     otoe_seg g = new();
+    if (kind == "" && cycle < inject_until && int'(otoe_get16(f, 34)) == inject_port)
+      return "inject";
     if (kind != "" || !g.parse(f)) return kind;
     foreach (trig.ms[s]) begin
       otoe_peer_sess ps = peer.by_index(s);

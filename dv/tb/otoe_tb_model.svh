@@ -619,9 +619,9 @@ typedef enum int {
 } otoe_rst_verdict_e;
 
 class otoe_life_model;
-  otoe_tcp_state_e st        [int];
-  bit              closed_cmd[int];  // a CLOSE was applied in this connection
-  int              events    [int] [$];  // expected event codes in order
+  otoe_tcp_state_e st[int];
+  bit closed_cmd[int];  // a CLOSE was applied in this connection
+  int events[int][$];  // expected event codes in order
 
   function otoe_tcp_state_e state(int s);
     return st.exists(s) ? st[s] : ST_CLOSED;
@@ -660,18 +660,21 @@ class otoe_life_model;
     int ev = 0;
     case (c)
       CAUSE_OPEN: if (q == ST_CLOSED) n = ST_SYN_SENT;
-      CAUSE_SYNACK: if (q == ST_SYN_SENT) begin
-          n  = ST_ESTABLISHED;
-          ev = EV_ESTABLISHED;
-        end
-      CAUSE_SYN_SENT_RST: if (q == ST_SYN_SENT) begin
-          n  = ST_CLOSED;
-          ev = EV_RESET;
-        end
-      CAUSE_SYN_GIVEUP: if (q == ST_SYN_SENT) begin
-          n  = ST_CLOSED;
-          ev = EV_OPEN_FAILED;
-        end
+      CAUSE_SYNACK:
+      if (q == ST_SYN_SENT) begin
+        n  = ST_ESTABLISHED;
+        ev = EV_ESTABLISHED;
+      end
+      CAUSE_SYN_SENT_RST:
+      if (q == ST_SYN_SENT) begin
+        n  = ST_CLOSED;
+        ev = EV_RESET;
+      end
+      CAUSE_SYN_GIVEUP:
+      if (q == ST_SYN_SENT) begin
+        n  = ST_CLOSED;
+        ev = EV_OPEN_FAILED;
+      end
       CAUSE_CLOSE:
       if (q == ST_ESTABLISHED) n = ST_FIN_WAIT_1;
       else if (q == ST_CLOSE_WAIT) n = ST_LAST_ACK;
@@ -681,11 +684,11 @@ class otoe_life_model;
           n  = ST_CLOSE_WAIT;
           ev = EV_PEER_CLOSED;
         end
-        ST_FIN_WAIT_1:  begin
+        ST_FIN_WAIT_1: begin
           n  = ST_CLOSING;
           ev = EV_PEER_CLOSED;
         end
-        ST_FIN_WAIT_2:  begin
+        ST_FIN_WAIT_2: begin
           n  = ST_TIME_WAIT;
           ev = EV_PEER_CLOSED;
         end
@@ -693,9 +696,9 @@ class otoe_life_model;
       endcase
       CAUSE_PEER_FIN_ACKING:
       if (q == ST_FIN_WAIT_1 || q == ST_FIN_WAIT_2) begin
-          n  = ST_TIME_WAIT;
-          ev = EV_PEER_CLOSED;
-        end
+        n  = ST_TIME_WAIT;
+        ev = EV_PEER_CLOSED;
+      end
       CAUSE_FIN_ACKED:
       case (q)
         ST_FIN_WAIT_1: n = ST_FIN_WAIT_2;
@@ -707,25 +710,27 @@ class otoe_life_model;
         default: ;
       endcase
       CAUSE_TW_FIN: ;
-      CAUSE_TW_EXPIRE: if (q == ST_TIME_WAIT) begin
-          n  = ST_CLOSED;
-          ev = EV_CLOSED;
-        end
+      CAUSE_TW_EXPIRE:
+      if (q == ST_TIME_WAIT) begin
+        n  = ST_CLOSED;
+        ev = EV_CLOSED;
+      end
       CAUSE_ABORT: n = ST_CLOSED;
-      CAUSE_RST_EXACT: if (synchronized(q)) begin
-          n  = ST_CLOSED;
-          ev = EV_RESET;
-        end
+      CAUSE_RST_EXACT:
+      if (synchronized(q)) begin
+        n  = ST_CLOSED;
+        ev = EV_RESET;
+      end
       CAUSE_KEEP_GIVEUP:
       if (q == ST_ESTABLISHED || q == ST_CLOSE_WAIT) begin
-          n  = ST_CLOSED;
-          ev = EV_RESET;
-        end
+        n  = ST_CLOSED;
+        ev = EV_RESET;
+      end
       default: ;
     endcase
     if (n == q && c != CAUSE_TW_FIN)
-      otoe_log::error($sformatf("test bug: session %0d in state %0d does not take cause %0d", s, q,
-                                c));
+      otoe_log::error($sformatf(
+                      "test bug: session %0d in state %0d does not take cause %0d", s, q, c));
     if (c == CAUSE_CLOSE) closed_cmd[s] = 1;
     if (n == ST_CLOSED) closed_cmd[s] = 0;
     if (ev != 0) add_event(s, ev);

@@ -567,14 +567,14 @@ typedef enum int {
 
 // An engine segment as the peer saw it
 class otoe_life_seen;
-  longint    cycle;
-  bit [31:0] seq;
-  bit [31:0] ack;
-  bit [ 7:0] flags;
-  int        len;
-  bit        has_ts;
-  bit [31:0] tsval;
-  otoe_life_state_e state;  // the peer's state when it arrived
+  longint                  cycle;
+  bit               [31:0] seq;
+  bit               [31:0] ack;
+  bit               [ 7:0] flags;
+  int                      len;
+  bit                      has_ts;
+  bit               [31:0] tsval;
+  otoe_life_state_e        state;  // the peer's state when it arrived
 endclass
 
 class otoe_life_sess;
@@ -609,7 +609,8 @@ class otoe_peer_life;
   endfunction
 
   function void close(int index);
-    get(index).close_req = 1;
+    otoe_life_sess l = get(index);
+    l.close_req = 1;
   endfunction
 
   // Data the peer would send. Refused after the peer's own close.
@@ -753,12 +754,10 @@ class otoe_peer_life;
       l.fin_in_count++;
       if (l.fin_in) begin
         if (g.seq + 32'(len) != l.fin_in_seq)
-          otoe_log::error($sformatf(
-                          "peer %0d: FIN at %0d, the first was at %0d",
-                          s.index,
-                          g.seq + 32'(len),
-                          l.fin_in_seq
-                          ));
+          otoe_log::error(
+              $sformatf(
+              "peer %0d: FIN at %0d, the first was at %0d", s.index, g.seq + 32'(len), l.fin_in_seq
+              ));
         p.send_ack(s, cycle, "retrans");
         return 1;
       end

@@ -6,13 +6,13 @@ localparam bit [15:0] R_SYN_RETRIES = 16'h00C0;
 localparam bit [15:0] R_KEEP_PROBES = 16'h00C4;
 
 otoe_life_model lm;
-otoe_peer_life  life;
+otoe_peer_life life;
 
 task automatic life_setup();
-  lm                = new();
-  life              = new();
-  env.peer.life     = life;
-  env.dupack_ok     = 1;
+  lm            = new();
+  life          = new();
+  env.peer.life = life;
+  env.dupack_ok = 1;
 endtask
 
 // Status read of one session into the SESS_ST registers
@@ -59,11 +59,11 @@ endtask
 
 // Event records of a session in ring order against the model's list.
 task automatic check_events(int s);
-  int got[$];
+  int got [$];
   int want[$];
   foreach (env.host.records[i])
-  if (env.host.records[i].kind == REC_EVENT && env.host.records[i].session == s)
-    got.push_back(env.host.records[i].code);
+    if (env.host.records[i].kind == REC_EVENT && env.host.records[i].session == s)
+      got.push_back(env.host.records[i].code);
   if (lm.events.exists(s)) want = lm.events[s];
   if (got != want) begin
     string g = "";
@@ -94,10 +94,10 @@ function automatic otoe_sq_entry host_cmd(int opcode, int s, bit [31:0] iss = 0)
   e.exp_status = lm.command_status(s, opcode);
   if (e.exp_status == 0)
     case (opcode)
-      OP_OPEN: void'(lm.apply(s, CAUSE_OPEN));
+      OP_OPEN:  void'(lm.apply(s, CAUSE_OPEN));
       OP_CLOSE: void'(lm.apply(s, CAUSE_CLOSE));
       OP_ABORT: void'(lm.apply(s, CAUSE_ABORT));
-      default: ;
+      default:  ;
     endcase
   if (opcode == OP_CLOSE || opcode == OP_ABORT) env.trig.ms[s].established = 0;
   return e;
@@ -146,8 +146,22 @@ task automatic check_rst(otoe_life_seen v, bit [31:0] seq, bit [31:0] ack, bit [
              ));
 endtask
 
-// Sends a segment that the test made, past the peer's own bookkeeping.
-function automatic otoe_rx_item inject(otoe_seg g, string kind = "inject");
+// The peer drops its side after sending an RST at the engine's rcv_nxt.
+function automatic void peer_forget(int s);
+  otoe_life_sess l = life.get(s);
+  otoe_peer_sess ps = env.peer.by_index(s);
+  l.state  = LIFE_CLOSED;
+  ps.state = PEER_CLOSED;
+endfunction
+
+// Sends a segment that the test made, past the peer's own bookkeeping. tshark
+// takes its bytes as received, so it misjudges the next frames of the session
+// for a while, and the pcap check reads them without sequence analysis.
+function automatic otoe_rx_item inject(otoe_seg g, string kind = "inject", bit mark = 1);
+  if (mark) begin
+    env.inject_port  = int'(g.src_port);
+    env.inject_until = env.cycle + 3000;
+  end
   return env.mac_rx.send_item(g.build(), 0, kind);
 endfunction
 
@@ -183,18 +197,18 @@ task automatic retire_connection(int s, bit prefix = 0);
   env.check_rx(s);
   check_events(s);
   foreach (env.host.entries[tag])
-  if (env.host.entries[tag].session == s && env.host.entries[tag].completions != 0)
-    env.host.entries[tag].retired = 1;
+    if (env.host.entries[tag].session == s && env.host.entries[tag].completions != 0)
+      env.host.entries[tag].retired = 1;
   for (int i = env.host.records.size() - 1; i >= 0; i--)
-  if (env.host.records[i].session == s && env.host.records[i].kind != REC_COMPLETION)
-    env.host.records.delete(i);
+    if (env.host.records[i].session == s && env.host.records[i].kind != REC_COMPLETION)
+      env.host.records.delete(i);
   foreach (env.rx_msg_sess[i]) begin
     if (env.rx_msg_sess[i] == s) continue;
     keep_sess.push_back(env.rx_msg_sess[i]);
     keep_len.push_back(env.rx_msg_len[i]);
   end
   env.rx_msg_sess = keep_sess;
-  env.rx_msg_len = keep_len;
+  env.rx_msg_len  = keep_len;
   lm.events.delete(s);
   env.trig.ms[s] = new();
   env.trig.ms[s].configured = 1;
@@ -228,18 +242,18 @@ endfunction
 // Open, data both ways, active close, TIME_WAIT with a resent FIN, expiry and
 // a reopen of the same four-tuple with a new ISS
 task automatic t_life_active_close();
-  otoe_rng       rng = new(64'(seed));
-  int            s = 0;
-  otoe_tpl       p;
-  otoe_trig      t;
-  otoe_sq_entry  close;
-  otoe_sq_entry  late;
-  otoe_peer_sess ps;
-  otoe_life_sess l;
-  bit     [31:0] iss = 32'h1111_0101;
-  bit     [31:0] ts0;
-  bit     [31:0] ts1;
-  longint        c0;
+  otoe_rng              rng = new(64'(seed));
+  int                   s = 0;
+  otoe_tpl              p;
+  otoe_trig             t;
+  otoe_sq_entry         close;
+  otoe_sq_entry         late;
+  otoe_peer_sess        ps;
+  otoe_life_sess        l;
+  bit            [31:0] iss = 32'h1111_0101;
+  bit            [31:0] ts0;
+  bit            [31:0] ts1;
+  longint               c0;
   life_port();
   config_session(s);
   life_open(s, iss);
@@ -261,7 +275,7 @@ task automatic t_life_active_close();
   wait_cycles(300);
   for (int m = 0; m < 3; m++) host_send(s, random_bytes(rng, 200 + rng.range(0, 1000)));
   close = host_cmd(OP_CLOSE, s);
-  late  = env.host.submit(OP_SEND, s, random_bytes(rng, 50));
+  late = env.host.submit(OP_SEND, s, random_bytes(rng, 50));
   late.exp_status = 1;
   wait_cycles(3000);
   l = life.get(s);
@@ -271,8 +285,8 @@ task automatic t_life_active_close();
   `OTOE_WAIT(l.fin_in, 20000, "FIN after the queued messages")
   `OTOE_WAIT(close.completions != 0, 5000, "CLOSE completion")
   if (l.fin_in && l.fin_in_seq + 1 != env.trig.ms[s].wire_nxt)
-    fail_now($sformatf("FIN at %0d, last data byte ends at %0d", l.fin_in_seq,
-                       env.trig.ms[s].wire_nxt - 1));
+    fail_now($sformatf(
+             "FIN at %0d, last data byte ends at %0d", l.fin_in_seq, env.trig.ms[s].wire_nxt - 1));
 
   // FIN_WAIT_2 still receives; triggers are refused
   void'(lm.apply(s, CAUSE_FIN_ACKED));
@@ -300,8 +314,12 @@ task automatic t_life_active_close();
     `OTOE_WAIT(seen_after(s, c0) != null, 3000, "ACK of the resent FIN")
     a = seen_after(s, c0);
     if (!is_challenge(a, l.fin_in_seq + 1, l.fin_out_seq + 1))
-      fail_now($sformatf("resent FIN answered with seq %0d ack %0d flags %02x",
-                         a == null ? 0 : a.seq, a == null ? 0 : a.ack, a == null ? 0 : a.flags));
+      fail_now($sformatf(
+               "resent FIN answered with seq %0d ack %0d flags %02x",
+               a == null ? 0 : a.seq,
+               a == null ? 0 : a.ack,
+               a == null ? 0 : a.flags
+               ));
     void'(lm.apply(s, CAUSE_TW_FIN));
   end
 
@@ -365,14 +383,15 @@ task automatic t_life_passive_close();
   wait_event(s, EV_PEER_CLOSED, 30000, "peer-closed event");
   `OTOE_WAIT(l.fin_acked, 10000, "the engine's ACK of the peer's FIN")
   check_state(s, "after the peer's FIN");
-  if (life.offer(env.peer, s, random_bytes(rng, 10))) fail_now("peer model sent data after its FIN");
+  if (life.offer(env.peer, s, random_bytes(rng, 10)))
+    fail_now("peer model sent data after its FIN");
 
   // data beyond the FIN is not delivered and is answered with an ACK
   life_quiet();
   got = 0;
   foreach (env.host.records[i])
-  if (env.host.records[i].kind == REC_MESSAGE && env.host.records[i].session == s)
-    got += env.host.records[i].data.size();
+    if (env.host.records[i].kind == REC_MESSAGE && env.host.records[i].session == s)
+      got += env.host.records[i].data.size();
   begin
     otoe_seg       g = life.craft(env.peer, s, TCP_ACK | TCP_PSH, env.cycle);
     otoe_life_seen a;
@@ -382,8 +401,12 @@ task automatic t_life_passive_close();
     `OTOE_WAIT(seen_after(s, c0) != null, 5000, "ACK of data after the FIN")
     a = seen_after(s, c0);
     if (a != null && (a.ack != l.fin_out_seq + 1 || a.len != 0))
-      fail_now($sformatf("data after the FIN answered with ack %0d len %0d, FIN at %0d", a.ack,
-                         a.len, l.fin_out_seq));
+      fail_now($sformatf(
+               "data after the FIN answered with ack %0d len %0d, FIN at %0d",
+               a.ack,
+               a.len,
+               l.fin_out_seq
+               ));
   end
   wait_cycles(2000);
   begin
@@ -406,8 +429,9 @@ task automatic t_life_passive_close();
   void'(lm.apply(s, CAUSE_FIN_ACKED));
   wait_event(s, EV_CLOSED, 20000, "closed event after LAST_ACK");
   if (!l.fin_in || l.fin_in_seq + 1 != env.trig.ms[s].wire_nxt)
-    fail_now($sformatf("engine FIN %0d at %0d, wire at %0d", l.fin_in, l.fin_in_seq,
-                       env.trig.ms[s].wire_nxt));
+    fail_now($sformatf(
+             "engine FIN %0d at %0d, wire at %0d", l.fin_in, l.fin_in_seq, env.trig.ms[s].wire_nxt
+             ));
   check_state(s, "after LAST_ACK");
   t = fire(rng, env.cycle + 10, s, 0);
   t.expect_reason = 2;
@@ -431,8 +455,8 @@ task automatic t_life_simul_close();
     void'(peer_bytes(rng, s, 700));
   end
   life_quiet();
-  l0  = life.get(0);
-  l1  = life.get(1);
+  l0 = life.get(0);
+  l1 = life.get(1);
   ps0 = env.peer.by_index(0);
 
   // session 0: the peer does not see the engine's FIN before sending its own
@@ -503,15 +527,18 @@ task automatic t_life_spec_ack_rst();
   // the ACK acknowledges a host message and leaves the frame alone
   env.peer.ack_hold = 1;
   host_send(s, random_bytes(rng, 400));
-  `OTOE_WAIT(all_complete() && ps.rcv_nxt == env.trig.ms[s].wire_nxt && env.mac_rx.idle() &&
-                 !env.mac_tx.busy(), 10000, "host message at the peer")
+  `OTOE_WAIT(
+      all_complete() && ps.rcv_nxt == env.trig.ms[s].wire_nxt && env.mac_rx.idle() && !env.mac_tx.busy(),
+      10000, "host message at the peer")
   at = env.cycle + 6;
   t  = env.trig.trigger(at, s, 0);
   for (int i = 0; i < 4; i++)
-  if (p.late_en[i]) env.trig.late(t, at + 1 + i, i, {rng.next32(), rng.next32()});
+    if (p.late_en[i]) env.trig.late(t, at + 1 + i, i, {rng.next32(), rng.next32()});
   env.trig.decide(t, at + 3 + beats - 1, 1);
   wait_until(at - 2);
-  it = inject(life.craft(env.peer, s, TCP_ACK, env.cycle), "");
+  it = inject(life.craft(env.peer, s, TCP_ACK, env.cycle), "", 0);
+  ps.ack_pending    = 0;
+  ps.unacked_segs   = 0;
   env.peer.ack_hold = 0;
   `OTOE_WAIT(t.outcome_seen, 5000, "outcome of the frame with the ACK")
   if (t.frame == null || it.end_cycle < t.frame.present[0] || it.end_cycle > t.frame.last_xfer)
@@ -519,29 +546,31 @@ task automatic t_life_spec_ack_rst();
   if (t.status != 0) fail_now($sformatf("frame with an ACK during it: status %0d", t.status));
   life_quiet();
 
-  // the RST at rcv_nxt aborts the committed frame at its next beat
+  // the RST at rcv_nxt aborts the frame, still undecided, at its next beat
   at = env.cycle + 6;
   t  = env.trig.trigger(at, s, 0);
   for (int i = 0; i < 4; i++)
-  if (p.late_en[i]) env.trig.late(t, at + 1 + i, i, {rng.next32(), rng.next32()});
-  env.trig.decide(t, at + 5, 1);
+    if (p.late_en[i]) env.trig.late(t, at + 1 + i, i, {rng.next32(), rng.next32()});
+  env.trig.decide(t, at + 3 + beats - 1, 1);
   wait_until(at - 2);
   begin
     otoe_seg g = life.craft(env.peer, s, TCP_RST | TCP_ACK, env.cycle);
     it = inject(g, "rst");
   end
-  life.get(s).state = LIFE_CLOSED;
-  ps.state = PEER_CLOSED;
+  peer_forget(s);
   void'(lm.apply(s, CAUSE_RST_EXACT));
-  env.trig.ms[s].established = 0;
   `OTOE_WAIT(t.outcome_seen, 5000, "outcome of the frame with the RST")
-  if (t.status != 4) fail_now($sformatf("frame with an RST during it: status %0d, expected 4", t.status));
+  env.trig.ms[s].established = 0;
+  if (t.status != 4)
+    fail_now($sformatf("frame with an RST during it: status %0d, expected 4", t.status));
   if (t.frame == null) fail_now("the frame with the RST never started");
   else begin
     if (!t.frame.bad) fail_now("frame with an RST during it ended without tuser");
     if (it.end_cycle < t.frame.present[0])
-      fail_now($sformatf("RST ended at %0d, before the frame's first beat at %0d", it.end_cycle,
-                         t.frame.present[0]));
+      fail_now(
+          $sformatf(
+          "RST ended at %0d, before the frame's first beat at %0d", it.end_cycle, t.frame.present[0]
+          ));
     if (t.frame.present.size() >= beats)
       fail_now($sformatf("frame ran all %0d beats after the RST", beats));
     $display("life_spec_ack_rst: RST last beat at %0d, frame beats %0d to %0d, %0d of %0d beats",
@@ -583,14 +612,17 @@ endtask
 // nothing, an RST at rcv_nxt resets the session. The peer's state gives the
 // engine's snd_nxt and rcv_nxt.
 task automatic rst_window_cases(int s, string where, bit with_syn);
-  otoe_peer_sess ps = env.peer.by_index(s);
-  otoe_life_seen v;
-  longint        done;
-  bit     [31:0] una = ps.rcv_nxt;
-  bit     [31:0] nxt = ps.snd_nxt;
-  int unsigned   wnd = 65535;
-  if (lm.rst_verdict(nxt - 1, nxt, wnd) != RST_DROP || lm.rst_verdict(nxt + 1000, nxt, wnd)
-      != RST_CHALLENGE)
+  otoe_peer_sess        ps = env.peer.by_index(s);
+  otoe_life_seen        v;
+  longint               done;
+  bit            [31:0] una = ps.rcv_nxt;
+  bit            [31:0] nxt = ps.snd_nxt;
+  int unsigned          wnd = 65535;
+  if (lm.rst_verdict(
+          nxt - 1, nxt, wnd
+      ) != RST_DROP || lm.rst_verdict(
+          nxt + 1000, nxt, wnd
+      ) != RST_CHALLENGE)
     fail_now("test bug: RST verdicts");
 
   peer_rst(s, nxt - 1, TCP_RST | TCP_ACK, done);
@@ -604,22 +636,31 @@ task automatic rst_window_cases(int s, string where, bit with_syn);
   `OTOE_WAIT(seen_after(s, done) != null, 3000, {where, ": challenge ACK for an in-window RST"})
   v = seen_after(s, done);
   if (!is_challenge(v, una, nxt))
-    fail_now($sformatf("%s: in-window RST answered with seq %0d ack %0d flags %02x", where,
-                       v == null ? 0 : v.seq, v == null ? 0 : v.ack, v == null ? 0 : v.flags));
+    fail_now($sformatf(
+             "%s: in-window RST answered with seq %0d ack %0d flags %02x",
+             where,
+             v == null ? 0 : v.seq,
+             v == null ? 0 : v.ack,
+             v == null ? 0 : v.flags
+             ));
   if (with_syn) begin
     peer_rst(s, nxt + 100, TCP_SYN, done);
     `OTOE_WAIT(seen_after(s, done) != null, 3000, {where, ": challenge ACK for a SYN"})
     v = seen_after(s, done);
     if (!is_challenge(v, una, nxt))
-      fail_now($sformatf("%s: SYN answered with seq %0d ack %0d flags %02x", where,
-                         v == null ? 0 : v.seq, v == null ? 0 : v.ack, v == null ? 0 : v.flags));
+      fail_now($sformatf(
+               "%s: SYN answered with seq %0d ack %0d flags %02x",
+               where,
+               v == null ? 0 : v.seq,
+               v == null ? 0 : v.ack,
+               v == null ? 0 : v.flags
+               ));
   end
   wait_cycles(500);
   check_state(s, {where, " after the challenge cases"});
 
   peer_rst(s, nxt, TCP_RST | TCP_ACK, done);
-  life.get(s).state = LIFE_CLOSED;
-  ps.state = PEER_CLOSED;
+  peer_forget(s);
   void'(lm.apply(s, CAUSE_RST_EXACT));
   env.trig.ms[s].established = 0;
   wait_event(s, EV_RESET, 5000, {where, ": reset event"});
@@ -633,27 +674,29 @@ endtask
 // in flight over more reopens than the generation counts, with the cell quota
 // checked after each
 task automatic t_life_rst_states();
-  otoe_rng       rng = new(64'(seed));
-  otoe_tpl       p;
-  otoe_peer_sess ps;
-  otoe_life_sess l;
-  longint        done;
-  bit     [31:0] iss;
+  otoe_rng              rng = new(64'(seed));
+  otoe_tpl              p;
+  otoe_peer_sess        ps;
+  otoe_life_sess        l;
+  longint               done;
+  bit            [31:0] iss;
   life_port();
   reg_wr(R_TW_TICKS, 4000);
   p = make_template(rng, 0, 128, 1);
   load_template(p);
 
-  // ABORT with data in flight: every cell comes back, across 18 connections
+  // ABORT with data in flight: every cell comes back, across 18 connections.
+  // No RTO fires while the ACKs are held.
+  reg_wr(R_RTO_MIN, 1000);
   config_session(0, 1460, 0, 0, 0, 0, 8);
   env.rst_expected[0] = 1;
   iss = 32'h5555_0505;
   life_open(0, iss);
   for (int k = 0; k < 18; k++) begin
-    otoe_sq_entry  e;
-    otoe_life_seen r;
-    bit     [31:0] nxt;
-    bit     [31:0] rcv;
+    otoe_sq_entry         e;
+    otoe_life_seen        r;
+    bit            [31:0] nxt;
+    bit            [31:0] rcv;
     ps = env.peer.by_index(0);
     env.peer.ack_hold = 1;
     fill_quota(rng, 0, 4, $sformatf("connection %0d", k));
@@ -683,6 +726,7 @@ task automatic t_life_rst_states();
   fill_quota(rng, 0, 4, "after the last reopen");
   env.peer.ack_hold = 0;
   life_quiet();
+  reg_wr(R_RTO_MIN, 40);
 
   // SYN_SENT: a bad ACK gets an RST, RSTs without the right ACK are dropped,
   // an RST that acknowledges the SYN resets
@@ -695,12 +739,12 @@ task automatic t_life_rst_states();
   `OTOE_WAIT(l.syns != 0, 5000, "SYN of session 1")
   ps = env.peer.by_index(1);
   begin
-    otoe_seg       g = life.craft(env.peer, 1, TCP_SYN | TCP_ACK, env.cycle);
-    otoe_rx_item   it;
-    otoe_life_seen r;
-    bit     [31:0] seq;
-    bit     [31:0] ack;
-    bit     [ 7:0] flags;
+    otoe_seg              g = life.craft(env.peer, 1, TCP_SYN | TCP_ACK, env.cycle);
+    otoe_rx_item          it;
+    otoe_life_seen        r;
+    bit            [31:0] seq;
+    bit            [31:0] ack;
+    bit            [ 7:0] flags;
     g.seq = ps.iss;
     g.ack = iss + 1000;
     it    = inject(g);
@@ -743,12 +787,12 @@ task automatic t_life_rst_states();
 
   // RSTs for segments that reach a configured session in CLOSED
   begin
-    otoe_seg       g = life.craft(env.peer, 2, TCP_ACK | TCP_PSH, env.cycle);
-    otoe_rx_item   it;
-    otoe_life_seen r;
-    bit     [31:0] seq;
-    bit     [31:0] ack;
-    bit     [ 7:0] flags;
+    otoe_seg              g = life.craft(env.peer, 2, TCP_ACK | TCP_PSH, env.cycle);
+    otoe_rx_item          it;
+    otoe_life_seen        r;
+    bit            [31:0] seq;
+    bit            [31:0] ack;
+    bit            [ 7:0] flags;
     g.payload = random_bytes(rng, 77);
     it        = inject(g);
     `OTOE_WAIT(it.end_cycle >= 0 && seen_after(2, it.end_cycle, TCP_RST) != null, 5000,
@@ -801,8 +845,12 @@ task automatic t_life_rst_states();
                "ACK for an old segment in TIME_WAIT")
     a = seen_after(4, it.end_cycle);
     if (!is_challenge(a, p4.rcv_nxt, p4.snd_nxt))
-      fail_now($sformatf("TIME_WAIT: old segment answered with seq %0d ack %0d flags %02x",
-                         a == null ? 0 : a.seq, a == null ? 0 : a.ack, a == null ? 0 : a.flags));
+      fail_now($sformatf(
+               "TIME_WAIT: old segment answered with seq %0d ack %0d flags %02x",
+               a == null ? 0 : a.seq,
+               a == null ? 0 : a.ack,
+               a == null ? 0 : a.flags
+               ));
   end
   rst_window_cases(4, "TIME_WAIT", 1);
 
@@ -848,15 +896,15 @@ endfunction
 // SYN to a dead peer until the open fails, keepalives answered and then
 // unanswered until the reset, and zero-window probes that never give up
 task automatic t_life_dead_peer();
-  otoe_rng          rng = new(64'(seed));
-  otoe_life_sess    l;
-  otoe_peer_sess    ps;
-  otoe_sq_entry     e;
-  bit        [31:0] iss = 32'hAAAA_0A0A;
-  bit        [31:0] ts  [$];
-  bit        [31:0] seqs[$];
-  longint           c0;
-  longint           expect_cycles;
+  otoe_rng              rng = new(64'(seed));
+  otoe_life_sess        l;
+  otoe_peer_sess        ps;
+  otoe_sq_entry         e;
+  bit            [31:0] iss = 32'hAAAA_0A0A;
+  bit            [31:0] ts                   [$];
+  bit            [31:0] seqs                 [$];
+  longint               c0;
+  longint               expect_cycles;
   life_port();
   reg_wr(R_RTO_MAX, 200);
   reg_wr(R_SYN_RETRIES, 2);
@@ -879,8 +927,8 @@ task automatic t_life_dead_peer();
         env.host.records[i].code == EV_OPEN_FAILED)
       at = env.host.records[i].cycle;
     if (at - c0 < expect_cycles - 128 || at - c0 > expect_cycles + 1000)
-      fail_now($sformatf("open failed %0d cycles after the first SYN, expected %0d", at - c0,
-                         expect_cycles));
+      fail_now($sformatf(
+               "open failed %0d cycles after the first SYN, expected %0d", at - c0, expect_cycles));
   end
   probe_times(0, 0, 1, 0, ts, seqs);
   if (ts.size() != 3) fail_now($sformatf("%0d SYNs with SYN_RETRIES 2, expected 3", ts.size()));
@@ -889,7 +937,8 @@ task automatic t_life_dead_peer();
     int gap = int'(ts[i] - ts[i-1]);
     int want = i == 1 ? 100 : 200;
     if (gap < want - 1 || gap > want + 3)
-      fail_now($sformatf("SYN %0d sent %0d ticks after the one before, expected %0d", i, gap, want));
+      fail_now($sformatf("SYN %0d sent %0d ticks after the one before, expected %0d", i, gap, want
+               ));
   end
   check_state(0, "after the open failed");
   wait_cycles(3000);
@@ -905,19 +954,20 @@ task automatic t_life_dead_peer();
   host_send(1, random_bytes(rng, 300));
   void'(peer_bytes(rng, 1, 500));
   life_quiet();
-  l = life.get(1);
+  l  = life.get(1);
   ps = env.peer.by_index(1);
   `OTOE_WAIT(l.probes >= 3, 4 * 50 * 64 + 10000, "three answered keepalives")
   ts   = {};
   seqs = {};
   probe_times(1, 0, 0, ps.rcv_nxt - 1, ts, seqs);
   for (int i = 1; i < ts.size(); i++)
-  if (int'(ts[i] - ts[i-1]) < 49 || int'(ts[i] - ts[i-1]) > 53)
-    fail_now($sformatf("keepalive %0d came %0d ticks after the one before, KEEP_TICKS 50", i,
-                       ts[i] - ts[i-1]));
+    if (int'(ts[i] - ts[i-1]) < 49 || int'(ts[i] - ts[i-1]) > 53)
+      fail_now(
+          $sformatf(
+          "keepalive %0d came %0d ticks after the one before, KEEP_TICKS 50", i, ts[i] - ts[i-1]));
   foreach (seqs[i])
-  if (seqs[i] + 1 != ps.rcv_nxt) fail_now($sformatf("keepalive with seq %0d, snd_nxt %0d", seqs[i],
-                                                   ps.rcv_nxt));
+    if (seqs[i] + 1 != ps.rcv_nxt)
+      fail_now($sformatf("keepalive with seq %0d, snd_nxt %0d", seqs[i], ps.rcv_nxt));
   check_state(1, "answered keepalives");
   l.dead = 1;
   c0     = env.cycle;
@@ -932,7 +982,7 @@ task automatic t_life_dead_peer();
             "keepalive limit");
   check_state(1, "after the keepalive limit");
   env.trig.ms[1].established = 0;
-  l.dead  = 0;
+  l.dead = 0;
   l.state = LIFE_CLOSED;
   ps.state = PEER_CLOSED;
 
@@ -941,7 +991,7 @@ task automatic t_life_dead_peer();
   config_session(2);
   life_open(2, 32'hCCCC_0C0C);
   ps = env.peer.by_index(2);
-  l  = life.get(2);
+  l = life.get(2);
   ps.zero_window = 1;
   env.peer.send_ack(ps, env.cycle);
   wait_cycles(300);
@@ -957,11 +1007,11 @@ endtask
 // The idle ACK with the timestamp clock preset just below 2^30 ticks after the
 // last segment, in ESTABLISHED, CLOSE_WAIT and FIN_WAIT_2
 task automatic t_life_idle_ack();
-  otoe_rng          rng = new(64'(seed));
-  bit        [31:0] last[3];
-  bit        [31:0] hi;
-  bit        [31:0] preset;
-  longint           c0;
+  otoe_rng        rng = new(64'(seed));
+  bit      [31:0] last                 [3];
+  bit      [31:0] hi;
+  bit      [31:0] preset;
+  longint         c0;
   life_port();
   for (int s = 0; s < 3; s++) config_session(s);
   for (int s = 0; s < 3; s++) life_open(s, 32'hDDDD_0000 + 32'(s) * 32'h0100_0D0D);
@@ -992,8 +1042,8 @@ task automatic t_life_idle_ack();
       if (s == 0 || seq_lt(hi, last[s])) hi = last[s];
     end
     for (int s = 0; s < 3; s++)
-    if (hi - last[s] > 20) fail_now($sformatf("test setup: session %0d last sent %0d ticks early",
-                                              s, hi - last[s]));
+    if (hi - last[s] > 20)
+      fail_now($sformatf("test setup: session %0d last sent %0d ticks early", s, hi - last[s]));
     preset = hi + 32'h4000_0000 - 32'd25;
     c0     = env.cycle;
     reg_wr(R_TS_NOW, preset);
@@ -1005,12 +1055,20 @@ task automatic t_life_idle_ack();
       otoe_life_seen v = seen_after(s, c0);
       // The send time may be taken one tick before the TSval is stamped.
       if (!is_challenge(v, ps.rcv_nxt, ps.snd_nxt))
-        fail_now($sformatf("session %0d idle segment seq %0d ack %0d flags %02x len %0d", s,
-                           v == null ? 0 : v.seq, v == null ? 0 : v.ack,
-                           v == null ? 0 : v.flags, v == null ? 0 : v.len));
+        fail_now($sformatf(
+                 "session %0d idle segment seq %0d ack %0d flags %02x len %0d",
+                 s,
+                 v == null ? 0 : v.seq,
+                 v == null ? 0 : v.ack,
+                 v == null ? 0 : v.flags,
+                 v == null ? 0 : v.len
+                 ));
       else if (v.tsval - last[s] < 32'h4000_0000 - 1 || v.tsval - last[s] > 32'h4000_0000 + 4)
-        fail_now($sformatf("session %0d idle ACK %0d ticks after its last segment, limit 2^30",
-                           s, v.tsval - last[s]));
+        fail_now($sformatf(
+                 "session %0d idle ACK %0d ticks after its last segment, limit 2^30",
+                 s,
+                 v.tsval - last[s]
+                 ));
       if (seen_count(s, c0) != 1)
         fail_now($sformatf("session %0d sent %0d segments in the idle time", s, seen_count(s, c0)));
     end
@@ -1026,12 +1084,12 @@ endtask
 // PAWS across the wrap of both timestamp clocks, and a segment with an old
 // TSval from before the wrap, which the engine drops and answers
 task automatic t_life_paws_wrap();
-  otoe_rng          rng = new(64'(seed));
-  otoe_peer_sess    ps;
-  otoe_life_sess    l;
-  bit        [31:0] v;
-  bit               low = 0;
-  bit               high = 0;
+  otoe_rng              rng = new(64'(seed));
+  otoe_peer_sess        ps;
+  otoe_life_sess        l;
+  bit            [31:0] v;
+  bit                   low = 0;
+  bit                   high = 0;
   life_port();
   config_session(0);
   reg_wr(R_TS_NOW, 32'hFFFF_FFFF - 32'd120);
@@ -1048,10 +1106,10 @@ task automatic t_life_paws_wrap();
   reg_rd(R_TS_NOW, v);
   if (v > 32'd1000) fail_now($sformatf("TS_NOW reads %0d after the wrap", v));
   foreach (l.seen[i])
-  if (l.seen[i].has_ts) begin
-    if (l.seen[i].tsval >= 32'hFFFF_FF00) high = 1;
-    if (l.seen[i].tsval < 32'h0000_0100) low = 1;
-  end
+    if (l.seen[i].has_ts) begin
+      if (l.seen[i].tsval >= 32'hFFFF_FF00) high = 1;
+      if (l.seen[i].tsval < 32'h0000_0100) low = 1;
+    end
   if (!high || !low) fail_now($sformatf("engine TSvals before the wrap %0d, after %0d", high, low));
   if (env.peer.now_ts(env.cycle) > 32'd1000) fail_now("peer clock did not wrap");
 
@@ -1072,14 +1130,19 @@ task automatic t_life_paws_wrap();
                "ACK for a segment that fails PAWS")
     a = seen_after(0, it.end_cycle);
     if (!is_challenge(a, ps.rcv_nxt, ps.snd_nxt))
-      fail_now($sformatf("PAWS drop answered with seq %0d ack %0d flags %02x len %0d",
-                         a == null ? 0 : a.seq, a == null ? 0 : a.ack, a == null ? 0 : a.flags,
-                         a == null ? 0 : a.len));
+      fail_now($sformatf(
+               "PAWS drop answered with seq %0d ack %0d flags %02x len %0d",
+               a == null ? 0 : a.seq,
+               a == null ? 0 : a.ack,
+               a == null ? 0 : a.flags,
+               a == null ? 0 : a.len
+               ));
     wait_cycles(1000);
     foreach (env.host.records[i])
     if (env.host.records[i].kind == REC_MESSAGE && env.host.records[i].session == 0)
       now += env.host.records[i].data.size();
-    if (now != got) fail_now($sformatf("%0d bytes of a segment that fails PAWS delivered", now - got));
+    if (now != got)
+      fail_now($sformatf("%0d bytes of a segment that fails PAWS delivered", now - got));
   end
   for (int round = 0; round < 4; round++) begin
     host_send(0, random_bytes(rng, 300));
@@ -1092,14 +1155,16 @@ endtask
 // A SEND whose payload read gets SLVERR gives back its bytes, cells and token:
 // the SENDs after it use exactly the session's credit, cell quota and tokens.
 task automatic t_life_send_slverr();
-  otoe_rng          rng = new(64'(seed));
-  otoe_peer_sess    ps;
-  otoe_sq_entry     bad;
-  bit        [31:0] v;
-  int               sizes[4] = '{1400, 1400, 1400, 180};
+  otoe_rng              rng = new(64'(seed));
+  otoe_peer_sess        ps;
+  otoe_sq_entry         bad;
+  bit            [31:0] v;
+  int                   sizes                [4] = '{1400, 1400, 1400, 180};
   life_port();
   // 69 cells and 4 tokens are what the four SENDs need; cwnd starts at 4,380 bytes
   config_session(0, 1460, 0, 0, 16000, 4, 69);
+  // no RTO while the ACKs are held
+  reg_wr(R_RTO_MIN, 1000);
   life_open(0, 32'hF0F0_0F0F);
   ps = env.peer.by_index(0);
   wait_cycles(4 * 16000 + 2000);
@@ -1120,8 +1185,8 @@ task automatic t_life_send_slverr();
   if (ps.stream.size() != 0) fail_now("bytes of the failed SEND reached the peer");
 
   foreach (sizes[i]) host_send(0, random_bytes(rng, sizes[i]));
-  `OTOE_WAIT(ps.stream.size() == 4380, 8000, $sformatf(
-             "all 4,380 bytes sent without an ACK (%0d at the peer)", ps.stream.size()))
+  `OTOE_WAIT(ps.stream.size() == 4380, 8000,
+             $sformatf("all 4,380 bytes sent without an ACK (%0d at the peer)", ps.stream.size()))
   env.peer.ack_hold = 0;
   env.peer.send_ack(ps, env.cycle);
   life_final();
@@ -1153,8 +1218,10 @@ task automatic expect_commit(int s, bit [15:0] lport, bit [15:0] rport, bit [31:
   cfg_commit(s, lport, rport, rip, v);
   reg_rd(R_IRQ_CAUSE, cause);
   if (v[1] != dup || v[2] != dup || cause[3] != dup)
-    fail_now($sformatf("%s: REFUSED %0d DUPLICATE %0d CFG_ERROR %0d, expected %0d", what, v[1],
-                       v[2], cause[3], dup));
+    fail_now(
+        $sformatf(
+        "%s: REFUSED %0d DUPLICATE %0d CFG_ERROR %0d, expected %0d", what, v[1], v[2], cause[3], dup
+        ));
 endtask
 
 task automatic t_life_dup_tuple();
@@ -1170,7 +1237,8 @@ task automatic t_life_dup_tuple();
   config_session(1);
   life_open(0, 32'h0BAD_0001);
   expect_commit(2, local_port(0), remote_port(0), PEER_IP, 1, "tuple of an open session");
-  expect_commit(3, local_port(0), remote_port(0), PEER_IP, 1, "closed session asking for that tuple");
+  expect_commit(3, local_port(0), remote_port(0), PEER_IP, 1,
+                "closed session asking for that tuple");
   config_session(2);
   // a refused commit changes nothing: session 3 still opens on its own tuple
   life_open(3, 32'h0BAD_0003);
