@@ -57,13 +57,29 @@ task automatic wait_event(int s, int code, int limit, string what);
   `OTOE_WAIT(event_count(s, code) >= model_event_count(s, code), limit, what)
 endtask
 
-// Event records of a session in ring order against the model's list.
+// Event records of a session in ring order against the model's list, and
+// nothing of the session between an end event (2 or 3) and the next OPEN.
 task automatic check_events(int s);
-  int got [$];
+  int got[$];
   int want[$];
-  foreach (env.host.records[i])
-    if (env.host.records[i].kind == REC_EVENT && env.host.records[i].session == s)
-      got.push_back(env.host.records[i].code);
+  bit ended = 0;
+  foreach (env.host.records[i]) begin
+    otoe_rq_record r = env.host.records[i];
+    if (r.kind == REC_COMPLETION) begin
+      if (env.host.entries.exists(
+              r.tag
+          ) && env.host.entries[r.tag].session == s && env.host.entries[r.tag].opcode == OP_OPEN &&
+              r.code == 0)
+        ended = 0;
+      continue;
+    end
+    if (r.session != s) continue;
+    if (ended && (r.kind == REC_MESSAGE || r.kind == REC_EVENT))
+      fail_now($sformatf("session %0d: record of type %0d after the connection ended", s, r.kind));
+    if (r.kind != REC_EVENT) continue;
+    got.push_back(r.code);
+    if (r.code == EV_RESET || r.code == EV_CLOSED) ended = 1;
+  end
   if (lm.events.exists(s)) want = lm.events[s];
   if (got != want) begin
     string g = "";
