@@ -325,9 +325,9 @@ is not listed in ``dv/tests/known_issues.txt``. A single test runs as
    * - ``life_spec_ack_rst``
      - an ACK for a host message whose last beat arrives in the fourth beat of
        a 25-beat fast-path frame (the frame must commit with status 0), then
-       an RST at ``rcv_nxt`` arriving the same way into a frame committed
-       early. That frame must end early with ``tuser`` set and status 4, the
-       reset event must follow, and nothing more may be sent
+       an RST at ``rcv_nxt`` arriving the same way into a frame whose commit
+       is due at its last beat. That frame must end early with ``tuser`` set
+       and status 4, the reset event must follow, and nothing more may be sent
    * - ``life_rst_states``
      - ABORT with four fast-path frames unacknowledged, repeated over 18
        connections of one session with a quota of 8 cells, each RST checked
@@ -420,6 +420,15 @@ tests fail on today's design and are on it:
   a newest row that the walker has not yet freed, so the row boundaries
   differ. Which of the two the specification wants is not settled. Which seed
   fails depends on the timing of the lookup hints.
+
+The lifecycle tests are written against the Connection lifecycle section of
+the Interface specification. On a design without that section built, all of
+them but ``life_spec_ack_rst`` and ``life_paws_wrap`` fail, and they are on the
+list with the reason "lifecycle not built", together with the pcap checks of
+``life_active_close``, ``life_idle_ack`` and ``life_dup_tuple``, which fail as a
+consequence. In that design the ABORT, reopen and cell-quota part of
+``life_rst_states`` (18 connections) and its ESTABLISHED RST cases pass, and
+the engine delivers data that the peer sends after its FIN.
 
 Two checks depend on the seed, and CI runs seed 1, where both pass:
 
@@ -564,6 +573,18 @@ counted.
    tests take a frame whose first beat was presented by the third duplicate
    ACK's last beat, so a frame started in the cycles the engine needs to
    parse that ACK counts against the budget.
+#. Whether an RST aborts a fast-path frame that was committed before the RST
+   arrived. The decision rule names undecided frames only, while the table of
+   requests that meet says that an RST aborts the frame on the wire.
+   ``life_spec_ack_rst`` sends its RST into a frame whose commit is due at the
+   last beat, which both readings abort.
+#. How long after an RST's last beat the frame on the wire must end. The
+   specification says "at its next beat" without a bound from the RST. The
+   test only requires that the frame ends before its last beat and prints the
+   delay, which was 8 cycles.
+#. The four-tuple of a session that was never configured. Every such session
+   holds zeros after reset, so a commit of ports and address zero could be
+   refused as a duplicate. No test commits that tuple.
 #. When a timer expiry reaches the pipeline. A deadline falls due on a tick
    of the timestamp clock and the sweep reaches a session's row once every
    ``SESSIONS`` cycles, and neither is visible at the ports. ``rtx_hold``
