@@ -872,6 +872,7 @@ task automatic run_test(string name);
     "life_paws_wrap": t_life_paws_wrap();
     "life_send_slverr": t_life_send_slverr();
     "life_dup_tuple": t_life_dup_tuple();
+    "selftest_life_peer": t_selftest_life_peer();
     default: fail_now($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1266,3 +1266,161 @@ task automatic t_life_dup_tuple();
   end
   life_final();
 endtask
+
+// Peer model self-test: engine segments made by hand go straight into the
+// peer, and the peer's answers are taken from its channel before the engine
+// sees them.
+function automatic otoe_peer_sess selftest_sess(int index);
+  otoe_peer_sess ps = env.peer.add(
+      index, PEER_IP, remote_port(index), local_port(index), peer_mac(index)
+  );
+  ps.state      = PEER_ESTABLISHED;
+  ps.irs        = 32'd1000;
+  ps.rcv_nxt    = 32'd1001;
+  ps.right_edge = 32'd1001 + 32'd65535;
+  ps.iss        = 32'd5000;
+  ps.snd_una    = 32'd5001;
+  ps.snd_nxt    = 32'd5001;
+  ps.snd_wnd    = 65535;
+  ps.ts_on      = 0;
+  ps.ws_on      = 0;
+  ps.engine_mss = 1460;
+  return ps;
+endfunction
+
+function automatic void engine_seg(otoe_peer_sess ps, bit [7:0] flags, bit [31:0] seq,
+                                   bit [31:0] ack, int len);
+  otoe_seg g = new();
+  g.src_port = ps.engine_port;
+  g.dst_port = ps.port;
+  g.flags    = flags;
+  g.seq      = seq;
+  g.ack      = ack;
+  g.window   = 16'hFFFF;
+  for (int i = 0; i < len; i++) g.payload.push_back(8'(i));
+  env.peer.segment(ps, g, env.cycle);
+endfunction
+
+// The peer's one answer since the last call, checked and taken away
+function automatic void peer_answer(bit [7:0] flags, bit [31:0] seq, bit [31:0] ack, string what);
+  otoe_seg g = new();
+  if (env.to_engine.items.size() != 1) begin
+    fail_now($sformatf("%s: %0d answers from the peer", what, env.to_engine.items.size()));
+    env.to_engine.items = {};
+    return;
+  end
+  void'(g.parse(env.to_engine.items[0].bytes));
+  env.to_engine.items = {};
+  if (g.flags != flags || g.seq != seq || g.ack != ack)
+    fail_now($sformatf(
+             "%s: peer sent flags %02x seq %0d ack %0d, expected %02x %0d %0d",
+             what,
+             g.flags,
+             g.seq,
+             g.ack,
+             flags,
+             seq,
+             ack
+             ));
+endfunction
+
+function automatic void expect_life(int index, otoe_life_state_e state, string what);
+  otoe_life_sess l = life.get(index);
+  if (l.state != state)
+    fail_now($sformatf("%s: peer state %0d, expected %0d", what, l.state, state));
+endfunction
+
+task automatic t_selftest_life_peer();
+  otoe_rng       rng = new(64'(seed));
+  otoe_peer_sess ps;
+  otoe_life_sess l;
+  reset_engine();
+  init_port();
+  life_setup();
+  wait_cycles(10);
+
+  // passive side: data and FIN, a resent FIN, then the peer's FIN and its ACK
+  ps = selftest_sess(60);
+  engine_seg(ps, TCP_ACK | TCP_PSH | TCP_FIN, 1001, 5001, 100);
+  peer_answer(TCP_ACK, 5001, 1102, "FIN after data");
+  expect_life(60, LIFE_CLOSE_WAIT, "FIN after data");
+  engine_seg(ps, TCP_ACK | TCP_FIN, 1101, 5001, 0);
+  peer_answer(TCP_ACK, 5001, 1102, "resent FIN");
+  if (!life.offer(env.peer, 60, random_bytes(rng, 4))) fail_now("peer refused data before its FIN");
+  env.peer.step(env.cycle);
+  peer_answer(TCP_ACK | TCP_PSH, 5001, 1102, "data in CLOSE_WAIT");
+  engine_seg(ps, TCP_ACK, 1102, 5005, 0);
+  life.close(60);
+  life.step(env.peer, env.cycle);
+  peer_answer(TCP_ACK | TCP_FIN, 5005, 1102, "FIN of the peer");
+  expect_life(60, LIFE_LAST_ACK, "FIN of the peer");
+  if (life.offer(env.peer, 60, random_bytes(rng, 4))) fail_now("peer took data after its FIN");
+  engine_seg(ps, TCP_ACK, 1102, 5006, 0);
+  expect_life(60, LIFE_CLOSED, "ACK of the peer's FIN");
+  if (ps.state != PEER_CLOSED) fail_now("peer session not closed after LAST_ACK");
+
+  // active side: FIN_WAIT_1, FIN_WAIT_2, TIME_WAIT, a resent FIN, expiry
+  ps = selftest_sess(61);
+  life.close(61);
+  life.step(env.peer, env.cycle);
+  peer_answer(TCP_ACK | TCP_FIN, 5001, 1001, "active FIN");
+  expect_life(61, LIFE_FIN_WAIT_1, "active FIN");
+  engine_seg(ps, TCP_ACK, 1001, 5002, 0);
+  expect_life(61, LIFE_FIN_WAIT_2, "ACK of the active FIN");
+  engine_seg(ps, TCP_ACK | TCP_FIN, 1001, 5002, 0);
+  peer_answer(TCP_ACK, 5002, 1002, "FIN in FIN_WAIT_2");
+  expect_life(61, LIFE_TIME_WAIT, "FIN in FIN_WAIT_2");
+  engine_seg(ps, TCP_ACK | TCP_FIN, 1001, 5002, 0);
+  peer_answer(TCP_ACK, 5002, 1002, "resent FIN in TIME_WAIT");
+  l = life.get(61);
+  if (l.tw_end != env.cycle + life.tw_cycles) fail_now("TIME_WAIT not restarted");
+  l.tw_end = env.cycle;
+  life.step(env.peer, env.cycle);
+  expect_life(61, LIFE_CLOSED, "TIME_WAIT expiry");
+
+  // simultaneous close, and the FIN that acknowledges ours
+  ps = selftest_sess(62);
+  life.close(62);
+  life.step(env.peer, env.cycle);
+  peer_answer(TCP_ACK | TCP_FIN, 5001, 1001, "simultaneous FIN");
+  engine_seg(ps, TCP_ACK | TCP_FIN, 1001, 5001, 0);
+  peer_answer(TCP_ACK, 5002, 1002, "engine FIN in FIN_WAIT_1");
+  expect_life(62, LIFE_CLOSING, "engine FIN in FIN_WAIT_1");
+  engine_seg(ps, TCP_ACK, 1002, 5002, 0);
+  expect_life(62, LIFE_TIME_WAIT, "ACK in CLOSING");
+  ps = selftest_sess(63);
+  life.close(63);
+  life.step(env.peer, env.cycle);
+  peer_answer(TCP_ACK | TCP_FIN, 5001, 1001, "FIN before a FIN-ACK");
+  engine_seg(ps, TCP_ACK | TCP_FIN, 1001, 5002, 0);
+  peer_answer(TCP_ACK, 5002, 1002, "FIN that acknowledges ours");
+  expect_life(63, LIFE_TIME_WAIT, "FIN that acknowledges ours");
+
+  // probes, RSTs and a silent peer
+  ps = selftest_sess(59);
+  engine_seg(ps, TCP_ACK, 1000, 5001, 0);
+  peer_answer(TCP_ACK, 5001, 1001, "keepalive");
+  if (life.get(59).probes != 1) fail_now("keepalive not counted");
+  engine_seg(ps, TCP_ACK | TCP_RST, 1002, 5001, 0);
+  expect_life(59, LIFE_OPEN, "RST beside rcv_nxt");
+  engine_seg(ps, TCP_ACK | TCP_RST, 1001, 5001, 0);
+  expect_life(59, LIFE_CLOSED, "RST at rcv_nxt");
+  if (env.to_engine.items.size() != 0) fail_now("answer to an RST");
+  ps = selftest_sess(58);
+  l = life.get(58);
+  l.dead = 1;
+  engine_seg(ps, TCP_SYN, 1000, 0, 0);
+  engine_seg(ps, TCP_ACK, 1000, 5001, 0);
+  if (l.syns != 1 || l.probes != 1 || env.to_engine.items.size() != 0)
+    fail_now($sformatf(
+             "silent peer: %0d SYNs, %0d probes, %0d answers",
+             l.syns,
+             l.probes,
+             env.to_engine.items.size()
+             ));
+
+  // take the hand-made sessions away before the end checks
+  for (int i = env.peer.sess.size() - 1; i >= 0; i--)
+    if (env.peer.sess[i].index >= 58) env.peer.sess.delete(i);
+  final_checks(0);
+endtask
