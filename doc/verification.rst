@@ -368,6 +368,13 @@ is not listed in ``dv/tests/known_issues.txt``. A single test runs as
        ``CFG_ERROR`` expected), commits that differ in one field and a
        recommit of a session's own tuple (accepted). The session whose commit
        was refused must still open on its old tuple
+   * - ``selftest_life_peer``
+     - a check of the peer model alone. Engine segments made by hand go
+       straight into the peer, and its answers are checked and taken from the
+       channel before the engine sees them: FIN after data and again, data and
+       FIN in CLOSE_WAIT, LAST_ACK, FIN_WAIT_1 to TIME_WAIT with a restart by
+       a repeated FIN, CLOSING, a FIN that acknowledges the peer's, a
+       keepalive, RSTs beside and at ``rcv_nxt`` and a silent peer
 
 Cover points
 ------------
