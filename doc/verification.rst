@@ -456,7 +456,8 @@ counts driven actions as pending until they are sampled, and the test passes.
 Weaknesses found by reading and by the unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These are listed so that they are not lost. None of them fails a test today.
+These are listed so that they are not lost. Only the lifecycle tests, where
+noted, fail on them.
 
 * Timing, from ``make synth`` before layout at 8 sessions: no endpoint fails
   2.56 ns, but four groups use 84 to 95% of the period and need pipelining
@@ -486,10 +487,14 @@ These are listed so that they are not lost. None of them fails a test today.
   for as long as it lasts. A held timer hint also holds the timer wheel's one
   waiting slot.
 * The connection generation is 4 bits, so 16 releases of one session while its
-  old cells are still being freed would alias.
+  old cells are still being freed would alias. ``life_rst_states`` aborts and
+  reopens one session 18 times with cells in use and refills its quota exactly
+  each time on today's design. Whether the walker was still freeing cells at a
+  reopen is not visible at the ports, so the aliasing case may not have been
+  reached.
 * A SEND whose payload read returns an error keeps its reserved bytes, token
   and cells, because no release path exists for a granted message that is not
-  sent.
+  sent. ``life_send_slverr`` fails on it, with 2,800 of 4,380 bytes sent.
 * The host event queue of the host DMA holds 128 entries, and its bound under
   a stalled receive ring is argued, not proven. An overflow is counted in
   ``RQ_DROP``.
@@ -499,6 +504,7 @@ These are listed so that they are not lost. None of them fails a test today.
 * The receive window advertised is always ``RCV_WND`` and does not shrink as
   the receive buffer fills.
 * Two sessions configured with the same four-tuple are not refused.
+  ``life_dup_tuple`` fails on it.
 * ``otoe_rx_parse`` has grown to about 1,400 lines with the early receive
   events, above the team's 600-line split, and about 41,000 cells at 8 sessions.
 * The execute stages and their unit-test model were written from the same
