@@ -514,6 +514,82 @@ files are named the same way in ``build/top/run/``. A single test runs as
        between data frames. The message length is stepped by 40 bytes from
        session to session to move the ACK against the frame boundaries.
        Exactly segment 2 must be resent, within the budget
+   * - ``life_active_close``
+     - data both ways with a fast-path order, then CLOSE behind three host
+       messages that wait for a zero window and a SEND after the CLOSE
+       (status 1). The FIN must follow the last data byte, the session must
+       still take peer data in FIN_WAIT_2 and refuse triggers (reason 2). The
+       peer's FIN moves it to TIME_WAIT (event 5), a repeat of that FIN must be
+       answered with an ACK and restart the timer, an OPEN in TIME_WAIT
+       completes with status 1, and the closed event must come ``TW_TICKS``
+       (300) to 320 ticks after the repeat. The same four-tuple then reopens
+       with a new ISS and carries data both ways
+   * - ``life_passive_close``
+     - the peer's data and FIN, event 5 after the last MESSAGE record, data
+       after the FIN refused by the peer model and, sent anyway, neither
+       delivered nor acknowledged beyond the FIN. Host messages and a
+       fast-path order in CLOSE_WAIT, then CLOSE through LAST_ACK to the
+       closed event, and a trigger, a SEND and a CLOSE afterwards (reason 2,
+       status 1, status 1)
+   * - ``life_simul_close``
+     - session 0: the peer ignores the engine's FIN and sends its own, so the
+       engine goes through CLOSING (event 5), must resend its FIN on the RTO
+       with the same sequence number, and reaches TIME_WAIT and the closed
+       event. Session 1: the peer's FIN carries the ACK of the engine's FIN,
+       so FIN_WAIT_1 goes straight to TIME_WAIT
+   * - ``life_spec_ack_rst``
+     - an ACK for a host message whose last beat arrives in the fourth beat of
+       a 25-beat fast-path frame (the frame must commit with status 0), then
+       an RST at ``rcv_nxt`` arriving the same way into a frame whose commit
+       is due at its last beat. That frame must end early with ``tuser`` set
+       and status 4, the reset event must follow, and nothing more may be sent
+   * - ``life_rst_states``
+     - ABORT with four fast-path frames unacknowledged, repeated over 18
+       connections of one session with a quota of 8 cells, each RST checked
+       against ``snd_nxt`` and ``rcv_nxt`` and the quota refilled exactly
+       (the fifth frame refused with reason 8) after every reopen. In
+       SYN_SENT a SYN-ACK with a bad ACK (RST expected), RSTs without the
+       right ACK (dropped) and one that acknowledges the SYN (event 2). In
+       ESTABLISHED, FIN_WAIT_2 and TIME_WAIT, RSTs below and above the window
+       (no answer), in the window (challenge ACK), a SYN (challenge ACK) and
+       at ``rcv_nxt`` (event 2, no answer). RSTs for data with ACK and a FIN
+       without ACK in CLOSED, an old segment in TIME_WAIT (ACK), and a segment
+       of no session passed to the host with no answer
+   * - ``life_dead_peer``
+     - SYN to a silent peer with ``SYN_RETRIES`` 2 and ``RTO_MAX`` 200: three
+       SYNs 100 and 200 ticks apart and the open-failed event 500 ticks after
+       the first. Keepalives every 50 ticks (``KEEP_TICKS``) that the peer
+       answers, then three unanswered ones (``KEEP_PROBES`` 3) and the RST and
+       reset event. Eight zero-window probes without a reset
+   * - ``life_idle_ack``
+     - sessions in ESTABLISHED, CLOSE_WAIT and FIN_WAIT_2, the clock preset to
+       25 ticks below 2^30 after their last segments, twice. Each must send
+       exactly one pure ACK at ``snd_nxt`` with a TSval 2^30 (within one tick
+       earlier and four later) after its last segment, and the peer must take
+       the data that follows
+   * - ``life_paws_wrap``
+     - both timestamp clocks preset just below 2^32 before the handshake and
+       30 rounds of data both ways across both wraps, then a peer segment with
+       a TSval from before the wrap, which must be dropped, answered with an
+       ACK and not delivered
+   * - ``life_send_slverr``
+     - a 1,400-byte SEND whose payload read gets SLVERR (status 4), then with
+       the peer's ACKs held four SENDs that need exactly the initial cwnd
+       (4,380 bytes), the session's quota (69 cells) and its burst of tokens.
+       All of them must reach the peer without an ACK
+   * - ``life_dup_tuple``
+     - configuration commits of a four-tuple that a configured, an open and a
+       closed session already has (``REFUSED``, ``DUPLICATE`` and
+       ``CFG_ERROR`` expected), commits that differ in one field and a
+       recommit of a session's own tuple (accepted). The session whose commit
+       was refused must still open on its old tuple
+   * - ``selftest_life_peer``
+     - a check of the peer model alone. Engine segments made by hand go
+       straight into the peer, and its answers are checked and taken from the
+       channel before the engine sees them: FIN after data and again, data and
+       FIN in CLOSE_WAIT, LAST_ACK, FIN_WAIT_1 to TIME_WAIT with a restart by
+       a repeated FIN, CLOSING, a FIN that acknowledges the peer's, a
+       keepalive, RSTs beside and at ``rcv_nxt`` and a silent peer
 
 Cover points
 ------------
@@ -548,6 +624,14 @@ checks, not by a coverage database yet.
   the third duplicate ACK's last beat.
 * Covering ACK while a resend waits behind fast-path frames, and a host abort
   while a resend waits.
+* Every transition of the lifecycle table of the Interface specification,
+  including CLOSING, the FIN that also acknowledges ours, and TIME_WAIT
+  restarted by a repeat of the peer's FIN.
+* RST below, inside and above the window and at ``rcv_nxt`` in SYN_SENT,
+  ESTABLISHED, FIN_WAIT_2 and TIME_WAIT, and each case of the RST generation
+  table.
+* More reopens of one session than its generation counter counts, each after
+  an abort with cells in use.
 
 Known issues
 ------------
@@ -600,6 +684,15 @@ duplicate ACK, and the resend follows it 156 to 191 cycles after the ACK.
 Under the reading of open question 10 that frame was not on the wire when
 the ACK ended.
 
+The lifecycle tests are written against the Connection lifecycle section of
+the Interface specification. On a design without that section built, all of
+them but ``life_spec_ack_rst`` and ``life_paws_wrap`` fail, and they are on the
+list with the reason "lifecycle not built", together with the pcap checks of
+``life_active_close``, ``life_idle_ack`` and ``life_dup_tuple``, which fail as a
+consequence. In that design the ABORT, reopen and cell-quota part of
+``life_rst_states`` (18 connections) and its ESTABLISHED RST cases pass, and
+the engine delivers data that the peer sends after its FIN.
+
 Two checks depend on the seed, and CI runs seed 1, where both pass:
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI now runs the seeds that showed them:
@@ -636,7 +729,8 @@ field.
 Weaknesses found by reading and by the unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These are listed so that they are not lost. None of them fails a test today.
+These are listed so that they are not lost. Only the lifecycle tests, where
+noted, fail on them.
 
 * Timing, from ``make synth`` before layout at 8 sessions: no endpoint fails
   2.56 ns, but four groups use 84 to 95% of the period and need pipelining
@@ -666,10 +760,14 @@ These are listed so that they are not lost. None of them fails a test today.
   for as long as it lasts. A held timer hint also holds the timer wheel's one
   waiting slot.
 * The connection generation is 4 bits, so 16 releases of one session while its
-  old cells are still being freed would alias.
+  old cells are still being freed would alias. ``life_rst_states`` aborts and
+  reopens one session 18 times with cells in use and refills its quota exactly
+  each time on today's design. Whether the walker was still freeing cells at a
+  reopen is not visible at the ports, so the aliasing case may not have been
+  reached.
 * A SEND whose payload read returns an error keeps its reserved bytes, token
   and cells, because no release path exists for a granted message that is not
-  sent.
+  sent. ``life_send_slverr`` fails on it, with 2,800 of 4,380 bytes sent.
 * The host event queue of the host DMA holds 128 entries, and its bound under
   a stalled receive ring is argued, not proven. An overflow is counted in
   ``RQ_DROP``.
@@ -695,6 +793,7 @@ These are listed so that they are not lost. None of them fails a test today.
 * The receive window advertised is always ``RCV_WND`` and does not shrink as
   the receive buffer fills.
 * Two sessions configured with the same four-tuple are not refused.
+  ``life_dup_tuple`` fails on it.
 * ``otoe_rx_parse`` has grown to about 1,400 lines with the early receive
   events, above the team's 600-line split, and about 41,000 cells at 8 sessions.
 * The execute stages and their unit-test model were written from the same
@@ -806,6 +905,10 @@ Not built yet
 * A test that holds the outcome write-back back (same-session stall, busy
   pipeline) to check the scheduler's outcome handshake, and a test in which
   the host stops reading the receive ring while the peer keeps sending.
+* scapy-built edge-case receive frames (bad checksums, wrong ports, odd
+  options), VLAN, sequence wrap at 2^32 with window scale 14.
+* Random ``tready`` backpressure in every test. Only ``abort_spec`` uses it.
+* Interrupt moderation and ``irq``.
 
 Open questions
 --------------
@@ -843,6 +946,18 @@ counted.
    tests take a frame whose first beat was presented by the third duplicate
    ACK's last beat, so a frame started in the cycles the engine needs to
    parse that ACK counts against the budget.
+#. Whether an RST aborts a fast-path frame that was committed before the RST
+   arrived. The decision rule names undecided frames only, while the table of
+   requests that meet says that an RST aborts the frame on the wire.
+   ``life_spec_ack_rst`` sends its RST into a frame whose commit is due at the
+   last beat, which both readings abort.
+#. How long after an RST's last beat the frame on the wire must end. The
+   specification says "at its next beat" without a bound from the RST. The
+   test only requires that the frame ends before its last beat and prints the
+   delay, which was 8 cycles.
+#. The four-tuple of a session that was never configured. Every such session
+   holds zeros after reset, so a commit of ports and address zero could be
+   refused as a duplicate. No test commits that tuple.
 #. When a timer expiry reaches the pipeline. A deadline falls due on a tick
    of the timestamp clock and the sweep reaches a session's row once every
    ``SESSIONS`` cycles, and neither is visible at the ports. ``rtx_hold``

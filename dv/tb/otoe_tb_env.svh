@@ -40,6 +40,9 @@ class otoe_env;
   otoe_tx_rec resends[$];  // every resent data segment
   otoe_rx_item rx_log[$];  // recent peer frames handed to the receive MAC
   bit aborted[int];  // sessions whose connection the host aborted
+  bit rst_expected[int];  // sessions whose RSTs a lifecycle test expects
+  int inject_port = -1;  // peer port whose frames follow a segment a test injected
+  longint inject_until = 0;
 
   // loss recovery: the sender's loss view, the channel's explanations of resends
   otoe_loss_watch watch = new();
@@ -124,6 +127,9 @@ class otoe_env;
         if (dupack_ok && seq_le(inject_lo, g.ack) && seq_le(g.ack, inject_hi)) kind = "dupack";
         last_ack[ps.index] = g.ack;
       end
+      if ((g.flags & (TCP_SYN | TCP_FIN)) && g.payload.size() == 0 && m.wire_init &&
+          g.seq + 32'd1 == m.wire_nxt)
+        kind = "retrans";
       if (g.flags & TCP_SYN) begin
         m.wire_nxt  = g.seq + 1;
         m.wire_init = 1;
@@ -162,6 +168,8 @@ class otoe_env;
       if ((g.flags & TCP_FIN) && !f.bad && g.seq + 32'(g.payload.size()) == m.wire_nxt)
         m.wire_nxt += 1;
       if ((g.flags & TCP_RST) && aborted.exists(ps.index)) kind = "rst";
+      if ((g.flags & TCP_RST) && rst_expected.exists(ps.index)) kind = "rst";
+      if (kind == "" && int'(ps.port) == inject_port && cycle < inject_until) kind = "inject";
     end
     tx_hist.push_back(rec);
     if (tx_hist.size() > 512) void'(tx_hist.pop_front());
@@ -205,6 +213,8 @@ class otoe_env;
   // ACK of its end is marked too.
   function string peer_kind(bytes_t f, string kind);
     otoe_seg g = new();
+    if (kind == "" && cycle < inject_until && int'(otoe_get16(f, 34)) == inject_port)
+      return "inject";
     if (kind != "" || !g.parse(f)) return kind;
     foreach (trig.ms[s]) begin
       otoe_peer_sess ps = peer.by_index(s);
@@ -303,6 +313,7 @@ class otoe_env;
     foreach (host.entries[tag]) begin
       otoe_sq_entry e = host.entries[tag];
       if (e.opcode != OP_SEND || e.status != 0) continue;
+      if (e.retired) continue;
       if (!trig.ms.exists(e.session)) trig.ms[e.session] = new();
       trig.ms[e.session].host_msgs.push_back(e.payload);
     end

@@ -850,6 +850,7 @@ endtask
 `include "otoe_tests_rtx.svh"
 `include "otoe_tests_loss.svh"
 `include "otoe_tests_scale.svh"
+`include "otoe_tests_life.svh"
 
 // Each test runs in a process of its own, so that the generated C++ has one
 // function per test rather than one function holding every test.
@@ -895,5 +896,16 @@ endtask
 `OTOE_TEST("rx_linerate", t_rx_linerate())
 `OTOE_TEST("irq_host", t_irq_host())
 `OTOE_TEST("rx_edge", t_rx_edge())
+`OTOE_TEST("life_active_close", t_life_active_close())
+`OTOE_TEST("life_passive_close", t_life_passive_close())
+`OTOE_TEST("life_simul_close", t_life_simul_close())
+`OTOE_TEST("life_spec_ack_rst", t_life_spec_ack_rst())
+`OTOE_TEST("life_rst_states", t_life_rst_states())
+`OTOE_TEST("life_dead_peer", t_life_dead_peer())
+`OTOE_TEST("life_idle_ack", t_life_idle_ack())
+`OTOE_TEST("life_paws_wrap", t_life_paws_wrap())
+`OTOE_TEST("life_send_slverr", t_life_send_slverr())
+`OTOE_TEST("life_dup_tuple", t_life_dup_tuple())
+`OTOE_TEST("selftest_life_peer", t_selftest_life_peer())
 
 `undef OTOE_TEST
