@@ -60,10 +60,7 @@ module otoe_rx_deliver #(
   input wire [LEN_W-1:0] pfd_len;
   output wire pfd_stored;
   input wire rxv_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Verdicts are matched by tag, so the session is not needed
   input wire [SID_W-1:0] rxv_session;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [RXV_W-1:0] rxv_data;
   input wire scfg_valid;
   input wire [SID_W-1:0] scfg_session;
@@ -154,6 +151,7 @@ module otoe_rx_deliver #(
       .pfd_len       (pfd_len),
       .pfd_stored    (pfd_stored),
       .rxv_valid     (rxv_valid),
+      .rxv_session   (rxv_session),
       .rxv_data      (rxv_data),
       .free_reg      (free_reg),
       .fq_pop        (fq_pop),

@@ -19,6 +19,7 @@ module otoe_rx_payload #(
     pfd_len,
     pfd_stored,
     rxv_valid,
+    rxv_session,
     rxv_data,
     free_reg,
     fq_pop,
@@ -71,6 +72,7 @@ module otoe_rx_payload #(
   input wire [LEN_W-1:0] pfd_len;
   output wire pfd_stored;
   input wire rxv_valid;
+  input wire [SID_W-1:0] rxv_session;
   input wire [RXV_W-1:0] rxv_data;
 
   // Delivery engine
@@ -135,10 +137,22 @@ module otoe_rx_payload #(
   reg [RX_TAG_W-1:0] rx_tag_next;
   reg [4:0] oq_count_next;
   reg [RXV_W-1:0] vq_put_data;
+  reg fin_pend_reg;
+  reg fin_pend_next;
+  reg [SID_W-1:0] fin_sid_reg;
+  reg [SID_W-1:0] fin_sid_next;
 
   wire pfd_tcp = pfd_valid && (pfd_kind == PFD_TCP);
-  wire pfd_keeps = pfd_valid && ((pfd_kind == PFD_RAW) || (pfd_tcp && (pfd_len != {LEN_W{1'b0}})));
   wire [RX_TAG_W-1:0] rxv_tag = rxv_data[RXV_TAG+:RX_TAG_W];
+
+  // A FIN without payload still needs a queue entry for its peer-closed record. With
+  // its verdict already here the frame is kept with no rows. A verdict that comes after
+  // the frame was discarded leaves a pending entry for the tail.
+  wire fin_now = rxv_valid && (rxv_tag == rx_tag_reg) && rxv_data[RXV_FIN];
+  wire fin_early = (vt_state_reg[rx_tag_reg*2+:2] == VT_EARLY) &&
+      vt_data_reg[rx_tag_reg*RXV_W+RXV_FIN];
+  wire pfd_keeps = pfd_valid && ((pfd_kind == PFD_RAW) ||
+      (pfd_tcp && ((pfd_len != {LEN_W{1'b0}}) || fin_now || fin_early)));
   integer v;
 
   always @* begin
@@ -156,6 +170,8 @@ module otoe_rx_payload #(
     vt_slot_next = vt_slot_reg;
     vt_data_next = vt_data_reg;
     rx_tag_next = rx_tag_reg;
+    fin_pend_next = fin_pend_reg;
+    fin_sid_next = fin_sid_reg;
     vq_set = 1'b0;
     vq_set_slot = vt_slot_reg[rxv_tag*FQ_AW+:FQ_AW];
     vq_put = 1'b0;
@@ -215,7 +231,8 @@ module otoe_rx_payload #(
     // Verdicts by tag
     // Verdicts come in any order and a pure ACK's can come before its descriptor, so each
     // tag remembers whichever half came first. The verdict of a kept frame moves to the
-    // frame's own slot, and that of a frame without kept payload is thrown away.
+    // frame's own slot, and that of a frame without kept payload is thrown away unless it
+    // carries a FIN.
     if (rxv_valid) begin
       case (vt_state_reg[rxv_tag*2+:2])
         VT_FRAME: begin
@@ -224,6 +241,10 @@ module otoe_rx_payload #(
         end
         VT_DISCARD: begin
           vt_state_next[rxv_tag*2+:2] = VT_IDLE;
+          if (rxv_data[RXV_FIN]) begin
+            fin_pend_next = 1'b1;
+            fin_sid_next  = rxv_session;
+          end
         end
         default: begin
           vt_state_next[rxv_tag*2+:2] = VT_EARLY;
@@ -249,6 +270,16 @@ module otoe_rx_payload #(
         vt_state_next[rx_tag_reg*2+:2] = keep_frame ? VT_FRAME : VT_DISCARD;
         vt_slot_next[rx_tag_reg*FQ_AW+:FQ_AW] = fq_tail_reg;
       end
+    end
+
+    // Late FIN entry, in a cycle without a frame end
+    if (fin_pend_reg && !pfd_valid && (fq_count_reg < FQ_DEPTH[FQ_AW:0])) begin
+      fin_pend_next = 1'b0;
+      fq_next[fq_tail_reg*FQ_W+:FQ_W] = {fin_sid_reg, {LEN_W{1'b0}}, base_reg, 1'b0};
+      fq_tail_next = fq_tail_reg + 1'b1;
+      vq_put = 1'b1;
+      vq_put_data = {RXV_W{1'b0}};
+      vq_put_data[RXV_FIN] = 1'b1;
     end
 
     oq_count_next = 5'd0;
@@ -299,6 +330,7 @@ module otoe_rx_payload #(
       vq_count_reg <= {(VQ_AW + 1) {1'b0}};
       vt_state_reg <= {(RX_TAGS * 2) {1'b0}};
       rx_tag_reg <= {RX_TAG_W{1'b0}};
+      fin_pend_reg <= 1'b0;
     end else begin
       wp_reg <= wp_next;
       base_reg <= base_next;
@@ -312,12 +344,14 @@ module otoe_rx_payload #(
       vq_count_reg <= vq_count_next;
       vt_state_reg <= vt_state_next;
       rx_tag_reg <= rx_tag_next;
+      fin_pend_reg <= fin_pend_next;
     end
     lo_reg <= lo_next;
     fq_reg <= fq_next;
     vq_reg <= vq_next;
     vt_slot_reg <= vt_slot_next;
     vt_data_reg <= vt_data_next;
+    fin_sid_reg <= fin_sid_next;
   end
 
 endmodule

@@ -77,6 +77,9 @@ module otoe_rx_records #(
   localparam D_LEN = 3'd4;
   localparam D_HDR = 3'd5;
   localparam D_DATA = 3'd6;
+  localparam D_FIN = 3'd7;
+
+  localparam PEER_CLOSED_CODE = 8'd6;
 
   input wire clk;
   input wire rst;
@@ -86,7 +89,7 @@ module otoe_rx_records #(
 
   // Frame queue and payload buffer
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the trim, length and delivery fields of the verdict are used here
+  // Only the trim, length, delivery and FIN fields of the verdict are used here
   input wire [RXV_W-1:0] vq_head;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [FQ_W-1:0] fq_head;
@@ -170,6 +173,8 @@ module otoe_rx_records #(
   reg [SID_W-1:0] cur_sid_next;
   reg cur_raw_reg;
   reg cur_raw_next;
+  reg cur_fin_reg;
+  reg cur_fin_next;
   reg [16:0] pos_reg;
   reg [16:0] pos_next;
   reg [16:0] end_next;
@@ -264,6 +269,7 @@ module otoe_rx_records #(
     cur_len_next = cur_len_reg;
     cur_sid_next = cur_sid_reg;
     cur_raw_next = cur_raw_reg;
+    cur_fin_next = cur_fin_reg;
     pos_next = pos_reg;
     end_next = end_reg;
     rec_len_next = rec_len_reg;
@@ -341,6 +347,7 @@ module otoe_rx_records #(
           cur_len_next = head_len;
           cur_sid_next = head_sid;
           cur_raw_next = 1'b0;
+          cur_fin_next = vq_head[RXV_FIN];
           if (vq_head[RXV_DELIVER] && (v_len != 16'd0) && (v_end <= {1'b0, head_len})) begin
             pos_next = {1'b0, v_trim};
             end_next = v_end;
@@ -358,6 +365,9 @@ module otoe_rx_records #(
             fq_pop = 1'b1;
             free_next = fq_head[FQ_BASE+:ROW_AW+1] + rows_of(head_len);
             engine_drop = 1'b1;
+            if (vq_head[RXV_FIN]) begin
+              state_next = D_FIN;
+            end
           end
         end
       end
@@ -478,10 +488,22 @@ module otoe_rx_records #(
               fs_wen   = 1'b1;
               fs_wdata = fs_next;
             end
-            state_next = D_IDLE;
+            state_next = (!cur_raw_reg && cur_fin_reg) ? D_FIN : D_IDLE;
           end else begin
             state_next = D_PEEK;
           end
+        end
+      end
+
+      // Peer closed, behind the data of the FIN segment
+      D_FIN: begin
+        if (out_free) begin
+          out_valid_next = 1'b1;
+          out_data_next = {
+            16'd0, 16'd0, PEER_CLOSED_CODE, {{(8 - SID_W) {1'b0}}, cur_sid_reg}, 8'd0, RQ_REC_EVENT
+          };
+          out_last_next = 1'b1;
+          state_next = D_IDLE;
         end
       end
 
@@ -620,6 +642,7 @@ module otoe_rx_records #(
     cur_len_reg <= cur_len_next;
     cur_sid_reg <= cur_sid_next;
     cur_raw_reg <= cur_raw_next;
+    cur_fin_reg <= cur_fin_next;
     pos_reg <= pos_next;
     end_reg <= end_next;
     rec_len_reg <= rec_len_next;
