@@ -48,6 +48,7 @@ module otoe_rx_deliver_chk #(
   localparam logic [2:0] D_IDLE = 3'd0;
   localparam logic [2:0] D_HDR = 3'd5;
   localparam logic [2:0] D_DATA = 3'd6;
+  localparam logic [2:0] D_FIN = 3'd7;
 
   input logic clk;
   input logic rst;
@@ -131,6 +132,19 @@ module otoe_rx_deliver_chk #(
   a_pfd_not_mid_word :
   assert property (@(posedge clk) disable iff (rst) pbw_valid |-> pbw_keep != 8'h00)
   else fail("empty word from rx parse");
+
+  // Peer-closed record
+  // It follows a finished record and is one header word of type SESSION EVENT, code 6
+  a_fin_between_records :
+  assert property (@(posedge clk) disable iff (rst) state == D_FIN |-> !rxr_valid || rxr_last)
+  else fail("peer-closed record inside another record");
+
+  a_fin_record :
+  assert property (@(posedge clk) disable iff (rst)
+      state == D_FIN && (!rxr_valid || rxr_ready) |=>
+      state == D_IDLE && rxr_valid && rxr_last && rxr_data[7:0] == 8'd3 &&
+      rxr_data[31:24] == 8'd6 && rxr_data[47:32] == 16'd0)
+  else fail($sformatf("peer-closed record written as %h", rxr_data));
 
   // Row reads of a record
   logic [16:0] span_bytes;
