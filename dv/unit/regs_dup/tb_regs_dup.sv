@@ -59,6 +59,7 @@ module tb_regs_dup;
   logic [31:0] cfg_tw_ticks;
   logic [3:0] cfg_syn_retries;
   logic [3:0] cfg_keep_probes;
+  logic [3:0] cfg_rto_limit;
   logic [63:0] cfg_sq_base;
   logic [3:0] cfg_sq_size_log2;
   logic [15:0] cfg_sq_pi;
@@ -97,6 +98,8 @@ module tb_regs_dup;
   logic [CNT_RXD_W-1:0] cnt_rxd = '0;
   logic [CNT_FP_W-1:0] cnt_fp = '0;
   logic [CNT_DMA_W-1:0] cnt_dma = '0;
+  logic cnt_evq_drop = 1'b0;
+  logic [CNT_LR_W-1:0] cnt_lr = '0;
 
   otoe_regs #(
       .SESSIONS (SESSIONS),

@@ -960,8 +960,8 @@ module tb_rx_parse;
     if (events_seen > 0) $display("session held at least %0d cycles before each event", rxd_lead_min);
     $display("event queue: peak %0d events, %0d segments dropped for want of an entry", evq_peak, evq_drops);
     if (pipe_ready && evq_drops != 0) error($sformatf("%0d segments dropped at the event queue", evq_drops));
-    if (u_parse.u_evq.u_evq_chk.fail_count != 0)
-      error($sformatf("%0d event queue assertions failed", u_parse.u_evq.u_evq_chk.fail_count));
+    if (u_parse.u_event.u_evq.u_evq_chk.fail_count != 0)
+      error($sformatf("%0d event queue assertions failed", u_parse.u_event.u_evq.u_evq_chk.fail_count));
     if (u_parse.u_parse_chk.fail_count != 0)
       error($sformatf("%0d rx parse assertions failed", u_parse.u_parse_chk.fail_count));
     if (u_deliver.u_deliver_chk.fail_count != 0)
