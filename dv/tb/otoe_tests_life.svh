@@ -1,6 +1,5 @@
 // Connection lifecycle tests: close, TIME_WAIT, RSTs, limits, idle ACK and PAWS
 
-localparam bit [15:0] R_KEEP_TICKS = 16'h0040;
 localparam bit [15:0] R_TW_TICKS = 16'h0044;
 localparam bit [15:0] R_SYN_RETRIES = 16'h00C0;
 localparam bit [15:0] R_KEEP_PROBES = 16'h00C4;
