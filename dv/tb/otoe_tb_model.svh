@@ -632,7 +632,7 @@ localparam int EV_ESTABLISHED = 1;
 localparam int EV_RESET = 2;
 localparam int EV_CLOSED = 3;
 localparam int EV_OPEN_FAILED = 4;
-localparam int EV_PEER_CLOSED = 5;
+localparam int EV_PEER_CLOSED = 6;
 
 typedef enum int {
   CAUSE_OPEN,
