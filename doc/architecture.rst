@@ -919,9 +919,26 @@ sequence, length and the stored payload sum. The frame is offered from the cycle
 in which its first payload word (``RTX_PREFETCH``) arrives. The stream never
 runs dry, because the header takes at least six beats before the first payload
 byte, and the buffer then delivers a word at least every other cycle while the
-stream takes one every four beats. A host message takes its payload from ``hd_*`` as it streams. The beat
+stream takes one every four beats. The beat
 stream (``otoe_tx_stream``) plays the header and merges payload with a 2- or
 6-byte rotate, and retransmission words wait in an 8-word FIFO.
+
+Host staging offers the next message only after the last beat of the current
+one has been pulled, so the builder pulls host payload into a 16-beat buffer
+(``otoe_tx_bld_hbuf``) from the moment a message is taken, not as the beats
+stream. The last payload beat of a frame then leaves staging about 16 cycles
+before the frame ends, and the next message is picked, prepared and offered by
+the time the last beat is loaded. For example, with 64-byte messages a frame
+is 17 beats, and the next message is taken about 2 cycles after the previous
+take and offered 5 cycles later, so consecutive frames go back to back. A frame
+that waits for a fast-path frame, a take or buffer words holds its payload in
+the buffer, which keeps the frame order.
+
+A prepared frame takes its TSval from ``ts_now`` in the fields step. If the
+frame is still waiting when ``ts_now`` ticks, it is withdrawn for three cycles,
+the new TSval is written into the header and the TCP checksum is updated by
+RFC 1624 from the unfolded sum, so a frame never carries a TSval older than
+that of a frame sent ahead of it. A SYN and a raw frame keep theirs.
 
 Some rules are easy to miss. A prepared frame whose session became busy with a
 fast-path frame is dropped and its request comes back, except a host message,

@@ -30,6 +30,7 @@ rtl/otoe_sess_table.v
 rtl/otoe_timer_wheel.v
 rtl/otoe_top.v
 rtl/otoe_tpl_store.v
+rtl/otoe_tx_bld_hbuf.v
 rtl/otoe_tx_bld_hdr.v
 rtl/otoe_tx_bld_words.v
 rtl/otoe_tx_builder.v

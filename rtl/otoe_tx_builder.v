@@ -199,6 +199,8 @@ module otoe_tx_builder #(
   localparam PS_READY = 4'd6;
   localparam PS_WAIT = 4'd7;
   localparam PS_SUM3 = 4'd8;
+  localparam PS_TS1 = 4'd9;
+  localparam PS_TS2 = 4'd10;
 
   // The static shadow is the leading part of the session configuration
   localparam SS_W = SCFG_FRAME_EN;
@@ -296,6 +298,14 @@ module otoe_tx_builder #(
   reg                f_again_reg;
   reg                f_again_next;
 
+  // TSval refresh of a prepared frame that waits past a timestamp tick
+  reg                f_ts_live_reg;
+  reg                f_ts_live_next;
+  reg                ts_stale_reg;
+  reg                ts_grace_reg;
+  reg  [   TS_W-1:0] ts_new_reg;
+  reg  [   TS_W-1:0] ts_new_next;
+
   // Header and partial sums
   reg  [  HDR_W-1:0] pr_hdr_reg;
   reg  [  HDR_W-1:0] pr_hdr_next;
@@ -370,7 +380,11 @@ module otoe_tx_builder #(
 
   wire stream_free;
   wire stream_raw;
-  wire offer = (ps_reg == PS_READY) && stream_free && !hold_busy && !hold_quiet && rtx_go && !stale_drop;
+  // A frame is offered in its first ready cycle whatever the tick, so that a
+  // refresh never delays a frame that is taken at once and a short timestamp
+  // tick cannot keep a frame refreshing forever
+  wire ts_ok = !ts_stale_reg || ts_grace_reg;
+  wire offer = (ps_reg == PS_READY) && stream_free && !hold_busy && !hold_quiet && rtx_go && !stale_drop && ts_ok;
   wire take = offer && bf_take;
 
   integer i;
@@ -481,6 +495,8 @@ module otoe_tx_builder #(
     f_vlan_next       = f_vlan_reg;
     f_kind_next       = f_kind_reg;
     f_again_next      = f_again_reg;
+    f_ts_live_next    = f_ts_live_reg;
+    ts_new_next       = ts_new_reg;
     pr_hdr_next       = pr_hdr_reg;
     for (i = 0; i < 5; i = i + 1) begin
       tcp_group_next[i] = tcp_group_reg[i];
@@ -580,6 +596,7 @@ module otoe_tx_builder #(
         f_pay_len_next  = pay_len;
         f_pay_sum_next  = pr_host ? pr_hm_sum_reg : 16'd0;
         f_tsval_next    = ts_now;
+        f_ts_live_next  = ts_layout && !pr_syn && !(pr_host && pr_raw_reg);
         f_vlan_next     = cfg_vlan_en;
         f_ip_total_next = 16'd20 + {10'd0, tcp_hlen} + pay_len;
         f_tcp_len_next  = {10'd0, tcp_hlen} + pay_len;
@@ -645,7 +662,31 @@ module otoe_tx_builder #(
           ps_next = PS_IDLE;
         end else if (hold_busy || hold_quiet) begin
           ps_next = pr_host ? PS_WAIT : PS_IDLE;
+        end else if (ts_stale_reg) begin
+          ps_next = PS_TS1;
         end
+      end
+
+      // A frame that has waited past a timestamp tick takes the new TSval, so
+      // that TSval never goes backwards on the wire behind a newer frame. The
+      // TCP sum is updated by RFC 1624 and the header changes in one cycle.
+      PS_TS1: begin
+        ts_new_next = ts_now;
+        tcp_sum_next = {{(SUM_W - 16) {1'b0}}, fold_sum(tcp_sum_reg)} + {6'd0, ~f_tsval_reg[31:16]} +
+            {6'd0, ~f_tsval_reg[15:0]};
+        ps_next = PS_TS2;
+      end
+
+      PS_TS2: begin
+        tcp_sum_next = tcp_sum_reg + {6'd0, ts_new_reg[31:16]} + {6'd0, ts_new_reg[15:0]};
+        f_tsval_next = ts_new_reg;
+        f_opt_next[96+:TS_W] = ts_new_reg;
+        if (f_vlan_reg) begin
+          pr_hdr_next[8*62+:32] = {ts_new_reg[7:0], ts_new_reg[15:8], ts_new_reg[23:16], ts_new_reg[31:24]};
+        end else begin
+          pr_hdr_next[8*58+:32] = {ts_new_reg[7:0], ts_new_reg[15:8], ts_new_reg[23:16], ts_new_reg[31:24]};
+        end
+        ps_next = PS_FIX;
       end
 
       PS_WAIT: begin
@@ -706,6 +747,31 @@ module otoe_tx_builder #(
       .words_near(words_near_reg)
   );
 
+  // Host payload is pulled as soon as its message is taken, so that staging
+  // offers the next message while this frame's header beats still stream
+  wire        hbuf_valid;
+  wire        hbuf_ready;
+  wire [63:0] hbuf_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ 4:0] hbuf_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  otoe_tx_bld_hbuf #(
+      .DEPTH(16)
+  ) u_hbuf (
+      .clk      (clk),
+      .rst      (rst),
+      .msg_take (hm_ready),
+      .msg_len  (hm_len),
+      .hd_valid (hd_valid),
+      .hd_ready (hd_ready),
+      .hd_data  (hd_data),
+      .buf_valid(hbuf_valid),
+      .buf_ready(hbuf_ready),
+      .buf_data (hbuf_data),
+      .buf_count(hbuf_count)
+  );
+
   otoe_tx_stream #(
       .SESSIONS(SESSIONS)
   ) u_stream (
@@ -730,9 +796,9 @@ module otoe_tx_builder #(
       .rr_data_valid (rr_data_valid),
       .rr_data_ready (rr_data_ready),
       .rr_data       (rr_data),
-      .hd_valid      (hd_valid),
-      .hd_ready      (hd_ready),
-      .hd_data       (hd_data),
+      .hd_valid      (hbuf_valid),
+      .hd_ready      (hbuf_ready),
+      .hd_data       (hbuf_data),
       .bf_beat_valid (bf_beat_valid),
       .bf_beat_ready (bf_beat_ready),
       .bf_beat_data  (bf_beat_data),
@@ -747,12 +813,16 @@ module otoe_tx_builder #(
       rsp_wait_reg     <= 1'b0;
       rsp_done_reg     <= 1'b0;
       bypass_valid_reg <= 1'b0;
+      ts_stale_reg     <= 1'b0;
+      ts_grace_reg     <= 1'b0;
     end else begin
       ps_reg           <= ps_next;
       rr_req_valid_reg <= rr_req_valid_next;
       rsp_wait_reg     <= rsp_wait_next;
       rsp_done_reg     <= rsp_done_next;
       bypass_valid_reg <= bypass_valid_next;
+      ts_stale_reg     <= f_ts_live_next && (f_tsval_next != ts_now);
+      ts_grace_reg     <= ps_next == PS_READY && ps_reg != PS_READY;
     end
   end
 
@@ -787,6 +857,8 @@ module otoe_tx_builder #(
     f_vlan_reg      <= f_vlan_next;
     f_kind_reg      <= f_kind_next;
     f_again_reg     <= f_again_next;
+    f_ts_live_reg   <= f_ts_live_next;
+    ts_new_reg      <= ts_new_next;
     pr_hdr_reg      <= pr_hdr_next;
     for (i = 0; i < 5; i = i + 1) begin
       tcp_group_reg[i] <= tcp_group_next[i];

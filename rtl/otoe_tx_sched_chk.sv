@@ -36,8 +36,10 @@ module otoe_tx_sched_chk #(
     input logic                        rr_abort,
     input logic                        hm_valid,
     input logic                        hm_ready,
+    input logic [                15:0] hm_len,
     input logic                        hd_valid,
-    input logic                        hd_ready
+    input logic                        hd_ready,
+    input logic [                31:0] ts_now
 );
 
   localparam logic [2:0] TXK_RTX = 3'd6;
@@ -67,8 +69,9 @@ module otoe_tx_sched_chk #(
   assert property (bf_valid && !bf_take |=> !bf_valid || $stable(descriptor))
   else $error("bf descriptor changed while offered");
 
+  // A frame whose TSval differs from ts_now may be withdrawn to take the new one
   a_offer_withdrawn :
-  assert property (bf_valid && !bf_take |=> bf_valid || sess_busy[$past(
+  assert property (bf_valid && !bf_take && bf_tsval == ts_now |=> bf_valid || sess_busy[$past(
       bf_session
   )] || ($past(
       bf_kind
@@ -146,8 +149,18 @@ module otoe_tx_sched_chk #(
   assert property (hm_ready |-> hm_valid)
   else $error("hm_ready without hm_valid");
 
-  a_hd_in_frame :
-  assert property (hd_ready && hd_valid |-> stream_active && bf_beat_ready && bf_beat_valid)
-  else $error("host beat taken outside a transfer");
+  // Host beats are pulled ahead of the stream, but only those of taken messages
+  logic [15:0] hd_owed;
+  wire         hd_take = hd_valid && hd_ready;
+  wire  [15:0] hm_beats = {3'd0, hm_len[15:3]} + {15'd0, hm_len[2:0] != 3'd0};
+
+  always_ff @(posedge clk) begin
+    if (rst) hd_owed <= 16'd0;
+    else hd_owed <= hd_owed + ((hm_valid && hm_ready) ? hm_beats : 16'd0) - {15'd0, hd_take};
+  end
+
+  a_hd_owed :
+  assert property (hd_take |-> hd_owed != 16'd0 || (hm_valid && hm_ready))
+  else $error("host beat taken beyond the taken messages");
 
 endmodule

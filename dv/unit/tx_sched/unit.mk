@@ -5,6 +5,7 @@ TX_SCHED_TB := $(TX_SCHED_ROOT)/dv/unit/tx_sched
 TX_SCHED_SRC := $(TX_SCHED_ROOT)/rtl/otoe_ram_1r1w.v $(TX_SCHED_ROOT)/rtl/otoe_tx_tbucket.v \
 	$(TX_SCHED_ROOT)/rtl/otoe_tx_stream.v $(TX_SCHED_ROOT)/rtl/otoe_tx_builder.v \
 	$(TX_SCHED_ROOT)/rtl/otoe_tx_bld_hdr.v $(TX_SCHED_ROOT)/rtl/otoe_tx_bld_words.v \
+	$(TX_SCHED_ROOT)/rtl/otoe_tx_bld_hbuf.v \
 	$(TX_SCHED_ROOT)/rtl/otoe_tx_sched.v \
 	$(TX_SCHED_ROOT)/rtl/otoe_tx_sched_chk.sv $(TX_SCHED_TB)/tb_tx_sched.sv
 TX_SCHED_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j 2 \
