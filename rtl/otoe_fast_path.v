@@ -1310,6 +1310,7 @@ module otoe_fast_path #(
       .m_axis_tx_tlast (m_axis_tx_tlast),
       .m_axis_tx_tuser (m_axis_tx_tuser),
       .fp_valid        (fp_valid),
+      .fp_session      (sess_reg[q_slot]),
       .fp_accept       (trig_accept),
       .fp_take         (fp_take),
       .fp_cancel       (fp_cancel),

@@ -17,6 +17,7 @@ module otoe_tx_out #(
     m_axis_tx_tlast,
     m_axis_tx_tuser,
     fp_valid,
+    fp_session,
     fp_accept,
     fp_take,
     fp_cancel,
@@ -105,6 +106,7 @@ module otoe_tx_out #(
 
   // Fast-path frames
   input wire fp_valid;
+  input wire [SID_W-1:0] fp_session;
   input wire fp_accept;
   output wire fp_take;
   input wire fp_cancel;
@@ -265,6 +267,13 @@ module otoe_tx_out #(
   wire                                               take_fp;
   wire                                               take_bf;
 
+  // Builder frame taken but held behind a fast-path frame
+  localparam BF_SESSION_LSB = 7 + 2 + TS_W + 2 * SEQ_W + 2 * LEN_W;
+  reg                                                bf_held_reg;
+  reg                                                bf_held_next;
+  wire                                               bf_yield;
+  wire                                               bf_resume;
+
   // Wire-frame fields
   wire    [                               TXK_W-1:0] w_kind;
   wire                                               w_raw;
@@ -311,10 +320,16 @@ module otoe_tx_out #(
                      (fp_load_w && fp_beat_last) ||
                      (bf_load_w && bf_beat_last) ||
                      (feed_reg == FEED_FP && fp_cancel);
-  assign take_fp = choose_ok && fp_valid;
+  // A builder frame whose first beat waits behind a held last beat gives way to a fast-path
+  // frame queued meanwhile, unless both are of one session, whose sequence the fast path
+  // already placed after the builder frame
+  assign bf_yield = feed_reg == FEED_BF && feed_first_reg && !bf_load_w && fp_valid &&
+                    fp_session != feed_bf_reg[BF_SESSION_LSB+:SID_W];
+  assign take_fp = (choose_ok && fp_valid) || bf_yield;
   // A trigger accepted in this cycle keeps the builder waiting, so that its frame wins the
   // choice in the next cycle
-  assign take_bf = choose_ok && !fp_valid && !fp_accept && bf_valid;
+  assign bf_resume = choose_ok && !fp_valid && !fp_accept && bf_held_reg;
+  assign take_bf = choose_ok && !fp_valid && !fp_accept && bf_valid && !bf_held_reg;
 
   assign {w_kind, w_raw, w_session, w_seq, w_len, w_rel, w_ack, w_tsval, w_fin, w_store, w_pay_off} =
       out_fp_reg ? {TXK_DATA, 1'b0, fp_wire_session, fp_wire_seq, fp_wire_len, fp_wire_len,
@@ -329,6 +344,7 @@ module otoe_tx_out #(
       out_fp_reg     <= 1'b0;
       feed_reg       <= FEED_NONE;
       feed_first_reg <= 1'b0;
+      bf_held_reg    <= 1'b0;
       wbeat_reg      <= 9'd0;
       wword_reg      <= 6'd0;
       window_reg     <= 512'd0;
@@ -351,6 +367,7 @@ module otoe_tx_out #(
       out_fp_reg     <= out_fp_next;
       feed_reg       <= feed_next;
       feed_first_reg <= feed_first_next;
+      bf_held_reg    <= bf_held_next;
       wbeat_reg      <= wbeat_next;
       wword_reg      <= wword_next;
       window_reg     <= window_next;
@@ -394,6 +411,7 @@ module otoe_tx_out #(
     feed_first_next = feed_first_reg;
     feed_bf_next    = feed_bf_reg;
     wire_bf_next    = wire_bf_reg;
+    bf_held_next    = bf_held_reg;
 
     if (fp_load_w || bf_load_w) begin
       out_valid_next  = 1'b1;
@@ -425,6 +443,13 @@ module otoe_tx_out #(
     if (take_fp) begin
       feed_next       = FEED_FP;
       feed_first_next = 1'b1;
+      if (bf_yield) begin
+        bf_held_next = 1'b1;
+      end
+    end else if (bf_resume) begin
+      feed_next       = FEED_BF;
+      feed_first_next = 1'b1;
+      bf_held_next    = 1'b0;
     end else if (take_bf) begin
       feed_next = FEED_BF;
       feed_first_next = 1'b1;
