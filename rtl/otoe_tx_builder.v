@@ -201,6 +201,7 @@ module otoe_tx_builder #(
   localparam PS_SUM3 = 4'd8;
   localparam PS_TS1 = 4'd9;
   localparam PS_TS2 = 4'd10;
+  localparam PS_TS3 = 4'd11;
 
   // The static shadow is the leading part of the session configuration
   localparam SS_W = SCFG_FRAME_EN;
@@ -302,7 +303,6 @@ module otoe_tx_builder #(
   reg                f_ts_live_reg;
   reg                f_ts_live_next;
   reg                ts_stale_reg;
-  reg                ts_grace_reg;
   reg  [   TS_W-1:0] ts_new_reg;
   reg  [   TS_W-1:0] ts_new_next;
 
@@ -380,11 +380,9 @@ module otoe_tx_builder #(
 
   wire stream_free;
   wire stream_raw;
-  // A frame is offered in its first ready cycle whatever the tick, so that a
-  // refresh never delays a frame that is taken at once and a short timestamp
-  // tick cannot keep a frame refreshing forever
-  wire ts_ok = !ts_stale_reg || ts_grace_reg;
-  wire offer = (ps_reg == PS_READY) && stream_free && !hold_busy && !hold_quiet && rtx_go && !stale_drop && ts_ok;
+  // A frame stays offered with its old TSval while the new one is prepared
+  wire ready = (ps_reg == PS_READY) || (ps_reg == PS_TS1) || (ps_reg == PS_TS2) || (ps_reg == PS_TS3);
+  wire offer = ready && stream_free && !hold_busy && !hold_quiet && rtx_go && !stale_drop;
   wire take = offer && bf_take;
 
   integer i;
@@ -447,6 +445,13 @@ module otoe_tx_builder #(
   reg  [     15:0] fix_ip_total;
   reg  [     15:0] tcp_csum;
   reg  [     15:0] ip_csum;
+
+  // TSval and TCP checksum bytes of the header, and the sum terms that swap
+  // the fields-step TSval of a retransmission for the current one
+  wire [    9:0] ts_byte = f_vlan_reg ? 10'd496 : 10'd464;
+  wire [    9:0] csum_byte = f_vlan_reg ? 10'd432 : 10'd400;
+  wire [SUM_W-1:0] ts_swap = f_ts_live_reg ? ({6'd0, ~f_tsval_reg[31:16]} + {6'd0, ~f_tsval_reg[15:0]} +
+      {6'd0, ts_now[31:16]} + {6'd0, ts_now[15:0]}) : {SUM_W{1'b0}};
 
   always @* begin
     tcp_csum = ~fold_sum(tcp_sum_reg);
@@ -535,7 +540,12 @@ module otoe_tx_builder #(
           f_frame_len_next = {9'd0, f_pay_off_reg} + fix_len;
           f_ip_total_next = fix_ip_total;
           tcp_sum_next = tcp_sum_reg + {6'd0, fix_seq[31:16]} + {6'd0, fix_seq[15:0]} + {6'd0, fix_len} +
-              {6'd0, fix_sum};
+              {6'd0, fix_sum} + ts_swap;
+          if (f_ts_live_reg) begin
+            f_tsval_next = ts_now;
+            f_opt_next[96+:TS_W] = ts_now;
+            pr_hdr_next[ts_byte+:32] = {ts_now[7:0], ts_now[15:8], ts_now[23:16], ts_now[31:24]};
+          end
           ip_sum_next = ip_sum_reg + {6'd0, fix_len};
           if (f_vlan_reg) begin
             pr_hdr_next[8*20+:16] = {fix_ip_total[7:0], fix_ip_total[15:8]};
@@ -667,26 +677,46 @@ module otoe_tx_builder #(
         end
       end
 
-      // A frame that has waited past a timestamp tick takes the new TSval, so
-      // that TSval never goes backwards on the wire behind a newer frame. The
-      // TCP sum is updated by RFC 1624 and the header changes in one cycle.
+      // A frame that waits past a timestamp tick takes the new TSval, so that
+      // TSval never goes backwards on the wire behind a newer frame. The TCP sum
+      // is updated by RFC 1624 while the old header stays offered, and TSval and
+      // checksum change together in the last step.
       PS_TS1: begin
         ts_new_next = ts_now;
         tcp_sum_next = {{(SUM_W - 16) {1'b0}}, fold_sum(tcp_sum_reg)} + {6'd0, ~f_tsval_reg[31:16]} +
             {6'd0, ~f_tsval_reg[15:0]};
-        ps_next = PS_TS2;
+        if (take) begin
+          ps_next = PS_IDLE;
+        end else if (hold_busy || hold_quiet) begin
+          ps_next = pr_host ? PS_WAIT : PS_IDLE;
+        end else begin
+          ps_next = PS_TS2;
+        end
       end
 
       PS_TS2: begin
         tcp_sum_next = tcp_sum_reg + {6'd0, ts_new_reg[31:16]} + {6'd0, ts_new_reg[15:0]};
+        if (take) begin
+          ps_next = PS_IDLE;
+        end else if (hold_busy || hold_quiet) begin
+          ps_next = pr_host ? PS_WAIT : PS_IDLE;
+        end else begin
+          ps_next = PS_TS3;
+        end
+      end
+
+      PS_TS3: begin
         f_tsval_next = ts_new_reg;
         f_opt_next[96+:TS_W] = ts_new_reg;
-        if (f_vlan_reg) begin
-          pr_hdr_next[8*62+:32] = {ts_new_reg[7:0], ts_new_reg[15:8], ts_new_reg[23:16], ts_new_reg[31:24]};
+        pr_hdr_next[ts_byte+:32] = {ts_new_reg[7:0], ts_new_reg[15:8], ts_new_reg[23:16], ts_new_reg[31:24]};
+        pr_hdr_next[csum_byte+:16] = {tcp_csum[7:0], tcp_csum[15:8]};
+        if (take) begin
+          ps_next = PS_IDLE;
+        end else if (hold_busy || hold_quiet) begin
+          ps_next = pr_host ? PS_WAIT : PS_IDLE;
         end else begin
-          pr_hdr_next[8*58+:32] = {ts_new_reg[7:0], ts_new_reg[15:8], ts_new_reg[23:16], ts_new_reg[31:24]};
+          ps_next = PS_READY;
         end
-        ps_next = PS_FIX;
       end
 
       PS_WAIT: begin
@@ -814,7 +844,6 @@ module otoe_tx_builder #(
       rsp_done_reg     <= 1'b0;
       bypass_valid_reg <= 1'b0;
       ts_stale_reg     <= 1'b0;
-      ts_grace_reg     <= 1'b0;
     end else begin
       ps_reg           <= ps_next;
       rr_req_valid_reg <= rr_req_valid_next;
@@ -822,7 +851,6 @@ module otoe_tx_builder #(
       rsp_done_reg     <= rsp_done_next;
       bypass_valid_reg <= bypass_valid_next;
       ts_stale_reg     <= f_ts_live_next && (f_tsval_next != ts_now);
-      ts_grace_reg     <= ps_next == PS_READY && ps_reg != PS_READY;
     end
   end
 

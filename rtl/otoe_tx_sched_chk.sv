@@ -44,7 +44,7 @@ module otoe_tx_sched_chk #(
 
   localparam logic [2:0] TXK_RTX = 3'd6;
 
-  localparam int DESC_W = 3 + 1 + $clog2(SESSIONS) + 32 + 16 + 16 + 32 + 32 + 1 + 1 + 7;
+  localparam int DESC_W = 3 + 1 + $clog2(SESSIONS) + 32 + 16 + 16 + 32 + 1 + 1 + 7;
 
   wire [DESC_W-1:0] descriptor = {
     bf_kind,
@@ -54,7 +54,6 @@ module otoe_tx_sched_chk #(
     bf_len,
     bf_rel,
     bf_ack,
-    bf_tsval,
     bf_fin,
     bf_store,
     bf_pay_off
@@ -69,9 +68,13 @@ module otoe_tx_sched_chk #(
   assert property (bf_valid && !bf_take |=> !bf_valid || $stable(descriptor))
   else $error("bf descriptor changed while offered");
 
-  // A frame whose TSval differs from ts_now may be withdrawn to take the new one
+  // An offered frame may take a newer TSval after a timestamp tick
+  a_offer_tsval :
+  assert property (bf_valid && !bf_take |=> !bf_valid || bf_tsval - $past(bf_tsval) < 32'h8000_0000)
+  else $error("offered TSval went backwards");
+
   a_offer_withdrawn :
-  assert property (bf_valid && !bf_take && bf_tsval == ts_now |=> bf_valid || sess_busy[$past(
+  assert property (bf_valid && !bf_take |=> bf_valid || sess_busy[$past(
       bf_session
   )] || ($past(
       bf_kind

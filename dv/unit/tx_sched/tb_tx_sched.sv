@@ -64,7 +64,6 @@ module tb_tx_sched;
     logic [6:0] pay_off;
     longint take_cyc;
     longint fields_cyc;
-    logic first_ready;
     int rq;
     msg_c msg;
     seg_c seg;
@@ -688,10 +687,9 @@ module tb_tx_sched;
       fail($sformatf("%s: ack %08x win %04x ts %0d tsecr %08x match no shadow row", tag, ack, win, has_ts, tsecr));
     end
     if (has_ts) begin
-      // A frame taken in its first ready cycle and a SYN carry the TSval of their
-      // fields step or later, and a frame that waited one at most four cycles older
-      // than its take
-      logic [31:0] early = (f.rq == RQ_SYN || f.first_ready) ? ts_log[f.fields_cyc-2] : ts_log[f.take_cyc-4];
+      // A SYN carries the TSval of its fields step, and every other frame one at
+      // most eight cycles older than its take (two ticks of this testbench)
+      logic [31:0] early = (f.rq == RQ_SYN) ? ts_log[f.fields_cyc-2] : ts_log[f.take_cyc-8];
       logic [31:0] late = (f.rq == RQ_SYN) ? ts_log[f.fields_cyc] : ts_log[f.take_cyc];
       if (tsval - early > late - early) fail($sformatf("%s: TSval %08x outside %08x..%08x", tag, tsval, early, late));
       if (f.tsval != tsval) fail({tag, ": bf_tsval differs from the frame"});
@@ -792,7 +790,6 @@ module tb_tx_sched;
       cur.store = bf_store;
       cur.pay_off = bf_pay_off;
       cur.take_cyc = cyc;
-      cur.first_ready = u_dut.u_builder.ts_grace_reg;
       cur.fields_cyc = fields_cyc_by_session[s];
       cur.nsq_at_take = nsq_model[s];
 
