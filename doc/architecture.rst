@@ -934,11 +934,15 @@ take and offered 5 cycles later, so consecutive frames go back to back. A frame
 that waits for a fast-path frame, a take or buffer words holds its payload in
 the buffer, which keeps the frame order.
 
-A prepared frame takes its TSval from ``ts_now`` in the fields step. If the
-frame is still waiting when ``ts_now`` ticks, it is withdrawn for three cycles,
-the new TSval is written into the header and the TCP checksum is updated by
-RFC 1624 from the unfolded sum, so a frame never carries a TSval older than
-that of a frame sent ahead of it. A SYN and a raw frame keep theirs.
+A prepared frame takes its TSval from ``ts_now`` in the fields step, and a
+retransmission takes it again when its descriptor arrives. A frame that is
+still waiting when ``ts_now`` ticks stays offered with its old header while
+the builder updates the unfolded TCP sum by RFC 1624 in two steps, and in the
+third step the new TSval and checksum replace the old ones together. An offered
+TSval is therefore at most about six cycles older than the take. The frame
+ahead of a builder frame started at least eight cycles before the take, so a
+frame never carries a TSval older than that of a frame sent ahead of it. A SYN
+and a raw frame keep theirs.
 
 Some rules are easy to miss. A prepared frame whose session became busy with a
 fast-path frame is dropped and its request comes back, except a host message,
