@@ -11,8 +11,7 @@ module otoe_tx_bld_hbuf #(
     hd_data,
     buf_valid,
     buf_ready,
-    buf_data,
-    buf_count
+    buf_data
 );
 
   localparam PTR_W = $clog2(DEPTH);
@@ -31,7 +30,6 @@ module otoe_tx_bld_hbuf #(
   output wire buf_valid;
   input wire buf_ready;
   output wire [63:0] buf_data;
-  output wire [CNT_W-1:0] buf_count;
 
   reg [63:0] mem_reg[0:DEPTH-1];
   reg [PTR_W-1:0] wr_reg;
@@ -76,6 +74,5 @@ module otoe_tx_bld_hbuf #(
   assign hd_ready  = count_reg != DEPTH[CNT_W-1:0] && owed_reg != 14'd0;
   assign buf_valid = count_reg != {CNT_W{1'b0}};
   assign buf_data  = mem_reg[rd_reg];
-  assign buf_count = count_reg;
 
 endmodule

@@ -3,8 +3,8 @@
 // previous one streams. The header of a retransmission is built while its
 // descriptor is read, and the frame is offered once its first payload words
 // are in, unless the buffer has marked its read stale, in which case the frame
-// is dropped. A host message takes its payload from hd_* as it streams, and
-// the beats themselves come from otoe_tx_stream.
+// is dropped. Host payload is pulled into a small buffer as soon as its
+// message is taken, and the beats themselves come from otoe_tx_stream.
 module otoe_tx_builder #(
     parameter SESSIONS     = 64,
     parameter RTX_PREFETCH = 1
@@ -782,9 +782,6 @@ module otoe_tx_builder #(
   wire        hbuf_valid;
   wire        hbuf_ready;
   wire [63:0] hbuf_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ 4:0] hbuf_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   otoe_tx_bld_hbuf #(
       .DEPTH(16)
@@ -798,8 +795,7 @@ module otoe_tx_builder #(
       .hd_data  (hd_data),
       .buf_valid(hbuf_valid),
       .buf_ready(hbuf_ready),
-      .buf_data (hbuf_data),
-      .buf_count(hbuf_count)
+      .buf_data (hbuf_data)
   );
 
   otoe_tx_stream #(
