@@ -3,8 +3,8 @@
 // previous one streams. The header of a retransmission is built while its
 // descriptor is read, and the frame is offered once its first payload words
 // are in, unless the buffer has marked its read stale, in which case the frame
-// is dropped. A host message takes its payload from hd_* as it streams, and
-// the beats themselves come from otoe_tx_stream.
+// is dropped. Host payload is pulled into a small buffer as soon as its
+// message is taken, and the beats themselves come from otoe_tx_stream.
 module otoe_tx_builder #(
     parameter SESSIONS     = 64,
     parameter RTX_PREFETCH = 1
@@ -199,6 +199,9 @@ module otoe_tx_builder #(
   localparam PS_READY = 4'd6;
   localparam PS_WAIT = 4'd7;
   localparam PS_SUM3 = 4'd8;
+  localparam PS_TS1 = 4'd9;
+  localparam PS_TS2 = 4'd10;
+  localparam PS_TS3 = 4'd11;
 
   // The static shadow is the leading part of the session configuration
   localparam SS_W = SCFG_FRAME_EN;
@@ -296,6 +299,13 @@ module otoe_tx_builder #(
   reg                f_again_reg;
   reg                f_again_next;
 
+  // TSval refresh of a prepared frame that waits past a timestamp tick
+  reg                f_ts_live_reg;
+  reg                f_ts_live_next;
+  reg                ts_stale_reg;
+  reg  [   TS_W-1:0] ts_new_reg;
+  reg  [   TS_W-1:0] ts_new_next;
+
   // Header and partial sums
   reg  [  HDR_W-1:0] pr_hdr_reg;
   reg  [  HDR_W-1:0] pr_hdr_next;
@@ -370,7 +380,9 @@ module otoe_tx_builder #(
 
   wire stream_free;
   wire stream_raw;
-  wire offer = (ps_reg == PS_READY) && stream_free && !hold_busy && !hold_quiet && rtx_go && !stale_drop;
+  // A frame stays offered with its old TSval while the new one is prepared
+  wire ready = (ps_reg == PS_READY) || (ps_reg == PS_TS1) || (ps_reg == PS_TS2) || (ps_reg == PS_TS3);
+  wire offer = ready && stream_free && !hold_busy && !hold_quiet && rtx_go && !stale_drop;
   wire take = offer && bf_take;
 
   integer i;
@@ -434,6 +446,13 @@ module otoe_tx_builder #(
   reg  [     15:0] tcp_csum;
   reg  [     15:0] ip_csum;
 
+  // TSval and TCP checksum bytes of the header, and the sum terms that swap
+  // the fields-step TSval of a retransmission for the current one
+  wire [    9:0] ts_byte = f_vlan_reg ? 10'd496 : 10'd464;
+  wire [    9:0] csum_byte = f_vlan_reg ? 10'd432 : 10'd400;
+  wire [SUM_W-1:0] ts_swap = f_ts_live_reg ? ({6'd0, ~f_tsval_reg[31:16]} + {6'd0, ~f_tsval_reg[15:0]} +
+      {6'd0, ts_now[31:16]} + {6'd0, ts_now[15:0]}) : {SUM_W{1'b0}};
+
   always @* begin
     tcp_csum = ~fold_sum(tcp_sum_reg);
     ip_csum = ~fold_sum(ip_sum_reg);
@@ -481,6 +500,8 @@ module otoe_tx_builder #(
     f_vlan_next       = f_vlan_reg;
     f_kind_next       = f_kind_reg;
     f_again_next      = f_again_reg;
+    f_ts_live_next    = f_ts_live_reg;
+    ts_new_next       = ts_new_reg;
     pr_hdr_next       = pr_hdr_reg;
     for (i = 0; i < 5; i = i + 1) begin
       tcp_group_next[i] = tcp_group_reg[i];
@@ -519,7 +540,12 @@ module otoe_tx_builder #(
           f_frame_len_next = {9'd0, f_pay_off_reg} + fix_len;
           f_ip_total_next = fix_ip_total;
           tcp_sum_next = tcp_sum_reg + {6'd0, fix_seq[31:16]} + {6'd0, fix_seq[15:0]} + {6'd0, fix_len} +
-              {6'd0, fix_sum};
+              {6'd0, fix_sum} + ts_swap;
+          if (f_ts_live_reg) begin
+            f_tsval_next = ts_now;
+            f_opt_next[96+:TS_W] = ts_now;
+            pr_hdr_next[ts_byte+:32] = {ts_now[7:0], ts_now[15:8], ts_now[23:16], ts_now[31:24]};
+          end
           ip_sum_next = ip_sum_reg + {6'd0, fix_len};
           if (f_vlan_reg) begin
             pr_hdr_next[8*20+:16] = {fix_ip_total[7:0], fix_ip_total[15:8]};
@@ -580,6 +606,7 @@ module otoe_tx_builder #(
         f_pay_len_next  = pay_len;
         f_pay_sum_next  = pr_host ? pr_hm_sum_reg : 16'd0;
         f_tsval_next    = ts_now;
+        f_ts_live_next  = ts_layout && !pr_syn && !(pr_host && pr_raw_reg);
         f_vlan_next     = cfg_vlan_en;
         f_ip_total_next = 16'd20 + {10'd0, tcp_hlen} + pay_len;
         f_tcp_len_next  = {10'd0, tcp_hlen} + pay_len;
@@ -645,6 +672,50 @@ module otoe_tx_builder #(
           ps_next = PS_IDLE;
         end else if (hold_busy || hold_quiet) begin
           ps_next = pr_host ? PS_WAIT : PS_IDLE;
+        end else if (ts_stale_reg) begin
+          ps_next = PS_TS1;
+        end
+      end
+
+      // A frame that waits past a timestamp tick takes the new TSval, so that
+      // TSval never goes backwards on the wire behind a newer frame. The TCP sum
+      // is updated by RFC 1624 while the old header stays offered, and TSval and
+      // checksum change together in the last step.
+      PS_TS1: begin
+        ts_new_next = ts_now;
+        tcp_sum_next = {{(SUM_W - 16) {1'b0}}, fold_sum(tcp_sum_reg)} + {6'd0, ~f_tsval_reg[31:16]} +
+            {6'd0, ~f_tsval_reg[15:0]};
+        if (take) begin
+          ps_next = PS_IDLE;
+        end else if (hold_busy || hold_quiet) begin
+          ps_next = pr_host ? PS_WAIT : PS_IDLE;
+        end else begin
+          ps_next = PS_TS2;
+        end
+      end
+
+      PS_TS2: begin
+        tcp_sum_next = tcp_sum_reg + {6'd0, ts_new_reg[31:16]} + {6'd0, ts_new_reg[15:0]};
+        if (take) begin
+          ps_next = PS_IDLE;
+        end else if (hold_busy || hold_quiet) begin
+          ps_next = pr_host ? PS_WAIT : PS_IDLE;
+        end else begin
+          ps_next = PS_TS3;
+        end
+      end
+
+      PS_TS3: begin
+        f_tsval_next = ts_new_reg;
+        f_opt_next[96+:TS_W] = ts_new_reg;
+        pr_hdr_next[ts_byte+:32] = {ts_new_reg[7:0], ts_new_reg[15:8], ts_new_reg[23:16], ts_new_reg[31:24]};
+        pr_hdr_next[csum_byte+:16] = {tcp_csum[7:0], tcp_csum[15:8]};
+        if (take) begin
+          ps_next = PS_IDLE;
+        end else if (hold_busy || hold_quiet) begin
+          ps_next = pr_host ? PS_WAIT : PS_IDLE;
+        end else begin
+          ps_next = PS_READY;
         end
       end
 
@@ -706,6 +777,27 @@ module otoe_tx_builder #(
       .words_near(words_near_reg)
   );
 
+  // Host payload is pulled as soon as its message is taken, so that staging
+  // offers the next message while this frame's header beats still stream
+  wire        hbuf_valid;
+  wire        hbuf_ready;
+  wire [63:0] hbuf_data;
+
+  otoe_tx_bld_hbuf #(
+      .DEPTH(16)
+  ) u_hbuf (
+      .clk      (clk),
+      .rst      (rst),
+      .msg_take (hm_ready),
+      .msg_len  (hm_len),
+      .hd_valid (hd_valid),
+      .hd_ready (hd_ready),
+      .hd_data  (hd_data),
+      .buf_valid(hbuf_valid),
+      .buf_ready(hbuf_ready),
+      .buf_data (hbuf_data)
+  );
+
   otoe_tx_stream #(
       .SESSIONS(SESSIONS)
   ) u_stream (
@@ -730,9 +822,9 @@ module otoe_tx_builder #(
       .rr_data_valid (rr_data_valid),
       .rr_data_ready (rr_data_ready),
       .rr_data       (rr_data),
-      .hd_valid      (hd_valid),
-      .hd_ready      (hd_ready),
-      .hd_data       (hd_data),
+      .hd_valid      (hbuf_valid),
+      .hd_ready      (hbuf_ready),
+      .hd_data       (hbuf_data),
       .bf_beat_valid (bf_beat_valid),
       .bf_beat_ready (bf_beat_ready),
       .bf_beat_data  (bf_beat_data),
@@ -747,12 +839,14 @@ module otoe_tx_builder #(
       rsp_wait_reg     <= 1'b0;
       rsp_done_reg     <= 1'b0;
       bypass_valid_reg <= 1'b0;
+      ts_stale_reg     <= 1'b0;
     end else begin
       ps_reg           <= ps_next;
       rr_req_valid_reg <= rr_req_valid_next;
       rsp_wait_reg     <= rsp_wait_next;
       rsp_done_reg     <= rsp_done_next;
       bypass_valid_reg <= bypass_valid_next;
+      ts_stale_reg     <= f_ts_live_next && (f_tsval_next != ts_now);
     end
   end
 
@@ -787,6 +881,8 @@ module otoe_tx_builder #(
     f_vlan_reg      <= f_vlan_next;
     f_kind_reg      <= f_kind_next;
     f_again_reg     <= f_again_next;
+    f_ts_live_reg   <= f_ts_live_next;
+    ts_new_reg      <= ts_new_next;
     pr_hdr_reg      <= pr_hdr_next;
     for (i = 0; i < 5; i = i + 1) begin
       tcp_group_reg[i] <= tcp_group_next[i];

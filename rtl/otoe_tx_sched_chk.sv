@@ -36,6 +36,7 @@ module otoe_tx_sched_chk #(
     input logic                        rr_abort,
     input logic                        hm_valid,
     input logic                        hm_ready,
+    input logic [                15:0] hm_len,
     input logic                        hd_valid,
     input logic                        hd_ready,
     input logic                        last_fire,
@@ -46,14 +47,15 @@ module otoe_tx_sched_chk #(
     input logic [$clog2(SESSIONS)-1:0] fo_session,
     input logic                        wb_valid,
     input logic [$clog2(SESSIONS)-1:0] wb_session,
-    input logic [                 2:0] wb_src
+    input logic [                 2:0] wb_src,
+    input logic [                31:0] ts_now
 );
 
   localparam logic [2:0] TXK_RTX = 3'd6;
   localparam logic [2:0] EVS_TX = 3'd0;
   localparam int OWED_MAX = 15;
 
-  localparam int DESC_W = 3 + 1 + $clog2(SESSIONS) + 32 + 16 + 16 + 32 + 32 + 1 + 1 + 7;
+  localparam int DESC_W = 3 + 1 + $clog2(SESSIONS) + 32 + 16 + 16 + 32 + 1 + 1 + 7;
 
   wire [DESC_W-1:0] descriptor = {
     bf_kind,
@@ -63,7 +65,6 @@ module otoe_tx_sched_chk #(
     bf_len,
     bf_rel,
     bf_ack,
-    bf_tsval,
     bf_fin,
     bf_store,
     bf_pay_off
@@ -77,6 +78,11 @@ module otoe_tx_sched_chk #(
   a_offer_stable :
   assert property (bf_valid && !bf_take |=> !bf_valid || $stable(descriptor))
   else $error("bf descriptor changed while offered");
+
+  // An offered frame may take a newer TSval after a timestamp tick
+  a_offer_tsval :
+  assert property (bf_valid && !bf_take |=> !bf_valid || bf_tsval - $past(bf_tsval) < 32'h8000_0000)
+  else $error("offered TSval went backwards");
 
   a_offer_withdrawn :
   assert property (bf_valid && !bf_take |=> bf_valid || sess_busy[$past(
@@ -157,9 +163,19 @@ module otoe_tx_sched_chk #(
   assert property (hm_ready |-> hm_valid)
   else $error("hm_ready without hm_valid");
 
-  a_hd_in_frame :
-  assert property (hd_ready && hd_valid |-> stream_active && bf_beat_ready && bf_beat_valid)
-  else $error("host beat taken outside a transfer");
+  // Host beats are pulled ahead of the stream, but only those of taken messages
+  logic [15:0] hd_owed;
+  wire         hd_take = hd_valid && hd_ready;
+  wire  [15:0] hm_beats = {3'd0, hm_len[15:3]} + {15'd0, hm_len[2:0] != 3'd0};
+
+  always_ff @(posedge clk) begin
+    if (rst) hd_owed <= 16'd0;
+    else hd_owed <= hd_owed + ((hm_valid && hm_ready) ? hm_beats : 16'd0) - {15'd0, hd_take};
+  end
+
+  a_hd_owed :
+  assert property (hd_take |-> hd_owed != 16'd0 || (hm_valid && hm_ready))
+  else $error("host beat taken beyond the taken messages");
 
   // Outcome handshake, counted here from the frame ends at the MAC. A session's
   // outcomes are written back in wire order, so fp_left is the number of

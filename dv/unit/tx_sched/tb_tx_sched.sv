@@ -716,8 +716,10 @@ module tb_tx_sched;
       fail($sformatf("%s: ack %08x win %04x ts %0d tsecr %08x match no shadow row", tag, ack, win, has_ts, tsecr));
     end
     if (has_ts) begin
-      logic [31:0] early = ts_log[f.fields_cyc-2];
-      logic [31:0] late = ts_log[f.fields_cyc];
+      // A SYN carries the TSval of its fields step, and every other frame one at
+      // most eight cycles older than its take (two ticks of this testbench)
+      logic [31:0] early = (f.rq == RQ_SYN) ? ts_log[f.fields_cyc-2] : ts_log[f.take_cyc-8];
+      logic [31:0] late = (f.rq == RQ_SYN) ? ts_log[f.fields_cyc] : ts_log[f.take_cyc];
       if (tsval - early > late - early) fail($sformatf("%s: TSval %08x outside %08x..%08x", tag, tsval, early, late));
       if (f.tsval != tsval) fail({tag, ": bf_tsval differs from the frame"});
     end
@@ -1095,7 +1097,8 @@ module tb_tx_sched;
     end
 
     if (host_msgs_pulled < host_frames_done) fail("host frame ended before its payload was pulled");
-    if (host_msgs_pulled > host_frames_done + 1) fail("host payload pulled ahead of its frame");
+    // The streaming frame and the prepared one may both have pulled payload
+    if (host_msgs_pulled > host_frames_done + 2) fail("host payload pulled ahead of its frame");
 
     if (gen_on && host_q.size() < 6 && $urandom_range(0, 999) < 15) begin
       if ($urandom_range(0, 99) < 6) host_q.push_back(new_msg($urandom_range(0, SESSIONS - 1), 1, $urandom_range(60, 300)));
