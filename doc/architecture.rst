@@ -342,8 +342,8 @@ Templates take the same route. TPL_DATA is sent to the template store as a
 whole 32-byte word (``tw_*``), and a valid command broadcasts the checked
 descriptor on ``td_*``. We keep a valid bit per template here only to refuse
 writes to a valid template. A trigger can use the template only once the
-template store has summed it (STATUS.TPL_BUSY), and a valid or invalid command
-that arrives while the sum runs is refused.
+template store has summed it (STATUS.TPL_BUSY), and any template command that
+arrives while TPL_BUSY is high is refused.
 
 The 22 counters are 32 bits wide and count pulse bits from the units. The
 STALE_TAG counter can advance by two in one cycle, because a stale late field
@@ -697,7 +697,7 @@ of the fast path. Its submodules are listed below.
    * - ``otoe_fp_decide``
      - trigger and host decisions, reserved bytes
    * - ``otoe_fp_reader``
-     - template copies of the two slots
+     - template chunk reads of the frame being loaded
    * - ``otoe_fp_beat``
      - header shadows, checksums, beat preparation and late-field patches
    * - ``otoe_tpl_store``
@@ -718,11 +718,12 @@ In that cycle the decision subtracts the reservation still in flight for its
 session, so the answers are the same as with an immediate update.
 
 An accepted trigger takes a free slot and a new tag generation. In the next
-cycle the slot copies the template descriptor, and ``otoe_fp_reader`` copies the
-template's 128 bytes from the template store into the slot's flops, one 32-byte
-word a cycle, the oldest slot first. The copy is what keeps an accepted frame's
-data when the template is invalidated and written again. A slot moves through
-queued, taken, load, drain and done, and holds its frame until the outcome.
+cycle the slot copies the template descriptor. The template bytes stay in the
+template store and are read as the beats load. A word write to a template is
+held in the store while a slot holds that template, which keeps an accepted
+frame's data when the template is invalidated and written again. A slot moves
+through queued, taken, load, drain and done, and holds its frame until the
+outcome.
 The output stage takes the head slot when it chooses the next frame and, in the
 same cycle, ``otoe_fp_beat`` reads its own copies of the static and dynamic
 header shadows. In the next cycle it starts loading beats, header first and
@@ -734,7 +735,11 @@ Each beat is prepared one cycle before it loads. The payload offset (54, 58, 66
 or 70 bytes) is fixed for a frame, so the payload lanes of beat ``b`` are the
 8-byte template chunks ``b - offset/8`` and the one before it, shifted up by
 ``offset mod 8`` lanes. The chunk of one beat is kept in a register for the
-next, so a beat reads one chunk of the slot's copy. For example, with a 54-byte
+next, so a beat needs one new chunk. ``otoe_fp_reader`` reads the chunk of the
+next beat from the template RAM in the cycle the current beat is prepared, and
+holds it while the output stalls, because the sum engine may use the read port
+in between. Chunks before the payload and past byte 127 are zero and are not
+read. For example, with a 54-byte
 offset, beat 6 carries header bytes in lanes 0 to 5 and template bytes 0 and 1
 in lanes 6 and 7, and beat 7 carries template bytes 2 to 9.
 
@@ -748,8 +753,8 @@ in lanes 6 and 7, and beat 7 carries template bytes 2 to 9.
    * - trigger to first beat, port idle
      - 3 cycles (choice at t+1, first beat loaded at t+2 and presented at
        t+3)
-   * - template copy per slot
-     - 128 bytes in flops, read as 16 chunks of 8 bytes
+   * - template bytes per beat
+     - one 8-byte chunk, read from the template RAM a cycle ahead
    * - late fields per slot
      - 4 of up to 8 bytes
    * - static and dynamic header shadows
@@ -773,11 +778,13 @@ cells on ``rsv_rel_*`` and its reserved bytes inside the fast path when its
 outcome leaves.
 
 The template store (``otoe_tpl_store``) holds the template bytes in one
-one-port RAM of ``TEMPLATES * 4`` rows of 256 bits and the descriptors with
-their sums in a 1R1W RAM of ``TEMPLATES`` rows. The port goes to a pending
-template write first, then to slot copies, then to the sum engine. A write
-waits while a slot that was accepted before the template was invalidated is
-still copying that template, so the frame keeps the old data. When a template
+1R1W RAM of ``TEMPLATES * 4`` rows of 256 bits and the descriptors with
+their sums in a 1R1W RAM of ``TEMPLATES`` rows. The read port goes to beat
+reads first and to the sum engine in the cycles they leave free, which are at
+least the header beats of every frame. The write port takes the one pending
+template write as soon as neither slot holds that template. Until then
+STATUS.TPL_BUSY stays high, and the register block refuses further template
+commands, so a pending write is never overwritten. When a template
 is marked valid the sum engine walks it one 16-bit word a cycle, summing the
 payload, the template bytes under each late field and the compensation field.
 Only then do the template's valid bit and length, kept in flops for the

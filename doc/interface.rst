@@ -336,7 +336,8 @@ and WO registers read zero.
      - STATUS
      - RO
      - 0
-     - [0] INIT_DONE, [1] TPL_BUSY (a template sum is being computed)
+     - [0] INIT_DONE, [1] TPL_BUSY (a template sum is being computed, or a
+       template word write is waiting)
    * - 0x0010
      - PORT_MAC_LO
      - RW
@@ -678,6 +679,16 @@ SESS_CMD) fills the SESS_ST registers from the session record. SESS_CMD.BUSY is
 high until the pipeline has answered, and a further command written while
 BUSY is ignored. Template data and descriptors are staged the same way through
 TPL_SEL.
+
+Every TPL_CMD command written while STATUS.TPL_BUSY is high is refused
+(TPL_CMD.REFUSED) and changes nothing, so the host must wait for TPL_BUSY to
+read low before each command. A word write (command 1) to a template that an
+accepted trigger's frame still uses is held until that frame's outcome has
+been given, and TPL_BUSY stays high until the word is stored. The frame
+therefore goes out with the old bytes. With no such frame the word is stored
+a few cycles after the command. After
+a valid command (2), TPL_BUSY stays high while the template's sums are
+computed, and the template can be triggered once TPL_BUSY reads low.
 
 Submission ring
 ---------------

@@ -445,12 +445,9 @@ module otoe_fast_path #(
   wire [15:0] desc_pay_sum;
   wire [63:0] desc_orig_sum;
   wire [15:0] desc_comp_sum;
-  wire fill_valid;
-  wire fill_grant;
-  wire [TPL_W-1:0] fill_template;
-  wire [1:0] fill_word;
-  wire [255:0] fill_data;
-  wire [1:0] copy_busy;
+  wire br_en;
+  wire [TPL_W+1:0] br_addr;
+  wire [255:0] br_data;
   wire tx_frame;
 
   integer k;
@@ -479,37 +476,29 @@ module otoe_fast_path #(
       .desc_pay_sum(desc_pay_sum),
       .desc_orig_sum(desc_orig_sum),
       .desc_comp_sum(desc_comp_sum),
-      .fill_valid(fill_valid),
-      .fill_grant(fill_grant),
-      .copy_busy(copy_busy),
-      .copy_template({tpl_reg[1], tpl_reg[0]}),
-      .fill_template(fill_template),
-      .fill_word(fill_word),
-      .fill_data(fill_data)
+      .slot_occ(occ_reg),
+      .slot_template({tpl_reg[1], tpl_reg[0]}),
+      .br_en(br_en),
+      .br_addr(br_addr),
+      .br_data(br_data)
   );
 
   assign desc_rd_en = trig_accept;
 
-  // Template copies
+  // Template chunks
   otoe_fp_reader #(
       .TEMPLATES(TEMPLATES)
   ) u_reader (
-      .clk          (clk),
-      .rst          (rst),
-      .occ          (occ_reg),
-      .order        (order_reg),
-      .slot_template({tpl_reg[1], tpl_reg[0]}),
-      .accept       (trig_accept),
-      .accept_slot  (trig_slot),
-      .fill_valid   (fill_valid),
-      .fill_grant   (fill_grant),
-      .fill_template(fill_template),
-      .fill_word    (fill_word),
-      .fill_data    (fill_data),
-      .copy_busy    (copy_busy),
-      .rd_slot      (act_slot_reg),
-      .rd_chunk     (tpl_chunk),
-      .rd_data      (tpl_data)
+      .clk       (clk),
+      .rst       (rst),
+      .start     (s1_reg),
+      .take      (s1_reg || (fp_load && beat_reg != 5'd0)),
+      .template  (tpl_reg[act_slot_reg]),
+      .chunk     (tpl_chunk),
+      .rd_en     (br_en),
+      .rd_addr   (br_addr),
+      .rd_data   (br_data),
+      .chunk_data(tpl_data)
   );
 
   // Beats of the frame being loaded

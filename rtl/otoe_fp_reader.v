@@ -1,28 +1,22 @@
-// Template copies of the two frame slots
+// Template chunks of the frame being loaded
 //
-// Each accepted slot copies its template's four 32-byte words from the
-// template store, the oldest slot first, so that a later rewrite of the
-// template cannot reach a frame that was already accepted. The frame being
-// loaded reads its copy one 8-byte chunk per beat, in order.
+// A beat takes one new 8-byte chunk, so the chunk for the following beat is
+// read from the template store in the cycle the current beat takes its own.
+// The chunk is held while the beats stall, because the sum engine may use the
+// read port in the meantime.
 module otoe_fp_reader #(
     parameter TEMPLATES = 256
 ) (
     clk,
     rst,
-    occ,
-    order,
-    slot_template,
-    accept,
-    accept_slot,
-    fill_valid,
-    fill_grant,
-    fill_template,
-    fill_word,
-    fill_data,
-    copy_busy,
-    rd_slot,
-    rd_chunk,
-    rd_data
+    start,
+    take,
+    template,
+    chunk,
+    rd_en,
+    rd_addr,
+    rd_data,
+    chunk_data
 );
 
   localparam TPL_W = $clog2(TEMPLATES);
@@ -31,79 +25,51 @@ module otoe_fp_reader #(
   input wire clk;
   input wire rst;
 
-  // Slots
-  input wire [1:0] occ;
-  input wire order;
-  input wire [2*TPL_W-1:0] slot_template;
-  input wire accept;
-  input wire accept_slot;
+  // Beat that takes a chunk, and the chunk it takes
+  input wire start;
+  input wire take;
+  input wire [TPL_W-1:0] template;
+  input wire [5:0] chunk;
 
-  // Template store port
-  output reg fill_valid;
-  input wire fill_grant;
-  output reg [TPL_W-1:0] fill_template;
-  output reg [1:0] fill_word;
-  input wire [255:0] fill_data;
-  output wire [1:0] copy_busy;
+  // Template store read
+  output wire rd_en;
+  output wire [TPL_W+1:0] rd_addr;
+  input wire [255:0] rd_data;
 
-  // Chunk of the frame being loaded, zero past the end of the copy
-  input wire rd_slot;
-  input wire [5:0] rd_chunk;
-  output wire [63:0] rd_data;
+  // Chunk for the beat, zero outside the template
+  output wire [63:0] chunk_data;
 
-  reg [2:0] fill_word_reg[0:1];
-  reg [2:0] fill_word_next[0:1];
-  reg [1023:0] copy_reg[0:1];
-  reg fr_valid_reg;
-  reg fr_slot_reg;
-  reg [1:0] fr_word_reg;
-  reg fill_slot;
-  wire [1023:0] rd_copy;
+  reg fresh_reg;
+  reg inside_reg;
+  reg [1:0] lane_reg;
+  reg [63:0] hold_reg;
+  wire [5:0] next_chunk;
+  wire next_inside;
 
-  integer k;
+  assign next_chunk  = chunk + 6'd1;
+  assign next_inside = next_chunk < CHUNKS;
 
-  // Oldest slot first
-  always @* begin
-    fill_slot = (fill_word_reg[order] != 3'd4 && occ[order]) ? order : !order;
-    fill_valid = occ[fill_slot] && fill_word_reg[fill_slot] != 3'd4;
-    fill_template = slot_template[fill_slot*TPL_W+:TPL_W];
-    fill_word = fill_word_reg[fill_slot][1:0];
-  end
-
-  always @* begin
-    for (k = 0; k < 2; k = k + 1) begin
-      fill_word_next[k] = fill_word_reg[k];
-    end
-    if (fill_grant) begin
-      fill_word_next[fill_slot] = fill_word_reg[fill_slot] + 3'd1;
-    end
-    if (accept) begin
-      fill_word_next[accept_slot] = 3'd0;
-    end
-  end
+  // The first beat of a frame takes no stored chunk, so its read is never needed
+  assign rd_en       = take && !start && next_inside;
+  assign rd_addr     = {template, next_chunk[3:2]};
 
   always @(posedge clk) begin
     if (rst) begin
-      fr_valid_reg <= 1'b0;
-      for (k = 0; k < 2; k = k + 1) begin
-        fill_word_reg[k] <= 3'd4;
-      end
+      fresh_reg  <= 1'b0;
+      inside_reg <= 1'b0;
     end else begin
-      fr_valid_reg <= fill_grant;
-      for (k = 0; k < 2; k = k + 1) begin
-        fill_word_reg[k] <= fill_word_next[k];
+      fresh_reg <= rd_en;
+      if (take) begin
+        inside_reg <= rd_en;
       end
     end
-    fr_slot_reg <= fill_slot;
-    fr_word_reg <= fill_word;
-    if (fr_valid_reg) begin
-      copy_reg[fr_slot_reg][fr_word_reg*256+:256] <= fill_data;
+    if (take) begin
+      lane_reg <= next_chunk[1:0];
     end
+    hold_reg <= chunk_data;
   end
 
-  assign copy_busy = {occ[1] && fill_word_reg[1] != 3'd4, occ[0] && fill_word_reg[0] != 3'd4};
-
-  assign rd_copy = copy_reg[rd_slot];
-  assign rd_data = rd_chunk < CHUNKS ? rd_copy[rd_chunk[3:0]*64+:64] : 64'd0;
+  assign chunk_data = (start || !inside_reg) ? 64'd0 :
+      fresh_reg ? rd_data[lane_reg*64+:64] : hold_reg;
 
 endmodule

@@ -1,36 +1,38 @@
-// Template copy assertions
-module otoe_fp_reader_chk (
-    input wire       clk,
-    input wire       rst,
-    input wire [1:0] occ,
-    input wire       fill_valid,
-    input wire       fill_grant,
-    input wire       fill_slot,
-    input wire [2:0] fill_word_0,
-    input wire [2:0] fill_word_1,
-    input wire       fr_valid,
-    input wire       fr_slot,
-    input wire [1:0] fr_word,
-    input wire       rd_en,
-    input wire       rd_slot,
-    input wire [5:0] rd_chunk
+// Template chunk read assertions
+module otoe_fp_reader_chk #(
+    parameter TEMPLATES = 256
+) (
+    input wire                         clk,
+    input wire                         rst,
+    input wire [                  1:0] occ,
+    input wire [2*$clog2(TEMPLATES)-1:0] slot_template,
+    input wire                         act_valid,
+    input wire                         act_slot,
+    input wire                         rd_en,
+    input wire [$clog2(TEMPLATES)+1:0] rd_addr,
+    input wire                         tpl_we,
+    input wire [$clog2(TEMPLATES)+1:0] tpl_waddr,
+    input wire                         eng_read
 );
 
-  wire [2:0] rd_fill_word = rd_slot ? fill_word_1 : fill_word_0;
-  wire [2:0] rd_word = {1'b0, rd_chunk[3:2]};
-  wire rd_in_flight = fr_valid && fr_slot == rd_slot && fr_word == rd_chunk[3:2];
+  localparam TPL_W = $clog2(TEMPLATES);
 
-  // Fills
-  a_grant_valid :
-  assert property (@(posedge clk) disable iff (rst) fill_grant |-> fill_valid);
-  a_fill_occ :
-  assert property (@(posedge clk) disable iff (rst) fill_valid |-> occ[fill_slot]);
-  a_fill_range :
-  assert property (@(posedge clk) disable iff (rst) fill_word_0 <= 3'd4 && fill_word_1 <= 3'd4);
+  wire [TPL_W-1:0] act_template = slot_template[act_slot*TPL_W+:TPL_W];
+  wire [TPL_W-1:0] write_template = tpl_waddr[TPL_W+1:2];
+  wire hold_0 = occ[0] && slot_template[0+:TPL_W] == write_template;
+  wire hold_1 = occ[1] && slot_template[TPL_W+:TPL_W] == write_template;
 
-  // A beat reads only chunks whose word is already in the copy
-  a_chunk_ready :
+  // Beat reads come from the frame being loaded
+  a_read_act :
   assert property (@(posedge clk) disable iff (rst)
-      rd_en && rd_chunk < 6'd16 |-> rd_fill_word > rd_word && !rd_in_flight);
+      rd_en |-> act_valid && occ[act_slot] && rd_addr[TPL_W+1:2] == act_template);
+
+  // A template that a slot holds is never written
+  a_write_held :
+  assert property (@(posedge clk) disable iff (rst) tpl_we |-> !hold_0 && !hold_1);
+
+  // Beat reads are never delayed by the engine
+  a_read_first :
+  assert property (@(posedge clk) disable iff (rst) !(rd_en && eng_read));
 
 endmodule

@@ -643,7 +643,7 @@ module otoe_regs (
         A_TPL_MLEN: tpl_mlen_next = {wdata[31:16], 4'd0, wdata[11:0]};
         A_TPL_CMD: begin
           tpl_refused_next = 1'b1;
-          if (wdata == TPL_CMD_WRITE && !tpl_valid_reg[tpl_sel_reg]) begin
+          if (wdata == TPL_CMD_WRITE && !tpl_valid_reg[tpl_sel_reg] && !tpl_busy) begin
             tpl_refused_next = 1'b0;
             tw_valid_next = 1'b1;
           end

@@ -1,10 +1,11 @@
 // Template store: payload RAM, descriptors and the payload-sum engine
 //
-// Template words live in one 256-bit one-port RAM. A template write (held in
-// one register) has the port first unless a frame slot is still copying that
-// template, then come slot copies, then the sum engine, which walks a newly
-// valid template one 16-bit word a cycle and sums the payload, each late
-// field's template bytes and the compensation field.
+// Template words live in one 256-bit RAM with a read and a write port. A
+// template write is held in one register until no frame slot holds that
+// template, so an accepted frame keeps the old bytes. Beat reads have the read
+// port first, and the sum engine takes the cycles they leave. The engine walks
+// a newly valid template one 16-bit word a cycle and sums the payload, each
+// late field's template bytes and the compensation field.
 module otoe_tpl_store #(
     parameter TEMPLATES = 256
 ) (
@@ -28,13 +29,11 @@ module otoe_tpl_store #(
     desc_pay_sum,
     desc_orig_sum,
     desc_comp_sum,
-    fill_valid,
-    fill_grant,
-    copy_busy,
-    copy_template,
-    fill_template,
-    fill_word,
-    fill_data
+    slot_occ,
+    slot_template,
+    br_en,
+    br_addr,
+    br_data
 );
 
   `include "otoe_defs.vh"
@@ -66,14 +65,14 @@ module otoe_tpl_store #(
   output wire [63:0] desc_orig_sum;
   output wire [15:0] desc_comp_sum;
 
-  // Slot fill reads, data the next cycle
-  input wire fill_valid;
-  output wire fill_grant;
-  input wire [1:0] copy_busy;
-  input wire [2*$clog2(TEMPLATES)-1:0] copy_template;
-  input wire [$clog2(TEMPLATES)-1:0] fill_template;
-  input wire [1:0] fill_word;
-  output wire [255:0] fill_data;
+  // Templates held by the frame slots
+  input wire [1:0] slot_occ;
+  input wire [2*$clog2(TEMPLATES)-1:0] slot_template;
+
+  // Beat reads, data the next cycle
+  input wire br_en;
+  input wire [$clog2(TEMPLATES)+1:0] br_addr;
+  output wire [255:0] br_data;
 
   localparam TPL_W = $clog2(TEMPLATES);
   localparam ADDR_W = TPL_W + 2;
@@ -131,11 +130,10 @@ module otoe_tpl_store #(
   reg     [      SUM_W-1:0] comp_acc_reg;
   reg     [      SUM_W-1:0] comp_acc_next;
 
-  // RAM port
-  reg                       ram_en;
+  // RAM ports
   reg                       ram_we;
-  reg     [     ADDR_W-1:0] ram_addr;
-  reg     [          255:0] ram_wdata;
+  reg                       ram_ren;
+  reg     [     ADDR_W-1:0] ram_raddr;
   wire    [          255:0] ram_rdata;
   reg                       eng_read_go;
   wire                      write_blocked;
@@ -182,33 +180,21 @@ module otoe_tpl_store #(
     comp_acc_reg  <= comp_acc_next;
   end
 
-  // A write waits while a slot that was accepted before the template was
-  // invalidated still copies it, so that the frame keeps the old data
-  assign write_blocked = (copy_busy[0] && copy_template[0+:TPL_W] == pend_addr_reg[ADDR_W-1:2]) ||
-                         (copy_busy[1] && copy_template[TPL_W+:TPL_W] == pend_addr_reg[ADDR_W-1:2]);
+  // A write waits while a slot holds the template, because that frame was
+  // accepted before the template was invalidated and must keep the old bytes
+  assign write_blocked = (slot_occ[0] && slot_template[0+:TPL_W] == pend_addr_reg[ADDR_W-1:2]) ||
+                         (slot_occ[1] && slot_template[TPL_W+:TPL_W] == pend_addr_reg[ADDR_W-1:2]);
 
-  // Port arbitration: the pending write, slot copies, then the engine
+  // Write port
   always @* begin
-    ram_en          = 1'b0;
     ram_we          = 1'b0;
-    ram_addr        = {fill_template, fill_word};
-    ram_wdata       = pend_data_reg;
-    eng_read_go     = 1'b0;
     pend_valid_next = pend_valid_reg;
     pend_addr_next  = pend_addr_reg;
     pend_data_next  = pend_data_reg;
 
     if (pend_valid_reg && !write_blocked) begin
-      ram_en          = 1'b1;
       ram_we          = 1'b1;
-      ram_addr        = pend_addr_reg;
       pend_valid_next = 1'b0;
-    end else if (fill_valid) begin
-      ram_en = 1'b1;
-    end else if (eng_state_reg == ENG_READ && !eng_wait_reg) begin
-      ram_en      = 1'b1;
-      ram_addr    = {eng_tpl_reg, eng_word_reg};
-      eng_read_go = 1'b1;
     end
 
     if (tw_valid) begin
@@ -218,20 +204,35 @@ module otoe_tpl_store #(
     end
   end
 
-  otoe_ram_sp #(
+  // Read port: beats, then the engine
+  always @* begin
+    ram_ren     = 1'b0;
+    ram_raddr   = br_addr;
+    eng_read_go = 1'b0;
+
+    if (br_en) begin
+      ram_ren = 1'b1;
+    end else if (eng_state_reg == ENG_READ && !eng_wait_reg) begin
+      ram_ren     = 1'b1;
+      ram_raddr   = {eng_tpl_reg, eng_word_reg};
+      eng_read_go = 1'b1;
+    end
+  end
+
+  otoe_ram_1r1w #(
       .DEPTH(TEMPLATES * 4),
       .WIDTH(256)
   ) u_tpl_ram (
       .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
+      .wen  (ram_we),
+      .waddr(pend_addr_reg),
+      .wdata(pend_data_reg),
+      .ren  (ram_ren),
+      .raddr(ram_raddr),
       .rdata(ram_rdata)
   );
 
-  assign fill_data  = ram_rdata;
-  assign fill_grant = fill_valid && !(pend_valid_reg && !write_blocked);
+  assign br_data = ram_rdata;
 
   // Masks of the pair being summed
   always @* begin
@@ -367,7 +368,7 @@ module otoe_tpl_store #(
   assign desc_orig_sum = ds_rdata[72+:64];
   assign desc_comp_sum = ds_rdata[136+:16];
 
-  assign tpl_busy      = eng_state_reg != ENG_IDLE;
+  assign tpl_busy      = eng_state_reg != ENG_IDLE || pend_valid_reg;
   assign tpl_valid     = valid_reg;
   assign tpl_len       = len_reg;
 

@@ -63,21 +63,20 @@ bind otoe_tx_out otoe_tx_out_chk u_tx_out_chk (
     .end_pend        (end_pipe_reg[3])
 );
 
-bind otoe_fast_path otoe_fp_reader_chk u_reader_chk (
-    .clk        (clk),
-    .rst        (rst),
-    .occ        (occ_reg),
-    .fill_valid (fill_valid),
-    .fill_grant (fill_grant),
-    .fill_slot  (u_reader.fill_slot),
-    .fill_word_0(u_reader.fill_word_reg[0]),
-    .fill_word_1(u_reader.fill_word_reg[1]),
-    .fr_valid   (u_reader.fr_valid_reg),
-    .fr_slot    (u_reader.fr_slot_reg),
-    .fr_word    (u_reader.fr_word_reg),
-    .rd_en      (s1_reg || (fp_load && beat_reg != 5'd0)),
-    .rd_slot    (act_slot_reg),
-    .rd_chunk   (tpl_chunk)
+bind otoe_fast_path otoe_fp_reader_chk #(
+    .TEMPLATES(TEMPLATES)
+) u_reader_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .occ          (occ_reg),
+    .slot_template({tpl_reg[1], tpl_reg[0]}),
+    .act_valid    (act_valid_reg),
+    .act_slot     (act_slot_reg),
+    .rd_en        (br_en),
+    .rd_addr      (br_addr),
+    .tpl_we       (u_tpl_store.ram_we),
+    .tpl_waddr    (u_tpl_store.pend_addr_reg),
+    .eng_read     (u_tpl_store.eng_read_go)
 );
 
 bind otoe_host_dma otoe_host_dma_chk #(

@@ -261,21 +261,20 @@ module otoe_fast_path_tb;
       .end_pend        (end_pipe_reg[3])
   );
 
-  bind otoe_fast_path otoe_fp_reader_chk u_reader_chk (
-      .clk        (clk),
-      .rst        (rst),
-      .occ        (occ_reg),
-      .fill_valid (fill_valid),
-      .fill_grant (fill_grant),
-      .fill_slot  (u_reader.fill_slot),
-      .fill_word_0(u_reader.fill_word_reg[0]),
-      .fill_word_1(u_reader.fill_word_reg[1]),
-      .fr_valid   (u_reader.fr_valid_reg),
-      .fr_slot    (u_reader.fr_slot_reg),
-      .fr_word    (u_reader.fr_word_reg),
-      .rd_en      (s1_reg || (fp_load && beat_reg != 5'd0)),
-      .rd_slot    (act_slot_reg),
-      .rd_chunk   (tpl_chunk)
+  bind otoe_fast_path otoe_fp_reader_chk #(
+      .TEMPLATES(TEMPLATES)
+  ) u_reader_chk (
+      .clk          (clk),
+      .rst          (rst),
+      .occ          (occ_reg),
+      .slot_template({tpl_reg[1], tpl_reg[0]}),
+      .act_valid    (act_valid_reg),
+      .act_slot     (act_slot_reg),
+      .rd_en        (br_en),
+      .rd_addr      (br_addr),
+      .tpl_we       (u_tpl_store.ram_we),
+      .tpl_waddr    (u_tpl_store.pend_addr_reg),
+      .eng_read     (u_tpl_store.eng_read_go)
   );
 
   always #1 clk = ~clk;
@@ -400,6 +399,8 @@ module otoe_fast_path_tb;
   int cov_stale_late, cov_comp;
   bit [31:0] cov_end_beat;
   int cov_same_cycle;
+  int cov_tpl_wait;
+  int cov_eng_yield;
   int cov_hot_tpl;
   int tpl_phase = 0;
   int tpl_target = 0;
@@ -1110,6 +1111,9 @@ module otoe_fast_path_tb;
         end
       end
       if (s_decide_valid && s_late_valid && s_decide_tag == s_late_tag) cov_same_cycle++;
+      if (dut.u_tpl_store.pend_valid_reg && dut.u_tpl_store.write_blocked) cov_tpl_wait++;
+      if (dut.u_tpl_store.eng_state_reg == 2'd1 && !dut.u_tpl_store.eng_wait_reg && dut.br_en)
+        cov_eng_yield++;
       if (s_decide_valid) begin
         fp_rec r = by_tag[s_decide_tag];
         if (r != null && !r.outcome_seen && r.accept < cycle) begin
@@ -1453,16 +1457,19 @@ module otoe_fast_path_tb;
             end
           end
           1: begin
-            logic [255:0] w = '0;
-            if (tpl_word == 0) make_template(tpl_target);
-            for (int j = 0; j < 32; j++) w[j*8+:8] = tpl_bytes[tpl_target][tpl_word*32+j];
-            tw_valid <= 1;
-            tw_template <= TPL_W'(tpl_target);
-            tw_word <= 2'(tpl_word);
-            tw_data <= w;
-            tpl_word++;
-            if (tpl_word == 4) tpl_phase = 2;
-            tpl_next_cyc = cycle + 10;
+            // A word write waits for TPL_BUSY, as the host must
+            if (!tpl_busy) begin
+              logic [255:0] w = '0;
+              if (tpl_word == 0) make_template(tpl_target);
+              for (int j = 0; j < 32; j++) w[j*8+:8] = tpl_bytes[tpl_target][tpl_word*32+j];
+              tw_valid <= 1;
+              tw_template <= TPL_W'(tpl_target);
+              tw_word <= 2'(tpl_word);
+              tw_data <= w;
+              tpl_word++;
+              if (tpl_word == 4) tpl_phase = 2;
+              tpl_next_cyc = cycle + 10;
+            end
           end
           2: begin
             if (!tpl_busy) begin
@@ -1800,13 +1807,15 @@ module otoe_fast_path_tb;
         fail($sformatf("no outcome with status %0d", j));
       if (cov_cut == 0 || cov_held == 0 || cov_prestart == 0 || cov_idle_lat == 0 ||
           cov_busy_lat == 0 || cov_bf_store == 0 || cov_comp == 0 || $countones(cov_end_beat) < 6 ||
-          cov_same_cycle == 0 || cov_hot_tpl == 0)
+          cov_same_cycle == 0 || cov_hot_tpl == 0 || cov_tpl_wait == 0 || cov_eng_yield == 0)
         fail($sformatf("coverage cut %0d held %0d prestart %0d idle %0d busy %0d store %0d comp %0d end beats %b",
                        cov_cut, cov_held, cov_prestart, cov_idle_lat, cov_busy_lat,
                        cov_bf_store, cov_comp, cov_end_beat));
     end
     if (reset_at > 0 && resets == 0) fail("the reset in mid-traffic did not happen");
     $display("resets in mid-traffic %0d", resets);
+    $display("template writes held %0d cycles, sum reads behind beat reads %0d", cov_tpl_wait,
+             cov_eng_yield);
     $display("cycles %0d accepted %0d refused %0d committed %0d aborted %0d (cut %0d held %0d before start %0d, ending beats %b) misses %0d no-decision %0d reset %0d stale %0d builder %0d idle starts %0d decision with late %0d",
              cycle, exp_accept, exp_refuse, exp_commit, exp_abort, cov_cut, cov_held,
              cov_prestart, cov_end_beat, exp_miss, exp_nodec, cov_status[OUT_ABORT_RESET],
