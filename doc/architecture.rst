@@ -799,7 +799,10 @@ realignment uses the same chunk rotation as the beat assembler in reverse. Each
 transfer completes the payload chunk that started in the previous beat, and the
 last beat also gives the chunk that starts in it. Bytes past the payload length
 are zero. Each beat's payload sum is registered and added to the frame's sum
-in the next cycle. The cell writes leave in frame order through a small FIFO,
+in the next cycle. The payload bounds that mask the sum are registered copies
+of the frame's offset and end, a cycle late. This is exact because they change
+only with a frame's first beat, which never carries payload of a stored frame
+(the payload offset is at least 54 bytes), and that beat is left out. The cell writes leave in frame order through a small FIFO,
 and a frame's start event is held four cycles so that the previous frame's end
 is always ahead of it. At each frame end the stage pushes a transmit outcome
 for the pipeline and advances the next-sequence table (committed data and FIN

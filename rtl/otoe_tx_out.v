@@ -292,8 +292,9 @@ module otoe_tx_out #(
   reg                                                push;
 
   // Payload extraction
-  reg     [                                    12:0] beat_base;
-  reg     [                                    12:0] lane_index;
+  reg     [                                     6:0] sum_off_reg;
+  reg     [                                    16:0] sum_end_reg;
+  reg     [                                    16:0] lane_byte;
   reg     [                                    12:0] chunk_base;
   reg     [                                    12:0] tail_base;
   reg     [                                   127:0] chunk_pair;
@@ -388,6 +389,8 @@ module otoe_tx_out #(
     bs_first_reg    <= bs_first_next;
     bs_swap_reg     <= bs_swap_next;
     bs_sum_reg      <= bs_sum_next;
+    sum_off_reg     <= w_pay_off;
+    sum_end_reg     <= {10'd0, w_pay_off} + {1'b0, w_len};
     acc_reg         <= acc_next;
     prev_reg        <= prev_next;
     fold_reg        <= fold_next;
@@ -464,14 +467,18 @@ module otoe_tx_out #(
   end
 
   // Payload of the beat that transfers
+  // The payload bounds are taken from registers a cycle late, to keep the frame
+  // choice off the path into the beat sum. They change only with a frame's first
+  // beat, and that beat never carries payload of a summed frame (the payload
+  // offset is at least 54), so its lanes are simply left out.
   always @* begin
-    beat_base  = {1'b0, wbeat_reg, 3'd0} - {6'd0, w_pay_off};
-    beat_sum   = {BEAT_SUM_W{1'b0}};
-    lane_index = 13'd0;
-    lane_in    = 8'd0;
+    beat_sum  = {BEAT_SUM_W{1'b0}};
+    lane_byte = 17'd0;
+    lane_in   = 8'd0;
     for (lane = 0; lane < 8; lane = lane + 1) begin
-      lane_index = beat_base + lane[12:0];
-      lane_in[lane] = !lane_index[12] && {3'd0, lane_index} < w_len;
+      lane_byte = {5'd0, wbeat_reg, 3'd0} + lane[16:0];
+      lane_in[lane] = wbeat_reg != 9'd0 && lane_byte >= {10'd0, sum_off_reg} &&
+          lane_byte < sum_end_reg;
     end
     for (lane = 0; lane < 8; lane = lane + 2) begin
       pair_word = {
