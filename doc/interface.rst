@@ -474,7 +474,8 @@ and WO registers read zero.
      - STATUS
      - RO
      - 0
-     - [0] INIT_DONE, [1] TPL_BUSY (a template sum is being computed)
+     - [0] INIT_DONE, [1] TPL_BUSY (a template sum is being computed, or a
+       template word write is waiting)
    * - 0x0010
      - PORT_MAC_LO
      - RW
@@ -846,6 +847,16 @@ high until the pipeline has answered, and a further command written while
 BUSY is ignored. Template data and descriptors are staged the same way through
 TPL_SEL.
 
+Every TPL_CMD command written while STATUS.TPL_BUSY is high is refused
+(TPL_CMD.REFUSED) and changes nothing, so the host must wait for TPL_BUSY to
+read low before each command. A word write (command 1) to a template that an
+accepted trigger's frame still uses is held until that frame's outcome has
+been given, and TPL_BUSY stays high until the word is stored. The frame
+therefore goes out with the old bytes. With no such frame the word is stored
+a few cycles after the command. After
+a valid command (2), TPL_BUSY stays high while the template's sums are
+computed, and the template can be triggered once TPL_BUSY reads low.
+
 Session status
 ~~~~~~~~~~~~~~
 
@@ -862,8 +873,8 @@ session.
      - Value
    * - 0x0140
      - STATE
-     - TCP state: 0 CLOSED, 1 SYN_SENT, 2 ESTABLISHED, 7 CLOSE_WAIT (3 to 6
-       and 8 are the closing states, not reached in this release)
+     - TCP state, coded as in the table of states under Connection
+       lifecycle
    * - 0x0144
      - SND_UNA
      - oldest unacknowledged sequence number
