@@ -970,6 +970,9 @@ class otoe_explainer;
       if (ps != null && ps.index == s && seq_lt(g.seq, hi)) return "overtaken segment";
     end
     return "";
+  endfunction
+endclass
+
 // Close, resets and a silent peer (RFC 9293). The peer session stays
 // PEER_ESTABLISHED from the handshake until the connection is fully closed, so
 // that the data, ACK and go-back code above keeps running while FINs are
