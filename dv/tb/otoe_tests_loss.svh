@@ -1,6 +1,5 @@
 // Loss recovery tests: SACK and NewReno recovery, RTO backoff, persist and keepalive, random loss
 
-localparam bit [15:0] R_KEEP_TICKS = 16'h0040;
 localparam bit [15:0] R_RTO_LIMIT = 16'h0048;  // consecutive RTOs before the session is reset
 localparam int SEG = 1448;  // effective MSS with timestamps
 localparam int TICK = 64;  // cycles per timestamp tick in init_port
