@@ -442,6 +442,10 @@ task automatic t_wrap_ws14();
   bit [31:0] iss = 32'hFFFF_FFFF - 32'(16 * SEG) - 32'd700;
   bit [31:0] lost[2][2];
   loss_up(2, 1, 14, iss, 1, 0);
+
+  // The peer withholds its ACKs for a whole burst of 12 segments, longer than
+  // the default RTO_MIN, so the RTO is moved out of the way.
+  reg_wr(R_RTO_MIN, 400);
   for (int s = 0; s < 2; s++) for (int k = 0; k < 8; k++) host_send(s, random_bytes(rng, SEG));
   loss_quiet(100000);
 
