@@ -1,6 +1,5 @@
 // Loss recovery tests: SACK and NewReno recovery, RTO backoff, persist and keepalive, random loss
 
-localparam bit [15:0] R_KEEP_TICKS = 16'h0040;
 localparam bit [15:0] R_RTO_LIMIT = 16'h0048;  // consecutive RTOs before the session is reset
 localparam int SEG = 1448;  // effective MSS with timestamps
 localparam int TICK = 64;  // cycles per timestamp tick in init_port
@@ -443,6 +442,10 @@ task automatic t_wrap_ws14();
   bit [31:0] iss = 32'hFFFF_FFFF - 32'(16 * SEG) - 32'd700;
   bit [31:0] lost[2][2];
   loss_up(2, 1, 14, iss, 1, 0);
+
+  // The peer withholds its ACKs for a whole burst of 12 segments, longer than
+  // the default RTO_MIN, so the RTO is moved out of the way.
+  reg_wr(R_RTO_MIN, 400);
   for (int s = 0; s < 2; s++) for (int k = 0; k < 8; k++) host_send(s, random_bytes(rng, SEG));
   loss_quiet(100000);
 
