@@ -15,6 +15,7 @@ localparam bit [15:0] R_RTO_MIN = 16'h0030;
 localparam bit [15:0] R_RTO_MAX = 16'h0034;
 localparam bit [15:0] R_RTO_INIT = 16'h0038;
 localparam bit [15:0] R_DACK_TICKS = 16'h003C;
+localparam bit [15:0] R_KEEP_TICKS = 16'h0040;
 localparam bit [15:0] R_IRQ_CAUSE = 16'h0050;
 localparam bit [15:0] R_IRQ_MASK = 16'h0054;
 localparam bit [15:0] R_IRQ_MOD_COUNT = 16'h0058;
