@@ -456,8 +456,8 @@ class otoe_env;
   endfunction
 
   // A resend seen on the transmit port: an RTO is told from a fast
-  // retransmission by the sender's view, SACKed bytes must not be resent
-  // before an RTO, and with explain_check the channel must explain it.
+  // retransmission by the sender's view, bytes SACKed before the resend's
+  // first beat must not be resent before an RTO, and with explain_check the channel must explain it.
   function string loss_resend(int s, otoe_tx_rec rec, string kind);
     otoe_loss_sess w = watch.get(s);
     bit [31:0]     hi = rec.seq + 32'(rec.len);
@@ -471,7 +471,7 @@ class otoe_env;
     end
     if (!resend_count.exists(s) || !resend_count[s].exists(rec.seq)) resend_count[s][rec.seq] = 0;
     resend_count[s][rec.seq]++;
-    if (w.sack && !w.after_rto && watch.is_sacked(w, rec.seq, hi)) begin
+    if (w.sack && !w.after_rto && watch.sacked_before(w, rec.seq, hi, rec.f.present[0])) begin
       sacked_resends++;
       if (explain_check)
         otoe_log::error($sformatf("tx: session %0d resent seq %0d len %0d, which the peer has SACKed",

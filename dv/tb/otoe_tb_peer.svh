@@ -733,6 +733,9 @@ class otoe_loss_sess;
   bit     [31:0] recovery_point;
   bit            lost[bit [31:0]];  // segments already reported lost
   bit            after_rto = 0;  // go-back-N may resend SACKed data until recovery ends
+  bit     [31:0] block_lo[$];  // every SACK block taken since the last RTO, with its ACK's last beat
+  bit     [31:0] block_hi[$];
+  longint        block_cycle[$];
 endclass
 
 class otoe_loss_watch;
@@ -762,6 +765,22 @@ class otoe_loss_watch;
   function bit is_sacked(otoe_loss_sess w, bit [31:0] lo, bit [31:0] hi);
     foreach (w.sacked_lo[i]) if (seq_le(w.sacked_lo[i], lo) && seq_le(hi, w.sacked_hi[i])) return 1;
     return 0;
+  endfunction
+
+  // Whether [lo, hi) was SACKed by ACKs whose last beat came before the cycle
+  // given, which is when a resend's first beat was presented
+  function bit sacked_before(otoe_loss_sess w, bit [31:0] lo, bit [31:0] hi, longint cycle);
+    bit [31:0] at = lo;
+    bit        moved = 1;
+    while (moved && seq_lt(at, hi)) begin
+      moved = 0;
+      foreach (w.block_lo[i])
+      if (w.block_cycle[i] < cycle && seq_le(w.block_lo[i], at) && seq_lt(at, w.block_hi[i])) begin
+        at    = w.block_hi[i];
+        moved = 1;
+      end
+    end
+    return !seq_lt(at, hi);
   endfunction
 
   // RFC 6675 IsLost: DupThresh discontiguous SACKed ranges above the segment,
@@ -822,6 +841,9 @@ class otoe_loss_watch;
     w.recovery_point = w.high_data;
     w.sacked_lo      = {};
     w.sacked_hi      = {};
+    w.block_lo       = {};
+    w.block_hi       = {};
+    w.block_cycle    = {};
     w.dupacks        = 0;
     w.after_rto      = 1;
     w.lost.delete();
@@ -866,6 +888,9 @@ class otoe_loss_watch;
       if (seq_lt(g.ack, g.sack_right[b]) && seq_le(g.sack_right[b], w.high_data) &&
           seq_lt(g.sack_left[b], g.sack_right[b])) begin
         add_sacked(w, seq_lt(g.sack_left[b], g.ack) ? g.ack : g.sack_left[b], g.sack_right[b]);
+        w.block_lo.push_back(seq_lt(g.sack_left[b], g.ack) ? g.ack : g.sack_left[b]);
+        w.block_hi.push_back(g.sack_right[b]);
+        w.block_cycle.push_back(cycle);
       end
 
     // entry into recovery
