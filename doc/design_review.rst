@@ -59,7 +59,9 @@ First review
        above snd_una. Execute-stage unit test ``sess_exec_sack_recovery``
        (far hole at a SACK right edge) and top-level ``dr15_sack`` (segment
        25 of 30 lost while snd_una is at segment 5)
-     - unit tests pass, top-level test status in the verification results
+     - unit tests pass. ``dr15_sack`` finds and resends the far hole, but
+       its resend comes 14 cycles over the budget because it waits for the
+       outcome of the first hole's resend (known issue)
    * - DR-4
      - An RST or host abort leaves six unacknowledged segments whose cells are
        never freed, and after a reopen the stale segments sit ahead of the
@@ -69,9 +71,10 @@ First review
        generation. A commit of an older generation frees its cells. An OPEN
        waits until the buffer reports the session drained, so 16 resets in a
        row cannot bring an old generation back.
-     - retransmission buffer unit test, DR-4 case. The top-level RST and
-       abort test that counts every cell is not built yet
-     - unit test passes, top-level test not built yet
+     - retransmission buffer unit test, DR-4 case. Top-level
+       ``life_rst_states`` (18 aborts of one session with cells in use, the
+       cell quota refilled exactly after every reopen)
+     - passes
    * - DR-5
      - The scheduler picked a 1,460-byte host frame four cycles before the
        current frame ends. A trigger accepted then waits 191 beats.
@@ -89,17 +92,17 @@ First review
      - The ring is absorbed into a descriptor store with a queue per session,
        payload is fetched only after a reservation is granted, and each
        session has a cell quota that is part of its credit.
-     - top-level test ``host_many``, host DMA unit test. The 98% fill
-       measurement is not built yet
-     - ``host_many`` passes, fill test not built yet
+     - top-level tests ``host_many``, ``fill_98``, ``fill_98_64`` and
+       ``fill_98_1460`` (16 sessions), host DMA unit test
+     - passes (fill 99.3% or more in every fill test)
    * - DR-7
      - With 1,460-byte host frames at 98% fill the AXI read channel is at
        0.936 beats a cycle, and receive-ring entry reads would add 0.095.
      - major
      - The receive ring is written only by the engine, as records, and
        completions are records in it. Receive needs no reads.
-     - the 98% fill test with receive traffic is not built yet
-     - built, fill test not built yet
+     - top-level fill tests, which run with the peer's ACKs coming back
+     - passes
    * - DR-8
      - With a 1 us timestamp tick a session idle for 36 minutes sends a TSval
        more than 2^31 ahead of the peer's TS.Recent, and PAWS drops it.
@@ -128,7 +131,10 @@ First review
        ``newreno_stream``, ``wrap_ws14``, ``sack_rtx_race`` and ``loss_1pct``
        assert the same budget for SACK retransmissions and NewReno partial
        ACKs
-     - passes (53 resends within the rule)
+     - ``rtx_latency``, ``newreno_two`` and ``newreno_stream`` pass. The
+       second hole that one ACK reveals (``dr15_sack``, ``wrap_ws14``) and
+       one SACK recovery entry of ``loss_1pct`` at seed 2 miss the budget
+       (known issues)
 
 Second review
 -------------
@@ -199,7 +205,7 @@ Second review
      - top-level test ``dr14_persist`` (640-byte window, 1,000-byte message,
        window update lost, then zero-window probes and keepalives under
        loss)
-     - persist timer built, test not built yet
+     - passes
    * - DR-15
      - Thirty 1,448-byte segments are in flight, segment 21 is lost and one
        ACK reveals it. The head pointer still names segment 1, and walking
@@ -213,7 +219,8 @@ Second review
        ``sess_exec_sack_recovery`` (the same ACK). Top-level ``dr15_sack``
        (one stretch ACK of 1 to 20 with SACK 22 to 24, exactly segment 21
        resent within the budget)
-     - unit tests pass, top-level test status in the verification results
+     - unit tests pass. In ``dr15_sack`` segment 21 is resent within the
+       budget on both seeds
 
 Segment index review
 --------------------
@@ -246,9 +253,9 @@ requirements and the changed plan.
        checks the generation at each step.
      - retransmission buffer unit test, ``dr16`` cases (release in the ACK's
        cycle and in the middle of a long retirement) and the bound checker
-       (every cell and group row freed exactly once). Active close is built
-       now, and the top-level close and RST tests are not built yet
-     - unit test passes, top-level close and RST tests not built yet
+       (every cell and group row freed exactly once). Top-level
+       ``life_passive_close``, ``life_simul_close`` and ``life_rst_states``
+     - passes
    * - DR-17
      - 64 sessions each hold a partly retired oldest group row, a full row
        and a one-entry row (192 rows, 1,152 cells). Session 0 fills its
@@ -302,5 +309,5 @@ requirements and the changed plan.
        the segment or the session is released, and the scheduler drops a
        stale retransmission before the final choice.
      - retransmission buffer unit test (``dr20``), scheduler unit test (stale
-       cases), top-level test ``rtx_stale``
+       cases), top-level tests ``rtx_stale`` and ``dr20_top``
      - passes
