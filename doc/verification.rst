@@ -645,157 +645,91 @@ tests fail on today's design and are on it:
   drops a session's groups as soon as an ACK retires their segments and opens
   a new group for the next commit, while the design may append that commit to
   a newest row that the walker has not yet freed, so the row boundaries
-  differ. Which of the two the specification wants is not settled. Which seed
-  fails depends on the timing of the lookup hints.
-* ``fill_98`` and ``fill_98_64`` at both seeds: the fill is below 98% (see
-  the weaknesses below and the results).
-* ``trig_10k`` at seed 1: a builder frame starts ahead of a queued fast-path
-  frame five times (see the weaknesses below). The first is at cycle 79581:
-  the trigger of session 22 came in cycle 79577, the frame on the wire ended
-  in 79580, a pure ACK of session 21 followed from 79581 to 79595 and the
-  fast-path frame only from 79596.
+  differ. Which of the two the specification wants is not settled.
+* ``dr15_sack`` and ``wrap_ws14``: the first hole that a duplicate ACK
+  reveals is resent within the budget, but a second hole found by the same
+  ACK (segment 25 of case 2 in ``dr15_sack``, segment 9 in ``wrap_ws14``) is
+  resent 14 cycles over it. The engine keeps one SACK retransmission
+  outstanding until its transmit outcome comes back, and the outcome returns
+  through the pipeline after the first resend's last beat. The 16-cycle rule
+  of the Interface specification names the third duplicate ACK and partial
+  ACKs only, so the bound for a hole that waits for an earlier resend's
+  outcome is an open question (below).
+* ``sack_rtx_race``: the test has the SACK of segment 4 arrive while that
+  segment's resend is on the wire. The check now judges a resend against the
+  SACK blocks that arrived before its first beat. It is listed until a run
+  with that check passes.
+* ``loss_1pct`` at seed 2: at one recovery entry that the testbench's sender
+  model finds from SACK blocks, the resend starts 281 cycles after the ACK
+  against a budget of 65, behind a frame that started 38 cycles after the
+  ACK. The engine enters SACK recovery later than the model there.
+* ``life_*``: the lifecycle tests that still fail are listed with their
+  reasons in the file. ``life_send_slverr`` fails because a SEND whose
+  payload read fails keeps its reserved bytes, token and cells (2,800 of
+  4,380 bytes go out), which is not built.
 
-The loss recovery tests below fail on today's design because SACK recovery
-and the limit of consecutive RTOs are not built. They are written to the
-specification and are on the list until the recovery is in:
-
-* ``dr15_sack``: the stretch ACK with SACK 22 to 24 brings no resend of
-  segment 21, and segment 25 waits for a NewReno partial ACK.
-* ``sack_rtx_race`` and ``wrap_ws14``: loss is found only at the third
-  duplicate ACK, not from the SACK blocks of the first (34 and 36 cycles
-  from the first).
-* ``rto_backoff``: the RTO doubles as specified (41, 81, 161, then 321
-  ticks with RTO_MIN 40 and RTO_MAX 320), but no RST follows.
-
-``loss_1pct`` fails for another reason. At seed 1 session 4 resends a
-segment with TSval 107 right after a fast-path frame with TSval 109, so the
-peer's TSval order check fails, and seed 3 shows the same by one tick.
-Every other check of the test passes at seed 1 (583 host messages, 652
-triggers, 15 resends, all explained by the channel and all flagged by
-tshark). At seeds 2 and 3 a resend at a recovery entry also misses the
-budget behind a host frame that started 17 and 9 cycles after the ACK. That
-ACK is where the testbench's sender first sees the loss, which with SACK can
-be before the engine's third duplicate ACK while SACK recovery is not
-built.
-
-``newreno_stream`` fails on the budget. In all eight sessions a new data
-frame of the session starts 1 cycle after the last beat of the third
-duplicate ACK, and the resend follows it 156 to 191 cycles after the ACK.
-Under the reading of open question 10 that frame was not on the wire when
-the ACK ended.
-
-The lifecycle tests are written against the Connection lifecycle section of
-the Interface specification. On a design without that section built, all of
-them but ``life_spec_ack_rst`` and ``life_paws_wrap`` fail, and they are on the
-list with the reason "lifecycle not built", together with the pcap checks of
-``life_active_close``, ``life_idle_ack`` and ``life_dup_tuple``, which fail as a
-consequence. In that design the ABORT, reopen and cell-quota part of
-``life_rst_states`` (18 connections) and its ESTABLISHED RST cases pass, and
-the engine delivers data that the peer sends after its FIN.
-
-Two checks depend on the seed, and CI runs seed 1, where both pass:
 Three testbench races made checks depend on the seed. They were reproduced
-and are fixed, and CI now runs the seeds that showed them:
+and are fixed, and CI runs the seeds that showed them:
 
 * ``reset_traffic`` at seed 9 reported a register read accepted in the first
   cycle after init that was not the test's read. The host model queued a poll
-  during the reset cycles, ahead of the test's read, because the AXI4-Lite
-  queues were cleared only in the first reset cycle. The register driver now
-  clears its queues in every reset cycle and the host model does nothing
-  while reset is high.
+  during the reset cycles, because the AXI4-Lite queues were cleared only in
+  the first reset cycle. The register driver now clears its queues in every
+  reset cycle and the host model does nothing while reset is high.
 * ``rx_stream`` at seeds 6 and 31 failed its pcap check on one duplicate ACK
   of the peer. The test released the peer's held ACKs before the last data
   segment had reached the peer, because a SEND completes when its payload is
-  fetched, not when it is sent. The test now waits for the last message's
-  end at the peer, and the common drain wait also requires every completed
-  SEND and commit to have reached the peer.
+  fetched, not when it is sent. The test now waits for the last message's end
+  at the peer, and the common drain wait also requires every completed SEND
+  and commit to have reached the peer.
 * With ``tready`` backpressure on, ``regs_rw`` at seed 1 found the peer not
   yet established after the ESTABLISHED record, whose write can overtake the
   handshake's last ACK held by ``tready``. The open now waits for both.
 
-Earlier, ``abort_spec`` failed one counter check because the model's stale
-count was read one cycle before the last decision was sampled. The model now
-counts driven actions as pending until they are sampled, and the test passes.
-
 The tests at scale found four faults of the model, now fixed. It took a late
-field that never arrives as a miss, against the specification. It expected
-the outcome of an unstarted abort exactly one cycle after the abort, where the
-specification allows two when a started frame's outcome takes the first. It
-drove the late fields and decision of a refused trigger with whatever tag the
-refusal showed, which can name a live frame, and it now drops them. Its
-descriptor rule lacked the refusal of a late field without a compensation
-field.
+field that never arrives as a miss, it expected the outcome of an unstarted
+abort exactly one cycle after the abort where two are allowed, it drove the
+late fields and decision of a refused trigger, and its descriptor rule lacked
+the refusal of a late field without a compensation field.
 
 Weaknesses found by reading and by the unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These are listed so that they are not lost. Only the lifecycle tests, where
-noted, fail on them.
+These are listed so that they are not lost. No test fails on them unless
+noted.
 
-* Timing, from ``make synth`` before layout at 8 sessions: no endpoint fails
-  2.56 ns, but four groups use 84 to 95% of the period and need pipelining
-  before layout. They are the TCP option walk in rx parse (8 lanes chained in
-  one cycle), the trigger path from ``s_trig_template`` through the reserved
-  length into the retransmission buffer's room update, the output stage's
-  payload-sum accumulator and the fast path's late-field sum, and the host DMA
-  address generators.
-* The scheduler waits 16 cycles after a session's fast-path frame ends before
-  it serves that session again, which relies on the outcome's write-back
-  arriving within that time (see the architecture, tx scheduler).
-* The segment index answers a request about 7 cycles after it is taken when
-  no hint has run for it, so the retransmission budget depends on the lookup
-  hints from rx parse and from the loss report.
-* A commit whose segment snd_una had already passed when it landed in the
-  index left its cells unfreed until the session's next ACK, because the
-  walker had found the session empty just before. This was found through a
-  cell count in the buffer's random unit test and is fixed (the landing commit
-  wakes the walker), but no directed test covers it yet.
+* Timing, from ``make synth`` before layout at 8 sessions: the SACK slice of
+  the execute stages has a 2.41 ns path (IsLost to the credit mirror in E3),
+  inside the 2.56 ns period but above the 1.9 ns aim. The other units that
+  were changed are below 1.9 ns.
+* The scheduler's outcome handshake counts outcomes owed per session from
+  the frame end at the MAC. It relies on a session's outcomes being written
+  back in wire order, which the checker asserts.
+* A SACK retransmission waits for the outcome of the previous one of its
+  session, and one that is dropped without an outcome holds the session's
+  SACK recovery until an ACK reaches HighRxt or an RTO.
 * When a session's ring of 16 group rows is full of rows of an old generation
   and a frame of the new generation commits, the index sequencer waits for a
   row with the commit at its head, which also stops the walker that would free
-  one. This needs a frame reserved before a release that starts after it. The
-  checker flags it (``a_ring_room``), and the design has no way out yet.
+  one. The checker flags it (``a_ring_room``), and the design has no way out
+  yet. An OPEN now waits for the session to drain, which makes the case rarer.
+* A SEND whose payload read fails keeps its reservation, and an OPEN of that
+  session then waits for a drain that never comes.
+* rx deliver keeps one pending peer-closed entry for a FIN whose frame was
+  discarded, so a second such FIN while the frame queue is full loses the
+  first record, and a FIN without payload counts in ``RX_RING_DROP``.
+* A fast-path frame still undecided at CLOSE is aborted (status 4) rather
+  than sent, and FIN resends have no limit of their own.
+* A yielded builder frame keeps the TSval of its take, so TSval can go back
+  one tick on the wire if a tick falls before the fast-path frame ahead of it
+  samples its own. No test has shown it.
+* Template words are written straight into the template RAM, and a word
+  write to a template in use waits for the frame's outcome. The testbench's
+  template loader waits for ``TPL_BUSY`` after each valid command but does
+  not check ``REFUSED`` after word writes.
 * Fixed priority at the session table has no aging, so a burst of receive
   events and outcomes of one session holds its timer, host and register events
-  for as long as it lasts. A held timer hint also holds the timer wheel's one
-  waiting slot.
-* The connection generation is 4 bits, so 16 releases of one session while its
-  old cells are still being freed would alias. ``life_rst_states`` aborts and
-  reopens one session 18 times with cells in use and refills its quota exactly
-  each time on today's design. Whether the walker was still freeing cells at a
-  reopen is not visible at the ports, so the aliasing case may not have been
-  reached.
-* A SEND whose payload read returns an error keeps its reserved bytes, token
-  and cells, because no release path exists for a granted message that is not
-  sent. ``life_send_slverr`` fails on it, with 2,800 of 4,380 bytes sent.
-* The host event queue of the host DMA holds 128 entries, and its bound under
-  a stalled receive ring is argued, not proven. An overflow is counted in
-  ``RQ_DROP``.
-* rx parse drops a valid segment, pure ACKs included, when its 4-entry event
-  queue is full, which needs minimum frames with no gap while the pipeline
-  holds off. It is counted as ``RX_PAYLOAD_FULL``. ``rx_linerate`` did not
-  reach it at line rate (10.5 cycles a frame), but it does not send frames
-  closer than line rate.
-* The transmit fill of use case 3 falls short with short host messages:
-  about 94.9% with 64 to 1,448 bytes and 69.6% with 64 bytes, against 98.8%
-  with 1,460 bytes. The port idles between consecutive host-message frames
-  (about 7 cycles between frames of 17 beats), and the figures do not change
-  with host memory at full ready and 2-cycle latency, so the host model is
-  not the limit.
-* A trigger accepted 2 or 3 cycles before the last beat of the frame on the
-  wire transfers can lose to a builder frame that follows that frame back to
-  back, although a queued fast-path frame must go first. ``trig_10k`` at seed
-  1 shows it five times in 10,000 triggers, always with ``tready``
-  backpressure on, and the order then waits behind the builder frame (159
-  and 187 cycles behind host messages of 653 and 1,159 bytes, 14 to 15
-  cycles behind pure ACKs). The latency bound itself held, counted from the
-  end of the builder frame.
-* The receive window advertised is always ``RCV_WND`` and does not shrink as
-  the receive buffer fills.
-* Two sessions configured with the same four-tuple are not refused.
-  ``life_dup_tuple`` fails on it.
-* ``otoe_rx_parse`` has grown to about 1,400 lines with the early receive
-  events, above the team's 600-line split, and about 41,000 cells at 8 sessions.
+  for as long as it lasts.
 * The execute stages and their unit-test model were written from the same
   reading of the RFCs. The top-level peer model is an independent check of the
   parts the top-level tests reach.
@@ -803,19 +737,10 @@ noted, fail on them.
 Results
 -------
 
-The latest run of ``make test-top`` (seed 1 for every test, full size) passed
-the fourteen earlier tests and every pcap check. Of the nine loss recovery
-tests, ``dr20_top``, ``newreno_two`` and ``dr14_persist`` pass, and the
-others fail as listed under known issues.
-The latest run of ``make test-top`` (full size, 45 runs of 22 tests, every
-test on two seeds and two tests on three) took 3 minutes 29 seconds of wall
-clock on 8 cores that other jobs were also using. Every run passed its pcap check and its session status
-read. The runs that failed are the known issues above: ``fill_98`` and
-``fill_98_64`` on both seeds and ``trig_10k`` at seed 1. The long tests took
-the following processor time each: ``trig_10k`` 49 s (about 385,000
-cycles), ``rx_linerate`` 15 s, ``fill_98_1460`` 11 s, ``abort_streams`` 10 s,
-the other fill tests less. Under the full run's load ``trig_10k`` took 218 s
-of wall clock, which sets the run's length.
+The latest run of ``make test-top`` (full size, every test on two seeds and
+two tests on three) took under two minutes of wall clock on 8 cores. Every
+test not listed above passed with its pcap check and its session status
+read.
 
 .. list-table::
    :header-rows: 1
@@ -823,92 +748,47 @@ of wall clock, which sets the run's length.
    * - Test
      - Result
    * - ``rtx_latency``
-     - 53 resends, none over the rule. The largest figure, 61 cycles, was
-       behind a host frame on the wire and within the rule
+     - 53 resends, none over the rule
    * - ``rtx_hold``
-     - 80 resends, largest 16 cycles, none over the rule. The same-session
-       outcome came 0 to 4 cycles and the status read was accepted 0 to 8
-       cycles before ``D`` in every trial. No delayed ACK left in any trial,
-       because the same-session fast-path frame carried the ACK first, so the
-       timer case was not reached
-   * - ``rtx_stale``
-     - 10 covering-ACK cases, all with only fast-path frames on the port from
-       ``D`` to 16 cycles after the covering ACK, and no covered segment
-       resent at all. In the ABORT case the completion was seen 147 cycles
-       after ``D`` and the RST 119 cycles after that, with no other frame of
-       the session
-   * - ``newreno_two``
-     - segments 2 and 5 resent, once each, 14 cycles after the third
-       duplicate ACK and after the partial ACK. This is the largest
-       figure of the budget among the loss recovery tests that pass
-   * - ``dr20_top``
-     - in all six covering-ACK cases the held resend was never sent, and
-       after the peer's RST the session sent nothing and posted the reset
-       event
-   * - ``dr14_persist``
-     - the message behind the lost window update left after one probe,
-       2,948 cycles after the update. Zero-window probe intervals 80, 160,
-       320 and 640 ticks, keepalive intervals 100, 100 and 101 ticks
+     - 80 resends, largest 17 cycles with a frame ahead, none over the rule.
+       The timer case of DR-19 was not reached
+   * - ``rtx_stale``, ``dr20_top``
+     - no covered segment resent, and after the peer's RST the session sent
+       nothing and posted the reset event
+   * - ``newreno_two``, ``newreno_stream``
+     - every resend within the budget, largest 14 cycles on an idle port
    * - ``rto_backoff``
-     - RTO intervals 41, 81, 161 and then 321 ticks, as specified. No RST
-       after 18 RTOs (the limit is not built)
+     - RTO doubling to RTO_MAX, then the RTO limit resets the session with an
+       RST and the reset event
+   * - ``dr14_persist``
+     - the message behind the lost window update left after one probe
    * - ``loss_1pct``
-     - 583 host messages and 652 orders on eight sessions, 15 resends, all
-       explained by the channel and all flagged by tshark, budget largest
-       156 cycles over 8 recovery entries. It fails on the TSval order
+     - at seed 1, eight sessions with host messages and orders at 1% loss
+       both ways, every stream exact, every resend explained by the channel
+       and flagged by tshark
    * - ``trig_10k``
-     - 10,000 triggers at each seed, 6,673 and 6,631 accepted (the rest
-       mostly refused as busy), 6,279 and 6,247 frames started and checked
-       against the latency rule. Largest latency 396 cycles at seed 1 and 364
-       at seed 2, with frames ahead of it on the wire, within the rule. Seed 1
-       fails on the ordering rule five times (known issue)
+     - 10,000 triggers at each seed, largest latency 395 cycles with frames
+       ahead on the wire, within the rule, and no order overtaken
    * - ``abort_streams``
-     - 3,027 orders at each seed, about 2,900 accepted: 1,306 and 1,331
-       strategy aborts (1,235 and 1,274 frames aborted on the wire), about
-       1,300 commits, 54 and 56 late misses, about 210 frames without a
-       decision. All 25 beats of a 128-byte frame ended an abort. Every peer
-       stream matched and tshark found exactly the aborted frames bad
-   * - ``fill_98_1460``
-     - 98.8% and 98.7% over about 73,000 cycles
-   * - ``fill_98``
-     - 94.8% and 94.9% over about 71,000 cycles (known issue)
-   * - ``fill_98_64``
-     - 69.6% over about 108,800 cycles at both seeds (known issue). No idle
-       cycle inside a frame in any fill test
+     - 3,027 orders at each seed, about 1,230 to 1,300 aborted on the wire,
+       every peer stream exact and exactly the aborted frames bad in tshark
+   * - ``fill_98_1460``, ``fill_98``, ``fill_98_64``
+     - fill 100.0%, 100.0% and 99.3% (99.4% at seed 2)
    * - ``rx_linerate``
-     - about 10,310 frames at 10.50 cycles a frame, none dropped, no resend
-       by the peer, ``RX_PAYLOAD_FULL`` zero
+     - 10,294 frames at 10.50 cycles a frame, none dropped
    * - ``rx_edge``
-     - all 17 cases had the expected effect, and the checksum, malformed and
-       to-host counters rose by exactly the cases that name them
+     - all 17 scapy cases had the expected effect on the session and the
+       counters
    * - ``irq_host``
-     - two or three interrupts for the nine count-phase records, the timer
-       interrupt 402 cycles after each record's write response (timer 400),
-       18 interrupts under traffic, none without a cause
+     - interrupts taken instead of polling, none without a cause
 
 Not built yet
 -------------
 
-* The sustained-traffic test of 98% beat fill with at least 8 sessions, and its
-  measurement.
 * The latency of an RTO resend is not measured, because the ports do not
   show when a deadline falls due.
-* scapy-built edge-case receive frames (bad checksums, wrong ports, odd
-  options), VLAN, the timestamp clock near wrap under PAWS, FIN handling.
-* Random ``tready`` backpressure in every test. Only ``abort_spec`` uses it.
-* Interrupt moderation and ``irq``.
-* Loss tests at 1% random loss, SACK recovery, zero-window probes and
-  keepalives. The channel model supports them. The fast retransmission
-  latency of a partial ACK and of an RTO is not measured.
-* VLAN enabled at the top level, sequence wrap at 2^32 with window scale 14,
-  the timestamp clock near wrap under PAWS, RST and FIN handling.
-* A test that holds the outcome write-back back (same-session stall, busy
-  pipeline) to check the scheduler's outcome handshake, and a test in which
-  the host stops reading the receive ring while the peer keeps sending.
-* scapy-built edge-case receive frames (bad checksums, wrong ports, odd
-  options), VLAN, sequence wrap at 2^32 with window scale 14.
-* Random ``tready`` backpressure in every test. Only ``abort_spec`` uses it.
-* Interrupt moderation and ``irq``.
+* A test that stops reading the receive ring while the peer keeps sending.
+* A top-level test that rewrites a template while a frame uses it.
 
 Open questions
 --------------
@@ -968,3 +848,8 @@ counted.
    the ACK first, so the timer case was not reached. A keepalive deadline,
    which only received segments re-arm, would avoid this and is the next
    step.
+#. The bound for a lost hole that waits for the outcome of an earlier SACK
+   retransmission of its session. The 16-cycle rule names the third duplicate
+   ACK and partial ACKs. The loss tests apply the budget to every hole that
+   an ACK reveals, counting the first hole's resend as a frame ahead, so a
+   second hole found by the same ACK misses it by 14 cycles.
