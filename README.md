@@ -48,8 +48,15 @@ that walks a submission ring and a receive ring.
   message framing by a template's length field, raw frames to the host.
 - RFC 9293 sequence and ACK checks, PAWS, RFC 5961 RST and SYN handling, window
   update, delayed ACK, RFC 5681 congestion control with byte counting,
-  NewReno fast retransmit, RFC 6298 RTO from timestamps, persist and keepalive
-  probes.
+  RFC 6675 SACK recovery with a scoreboard of four ranges, NewReno (RFC 6582)
+  for sessions without SACK, RFC 6298 RTO with backoff and a limit of
+  consecutive RTOs, persist and keepalive probes.
+- Connection lifecycle: active, passive and simultaneous close through
+  FIN_WAIT, CLOSING, TIME_WAIT, CLOSE_WAIT and LAST_ACK, FIN resend, the RST of
+  RFC 9293 for segments of a session in CLOSED and for a bad ACK in SYN_SENT,
+  SYN and keepalive limits with their events, the idle ACK of a long-idle
+  timestamp session, an OPEN that waits until the old connection's cells are
+  freed, and refusal of a second session with the same four-tuple.
 - Retransmission from the shared cell buffer through a per-session segment
   index: any stored segment is found in three RAM reads wherever it lies, a
   read pins its segment, and a retransmission whose segment is acknowledged or
@@ -57,15 +64,17 @@ that walks a submission ring and a receive ring.
 - A session-table pipeline that holds an event only while an event of its own
   session is three cycles ahead, lets other sessions pass, and serves receive
   events first. Segments without payload reach it 2 cycles after their last
-  beat.
-- Abort of a session (RST), registers, counters, interrupts with moderation.
+  beat, and the receive event queue never holds more than two events.
+- A scheduler that serves a session again once its outcomes are written back,
+  and a builder that fetches the next host message while the current frame
+  streams, so host frames go back to back.
+- Abort of a session (RST), registers, per-session and global counters,
+  interrupts with count and time moderation.
 
-Not built yet: SACK recovery (RFC 6675 scoreboard), active close (CLOSE
-completes as not supported), RST replies to unknown segments, the idle ACK for
-long-idle timestamp sessions, the open-failed event, the formal proofs, the
-coverage target and the layout flow. The full list, with every failing or
-missing test, is in the known-issues and not-built sections of
-`doc/verification.rst`.
+Not built yet: the release of a SEND's reservation when its payload read
+fails, the formal proofs, the coverage target and the layout flow. The full
+list, with every failing or missing test, is in the known-issues and
+not-built sections of `doc/verification.rst`.
 
 ## Repository
 
@@ -111,18 +120,32 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Trigger to first beat, idle port | 3 cycles on every trigger checked | 3 cycles | `make test` (`trig_latency`) |
-| Trigger to first beat behind a frame on the wire | within 3 cycles of its last beat on every trigger checked | 3 cycles | `make test` (`trig_latency`) |
-| Fast retransmission, third duplicate ACK to first beat | all 53 resends within the rule (idle port, behind host frames, behind fast-path frames) | 16 cycles | `make test` (`rtx_latency`) |
-| The same with a same-session outcome and status read just ahead | all 80 within the rule, largest 16 cycles | 16 cycles | `make test` (`rtx_hold`) |
+| Trigger to first beat behind a frame on the wire | within 3 cycles of its last beat on every trigger checked, 10,000 random triggers a seed with no order overtaken | 3 cycles | `make test` (`trig_latency`, `trig_10k`) |
+| Fast retransmission, third duplicate ACK or partial ACK to first beat | all within the rule in `rtx_latency` (53), `rtx_hold` (80), `newreno_two` and `newreno_stream`; largest 14 cycles on an idle port, 17 with a frame ahead | 16 cycles | `make test` |
+| SACK retransmission, ACK that reveals the hole to first beat | first hole within the rule; a second hole revealed by the same ACK 14 cycles over (`dr15_sack`, `wrap_ws14`, known issue) | 16 cycles | `make test` |
+| Beat fill with 16 sessions sending | 99.3% with 64-byte messages, 100.0% with 64 to 1,448 bytes and with 1,460 bytes | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`) |
+| Back-to-back 64-byte frames received | 10,294 frames at 10.5 cycles a frame, none dropped | no drop | `make test` (`rx_linerate`) |
+| 1% loss both ways, 8 sessions | every stream exact at both seeds; one resend at seed 2 over the budget (known issue) | exact streams | `make test` (`loss_1pct`) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
-| Top-level tests (14 tests, each with a tshark check) | all pass on seed 1 | all pass | `make test` |
-| Mutant rows of the units whose tests pass | 29 of 30 killed, 1 waived with its reason (M10) | every row killed, at most two waived | `make mutants-ci` |
+| Top-level tests (42 tests, each on two or three seeds, each run with a tshark check) | every run passes except the known issues of `doc/verification.rst` | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
-| Worst pre-layout slack, top at 8 sessions | no failing endpoint, 522 endpoints within 512 ps, worst path 2.34 ns (retransmission buffer room) | 2.56 ns | `make synth` |
-| Cells of the top at 8 sessions and 256 cells, RAMs excluded | 261,647 cells, 46,792 flops | | `make synth` |
 | CI wall-clock time on this machine | 676 s in each of two runs, one beside a synthesis run | 10 minutes | `bash .ci/run` |
 
-Not measured yet: the 98% beat fill with 8 or more sessions, delivery at 1%
-loss, the retransmission latency of SACK recovery, the full-size synthesis, and
-timing after layout.
+Synthesis figures, unit by unit at 8 sessions, 256 cells and 256 templates
+with RAMs excluded, from `make build/synth/<unit>/timing.txt` run on each unit
+as it was changed and before the units were merged:
+
+| Unit | Cells | Flops | Worst path before placement |
+|---|---|---|---|
+| `otoe_fast_path` | 52,376 | 7,938 | 1.81 ns |
+| `otoe_sess_exec` | 42,497 | 7,530 | 2.41 ns (SACK slice, E3) |
+| `otoe_rx_parse` | 42,008 | 6,410 | 1.54 ns |
+| `otoe_rtx_buf` | 37,902 | 4,731 | 1.78 ns |
+| `otoe_tx_sched` | 36,158 | 6,666 | 1.70 ns |
+| `otoe_host_dma` | 29,897 | 5,816 | 1.60 ns |
+| `otoe_rx_deliver` | 24,893 | 3,935 | 1.61 ns |
+
+Not measured yet: the synthesis of the merged top at either size (the
+full-size run, `make synth-full`, ran out of memory on a shared machine), the
+latency of an RTO resend, and timing after layout.
