@@ -659,10 +659,11 @@ tests fail on today's design and are on it:
   segment's resend is on the wire. The check now judges a resend against the
   SACK blocks that arrived before its first beat. It is listed until a run
   with that check passes.
-* ``loss_1pct`` at seed 2: at one recovery entry that the testbench's sender
-  model finds from SACK blocks, the resend starts 281 cycles after the ACK
-  against a budget of 65, behind a frame that started 38 cycles after the
-  ACK. The engine enters SACK recovery later than the model there.
+* ``loss_1pct`` at seed 2: at two recovery entries that the testbench's
+  sender model finds from SACK blocks, the resend starts over the budget (281
+  cycles after the ACK against 65, and 213 against 36), behind a frame that
+  started after the ACK. The engine enters SACK recovery later than the model
+  there. Every stream at the peer is exact.
 * ``life_*``: the lifecycle tests that still fail are listed with their
   reasons in the file. ``life_send_slverr`` fails because a SEND whose
   payload read fails keeps its reserved bytes, token and cells (2,800 of

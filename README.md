@@ -125,7 +125,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | SACK retransmission, ACK that reveals the hole to first beat | first hole within the rule; a second hole revealed by the same ACK 14 cycles over (`dr15_sack`, `wrap_ws14`, known issue) | 16 cycles | `make test` |
 | Beat fill with 16 sessions sending | 99.3% with 64-byte messages, 100.0% with 64 to 1,448 bytes and with 1,460 bytes | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`) |
 | Back-to-back 64-byte frames received | 10,294 frames at 10.5 cycles a frame, none dropped | no drop | `make test` (`rx_linerate`) |
-| 1% loss both ways, 8 sessions | every stream exact at both seeds; one resend at seed 2 over the budget (known issue) | exact streams | `make test` (`loss_1pct`) |
+| 1% loss both ways, 8 sessions | every stream exact at both seeds; two resends at seed 2 over the budget at SACK recovery entries (known issue) | exact streams | `make test` (`loss_1pct`) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
 | Top-level tests (42 tests, each on two or three seeds, each run with a tshark check) | every run passes except the known issues of `doc/verification.rst` | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
