@@ -89,7 +89,7 @@ task automatic check_events(int s);
   end
 endtask
 
-// Event 5 comes after every MESSAGE record of the data before the FIN.
+// Event 6 comes after every MESSAGE record of the data before the FIN.
 task automatic check_fin_order(int s);
   int last_msg = -1;
   int fin_at = -1;
