@@ -533,6 +533,21 @@ module otoe_exec_sack #(
   wire [OFF_W-1:0] rtq_off = (entry || partial_bare) ? {OFF_W{1'b0}} : next_off;
   wire [SEQ_W-1:0] rtq_seq3 = una3 + {{(SEQ_W - OFF_W) {1'b0}}, rtq_off};
 
+  // A range above snd_nxt can only follow a move of snd_nxt back (a resent FIN
+  // or SYN), and the scoreboard is dropped then
+  wire [SEQ_W-1:0] nxt_off3 = e3_rec[REC_SND_NXT+:SEQ_W] - una3;
+  reg beyond3;
+  integer range_index;
+
+  always @* begin
+    beyond3 = 1'b0;
+    for (range_index = 0; range_index < RANGES; range_index = range_index + 1) begin
+      if ((range_index < n3_reg) &&
+          ({{(SEQ_W - OFF_W) {1'b0}}, r3_reg[range_index]} > nxt_off3)) begin
+        beyond3 = 1'b1;
+      end
+    end
+  end
 
   always @* begin
     e3_rec_out = e3_rec;
@@ -564,6 +579,11 @@ module otoe_exec_sack #(
     if (fr3_reg && sack_on3) begin
       e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3 + 32'd1;
       e3_rec_out[REC_LR_WAIT] = 1'b1;
+    end
+
+    if (beyond3) begin
+      e3_rec_out[REC_SACK_N+:3] = 3'd0;
+      e3_rec_out[REC_SACK+:4*2*SEQ_W] = {4 * 2 * SEQ_W{1'b0}};
     end
 
     // RTO: scoreboard cleared, go-back-N from snd_una up to the recovery point
