@@ -369,7 +369,9 @@ ignored when its left edge is below the ACK number, or when the ACK carries a
 second block and the first lies inside it. Blocks that overlap or touch a range,
 or each other, are merged with it, and a range is trimmed at the new snd_una.
 The ranges are kept in sequence order, apart from one another and at or above
-snd_una.
+snd_una. If snd_nxt moves back below a range (a resent SYN or FIN takes its
+old sequence number), the whole scoreboard is dropped and rebuilt from the
+peer's next blocks.
 
 When the stored ranges and the new blocks make five or more ranges, the engine
 keeps the lowest four and forgets the rest, highest first. A forgotten range

@@ -511,6 +511,18 @@ module tb_sess_exec;
       s.hrxt = una3 + 1;
       s.lr_wait = 1;
     end
+    // A range above snd_nxt drops the whole scoreboard
+    begin
+      bit beyond = 0;
+      for (int k = 0; k < n; k++) if (u[k].r > s.nxt - una3) beyond = 1;
+      if (beyond) begin
+        s.sack_n = 0;
+        for (int k = 0; k < 4; k++) begin
+          s.sl[k] = 0;
+          s.sr[k] = 0;
+        end
+      end
+    end
     if (f.rto) begin
       s.sack_n = 0;
       for (int k = 0; k < 4; k++) begin
