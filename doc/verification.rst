@@ -655,10 +655,6 @@ tests fail on today's design and are on it:
   of the Interface specification names the third duplicate ACK and partial
   ACKs only, so the bound for a hole that waits for an earlier resend's
   outcome is an open question (below).
-* ``sack_rtx_race``: the test has the SACK of segment 4 arrive while that
-  segment's resend is on the wire. The check now judges a resend against the
-  SACK blocks that arrived before its first beat. It is listed until a run
-  with that check passes.
 * ``loss_1pct`` at seed 2: at two recovery entries that the testbench's
   sender model finds from SACK blocks, the resend starts over the budget (281
   cycles after the ACK against 65, and 213 against 36), behind a frame that
@@ -753,6 +749,9 @@ read.
    * - ``rtx_hold``
      - 80 resends, largest 17 cycles with a frame ahead, none over the rule.
        The timer case of DR-19 was not reached
+   * - ``sack_rtx_race``
+     - a resend is judged against the SACK blocks that arrived before its
+       first beat, and none resent SACKed bytes
    * - ``rtx_stale``, ``dr20_top``
      - no covered segment resent, and after the peer's RST the session sent
        nothing and posted the reset event
