@@ -130,7 +130,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Top-level tests (42 tests, each on two or three seeds, each run with a tshark check) | every run passes except the known issues of `doc/verification.rst` | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
-| CI wall-clock time on this machine | 676 s in each of two runs, one beside a synthesis run | 10 minutes | `bash .ci/run` |
+| CI wall-clock time on this machine | not measured in full for this release: a clean-clone run gave lint 129 s, elab 106 s, top-level build 303 s and top-level tests 74 s, and its unit and mutant phases, led by the execute-stage unit testbench, ran past 25 minutes on a shared machine | 10 minutes | `bash .ci/run` |
 
 Synthesis figures, unit by unit at 8 sessions, 256 cells and 256 templates
 with RAMs excluded, from `make build/synth/<unit>/timing.txt` run on each unit
