@@ -1439,6 +1439,21 @@ module tb_sess_exec;
     if (r.wr && r.rec[REC_PIPE+:32] != 0) hits[H_PIPE]++;
   endfunction
 
+  // The model runs in this one process, so that its code is generated once and
+  // not again at every place that drives an event.
+  int          model_slot;
+  ev_t         model_ev;
+  rec_t        model_rec;
+  logic [31:0] model_now;
+  bit          model_busy = 0;
+
+  always begin
+    wait (model_busy);
+    exp_res[model_slot] = model(model_ev, model_rec, model_now);
+    tally(exp_res[model_slot], model_rec);
+    model_busy = 0;
+  end
+
   // Drive one event (or none) for the current cycle, at the negative edge
   task automatic drive(bit valid, logic [SID_W-1:0] session, ev_t ev, rec_t rec);
     int slot = cycle % RING;
@@ -1449,8 +1464,12 @@ module tb_sess_exec;
     exp_valid[slot] = valid;
     exp_session[slot] = session;
     if (valid) begin
-      exp_res[slot] = model(ev, rec, ts_now);
-      tally(exp_res[slot], rec);
+      model_slot = slot;
+      model_ev   = ev;
+      model_rec  = rec;
+      model_now  = ts_now;
+      model_busy = 1;
+      wait (!model_busy);
     end else begin
       exp_res[slot].rtq = 0;
       exp_res[slot].rtq3 = 0;

@@ -4,7 +4,7 @@ SESS_EXEC_BUILD := $(SESS_EXEC_ROOT)/build/unit/sess_exec
 SESS_EXEC_TB := $(SESS_EXEC_ROOT)/dv/unit/sess_exec
 SESS_EXEC_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j 2 \
 	--x-assign unique --x-initial unique -I$(SESS_EXEC_ROOT)/rtl \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 SESS_EXEC_RUN := +verilator+rand+reset+2
 SESS_EXEC_SRC := $(SESS_EXEC_ROOT)/rtl/otoe_exec_rx.v $(SESS_EXEC_ROOT)/rtl/otoe_exec_cc.v \
 	$(SESS_EXEC_ROOT)/rtl/otoe_exec_rtt.v $(SESS_EXEC_ROOT)/rtl/otoe_exec_conn.v \
