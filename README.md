@@ -130,7 +130,8 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Top-level tests (42 tests, each on two or three seeds, each run with a tshark check) | every run passes except the known issues of `doc/verification.rst` | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
-| CI wall-clock time on this machine | not measured in full for this release: a clean-clone run gave lint 129 s, elab 106 s, top-level build 303 s and top-level tests 74 s, and its unit and mutant phases, led by the execute-stage unit testbench, ran past 25 minutes on a shared machine | 10 minutes | `bash .ci/run` |
+| Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
+| CI wall-clock time on this machine | 643 s (lint 144 s, elab 115 s, unit tests 571 s, mutants 642 s, top-level build 327 s and tests 71 s, side by side) | 10 minutes | `bash .ci/run` |
 
 Synthesis figures, unit by unit at 8 sessions, 256 cells and 256 templates
 with RAMs excluded, from `make build/synth/<unit>/timing.txt` run on each unit
