@@ -17,6 +17,11 @@ rtl/otoe_host_dma.v
 rtl/otoe_ram_1r1w.v
 rtl/otoe_ram_sp.v
 rtl/otoe_regs.v
+rtl/otoe_regs_cfg.v
+rtl/otoe_regs_cnt.v
+rtl/otoe_regs_irq.v
+rtl/otoe_regs_sess.v
+rtl/otoe_regs_tpl.v
 rtl/otoe_rtx_buf.v
 rtl/otoe_rtx_fifo.v
 rtl/otoe_rtx_index.v

@@ -15,10 +15,11 @@ module otoe_regs_chk (
     input logic        s_axil_rvalid,
     input logic        s_axil_rready,
     input logic [31:0] s_axil_rdata,
-    input logic        preg_valid,
-    input logic        preg_ready,
-    input logic        presp_valid,
-    input logic        sess_busy_reg
+    input logic [31:0] cfg_rdata,
+    input logic [31:0] irq_rdata,
+    input logic [31:0] sess_rdata,
+    input logic [31:0] tpl_rdata,
+    input logic [31:0] cnt_rdata
 );
 
   // Nothing is taken before the init sequence ends
@@ -48,14 +49,9 @@ module otoe_regs_chk (
   a_one_read :
   assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> !s_axil_arready);
 
-  // Pipeline request held until taken, and answered only while busy
-  a_preg_hold :
-  assert property (@(posedge clk) disable iff (rst) preg_valid && !preg_ready |=> preg_valid);
-
-  a_preg_busy :
-  assert property (@(posedge clk) disable iff (rst) preg_valid |-> sess_busy_reg);
-
-  a_presp_busy :
-  assert property (@(posedge clk) disable iff (rst) presp_valid |-> sess_busy_reg);
+  // The read words of the groups are ORed, so at most one may answer an address
+  a_one_group :
+  assert property (@(posedge clk) disable iff (rst)
+      $onehot0({|cfg_rdata, |irq_rdata, |sess_rdata, |tpl_rdata, |cnt_rdata}));
 
 endmodule

@@ -229,10 +229,17 @@ bind otoe_regs otoe_regs_chk u_regs_chk (
     .s_axil_rvalid (s_axil_rvalid),
     .s_axil_rready (s_axil_rready),
     .s_axil_rdata  (s_axil_rdata),
-    .preg_valid    (preg_valid),
-    .preg_ready    (preg_ready),
-    .presp_valid   (presp_valid),
-    .sess_busy_reg (sess_busy_reg)
+    .cfg_rdata     (cfg_rdata),
+    .irq_rdata     (irq_rdata),
+    .sess_rdata    (sess_rdata),
+    .tpl_rdata     (tpl_rdata),
+    .cnt_rdata     (cnt_rdata)
 );
+
+bind otoe_regs_sess otoe_regs_sess_chk u_sess_chk (.*);
+
+bind otoe_regs_tpl otoe_regs_tpl_chk #(.TEMPLATES(TEMPLATES)) u_tpl_chk (.*);
+
+bind otoe_regs_irq otoe_regs_irq_chk u_irq_chk (.*);
 
 bind otoe_rx_evq otoe_rx_evq_chk #(.SESSIONS(SESSIONS)) u_evq_chk (.*);

@@ -5,6 +5,7 @@ REGS_DUP_TB := $(REGS_DUP_ROOT)/dv/unit/regs_dup
 REGS_DUP_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j 2 \
 	--x-assign unique --x-initial unique -I$(REGS_DUP_ROOT)/rtl
 REGS_DUP_SRC := $(REGS_DUP_ROOT)/rtl/otoe_rx_cam.v $(REGS_DUP_ROOT)/rtl/otoe_regs.v \
+	$(patsubst %,$(REGS_DUP_ROOT)/rtl/otoe_regs_%.v,cfg cnt irq sess tpl) \
 	$(REGS_DUP_TB)/tb_regs_dup.sv
 
 .PHONY: unit-regs_dup
