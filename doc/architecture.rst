@@ -356,9 +356,43 @@ writes to a valid template. A trigger can use the template only once the
 template store has summed it (STATUS.TPL_BUSY), and any template command that
 arrives while TPL_BUSY is high is refused.
 
-The 22 counters are 32 bits wide and count pulse bits from the units. The
-STALE_TAG counter can advance by two in one cycle, because a stale late field
-and a stale decision may arrive together.
+The 26 counters from 0x0300 and RX_EVQ_DROP are 32 bits wide and count pulse
+bits from the units. The STALE_TAG counter can advance by two in one cycle,
+because a stale late field and a stale decision may arrive together.
+
+The unit is built from five register groups behind one AXI4-Lite front end.
+The front end in ``otoe_regs`` runs both handshakes, answers ID, VERSION and
+STATUS itself and gives every group the same decoded write (``write_en``,
+``write_addr``, ``write_data``) and read address. Each group keeps its own flops
+and a read mux that returns zero outside its own addresses, and the front end
+ORs the five words into the read data register. The address ranges of the
+groups must therefore stay disjoint, which the checker of ``otoe_regs`` asserts
+by allowing at most one non-zero group word in any cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``otoe_regs_cfg``
+     - port, VLAN, window, timer and retry configuration, the host ring and DMA
+       registers, the TS_NOW and SQ_PI pulses
+   * - ``otoe_regs_irq``
+     - IRQ_CAUSE, IRQ_MASK, interrupt moderation and ``irq``
+   * - ``otoe_regs_sess``
+     - session staging, SESS_CMD, the four-tuple check with its CAM copy, the
+       pipeline request, the ``scfg_*`` broadcast and the SESS_ST words
+   * - ``otoe_regs_tpl``
+     - template staging, the descriptor checks, the valid bit per template and
+       the ``tw_*`` and ``td_*`` commands
+   * - ``otoe_regs_cnt``
+     - the event counters
+
+The session group reports its refusals to the interrupt group on two wires,
+``dup_refused`` for a duplicate four-tuple and ``commit_refused`` for a commit
+the pipeline refused. They differ when the host writes IRQ_CAUSE in the same
+cycle. A pipeline refusal still sets CFG_ERROR then, but a duplicate refusal
+does not, so its CFG_ERROR cause is lost (SESS_CMD.DUPLICATE is still set).
 
 Session table and pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
