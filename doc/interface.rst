@@ -1255,8 +1255,10 @@ the connection, and no record of the session follows them until the next OPEN.
 
 Active close. CLOSE is applied when every SEND of the session before it in the
 submission ring has been taken by the transmit builder, so commands of a
-session wait in the descriptor store behind the session's earlier SENDs. A
-SEND after the CLOSE completes with status 1. The FIN goes out after every
+session wait in the descriptor store behind the session's earlier SENDs. In
+turn, every entry of a session behind an OPEN, CLOSE or ABORT waits there until
+that command has completed, so it sees the state that the command left. A SEND
+after the CLOSE therefore completes with status 1. The FIN goes out after every
 queued and in-flight data frame of the session, with the sequence number that
 follows the last data byte and with ACK set, and takes one sequence number.
 Once CLOSE is applied, triggers are refused with reason 2 (not established),

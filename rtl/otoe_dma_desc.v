@@ -49,7 +49,14 @@ module otoe_dma_desc #(
 
     input wire                        msg_done_valid,
     input wire [$clog2(SESSIONS)-1:0] msg_done_session,
-    input wire [        SESSIONS-1:0] sess_drained
+    input wire [        SESSIONS-1:0] sess_drained,
+
+    input wire                        hev_valid,
+    input wire [$clog2(SESSIONS)-1:0] hev_session,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the record type is needed
+    input wire [                23:0] hev_data
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -278,6 +285,33 @@ module otoe_dma_desc #(
     end
   end
 
+  // Commands handed on and not yet completed, one per session. The session's next
+  // entry waits for the completion, which leaves the pipeline in the cycle that
+  // the established mirror changes, so a SEND behind a CLOSE or ABORT is refused
+  // by the fast path rather than granted on the old state.
+  reg  [SESSIONS-1:0] cmd_wait_reg;
+  reg  [SESSIONS-1:0] cmd_wait_next;
+  wire                hev_completion = hev_valid && (hev_data[HEVB_TYPE+:HEV_W] == HEV_COMPLETION);
+  integer w;
+  always @* begin
+    for (w = 0; w < SESSIONS; w = w + 1) begin
+      cmd_wait_next[w] = cmd_wait_reg[w];
+      if (hev_completion && (hev_session == w[SID_W-1:0])) begin
+        cmd_wait_next[w] = 1'b0;
+      end
+      if (q_pop && (q_kind_reg == KIND_CMD) && (q_list_reg == w[LIST_W-1:0])) begin
+        cmd_wait_next[w] = 1'b1;
+      end
+    end
+  end
+  always @(posedge clk) begin
+    if (rst) begin
+      cmd_wait_reg <= {SESSIONS{1'b0}};
+    end else begin
+      cmd_wait_reg <= cmd_wait_next;
+    end
+  end
+
   // Pick
   wire    [ JOB_W-1:0] job_data;
   wire                 job_valid;
@@ -296,7 +330,8 @@ module otoe_dma_desc #(
           && ((kind_reg[l*2+:2] != KIND_CMD) || (l >= SESSIONS)
               || (sends_open_reg[(l%SESSIONS)*OPEN_W+:OPEN_W] == {OPEN_W{1'b0}}))
           && ((kind_reg[l*2+:2] != KIND_CMD) || (l >= SESSIONS) || !len_reg[l*16+CMD_OPEN_BIT]
-              || sess_drained[l%SESSIONS]);
+              || sess_drained[l%SESSIONS])
+          && ((l >= SESSIONS) || !cmd_wait_reg[l%SESSIONS]);
     end
     pick_valid = 1'b0;
     pick_list  = {LIST_W{1'b0}};

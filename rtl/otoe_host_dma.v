@@ -292,7 +292,10 @@ module otoe_host_dma #(
       .lc_data      (lc_data),
       .msg_done_valid  (msg_done_valid),
       .msg_done_session(msg_done_session),
-      .sess_drained    (sess_drained)
+      .sess_drained    (sess_drained),
+      .hev_valid       (hev_valid),
+      .hev_session     (hev_session),
+      .hev_data        (hev_data)
   );
 
   otoe_dma_send #(

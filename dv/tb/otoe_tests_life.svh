@@ -299,6 +299,8 @@ task automatic t_life_active_close();
   env.peer.send_ack(ps, env.cycle);
   `OTOE_WAIT(l.fin_in, 20000, "FIN after the queued messages")
   `OTOE_WAIT(close.completions != 0, 5000, "CLOSE completion")
+  t = fire(rng, env.cycle + 10, s, 0);
+  t.expect_reason = 2;
   if (l.fin_in && l.fin_in_seq + 1 != env.trig.ms[s].wire_nxt)
     fail_now($sformatf(
              "FIN at %0d, last data byte ends at %0d", l.fin_in_seq, env.trig.ms[s].wire_nxt - 1));
