@@ -1161,6 +1161,14 @@ class otoe_peer_life;
 
     if (s.state != PEER_ESTABLISHED) return 0;
 
+    // TS.Recent from a pure ACK
+    // RFC 7323 section 4.3 takes TS.Recent from every acceptable segment at
+    // Last.ACK.sent, a pure ACK included. Without this a session that sends no
+    // more data (FIN_WAIT_2) never refreshes it, and its idle ACK fails PAWS.
+    if (s.ts_on && g.has_ts && len == 0 && !(g.flags & (TCP_SYN | TCP_FIN | TCP_RST)) &&
+        g.seq == s.rcv_nxt && !s.ack_pending && !seq_lt(g.tsval, s.ts_recent))
+      s.ts_recent = g.tsval;
+
     // keepalive or window probe
     if (is_probe(s, g)) begin
       l.probes++;
