@@ -112,8 +112,10 @@ First review
        lifecycle timer (the TIME_WAIT slot) in ESTABLISHED, CLOSE_WAIT and
        FIN_WAIT_2 and moves with every frame sent.
      - lifecycle unit test, ``idle_ack`` and ``paws_wrap`` cases with the
-       clock just below its wrap. The top-level test is not built yet
-     - unit test passes, top-level test not built yet
+       clock just below its wrap, and the top-level tests ``life_idle_ack``
+       (ESTABLISHED, CLOSE_WAIT and FIN_WAIT_2) and ``life_paws_wrap``
+     - top-level tests pass (the pcap check of ``life_idle_ack`` is a known
+       issue of the testbench)
    * - DR-9
      - The same-session stall adds 3 cycles and puts the retransmission at 17
        cycles. A frame already on the wire also delays it.

@@ -517,8 +517,9 @@ files are named the same way in ``build/top/run/``. A single test runs as
    * - ``life_active_close``
      - data both ways with a fast-path order, then CLOSE behind three host
        messages that wait for a zero window and a SEND after the CLOSE
-       (status 1). The FIN must follow the last data byte, the session must
-       still take peer data in FIN_WAIT_2 and refuse triggers (reason 2). The
+       (status 1). The FIN must follow the last data byte, a trigger right
+       after the CLOSE completes and one in FIN_WAIT_2 must be refused (reason
+       2), and the session must still take peer data in FIN_WAIT_2. The
        peer's FIN moves it to TIME_WAIT (event 5), a repeat of that FIN must be
        answered with an ACK and restart the timer, an OPEN in TIME_WAIT
        completes with status 1, and the closed event must come ``TW_TICKS``
@@ -663,7 +664,11 @@ tests fail on today's design and are on it:
 * ``life_*``: the lifecycle tests that still fail are listed with their
   reasons in the file. ``life_send_slverr`` fails because a SEND whose
   payload read fails keeps its reserved bytes, token and cells (2,800 of
-  4,380 bytes go out), which is not built.
+  4,380 bytes go out), which is not built. The pcap check of
+  ``life_idle_ack`` fails on the first idle ACK of session 0. That ACK carries
+  the ACK number of the session's last data segment, so tshark counts it as a
+  duplicate ACK, but the testbench marks an expected duplicate only by
+  comparing with the session's previous pure ACK.
 
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI runs the seeds that showed them:
@@ -682,6 +687,13 @@ and are fixed, and CI runs the seeds that showed them:
 * With ``tready`` backpressure on, ``regs_rw`` at seed 1 found the peer not
   yet established after the ESTABLISHED record, whose write can overtake the
   handshake's last ACK held by ``tready``. The open now waits for both.
+
+``life_idle_ack`` found a fault of the peer model. It took TS.Recent only from
+segments with data or a FIN, where RFC 7323 (section 4.3) takes it from every
+acceptable segment at Last.ACK.sent, pure ACKs included. A session in
+FIN_WAIT_2 sends nothing but ACKs, so after two idle periods its TSval was
+2^31 ahead of the TS.Recent of its FIN and the peer dropped it by PAWS. The
+lifecycle peer now takes TS.Recent from pure ACKs as well.
 
 The tests at scale found four faults of the model, now fixed. It took a late
 field that never arrives as a miss, it expected the outcome of an unstarted
