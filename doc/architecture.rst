@@ -390,9 +390,8 @@ by allowing at most one non-zero group word in any cycle.
 
 The session group reports its refusals to the interrupt group on two wires,
 ``dup_refused`` for a duplicate four-tuple and ``commit_refused`` for a commit
-the pipeline refused. They differ when the host writes IRQ_CAUSE in the same
-cycle. A pipeline refusal still sets CFG_ERROR then, but a duplicate refusal
-does not, so its CFG_ERROR cause is lost (SESS_CMD.DUPLICATE is still set).
+the pipeline refused. Either sets CFG_ERROR, also in a cycle in which the host
+writes IRQ_CAUSE, because the write clears only causes that were already set.
 
 Session table and pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

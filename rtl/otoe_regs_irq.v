@@ -63,7 +63,7 @@ module otoe_regs_irq (
         // A refusal answered in the same cycle as the acknowledge must not be lost
         A_IRQ_CAUSE: begin
           irq_cause_next = (irq_cause_reg & ~write_data[IRQ_W-1:0]) | irq_event |
-                           ({{(IRQ_W - 1) {1'b0}}, commit_refused} << IRQ_CFG_ERROR);
+                           ({{(IRQ_W - 1) {1'b0}}, dup_refused | commit_refused} << IRQ_CFG_ERROR);
         end
         A_IRQ_MASK: irq_mask_next = write_data[IRQ_W-1:0];
         A_IRQ_MOD_COUNT: irq_mod_count_next = write_data[15:0];
