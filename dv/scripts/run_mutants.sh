@@ -37,6 +37,14 @@ run_one() {
   local rc=$?
   local fails real
   fails=$(grep -E '^FAIL' "$dir.log")
+  # A failure of a test listed in the known issues fails without the mutant
+  # as well, so it is no kill
+  fails=$(while IFS= read -r line; do
+    name=${line#FAIL }
+    name=${name%%:*}
+    base=$(sed -E 's/_seed[0-9]+$//' <<<"$name")
+    grep -qE "^($name|$base):" dv/tests/known_issues.txt 2>/dev/null || echo "$line"
+  done <<<"$fails")
   real=$(grep -vE 'wall-clock time-out|: exit 124[,:]' <<<"$fails")
   # Some unit targets keep the Verilator output in their own build logs and
   # print only a FAIL line, so those logs are searched for the error as well
