@@ -1396,7 +1396,11 @@ RAM, then slot metadata) serves every queue. A command goes to the pipeline on
 ``hce_*``. A SEND asks the fast path for a reservation, completes with an error
 if it is too long or the session is not established, and otherwise stays at
 the head of its queue until granted. This keeps SENDs of one session in ring
-order without holding back other sessions.
+order without holding back other sessions. An OPEN, CLOSE or ABORT holds its
+session's queue from dispatch until its completion comes back on ``hev_*``. The
+completion leaves the pipeline in the cycle that the established mirror
+changes, so a SEND behind a CLOSE asks the fast path only after the mirror shows
+the session closing and completes with status 1.
 
 The send path (``otoe_dma_send``) fetches the payload of a granted SEND or a RAW
 entry into the staging RAM with bursts of up to 32 beats, shifts it to byte 0,

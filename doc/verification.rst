@@ -520,13 +520,13 @@ files are named the same way in ``build/top/run/``. A single test runs as
        (status 1). The FIN must follow the last data byte, a trigger right
        after the CLOSE completes and one in FIN_WAIT_2 must be refused (reason
        2), and the session must still take peer data in FIN_WAIT_2. The
-       peer's FIN moves it to TIME_WAIT (event 5), a repeat of that FIN must be
+       peer's FIN moves it to TIME_WAIT (event 6), a repeat of that FIN must be
        answered with an ACK and restart the timer, an OPEN in TIME_WAIT
        completes with status 1, and the closed event must come ``TW_TICKS``
        (300) to 320 ticks after the repeat. The same four-tuple then reopens
        with a new ISS and carries data both ways
    * - ``life_passive_close``
-     - the peer's data and FIN, event 5 after the last MESSAGE record, data
+     - the peer's data and FIN, event 6 after the last MESSAGE record, data
        after the FIN refused by the peer model and, sent anyway, neither
        delivered nor acknowledged beyond the FIN. Host messages and a
        fast-path order in CLOSE_WAIT, then CLOSE through LAST_ACK to the
@@ -534,7 +534,7 @@ files are named the same way in ``build/top/run/``. A single test runs as
        status 1, status 1)
    * - ``life_simul_close``
      - session 0: the peer ignores the engine's FIN and sends its own, so the
-       engine goes through CLOSING (event 5), must resend its FIN on the RTO
+       engine goes through CLOSING (event 6), must resend its FIN on the RTO
        with the same sequence number, and reaches TIME_WAIT and the closed
        event. Session 1: the peer's FIN carries the ACK of the engine's FIN,
        so FIN_WAIT_1 goes straight to TIME_WAIT

@@ -26,6 +26,8 @@ class otoe_env;
   bit loss_mode = 0;
   bit dupack_ok = 0;  // the test provokes duplicate ACKs from the engine
   bit [31:0] last_ack[int];
+  bit idle_ack_ok = 0;  // the test waits for idle ACKs, which repeat the last ACK number
+  bit [31:0] last_seg_ack[int];
   bit [31:0] inject_lo = 0;  // sequence range a test sent out of order
   bit [31:0] inject_hi = 0;
   bit init_done = 0;
@@ -125,8 +127,11 @@ class otoe_env;
         if (last_ack.exists(ps.index) && last_ack[ps.index] == g.ack && (loss_mode || dupack_ok))
           kind = "dupack";
         if (dupack_ok && seq_le(inject_lo, g.ack) && seq_le(g.ack, inject_hi)) kind = "dupack";
+        if (idle_ack_ok && last_seg_ack.exists(ps.index) && last_seg_ack[ps.index] == g.ack)
+          kind = "dupack";
         last_ack[ps.index] = g.ack;
       end
+      if (!(g.flags & TCP_SYN)) last_seg_ack[ps.index] = g.ack;
       if ((g.flags & (TCP_SYN | TCP_FIN)) && g.payload.size() == 0 && m.wire_init &&
           g.seq + 32'd1 == m.wire_nxt)
         kind = "retrans";

@@ -1030,6 +1030,7 @@ task automatic t_life_idle_ack();
   bit      [31:0] preset;
   longint         c0;
   life_port();
+  env.idle_ack_ok = 1;
   for (int s = 0; s < 3; s++) config_session(s);
   for (int s = 0; s < 3; s++) life_open(s, 32'hDDDD_0000 + 32'(s) * 32'h0100_0D0D);
   for (int s = 0; s < 3; s++) begin

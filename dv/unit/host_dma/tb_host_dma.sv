@@ -399,9 +399,7 @@ module tb_host_dma;
     longint unsigned addr;
     int iss;
   } ent_t;
-  // A command leaves its queue at dispatch but reaches hce later, so a SEND
-  // behind it may ask for its reservation first. Only SEND order and command
-  // order within a session are checked.
+  // Only SEND order and command order within a session are checked
   ent_t sess_q[SESSIONS][$];
   ent_t cmd_q[SESSIONS][$];
   ent_t raw_q[$];
