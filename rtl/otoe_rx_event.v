@@ -472,14 +472,12 @@ module otoe_rx_event #(
 
   reg [1:0] kind;
   reg [CNT_RXP_W-1:0] cnt_eval;
-  reg [RXE_W-1:0] ev_body;
   reg [RXE_W-1:0] early_body;
   reg pfd_valid_reg;
   reg [1:0] pfd_kind_reg;
   reg [SID_W-1:0] pfd_session_reg;
   reg [LEN_W-1:0] pfd_len_reg;
   reg [CNT_RXP_W-1:0] pfd_cnt_reg;
-  reg [RXE_W-1:0] ev_body_reg;
 
   wire evq_room = ({1'b0, evq_count} + {{EVQ_AW{1'b0}}, ev_pend_reg}) < EVQ_DEPTH;
 
@@ -520,9 +518,6 @@ module otoe_rx_event #(
       kind = PFD_RAW;
     end
 
-    ev_body = hs_body_reg[eval_tag[0]*RXE_W+:RXE_W];
-    ev_body[RXE_PLEN+:LEN_W] = ev_da[DA_PLEN+:16];
-    ev_body[RXE_TAG+:RX_TAG_W] = eval_tag;
     ev_pend_next = eval && (kind == PFD_TCP) && !early_done_reg[eval_tag];
 
     early_body = hdr_body;
@@ -564,7 +559,6 @@ module otoe_rx_event #(
     pfd_session_reg <= ev_da[DA_SID+:SID_W];
     pfd_len_reg <= (kind == PFD_TCP) ? ev_da[DA_PLEN+:16] : ev_flen;
     pfd_tag_reg <= eval_tag;
-    ev_body_reg <= ev_body;
   end
 
   assign pfd_valid = pfd_valid_reg;
@@ -621,8 +615,13 @@ module otoe_rx_event #(
   wire ev_push = pfd_valid_reg && ev_pend_reg;
   wire ev_pay_ok = pfd_stored || (pfd_len_reg == {LEN_W{1'b0}});
 
+  // The late event takes its header copy a cycle after the verdict, when the copy still
+  // holds the same frame, and its length from the descriptor, which is the payload length
+  // for every pushed segment.
   always @* begin
-    push_body = ev_body_reg;
+    push_body = hs_body_reg[pfd_tag_reg[0]*RXE_W+:RXE_W];
+    push_body[RXE_PLEN+:LEN_W] = pfd_len_reg;
+    push_body[RXE_TAG+:RX_TAG_W] = pfd_tag_reg;
     push_body[RXE_PAY_OK] = ev_pay_ok;
 
     cnt_next = pfd_cnt_reg;

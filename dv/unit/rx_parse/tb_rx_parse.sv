@@ -886,6 +886,25 @@ module tb_rx_parse;
     end
   end
 
+  // Port trace (+ports=<file>)
+  // Every change of rx parse's outputs with its cycle, so that two builds of the unit can be
+  // compared cycle for cycle on the same case and seed.
+  int ports_fd = 0;
+  string ports_line;
+  string ports_last = "";
+
+  always @(posedge clk) begin
+    if (ports_fd != 0) begin
+      ports_line = $sformatf(
+          "%b %b %h %h %b %h %b %h %h %b %b %h %h %b %h %h %h %h %b",
+          rx_tready, rxe_valid, rxe_session, rxe_data, rxd_valid, rxd_session,
+          u_parse.rxh_valid, u_parse.rxh_session, u_parse.rxh_seq, pb_frame_start, pbw_valid,
+          pbw_data, pbw_keep, pfd_valid, pfd_kind, pfd_session, pfd_len, cnt_rxp, evq_drop);
+      if (ports_line != ports_last) $fdisplay(ports_fd, "%0d %s", cycle, ports_line);
+      ports_last = ports_line;
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle > MAX_CYCLES) begin
@@ -909,6 +928,7 @@ module tb_rx_parse;
       end
     end
     trace = $test$plusargs("trace");
+    if ($value$plusargs("ports=%s", ports_line)) ports_fd = $fopen(ports_line, "w");
     pipe_ready = $test$plusargs("pipe_ready");
     if (pipe_ready) case_name = {case_name, "_pipe"};
     read_files();
@@ -976,6 +996,7 @@ module tb_rx_parse;
       $display("FAIL rx_parse_%s: %0d errors", case_name, errors);
       $fatal(1);
     end
+    if (ports_fd != 0) $fclose(ports_fd);
     $finish;
   end
 
