@@ -72,7 +72,7 @@ module otoe_rx_event #(
     walk_ts_valid,
     walk_tsecr,
     walk_tsval,
-    walk_words,
+    walk_words_next,
     walk_ws,
     walk_ws_valid,
     wnd_reg,
@@ -181,7 +181,7 @@ module otoe_rx_event #(
   input wire walk_ts_valid;
   input wire [31:0] walk_tsecr;
   input wire [31:0] walk_tsval;
-  input wire [383:0] walk_words;
+  input wire [383:0] walk_words_next;
   input wire [3:0] walk_ws;
   input wire walk_ws_valid;
   input wire [15:0] wnd_reg;
@@ -407,6 +407,8 @@ module otoe_rx_event #(
   end
 
   // Header words 2 to 7 as they stand in this cycle
+  // The word in l4 is written to the kept words in this cycle, so the next state of the kept
+  // words already holds it. In a gap the kept word is the same as the one in l4.
   wire [7:0] cut_idx = r1_beat_reg - tcp_beat1_reg;
   wire cut_upper = r1_last_reg && tcp_extra;
   wire [63:0] r1_upper = tcp_lane6 ? {48'd0, r1_data_reg[63:48]} : {16'd0, r1_data_reg[63:16]};
@@ -420,10 +422,8 @@ module otoe_rx_event #(
         hdr_words[64*(w-2)+:64] = r1_upper;
       end else if (cut_idx == w[7:0]) begin
         hdr_words[64*(w-2)+:64] = l4_data_next;
-      end else if (cut_idx == w[7:0] + 8'd1) begin
-        hdr_words[64*(w-2)+:64] = l4_data_reg;
       end else begin
-        hdr_words[64*(w-2)+:64] = walk_words[64*(w-2)+:64];
+        hdr_words[64*(w-2)+:64] = walk_words_next[64*(w-2)+:64];
       end
     end
   end

@@ -24,7 +24,7 @@ module otoe_rx_opt (
     walk_tsecr,
     walk_sack_count,
     walk_sack,
-    walk_words
+    walk_words_next
 );
 
   localparam OPT_EOL = 8'd0;
@@ -57,7 +57,7 @@ module otoe_rx_opt (
   output wire [31:0] walk_tsecr;
   output wire [2:0] walk_sack_count;
   output wire [255:0] walk_sack;
-  output wire [8*CAP_BYTES-1:0] walk_words;
+  output wire [8*CAP_BYTES-1:0] walk_words_next;
 
   reg [8*CAP_BYTES-1:0] cap_reg;
   reg [8*CAP_BYTES-1:0] cap_next;
@@ -445,6 +445,6 @@ module otoe_rx_opt (
   assign walk_tsecr = be32(ts_bytes, 6);
   assign walk_sack_count = sack_seen_reg ? sack_count_reg : 3'd0;
   assign walk_sack = sack_blocks;
-  assign walk_words = cap_reg;
+  assign walk_words_next = cap_next;
 
 endmodule

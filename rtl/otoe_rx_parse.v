@@ -312,7 +312,7 @@ module otoe_rx_parse #(
   wire [31:0] walk_tsecr;
   wire [2:0] walk_sack_count;
   wire [255:0] walk_sack;
-  wire [383:0] walk_words;
+  wire [383:0] walk_words_next;
 
   otoe_rx_opt u_opt (
       .clk           (clk),
@@ -333,7 +333,7 @@ module otoe_rx_parse #(
       .walk_tsecr    (walk_tsecr),
       .walk_sack_count(walk_sack_count),
       .walk_sack     (walk_sack),
-      .walk_words    (walk_words)
+      .walk_words_next(walk_words_next)
   );
 
   // Verdicts, events, hint and hold
@@ -406,7 +406,7 @@ module otoe_rx_parse #(
       .walk_ts_valid  (walk_ts_valid),
       .walk_tsecr     (walk_tsecr),
       .walk_tsval     (walk_tsval),
-      .walk_words     (walk_words),
+      .walk_words_next(walk_words_next),
       .walk_ws        (walk_ws),
       .walk_ws_valid  (walk_ws_valid),
       .wnd_reg        (wnd_reg),
