@@ -248,44 +248,50 @@ module otoe_rx_event #(
     hdr_body[RXE_SACK+:256] = walk_sack;
   end
 
-  // Header copies for the fixed verdict
-  // The next frame's header can be parsed before this frame's verdict, so the walked
-  // header is copied once complete. Two copies, picked by the low tag bit, are enough
-  // because a header completes no sooner than one frame after the verdict of the frame
-  // two before it.
-  reg [1:0] hs_valid_reg;
-  reg [1:0] hs_valid_next;
-  reg [2*FTAG_W-1:0] hs_tag_reg;
-  reg [2*FTAG_W-1:0] hs_tag_next;
-  reg [1:0] hs_bad_reg;
-  reg [1:0] hs_bad_next;
-  reg [2*RXE_W-1:0] hs_body_reg;
-  reg [2*RXE_W-1:0] hs_body_next;
+  // Header copy for the fixed verdict
+  // The walked header stays in the match and option registers until the next header
+  // starts, and we copy it then. A frame's verdict and its late push read whichever of
+  // the two holds its tag. One copy is enough because a third header starts no sooner
+  // than five cycles after the push of the frame two before it.
+  reg hs_valid_reg;
+  reg hs_valid_next;
+  reg [FTAG_W-1:0] hs_tag_reg;
+  reg [FTAG_W-1:0] hs_tag_next;
+  reg hs_bad_reg;
+  reg hs_bad_next;
+  reg [RXE_W-1:0] hs_body_reg;
+  reg [RXE_W-1:0] hs_body_next;
+  reg live_done_reg;
+  reg [FTAG_W-1:0] live_tag_reg;
 
   wire hdr_complete = tcp_seen_reg && walk_done;
+  wire hdr_next = l4_valid_reg && (l4_idx_reg == 8'd0);
 
   always @* begin
     hs_valid_next = hs_valid_reg;
     hs_tag_next = hs_tag_reg;
     hs_bad_next = hs_bad_reg;
     hs_body_next = hs_body_reg;
-    if (r1_first && (hs_tag_reg[r1_tag_reg[0]*FTAG_W+:FTAG_W] == r1_tag_reg)) begin
-      hs_valid_next[r1_tag_reg[0]] = 1'b0;
+    if (r1_first && (hs_tag_reg == r1_tag_reg)) begin
+      hs_valid_next = 1'b0;
     end
-    if (hdr_complete) begin
-      hs_valid_next[tcp_tag_reg[0]] = 1'b1;
-      hs_tag_next[tcp_tag_reg[0]*FTAG_W+:FTAG_W] = tcp_tag_reg;
-      hs_bad_next[tcp_tag_reg[0]] = walk_bad;
-      hs_body_next[tcp_tag_reg[0]*RXE_W+:RXE_W] = hdr_body;
+    if (hdr_complete && hdr_next) begin
+      hs_valid_next = 1'b1;
+      hs_tag_next = tcp_tag_reg;
+      hs_bad_next = walk_bad;
+      hs_body_next = hdr_body;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      hs_valid_reg <= 2'b00;
+      hs_valid_reg  <= 1'b0;
+      live_done_reg <= 1'b0;
     end else begin
-      hs_valid_reg <= hs_valid_next;
+      hs_valid_reg  <= hs_valid_next;
+      live_done_reg <= hdr_complete;
     end
+    live_tag_reg <= tcp_tag_reg;
     hs_tag_reg  <= hs_tag_next;
     hs_bad_reg  <= hs_bad_next;
     hs_body_reg <= hs_body_next;
@@ -315,13 +321,15 @@ module otoe_rx_event #(
   wire [15:0] ev_totlen = ev_ia[IA_TOTLEN+:16];
   wire [16:0] ev_ip_end = {1'b0, ev_totlen} + (ev_ea[EA_TAGGED] ? 17'd18 : 17'd14);
   wire ev_cand = da_valid_reg[eval_tag] && ev_da[DA_CAND];
-  wire ev_tcp_here = hs_valid_reg[eval_tag[0]] &&
-      (hs_tag_reg[eval_tag[0]*FTAG_W+:FTAG_W] == eval_tag);
+  // A header counts from the cycle after it completes
+  wire ev_live = hdr_complete && (tcp_tag_reg == eval_tag);
+  wire ev_tcp_here = (live_done_reg && (live_tag_reg == eval_tag)) ||
+      (hs_valid_reg && (hs_tag_reg == eval_tag));
   /* verilator lint_off UNUSEDSIGNAL */
   // Kept under its old name for the checker bind
   wire opt_done = ev_tcp_here;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire opt_bad = hs_bad_reg[eval_tag[0]];
+  wire opt_bad = ev_live ? walk_bad : hs_bad_reg;
 
   // Early verdict of the newest TCP header
   // A segment without payload does not wait for rx deliver, so it is decided as soon as
@@ -615,11 +623,10 @@ module otoe_rx_event #(
   wire ev_push = pfd_valid_reg && ev_pend_reg;
   wire ev_pay_ok = pfd_stored || (pfd_len_reg == {LEN_W{1'b0}});
 
-  // The late event takes its header copy a cycle after the verdict, when the copy still
-  // holds the same frame, and its length from the descriptor, which is the payload length
-  // for every pushed segment.
+  // The late event takes its header a cycle after the verdict, and its length from the
+  // descriptor, which is the payload length for every pushed segment.
   always @* begin
-    push_body = hs_body_reg[pfd_tag_reg[0]*RXE_W+:RXE_W];
+    push_body = (hdr_complete && (tcp_tag_reg == pfd_tag_reg)) ? hdr_body : hs_body_reg;
     push_body[RXE_PLEN+:LEN_W] = pfd_len_reg;
     push_body[RXE_TAG+:RX_TAG_W] = pfd_tag_reg;
     push_body[RXE_PAY_OK] = ev_pay_ok;
