@@ -104,7 +104,8 @@ module otoe_rx_event #(
     evq_count,
     early_fire,
     cnt_eval,
-    ev_push
+    ev_push,
+    push_here
 );
 
   `include "otoe_defs.vh"
@@ -214,6 +215,7 @@ module otoe_rx_event #(
   output early_fire;
   output [CNT_RXP_W-1:0] cnt_eval;
   output ev_push;
+  output push_here;
 
   // TCP header word 1, as the match stage cuts it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -251,8 +253,8 @@ module otoe_rx_event #(
   // Header copy for the fixed verdict
   // The walked header stays in the match and option registers until the next header
   // starts, and we copy it then. A frame's verdict and its late push read whichever of
-  // the two holds its tag. One copy is enough because a third header starts no sooner
-  // than five cycles after the push of the frame two before it.
+  // the two holds its tag. One copy is enough, because the header after next starts no
+  // sooner than four cycles after the push, even behind a one-beat frame.
   reg hs_valid_reg;
   reg hs_valid_next;
   reg [FTAG_W-1:0] hs_tag_reg;
@@ -621,12 +623,14 @@ module otoe_rx_event #(
   reg [RXE_W-1:0] push_body;
 
   wire ev_push = pfd_valid_reg && ev_pend_reg;
+  wire push_live = hdr_complete && (tcp_tag_reg == pfd_tag_reg);
+  wire push_here = push_live || (hs_valid_reg && (hs_tag_reg == pfd_tag_reg));
   wire ev_pay_ok = pfd_stored || (pfd_len_reg == {LEN_W{1'b0}});
 
   // The late event takes its header a cycle after the verdict, and its length from the
   // descriptor, which is the payload length for every pushed segment.
   always @* begin
-    push_body = (hdr_complete && (tcp_tag_reg == pfd_tag_reg)) ? hdr_body : hs_body_reg;
+    push_body = push_live ? hdr_body : hs_body_reg;
     push_body[RXE_PLEN+:LEN_W] = pfd_len_reg;
     push_body[RXE_TAG+:RX_TAG_W] = pfd_tag_reg;
     push_body[RXE_PAY_OK] = ev_pay_ok;

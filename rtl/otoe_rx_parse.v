@@ -109,6 +109,7 @@ module otoe_rx_parse #(
   wire early_fire;
   wire [CNT_RXP_W-1:0] cnt_eval;
   wire ev_push;
+  wire push_here;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Between the stages
@@ -438,7 +439,8 @@ module otoe_rx_parse #(
       .evq_count      (evq_count),
       .early_fire     (early_fire),
       .cnt_eval       (cnt_eval),
-      .ev_push        (ev_push)
+      .ev_push        (ev_push),
+      .push_here      (push_here)
   );
 
   // Delayed raw beats and the stream to rx deliver

@@ -1,9 +1,11 @@
 // rx parse assertions, bound into otoe_rx_parse
 // The order and session hold checks run only with ORDER_CHECKS set, since a bind without
-// the ports from order_en on leaves them undriven.
+// the ports from order_en on leaves them undriven. The late header check likewise needs
+// HEADER_CHECKS and late_here.
 module otoe_rx_parse_chk #(
     parameter int SESSIONS = 64,
-    parameter bit ORDER_CHECKS = 1'b0
+    parameter bit ORDER_CHECKS = 1'b0,
+    parameter bit HEADER_CHECKS = 1'b0
 ) (
     clk,
     rst,
@@ -36,7 +38,8 @@ module otoe_rx_parse_chk #(
     early_push,
     late_push,
     rxd_valid,
-    rxd_session
+    rxd_session,
+    late_here
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -78,6 +81,7 @@ module otoe_rx_parse_chk #(
   input logic late_push;
   input logic rxd_valid;
   input logic [SID_W-1:0] rxd_session;
+  input logic late_here;
 
   // Failures are counted for the unit testbench's verdict and stop any other run
   int unsigned fail_count = 0;
@@ -195,5 +199,11 @@ module otoe_rx_parse_chk #(
   assert property (@(posedge clk) disable iff (rst)
       ORDER_CHECKS && order_en && rxe_valid |-> rxd_valid && rxd_session == rxe_session)
   else fail("receive event offered without its session held");
+
+  // A late event finds its frame's header in the registers or in the copy
+  a_late_header :
+  assert property (@(posedge clk) disable iff (rst)
+      HEADER_CHECKS && late_push |-> late_here)
+  else fail("late event pushed without its frame's header");
 
 endmodule

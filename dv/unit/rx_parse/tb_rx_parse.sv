@@ -139,8 +139,9 @@ module tb_rx_parse;
   );
 
   bind otoe_rx_parse otoe_rx_parse_chk #(
-      .SESSIONS    (SESSIONS),
-      .ORDER_CHECKS(1'b1)
+      .SESSIONS     (SESSIONS),
+      .ORDER_CHECKS (1'b1),
+      .HEADER_CHECKS(1'b1)
   ) u_parse_chk (
       .clk             (clk),
       .rst             (rst),
@@ -173,7 +174,8 @@ module tb_rx_parse;
       .early_push      (early_fire),
       .late_push       (ev_push),
       .rxd_valid       (rxd_valid),
-      .rxd_session     (rxd_session)
+      .rxd_session     (rxd_session),
+      .late_here       (push_here)
   );
 
   bind otoe_rx_evq otoe_rx_evq_chk #(.SESSIONS(SESSIONS)) u_evq_chk (.*);
