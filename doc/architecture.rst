@@ -764,6 +764,14 @@ known, and the parser issues the frame descriptor ``pfd_*`` and, for a segment
 with payload, its receive event. A segment decided early still gets its
 descriptor then.
 
+A late event takes its frame's parsed header one cycle after the verdict. The
+parsed header stays in the match and option registers until the next TCP header
+starts, and is copied once then, so the verdict and the push look for the
+frame's tag in these two places. One copy is enough, because the header after
+next starts at least four cycles after the push, even with a one-beat frame in
+between. The unit testbench's checker asserts that every late event finds its
+header.
+
 Events reach the pipeline in frame order. A late event is queued ten cycles
 after its frame's last beat, and the next frame can be decided one cycle after
 its own last beat, so the parser holds an early event while the frame before it
