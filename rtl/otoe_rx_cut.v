@@ -109,9 +109,14 @@ module otoe_rx_cut #(
   wire [7:0] pv_word = pv_beat_reg - {3'd0, pv_poff[7:3]};
   wire [16:0] rd_left = {1'b0, cut_plen[rd_tag*16+:16]} - {6'd0, rd_word, 3'b000};
   wire [16:0] pv_left = {1'b0, cut_plen[pv_tag_reg*16+:16]} - {6'd0, pv_word, 3'b000};
-  wire [127:0] rd_pair = {rd_data, pv_data_reg};
-  wire [63:0] rd_rot = rd_pair[{1'b0, rd_poff[2:0], 3'b000}+:64];
-  wire [63:0] pv_rot = pv_data_reg >> {pv_poff[2:0], 3'b000};
+
+  // One rotator for both cuts
+  // A payload beat in rd is never the first of its frame, so the beat before it in pv is not
+  // a last beat and the cut from pv cannot be wanted in the same cycle.
+  wire rd_try = rd_valid && rd_cut && (rd_beat > {3'd0, rd_poff[7:3]});
+  wire [2:0] rot_lane = rd_try ? rd_poff[2:0] : pv_poff[2:0];
+  wire [127:0] rot_pair = {rd_try ? rd_data : 64'd0, pv_data_reg};
+  wire [63:0] rot_data = rot_pair[{1'b0, rot_lane, 3'b000}+:64];
 
   reg out_valid_reg;
   reg out_valid_next;
@@ -127,17 +132,16 @@ module otoe_rx_cut #(
     out_start_next = 1'b0;
     out_data_next  = out_data_reg;
     out_keep_next  = out_keep_reg;
-    if (rd_valid && rd_cut && (rd_beat > {3'd0, rd_poff[7:3]}) && !rd_left[16] &&
-        (rd_left != 17'd0)) begin
+    if (rd_try && !rd_left[16] && (rd_left != 17'd0)) begin
       out_valid_next = 1'b1;
       out_start_next = (rd_word == 8'd0);
-      out_data_next  = rd_rot;
+      out_data_next  = rot_data;
       out_keep_next  = lane_mask(rd_left);
     end else if (pv_fresh_reg && pv_last_reg && pv_in_pay) begin
       if (!pv_left[16] && (pv_left != 17'd0)) begin
         out_valid_next = 1'b1;
         out_start_next = (pv_word == 8'd0);
-        out_data_next  = pv_rot;
+        out_data_next  = rot_data;
         out_keep_next  = lane_mask(pv_left);
       end
     end else if (pv_fresh_reg && !pv_in_pay) begin
