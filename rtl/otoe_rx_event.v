@@ -323,14 +323,14 @@ module otoe_rx_event #(
   wire [15:0] ev_totlen = ev_ia[IA_TOTLEN+:16];
   wire [16:0] ev_ip_end = {1'b0, ev_totlen} + (ev_ea[EA_TAGGED] ? 17'd18 : 17'd14);
   wire ev_cand = da_valid_reg[eval_tag] && ev_da[DA_CAND];
-  // A header counts from the cycle after it completes
-  wire ev_live = hdr_complete && (tcp_tag_reg == eval_tag);
+  // A header counts for the verdict from the cycle after it completes, as a copy would
   wire ev_tcp_here = (live_done_reg && (live_tag_reg == eval_tag)) ||
       (hs_valid_reg && (hs_tag_reg == eval_tag));
   /* verilator lint_off UNUSEDSIGNAL */
   // Kept under its old name for the checker bind
   wire opt_done = ev_tcp_here;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire ev_live = hdr_complete && (tcp_tag_reg == eval_tag);
   wire opt_bad = ev_live ? walk_bad : hs_bad_reg;
 
   // Early verdict of the newest TCP header
