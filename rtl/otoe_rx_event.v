@@ -72,7 +72,7 @@ module otoe_rx_event #(
     walk_ts_valid,
     walk_tsecr,
     walk_tsval,
-    walk_words,
+    walk_words_next,
     walk_ws,
     walk_ws_valid,
     wnd_reg,
@@ -104,7 +104,8 @@ module otoe_rx_event #(
     evq_count,
     early_fire,
     cnt_eval,
-    ev_push
+    ev_push,
+    push_here
 );
 
   `include "otoe_defs.vh"
@@ -181,7 +182,7 @@ module otoe_rx_event #(
   input wire walk_ts_valid;
   input wire [31:0] walk_tsecr;
   input wire [31:0] walk_tsval;
-  input wire [383:0] walk_words;
+  input wire [383:0] walk_words_next;
   input wire [3:0] walk_ws;
   input wire walk_ws_valid;
   input wire [15:0] wnd_reg;
@@ -214,6 +215,7 @@ module otoe_rx_event #(
   output early_fire;
   output [CNT_RXP_W-1:0] cnt_eval;
   output ev_push;
+  output push_here;
 
   // TCP header word 1, as the match stage cuts it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -248,44 +250,50 @@ module otoe_rx_event #(
     hdr_body[RXE_SACK+:256] = walk_sack;
   end
 
-  // Header copies for the fixed verdict
-  // The next frame's header can be parsed before this frame's verdict, so the walked
-  // header is copied once complete. Two copies, picked by the low tag bit, are enough
-  // because a header completes no sooner than one frame after the verdict of the frame
-  // two before it.
-  reg [1:0] hs_valid_reg;
-  reg [1:0] hs_valid_next;
-  reg [2*FTAG_W-1:0] hs_tag_reg;
-  reg [2*FTAG_W-1:0] hs_tag_next;
-  reg [1:0] hs_bad_reg;
-  reg [1:0] hs_bad_next;
-  reg [2*RXE_W-1:0] hs_body_reg;
-  reg [2*RXE_W-1:0] hs_body_next;
+  // Header copy for the fixed verdict
+  // The walked header stays in the match and option registers until the next header
+  // starts, and we copy it then. A frame's verdict and its late push read whichever of
+  // the two holds its tag. One copy is enough, because the header after next starts no
+  // sooner than four cycles after the push, even behind a one-beat frame.
+  reg hs_valid_reg;
+  reg hs_valid_next;
+  reg [FTAG_W-1:0] hs_tag_reg;
+  reg [FTAG_W-1:0] hs_tag_next;
+  reg hs_bad_reg;
+  reg hs_bad_next;
+  reg [RXE_W-1:0] hs_body_reg;
+  reg [RXE_W-1:0] hs_body_next;
+  reg live_done_reg;
+  reg [FTAG_W-1:0] live_tag_reg;
 
   wire hdr_complete = tcp_seen_reg && walk_done;
+  wire hdr_next = l4_valid_reg && (l4_idx_reg == 8'd0);
 
   always @* begin
     hs_valid_next = hs_valid_reg;
     hs_tag_next = hs_tag_reg;
     hs_bad_next = hs_bad_reg;
     hs_body_next = hs_body_reg;
-    if (r1_first && (hs_tag_reg[r1_tag_reg[0]*FTAG_W+:FTAG_W] == r1_tag_reg)) begin
-      hs_valid_next[r1_tag_reg[0]] = 1'b0;
+    if (r1_first && (hs_tag_reg == r1_tag_reg)) begin
+      hs_valid_next = 1'b0;
     end
-    if (hdr_complete) begin
-      hs_valid_next[tcp_tag_reg[0]] = 1'b1;
-      hs_tag_next[tcp_tag_reg[0]*FTAG_W+:FTAG_W] = tcp_tag_reg;
-      hs_bad_next[tcp_tag_reg[0]] = walk_bad;
-      hs_body_next[tcp_tag_reg[0]*RXE_W+:RXE_W] = hdr_body;
+    if (hdr_complete && hdr_next) begin
+      hs_valid_next = 1'b1;
+      hs_tag_next = tcp_tag_reg;
+      hs_bad_next = walk_bad;
+      hs_body_next = hdr_body;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      hs_valid_reg <= 2'b00;
+      hs_valid_reg  <= 1'b0;
+      live_done_reg <= 1'b0;
     end else begin
-      hs_valid_reg <= hs_valid_next;
+      hs_valid_reg  <= hs_valid_next;
+      live_done_reg <= hdr_complete;
     end
+    live_tag_reg <= tcp_tag_reg;
     hs_tag_reg  <= hs_tag_next;
     hs_bad_reg  <= hs_bad_next;
     hs_body_reg <= hs_body_next;
@@ -315,13 +323,15 @@ module otoe_rx_event #(
   wire [15:0] ev_totlen = ev_ia[IA_TOTLEN+:16];
   wire [16:0] ev_ip_end = {1'b0, ev_totlen} + (ev_ea[EA_TAGGED] ? 17'd18 : 17'd14);
   wire ev_cand = da_valid_reg[eval_tag] && ev_da[DA_CAND];
-  wire ev_tcp_here = hs_valid_reg[eval_tag[0]] &&
-      (hs_tag_reg[eval_tag[0]*FTAG_W+:FTAG_W] == eval_tag);
+  // A header counts for the verdict from the cycle after it completes, as a copy would
+  wire ev_tcp_here = (live_done_reg && (live_tag_reg == eval_tag)) ||
+      (hs_valid_reg && (hs_tag_reg == eval_tag));
   /* verilator lint_off UNUSEDSIGNAL */
   // Kept under its old name for the checker bind
   wire opt_done = ev_tcp_here;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire opt_bad = hs_bad_reg[eval_tag[0]];
+  wire ev_live = hdr_complete && (tcp_tag_reg == eval_tag);
+  wire opt_bad = ev_live ? walk_bad : hs_bad_reg;
 
   // Early verdict of the newest TCP header
   // A segment without payload does not wait for rx deliver, so it is decided as soon as
@@ -407,6 +417,8 @@ module otoe_rx_event #(
   end
 
   // Header words 2 to 7 as they stand in this cycle
+  // The word in l4 is written to the kept words in this cycle, so the next state of the kept
+  // words already holds it. In a gap the kept word is the same as the one in l4.
   wire [7:0] cut_idx = r1_beat_reg - tcp_beat1_reg;
   wire cut_upper = r1_last_reg && tcp_extra;
   wire [63:0] r1_upper = tcp_lane6 ? {48'd0, r1_data_reg[63:48]} : {16'd0, r1_data_reg[63:16]};
@@ -420,10 +432,8 @@ module otoe_rx_event #(
         hdr_words[64*(w-2)+:64] = r1_upper;
       end else if (cut_idx == w[7:0]) begin
         hdr_words[64*(w-2)+:64] = l4_data_next;
-      end else if (cut_idx == w[7:0] + 8'd1) begin
-        hdr_words[64*(w-2)+:64] = l4_data_reg;
       end else begin
-        hdr_words[64*(w-2)+:64] = walk_words[64*(w-2)+:64];
+        hdr_words[64*(w-2)+:64] = walk_words_next[64*(w-2)+:64];
       end
     end
   end
@@ -472,14 +482,12 @@ module otoe_rx_event #(
 
   reg [1:0] kind;
   reg [CNT_RXP_W-1:0] cnt_eval;
-  reg [RXE_W-1:0] ev_body;
   reg [RXE_W-1:0] early_body;
   reg pfd_valid_reg;
   reg [1:0] pfd_kind_reg;
   reg [SID_W-1:0] pfd_session_reg;
   reg [LEN_W-1:0] pfd_len_reg;
   reg [CNT_RXP_W-1:0] pfd_cnt_reg;
-  reg [RXE_W-1:0] ev_body_reg;
 
   wire evq_room = ({1'b0, evq_count} + {{EVQ_AW{1'b0}}, ev_pend_reg}) < EVQ_DEPTH;
 
@@ -520,9 +528,6 @@ module otoe_rx_event #(
       kind = PFD_RAW;
     end
 
-    ev_body = hs_body_reg[eval_tag[0]*RXE_W+:RXE_W];
-    ev_body[RXE_PLEN+:LEN_W] = ev_da[DA_PLEN+:16];
-    ev_body[RXE_TAG+:RX_TAG_W] = eval_tag;
     ev_pend_next = eval && (kind == PFD_TCP) && !early_done_reg[eval_tag];
 
     early_body = hdr_body;
@@ -564,7 +569,6 @@ module otoe_rx_event #(
     pfd_session_reg <= ev_da[DA_SID+:SID_W];
     pfd_len_reg <= (kind == PFD_TCP) ? ev_da[DA_PLEN+:16] : ev_flen;
     pfd_tag_reg <= eval_tag;
-    ev_body_reg <= ev_body;
   end
 
   assign pfd_valid = pfd_valid_reg;
@@ -619,10 +623,16 @@ module otoe_rx_event #(
   reg [RXE_W-1:0] push_body;
 
   wire ev_push = pfd_valid_reg && ev_pend_reg;
+  wire push_live = hdr_complete && (tcp_tag_reg == pfd_tag_reg);
+  wire push_here = push_live || (hs_valid_reg && (hs_tag_reg == pfd_tag_reg));
   wire ev_pay_ok = pfd_stored || (pfd_len_reg == {LEN_W{1'b0}});
 
+  // The late event takes its header a cycle after the verdict, and its length from the
+  // descriptor, which is the payload length for every pushed segment.
   always @* begin
-    push_body = ev_body_reg;
+    push_body = push_live ? hdr_body : hs_body_reg;
+    push_body[RXE_PLEN+:LEN_W] = pfd_len_reg;
+    push_body[RXE_TAG+:RX_TAG_W] = pfd_tag_reg;
     push_body[RXE_PAY_OK] = ev_pay_ok;
 
     cnt_next = pfd_cnt_reg;

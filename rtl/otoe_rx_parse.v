@@ -109,6 +109,7 @@ module otoe_rx_parse #(
   wire early_fire;
   wire [CNT_RXP_W-1:0] cnt_eval;
   wire ev_push;
+  wire push_here;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Between the stages
@@ -312,7 +313,7 @@ module otoe_rx_parse #(
   wire [31:0] walk_tsecr;
   wire [2:0] walk_sack_count;
   wire [255:0] walk_sack;
-  wire [383:0] walk_words;
+  wire [383:0] walk_words_next;
 
   otoe_rx_opt u_opt (
       .clk           (clk),
@@ -333,7 +334,7 @@ module otoe_rx_parse #(
       .walk_tsecr    (walk_tsecr),
       .walk_sack_count(walk_sack_count),
       .walk_sack     (walk_sack),
-      .walk_words    (walk_words)
+      .walk_words_next(walk_words_next)
   );
 
   // Verdicts, events, hint and hold
@@ -406,7 +407,7 @@ module otoe_rx_parse #(
       .walk_ts_valid  (walk_ts_valid),
       .walk_tsecr     (walk_tsecr),
       .walk_tsval     (walk_tsval),
-      .walk_words     (walk_words),
+      .walk_words_next(walk_words_next),
       .walk_ws        (walk_ws),
       .walk_ws_valid  (walk_ws_valid),
       .wnd_reg        (wnd_reg),
@@ -438,7 +439,8 @@ module otoe_rx_parse #(
       .evq_count      (evq_count),
       .early_fire     (early_fire),
       .cnt_eval       (cnt_eval),
-      .ev_push        (ev_push)
+      .ev_push        (ev_push),
+      .push_here      (push_here)
   );
 
   // Delayed raw beats and the stream to rx deliver
