@@ -114,8 +114,9 @@ bind otoe_rtx_buf otoe_rtx_buf_chk #(
 ) u_chk (.*);
 
 bind otoe_rx_parse otoe_rx_parse_chk #(
-    .SESSIONS    (SESSIONS),
-    .ORDER_CHECKS(1'b1)
+    .SESSIONS     (SESSIONS),
+    .ORDER_CHECKS (1'b1),
+    .HEADER_CHECKS(1'b1)
 ) u_parse_chk (
     .clk             (clk),
     .rst             (rst),
@@ -147,6 +148,7 @@ bind otoe_rx_parse otoe_rx_parse_chk #(
     .in_last         (in_fire && s_axis_rx_tlast),
     .early_push      (early_fire),
     .late_push       (ev_push),
+    .late_here       (push_here),
     .rxd_valid       (rxd_valid),
     .rxd_session     (rxd_session)
 );
