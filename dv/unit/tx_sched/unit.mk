@@ -7,7 +7,10 @@ TX_SCHED_SRC := $(TX_SCHED_ROOT)/rtl/otoe_ram_1r1w.v $(TX_SCHED_ROOT)/rtl/otoe_t
 	$(TX_SCHED_ROOT)/rtl/otoe_tx_bld_hdr.v $(TX_SCHED_ROOT)/rtl/otoe_tx_bld_words.v \
 	$(TX_SCHED_ROOT)/rtl/otoe_tx_bld_hbuf.v \
 	$(TX_SCHED_ROOT)/rtl/otoe_tx_sched.v \
-	$(TX_SCHED_ROOT)/rtl/otoe_tx_sched_chk.sv $(TX_SCHED_TB)/tb_tx_sched.sv
+	$(TX_SCHED_ROOT)/rtl/otoe_tx_sched_chk.sv \
+	$(TX_SCHED_ROOT)/rtl/otoe_tx_builder_chk.sv $(TX_SCHED_ROOT)/rtl/otoe_tx_bld_hbuf_chk.sv \
+	$(TX_SCHED_ROOT)/rtl/otoe_tx_stream_chk.sv $(TX_SCHED_ROOT)/rtl/otoe_tx_tbucket_chk.sv \
+	$(TX_SCHED_TB)/tb_tx_sched.sv
 TX_SCHED_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j 2 \
 	--x-assign unique --x-initial unique -I$(TX_SCHED_ROOT)/rtl
 TX_SCHED_RUN := +verilator+rand+reset+2
