@@ -202,6 +202,11 @@ module tb_host_dma;
       .write_resp_expected(u_rq.resp_valid)
   );
 
+  bind otoe_dma_fifo otoe_dma_fifo_chk #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_fifo_chk (.*);
+
   // Host memory
   byte unsigned mem[longint unsigned];
   bit resp_done[longint unsigned];
