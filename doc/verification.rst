@@ -291,6 +291,68 @@ to duplicate ACKs that a test provokes and to the peer's zero-window ACKs. Any
 tshark output line that does not parse, a frame count that differs from the
 testbench's, or any tshark error fails the check.
 
+Bound checkers
+--------------
+
+Every unit with handshakes, FIFOs or invariants carries its assertions in a
+checker that is bound into it (``rtl/otoe_<unit>_chk.sv``). The top-level
+testbench binds all of them in ``dv/tb/otoe_binds.sv``, and a unit testbench
+binds those of the modules it instantiates. The checkers below cover
+submodules that no other checker reached. Two of them also read registers
+inside their module, so they must follow changes to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Asserts
+     - Internals
+   * - ``otoe_tx_builder_chk``
+     - A host message is taken only when none is pending and is sent once,
+       with its length, raw flag and reservation bytes. A retransmission is
+       sent once for each found answer, with its sequence and length. Every
+       frame has ``ceil((bf_pay_off + bf_len) / 8)`` beats and the last keep
+       of that length.
+     - none
+   * - ``otoe_tx_bld_hbuf_chk``
+     - No push into a full buffer, no read of an empty entry, beats read in
+       the order they came, ``hd_*`` and the buffer output held with their
+       data until ready, and beats pulled only for taken messages.
+     - none
+   * - ``otoe_tx_stream_chk``
+     - A frame is taken only when the stream is free, and its beat count and
+       last keep follow ``take_frame_len``. Exactly its payload beats (host)
+       or 32-byte words (retransmission) are taken, and a waiting beat holds.
+       The word FIFO never overflows or underflows and never drops more words
+       than it holds.
+     - ``fifo_cnt_reg``, ``fifo_pop``
+   * - ``otoe_tx_tbucket_chk``
+     - Tokens never exceed the configured burst, a configuration fills the
+       bucket and at most one token is earned a cycle. A take comes only with
+       a token and never leaves the count higher, even when a visit adds one
+       in its cycle. A session with period zero is always allowed.
+     - ``tokens_reg``
+   * - ``otoe_rtx_writer_chk``
+     - Each frame stores the words the output stage wrote for it in one cell
+       for every two words, within the reservation of its length, and
+       ``end_rem`` returns the rest. Each chain is handed on once and whole,
+       an aborted frame is never committed, a commit follows its descriptor
+       write, and cells handed on never exceed cells taken.
+     - none
+   * - ``otoe_rtx_room_chk``
+     - No session's load, index slots or frame entries go below zero.
+       ``cells_avail`` is the free count less the registered reservation, and
+       ``cells_room`` never exceeds the quota less the load and the
+       registered reservation. A reservation fits both published counts, and
+       a drained session holds nothing.
+     - none
+   * - ``otoe_dma_fifo_chk``
+     - No push into a full FIFO and no pop of an empty one, because every
+       instance pushes on an event and pops on a command. The count stays
+       within the depth and equals the entries held, and the head entry is
+       the oldest.
+     - none
+
 Tests
 -----
 
