@@ -298,7 +298,7 @@ Every unit with handshakes, FIFOs or invariants carries its assertions in a
 checker that is bound into it (``rtl/otoe_<unit>_chk.sv``). The top-level
 testbench binds all of them in ``dv/tb/otoe_binds.sv``, and a unit testbench
 binds those of the modules it instantiates. The checkers below cover
-submodules that no other checker reached. Two of them also read registers
+submodules that no other checker reached. Two of them also read signals
 inside their module, so they must follow changes to it.
 
 .. list-table::

@@ -14,10 +14,6 @@ module otoe_dma_fifo_chk #(
     input logic [$clog2(DEPTH+1)-1:0] count
 );
 
-  // Every instance pushes on an event and pops on a command, neither of them
-  // waits for the other side, so a push into a full FIFO or a pop of an empty
-  // one would lose or invent an entry.
-
   // Entries in order
   logic [WIDTH-1:0] held[$];
 
@@ -45,7 +41,9 @@ module otoe_dma_fifo_chk #(
   endclocking
   default disable iff (rst);
 
-  // Overflow and underflow
+  // Every instance pushes on an event and pops on a command without waiting
+  // for the other side, so a push into a full FIFO would lose an entry and a
+  // pop of an empty one would invent one.
   a_no_overflow: assert property (s_valid |-> s_ready);
   a_no_underflow: assert property (m_ready |-> m_valid);
   a_count_bound: assert property (int'(count) <= DEPTH);
