@@ -283,6 +283,9 @@ module otoe_rtx_buf #(
   wire                        slot_rel_valid;
   wire [           SID_W-1:0] slot_rel_session;
   wire [                 4:0] slot_rel_count;
+  wire                        commit_hold;
+  wire                        cm_op_offer;
+  wire                        cm_op_ready;
 
   // Walker
   wire                        walk_op_valid;
@@ -356,7 +359,7 @@ module otoe_rtx_buf #(
       .rd_cell_addr    (rd_cell_addr),
       .desc_wr_grant   (desc_wr_grant),
       .drop_grant      (drop_grant),
-      .op_ready        (op_ready),
+      .op_ready        (cm_op_ready),
       .ctl_in_valid    (ctl_in_valid),
       .ctl_in_ready    (ctl_in_ready),
       .word_in_ready   (word_in_ready),
@@ -388,14 +391,17 @@ module otoe_rtx_buf #(
       .frame_drop      (frame_drop)
   );
 
-  // Index operations, commits first
+  // Index operations, commits first unless one is parked in the index on a full ring
+  assign cm_op_offer = cm_op_valid && !commit_hold;
+
   always @* begin
-    op_valid   = cm_op_valid || walk_op_valid;
-    op_kind    = cm_op_valid ? OP_COMMIT : walk_op_kind;
-    op_session = cm_op_valid ? cq_session : walk_op_session;
+    op_valid   = cm_op_offer || walk_op_valid;
+    op_kind    = cm_op_offer ? OP_COMMIT : walk_op_kind;
+    op_session = cm_op_offer ? cq_session : walk_op_session;
   end
 
-  wire walk_op_ready = op_ready && !cm_op_valid;
+  wire walk_op_ready = op_ready && !cm_op_offer;
+  assign cm_op_ready = op_ready && cm_op_offer;
 
   // Metadata port: lookups first, then the reader's next-cell reads, the free list, the writer's
   // links, the commit path and the walker
@@ -639,7 +645,8 @@ module otoe_rtx_buf #(
       .grp_free_valid  (grp_free_valid),
       .grp_free_id     (grp_free_id),
       .grp_starved     (grp_starved),
-      .ring_full       (ring_full)
+      .ring_full       (ring_full),
+      .commit_hold     (commit_hold)
   );
 
   otoe_rtx_walker #(

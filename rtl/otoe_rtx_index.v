@@ -4,7 +4,8 @@
 // group row lists up to 16 segments by start sequence and head cell. Lookups run as a pipeline of
 // two dependent reads with parallel modulo-2^18 compares and have first use of both read ports.
 // One sequencer serializes the index writers (commits, and the walker's peeks and retires), each
-// a read-modify-write of whole rows, and hands out group rows from their own free list.
+// a read-modify-write of whole rows, and hands out group rows from their own free list. A commit
+// that finds its session's ring full is parked while the walker frees a row of an old generation.
 module otoe_rtx_index #(
     parameter SESSIONS = 64,
     parameter CELLS    = 2048
@@ -44,7 +45,8 @@ module otoe_rtx_index #(
     grp_free_valid,
     grp_free_id,
     grp_starved,
-    ring_full
+    ring_full,
+    commit_hold
 );
 
   `include "otoe_defs.vh"
@@ -121,6 +123,7 @@ module otoe_rtx_index #(
   output reg [GID_W-1:0] grp_free_id;
   output reg grp_starved;
   output reg ring_full;
+  output wire commit_hold;
 
   // RAM ports
   reg sum_ren;
@@ -192,6 +195,15 @@ module otoe_rtx_index #(
   reg [GRP_W-1:0] q_grp_next;
   reg [GID_W-1:0] q_gid_reg;
   reg [GID_W-1:0] q_gid_next;
+  reg q_resume;
+
+  // Commit parked on a full ring, retried once a row of its session is freed
+  reg hold_reg;
+  reg hold_next;
+  reg [SID_W-1:0] hold_session_reg;
+  reg [SID_W-1:0] hold_session_next;
+  reg hold_retry_reg;
+  reg hold_retry_next;
 
   // Group free list and spare row
   reg [GCNT_W-1:0] gnever_reg;
@@ -342,6 +354,7 @@ module otoe_rtx_index #(
   wire [3:0] q_oldest_last = q_sum_reg[S_ENTRY+q_head*SE_W+E_LAST+:4];
   wire [GID_W-1:0] q_newest_gid = q_sum_reg[S_ENTRY+q_newest*SE_W+E_GID+:GID_W];
   wire [GEN_W-1:0] q_newest_gen = q_sum_reg[S_ENTRY+q_newest*SE_W+E_GEN+:GEN_W];
+  wire [GEN_W-1:0] q_oldest_gen = q_sum_reg[S_ENTRY+q_head*SE_W+E_GEN+:GEN_W];
 
   // A group row holds one generation, so that the lookup's compares stay in one sequence space
   wire q_need_row = q_count == 5'd0 || q_fill == 5'd16 || q_newest_gen != q_gen_reg;
@@ -351,12 +364,17 @@ module otoe_rtx_index #(
   assign commit_gen       = q_gen_reg;
   assign slot_rel_session = q_session_reg;
   assign grp_alloc_id     = gspare_id;
+  assign commit_hold      = hold_reg;
 
   always @* begin
     q_state_next    = q_state_reg;
     q_sum_next      = q_sum_reg;
     q_grp_next      = q_grp_reg;
     q_gid_next      = q_gid_reg;
+    q_resume        = 1'b0;
+    hold_next       = hold_reg;
+    hold_session_next = hold_session_reg;
+    hold_retry_next = hold_retry_reg;
     op_ready        = 1'b0;
     op_done         = 1'b0;
     op_empty        = 1'b0;
@@ -396,7 +414,13 @@ module otoe_rtx_index #(
           if (init_row_reg == SESSIONS[SID_W-1:0] - 1'b1) begin
             init_busy_next = 1'b0;
           end
-        end else if (op_valid && !lk_req_valid) begin
+        end else if (hold_reg && hold_retry_reg && !lk_req_valid) begin
+          q_resume        = 1'b1;
+          hold_retry_next = 1'b0;
+          sum_ren         = 1'b1;
+          sum_raddr       = hold_session_reg;
+          q_state_next    = Q_SUM;
+        end else if (op_valid && !lk_req_valid && !(hold_reg && op_kind == OP_COMMIT)) begin
           op_ready     = 1'b1;
           sum_ren      = 1'b1;
           sum_raddr    = op_session;
@@ -415,7 +439,13 @@ module otoe_rtx_index #(
             if (q_need_row) begin
               // Open a group row, with only its first entry meaningful
               if (q_count == 5'd16) begin
-                ring_full = 1'b1;
+                // Park the commit and let the walker through. Only a row of an older generation
+                // than the commit's can be freed without a new ACK, so the checker flags the rest.
+                ring_full         = q_oldest_gen == q_gen_reg;
+                hold_next         = 1'b1;
+                hold_session_next = q_session_reg;
+                hold_retry_next   = 1'b0;
+                q_state_next      = Q_IDLE;
               end else if (gspare_valid_reg) begin
                 gspare_take                                 = 1'b1;
                 grp_alloc_valid                             = 1'b1;
@@ -434,6 +464,7 @@ module otoe_rtx_index #(
                 end
                 commit_done                                 = 1'b1;
                 op_done                                     = 1'b1;
+                hold_next                                   = 1'b0;
                 q_state_next                                = Q_IDLE;
               end else begin
                 grp_starved = 1'b1;
@@ -495,6 +526,7 @@ module otoe_rtx_index #(
           sum_wdata[S_FILL+:5]                  = q_fill + 5'd1;
           sum_wdata[S_ENTRY+q_newest*SE_W+E_LAST+:4] = q_fill[3:0];
           commit_done                           = 1'b1;
+          hold_next                             = 1'b0;
         end
       end
 
@@ -502,6 +534,10 @@ module otoe_rtx_index #(
         q_state_next = Q_IDLE;
       end
     endcase
+
+    if (hold_reg && grp_free_valid && q_session_reg == hold_session_reg) begin
+      hold_retry_next = 1'b1;
+    end
   end
 
   // Spare group row, first from the never-used range and then from the free list
@@ -568,10 +604,19 @@ module otoe_rtx_index #(
     if (op_ready) begin
       q_kind_reg    <= op_kind;
       q_session_reg <= op_session;
-      q_key_reg     <= op_key;
-      q_cell_reg    <= op_cell;
-      q_gen_reg     <= op_gen;
     end
+    if (q_resume) begin
+      q_kind_reg    <= OP_COMMIT;
+      q_session_reg <= hold_session_reg;
+    end
+
+    // A parked commit keeps its fields while the walker's operations pass
+    if (op_ready && op_kind == OP_COMMIT) begin
+      q_key_reg  <= op_key;
+      q_cell_reg <= op_cell;
+      q_gen_reg  <= op_gen;
+    end
+    hold_session_reg <= hold_session_next;
 
     if (rst) begin
       l1_valid_reg     <= 1'b0;
@@ -588,6 +633,8 @@ module otoe_rtx_index #(
       gfl_wr_reg       <= {GID_W{1'b0}};
       gspare_valid_reg <= 1'b0;
       gspare_ram_reg   <= 1'b0;
+      hold_reg         <= 1'b0;
+      hold_retry_reg   <= 1'b0;
     end else begin
       l1_valid_reg     <= lk_req_valid;
       l2_valid_reg     <= l2_valid_next;
@@ -603,6 +650,8 @@ module otoe_rtx_index #(
       gfl_wr_reg       <= gfl_wr_next;
       gspare_valid_reg <= gspare_valid_next;
       gspare_ram_reg   <= gspare_ram_next;
+      hold_reg         <= hold_next;
+      hold_retry_reg   <= hold_retry_next;
     end
   end
 
