@@ -16,6 +16,7 @@ class rtx_seg;
   int cells;
   longint commit_cyc;
   longint removed_cyc = -1;
+  int index;
   rtx_group grp;
 endclass
 
@@ -50,9 +51,17 @@ class rtx_model #(
   localparam int ROOM_MAX = (1 << ($clog2(CELLS) + 1)) - 1;
   localparam int GROUP_SEGS = 16;
   localparam int SESSION_ENTRIES = 16 * GROUP_SEGS;
+  // Commits older than this have entered the index, as READ_DELAY assumes for reads
+  localparam int LAND_DELAY = 24;
 
   rtx_seg live_segs[SESSIONS][$];
+  // Groups as they stand when the walker frees each row as soon as its segments are acknowledged
   rtx_group groups[SESSIONS][$];
+  // A commit joins the newest row for as long as the walker has not freed it, so the design's rows
+  // may start at any commit that came after everything before it was acknowledged. We count the
+  // commits of each generation and keep the possible row starts modulo 16.
+  int commits[SESSIONS];
+  bit [GROUP_SEGS-1:0] starts[SESSIONS];
   // Retired segments, which a read racing the ACK or release may still return
   rtx_seg ghosts[$];
   int unsigned nsq[SESSIONS];
@@ -77,6 +86,8 @@ class rtx_model #(
       frames_reserved[s] = 0;
       live_cells[s] = 0;
       closed[s] = 0;
+      commits[s] = 0;
+      starts[s] = '0;
     end
   endfunction
 
@@ -101,9 +112,34 @@ class rtx_model #(
     return GROUP_SEGS * (n - 1) + groups[s][n-1].count;
   endfunction
 
-  // Entries left with the walker assumed done, so the design never has more
+  // Entries the rows hold once the walker has caught up, for rows starting at the given residue
+  function int entries_from(int s, int start);
+    int first;
+    if (live_segs[s].size() == 0) return 0;
+    first = live_segs[s][0].index;
+    return commits[s] - (first - ((first - start) % GROUP_SEGS + GROUP_SEGS) % GROUP_SEGS);
+  endfunction
+
+  function int entries_least(int s);
+    int least = SESSION_ENTRIES;
+    if (live_segs[s].size() == 0) return 0;
+    for (int r = 0; r < GROUP_SEGS; r++) if (starts[s][r] && entries_from(s, r) < least) least = entries_from(s, r);
+    return least;
+  endfunction
+
+  function int entries_most(int s);
+    int most = 0;
+    for (int r = 0; r < GROUP_SEGS; r++) if (starts[s][r] && entries_from(s, r) > most) most = entries_from(s, r);
+    return most;
+  endfunction
+
+  // Entries left with the walker assumed done and the rows at their best, so the design never has more
   function int spare_of(int s);
-    return SESSION_ENTRIES - entries_used(s) - frames_reserved[s];
+    return SESSION_ENTRIES - entries_least(s) - frames_reserved[s];
+  endfunction
+
+  function int spare_least(int s);
+    return SESSION_ENTRIES - entries_most(s) - frames_reserved[s];
   endfunction
 
   function int room_limit(int s);
@@ -112,6 +148,11 @@ class rtx_model #(
 
   function int room_exp(int s);
     return spare_of(s) <= 0 ? 0 : room_limit(s);
+  endfunction
+
+  // A room the design may report once the walker has caught up, for one of the possible row starts
+  function bit room_fits(int s, int room);
+    return room == room_exp(s) || room == (spare_least(s) <= 0 ? 0 : room_limit(s));
   endfunction
 
   function bit seg_contains(rtx_seg seg, int unsigned x);
@@ -153,6 +194,10 @@ class rtx_model #(
     int s = seg.session;
     int n = groups[s].size();
     version++;
+    seg.index = commits[s];
+    if (commits[s] == 0) starts[s] = '0;
+    if (commits[s] == 0 || live_segs[s].size() == 0) starts[s][commits[s] % GROUP_SEGS] = 1'b1;
+    commits[s]++;
     if (n == 0 || groups[s][n-1].count == GROUP_SEGS) begin
       rtx_group g = new;
       g.count = 0;
@@ -173,6 +218,7 @@ class rtx_model #(
   endtask
 
   task acknowledge(int s, int unsigned ack);
+    int retired = 0;
     version++;
     una[s] = ack;
     for (int i = 0; i < live_segs[s].size(); i++) begin
@@ -181,10 +227,14 @@ class rtx_model #(
         seg.grp.live--;
         retire(seg);
         live_segs[s].delete(i);
+        retired++;
         i--;
       end
     end
     trim_groups(s);
+    // The oldest live segment may not have entered the index yet, and then finds the rows freed
+    if (retired > 0 && live_segs[s].size() > 0 && live_segs[s][0].commit_cyc >= now - LAND_DELAY)
+      starts[s][live_segs[s][0].index % GROUP_SEGS] = 1'b1;
   endtask
 
   task close_session(int s);
@@ -192,6 +242,8 @@ class rtx_model #(
     foreach (live_segs[s][i]) retire(live_segs[s][i]);
     live_segs[s].delete();
     groups[s].delete();
+    commits[s] = 0;
+    starts[s] = '0;
     generation[s]++;
     closed[s] = 1;
     nsq[s] = ($urandom % 4 == 0) ? una[s] + $urandom % 3001 : $urandom;
@@ -727,6 +779,7 @@ module otoe_rtx_buf_tb;
 
   int seen_version = -1;
   int entry_limit_cycles = 0;
+  int open_start_cycles = 0;
   logic [SESSIONS*CCNT_W-1:0] seen_room;
 
   task automatic check_accounting();
@@ -736,6 +789,7 @@ module otoe_rtx_buf_tb;
     if (used > model.cells_claimed + model.cells_pending) fail($sformatf("cells_avail %0d, at least %0d cells must be free", cells_avail, CELLS - model.cells_claimed - model.cells_pending));
 
     for (int s = 0; s < SESSIONS && s < 2; s++) if (model.spare_of(s) <= 0) entry_limit_cycles++;
+    if (model.entries_least(0) != model.entries_most(0)) open_start_cycles++;
 
     // Rooms again only when the model or the rooms moved
     if (model.version == seen_version && cells_room == seen_room) return;
@@ -745,9 +799,8 @@ module otoe_rtx_buf_tb;
       int room = room_of(s);
       if (room > model.room_limit(s)) fail($sformatf("session %0d room %0d above its limit %0d", s, room, model.room_limit(s)));
       if (model.spare_of(s) <= 0 && room != 0)
-        fail($sformatf("session %0d room %0d with no index entry to spare (%0d rows, %0d entries in the newest, %0d frames reserved)", s, room,
-                       model.groups[s].size(), model.groups[s].size() > 0 ? model.groups[s][model.groups[s].size()-1].count : 0,
-                       model.frames_reserved[s]));
+        fail($sformatf("session %0d room %0d with no index entry to spare (%0d to %0d entries in use, %0d frames reserved)", s, room,
+                       model.entries_least(s), model.entries_most(s), model.frames_reserved[s]));
     end
   endtask
 
@@ -755,10 +808,10 @@ module otoe_rtx_buf_tb;
     for (int s = 0; s < SESSIONS; s++) begin
       int room = room_of(s);
       int expect_room = model.room_exp(s);
-      if (room == expect_room) continue;
+      if (model.room_fits(s, room)) continue;
       if (tolerant && room == 0 && model.spare_of(s) <= 2 * GROUP_SEGS) continue;
       fail($sformatf("session %0d room %0d, expected %0d (quota %0d, used %0d, reserved %0d, entries %0d, frames %0d)", s, room,
-                     expect_room, model.quota[s], model.live_cells[s], model.cells_reserved[s], model.entries_used(s), model.frames_reserved[s]));
+                     expect_room, model.quota[s], model.live_cells[s], model.cells_reserved[s], model.entries_least(s), model.frames_reserved[s]));
     end
   endtask
 
@@ -1112,7 +1165,7 @@ module otoe_rtx_buf_tb;
     end
     wait_cycles(3);
     for (int s = 0; s < SESSIONS; s++) begin
-      if (room_of(s) != model.room_exp(s)) fail($sformatf("session %0d room %0d after configuration, expected %0d", s, room_of(s), model.room_exp(s)));
+      if (!model.room_fits(s, room_of(s))) fail($sformatf("session %0d room %0d after configuration, expected %0d", s, room_of(s), model.room_exp(s)));
     end
     acct_on = 1;
   endtask
@@ -1211,6 +1264,7 @@ module otoe_rtx_buf_tb;
              reads_either, reads_stale, reads_aborted);
     $display("response latency %0d to %0d, first word at most %0d", rsp_lat_min, rsp_lat_max, data_lat_max);
     $display("cycles with a session out of index entries %0d", entry_limit_cycles);
+    $display("cycles with the rows of session 0 open to two starts %0d", open_start_cycles);
     $display("rr_stale at most %0d cycles after the earliest allowed", stale_lag_max);
   endtask
 
@@ -1390,7 +1444,7 @@ module otoe_rtx_buf_tb;
       if (c > 23) c = 23;
       if (c > avail) c = avail;
       len = c == 23 ? 1460 : urange(64 * (c - 1) + 1, 64 * c);
-      if (room_of(s0) != model.room_exp(s0)) fail($sformatf("session %0d room %0d, expected %0d", s0, room_of(s0), model.room_exp(s0)));
+      if (!model.room_fits(s0, room_of(s0))) fail($sformatf("session %0d room %0d, expected %0d", s0, room_of(s0), model.room_exp(s0)));
       if (!can_reserve(s0, len)) begin
         fail($sformatf("session %0d refused %0d cells with %0d free, room %0d", s0, c, avail, room_of(s0)));
         break;
@@ -1408,7 +1462,7 @@ module otoe_rtx_buf_tb;
       int q = k == 0 ? GROUP_SEGS / 2 : (k == 1 ? 2 * GROUP_SEGS + 1 : CELLS);
       configure_session(1, q);
       wait_cycles(3);
-      if (room_of(1) != model.room_exp(1)) fail($sformatf("quota %0d: session 1 room %0d, expected %0d", q, room_of(1), model.room_exp(1)));
+      if (!model.room_fits(1, room_of(1))) fail($sformatf("quota %0d: session 1 room %0d, expected %0d", q, room_of(1), model.room_exp(1)));
     end
     wait_cycles(READ_DELAY);
     for (int s = 0; s < SESSIONS; s++) read_expect(s, model.live_segs[s][0].seq, 1);
@@ -1732,6 +1786,84 @@ module otoe_rtx_buf_tb;
     refill_verify();
   endtask
 
+  // A ring of 16 old-generation rows, then commits of the new generation. The frames are reserved
+  // before the release and start after it, so they commit in the new generation and need a row.
+  task automatic run_ring();
+    int s = 0;
+    int o = 1 % SESSIONS;
+    configure(2);
+    fixed_timing = 1;
+    for (int round = 0; round < 2; round++) begin
+      int frames = round == 0 ? 1 : 2;
+      int taken = round == 0 ? 1 : 2 + model.cells_for(100);
+      int need;
+      int avail_before;
+      rtx_seg first;
+      rtx_frame f;
+      need = (GROUP_SEGS - 1) * GROUP_SEGS + 1 - model.entries_used(s);
+      for (int i = 0; i < need; i++) write_now(s, (round == 1 && i == 0) ? cap_len(700) : 4, 1);
+      wait_writer();
+      if (model.groups[s].size() != GROUP_SEGS || model.groups[s][GROUP_SEGS-1].count != 1)
+        fail($sformatf("ring not filled: %0d rows", model.groups[s].size()));
+      wait_cycles(READ_DELAY);
+      first = model.live_segs[s][0];
+      $display("round %0d: %0d rows, %0d live segments, %0d frames reserved before the release", round, model.groups[s].size(),
+               model.live_segs[s].size(), frames);
+
+      // In the second round a read pins the oldest segment, which spans several cells, so the walker
+      // cannot free a row for a while
+      if (round == 1) begin
+        hold_ready = 1;
+        next_cycle();
+        wait_req_ready();
+        drive_request(s, first.seq);
+        while (rd_state == RD_WAIT) next_cycle();
+        if (!rd_found) fail("read of the oldest segment found nothing");
+      end
+
+      next_cycle();
+      avail_before = int'(cells_avail);
+      for (int k = 0; k < frames; k++) begin
+        if (k > 0) next_cycle();
+        if (!can_reserve(s, 4)) fail($sformatf("session %0d refused a frame with %0d entries used", s, model.entries_used(s)));
+        reserve_frame(s, 4, 1, 0, 0);
+      end
+      drive_release(s);
+      next_cycle();
+      drive_ack(s, model.una[s]);
+      model.closed[s] = 0;
+      if (round == 1) begin
+        next_cycle();
+        reserve_frame(o, 100, 1, 0, 0);
+      end
+      while (queued.size() > 0 || streaming == null) next_cycle();
+      f = streaming;
+      while (f.end_cyc < 0) next_cycle();
+      // Fewer than 16 old cells back at the frame's end: no row of the ring was free for its commit
+      if (int'(cells_avail) - avail_before + taken >= GROUP_SEGS)
+        fail($sformatf("walker freed %0d cells before the commit, the ring was no longer full", int'(cells_avail) - avail_before + taken));
+      if (round == 1) begin
+        wait_cycles(300);
+        if (int'(cells_avail) != avail_before - taken)
+          fail($sformatf("cells_avail %0d while the oldest segment is pinned, expected %0d", cells_avail, avail_before - taken));
+        hold_ready = 0;
+        ready_pct = 100;
+        wait_read();
+      end
+      wait_writer();
+      settle(0);
+      wait_cycles(READ_DELAY);
+      foreach (model.live_segs[s][i]) read_expect(s, model.live_segs[s][i].seq, 1);
+      foreach (model.live_segs[o][i]) read_expect(o, model.live_segs[o][i].seq + 50, 1);
+      read_expect(s, first.seq, 0);
+      if (model.groups[s].size() != 1) fail($sformatf("%0d groups after the release, expected 1", model.groups[s].size()));
+      ack_now(s, model.nsq[s]);
+      ack_now(o, model.nsq[o]);
+      settle(0);
+    end
+    refill_verify();
+  endtask
+
   initial begin
     int seed = 1;
     int cycles = 20000;
@@ -1797,6 +1929,7 @@ module otoe_rtx_buf_tb;
       "dr20": run_dr20();
       "same": run_same();
       "groups": run_groups();
+      "ring": run_ring();
       default: fail($sformatf("unknown test %s", test));
     endcase
     wait_cycles(4);
