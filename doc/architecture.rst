@@ -1218,7 +1218,9 @@ entry, kept as a ring from the session's oldest group to its newest. A group
 row holds segments of one generation only, so a commit whose generation differs
 from the newest row's opens a new row. This keeps every lookup's compares in
 one sequence space when a session is reopened before the walker has freed the
-old connection's segments. The group RAM is a shared pool of rows, each listing up to 16 segments
+old connection's segments. Otherwise a commit joins the newest row while it
+has fewer than 16 entries and the walker has not returned it, even when every
+segment in it has been acknowledged. The group RAM is a shared pool of rows, each listing up to 16 segments
 by start sequence and head cell. Start sequences are kept to 18 bits and
 compared modulo 2^18, which is exact because a session's flight never exceeds
 the buffer (2^17 bytes at full size). An entry is at or below a sequence ``X``
@@ -1291,12 +1293,35 @@ Only a session's oldest row (partly retired) and its newest row (partly filled)
 can hold fewer than 16 live segments, and every live segment holds at least one
 cell, so the pool never runs dry. A commit always finds a row, and the bound
 checker asserts it. A session can hold at most 16 groups, so at most 256
-segments. The entries a session may still open, less one for every frame it
-has reserved whose entry has not yet landed in the index, are a term of its
-room, and ``cells_room`` is zero for a session with none to spare. After a
-release the newest row is counted as full, because the next commit opens a new
-row. The summary RAM is cleared one row a cycle after reset, because no RAM
-relies on initial contents.
+segments.
+
+This bound is why a commit joins a newest row whose segments are all
+acknowledged but not yet freed. If it opened a row there, the old row would
+stay partly used until the walker got to it, and a session that is
+acknowledged and sends again faster than the walker frees would run the pool
+dry. So where a session's rows break depends on how far the walker has got
+when each commit lands. For example, a session whose 10 stored segments are
+all acknowledged holds one row of 10 entries until the walker frees it. A
+commit that lands before that becomes its 11th entry, and one that lands after opens a
+fresh row. A testbench must allow either for every commit that follows the
+acknowledgement of everything before it.
+
+A frame reserved before a release can start after it and commit in the new
+generation, so a commit can need a row while its session's ring holds 16 rows
+of the old generation. The sequencer then parks the commit and serves the
+walker's peeks and retires. Commits of every session wait behind the parked
+one, so that they enter the index in order. Once the walker returns a row of
+that session, the commit is tried again. A full ring of the commit's own
+generation would mean the room let in one entry too many, and the bound
+checker flags it.
+
+The entries a session may still open, less one for every frame it has reserved
+whose entry has not yet landed in the index, are a term of its room, and
+``cells_room`` is zero for a session with none to spare. The count follows the
+rows as they stand, so the room never offers an entry the index cannot take.
+After a release the newest row is counted as full, because the next commit
+opens a new row. The summary RAM is cleared one row a cycle after reset,
+because no RAM relies on initial contents.
 
 A read on ``rr_*`` names a session and a sequence. The reader runs the lookup
 (or takes the hint's result), answers with the descriptor or not found, and

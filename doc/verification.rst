@@ -639,13 +639,6 @@ Known issues
 The list that the test target reads is ``dv/tests/known_issues.txt``. These
 tests fail on today's design and are on it:
 
-* ``rtx_buf_rsmall_s64_c2048`` at seeds 2 and 7 (unit test): near a
-  session's limit of 16 group rows the testbench's model expects
-  ``cells_room`` to be zero while the design still reports room. The model
-  drops a session's groups as soon as an ACK retires their segments and opens
-  a new group for the next commit, while the design may append that commit to
-  a newest row that the walker has not yet freed, so the row boundaries
-  differ. Which of the two the specification wants is not settled.
 * ``dr15_sack`` and ``wrap_ws14``: the first hole that a duplicate ACK
   reveals is resent within the budget, but a second hole found by the same
   ACK (segment 25 of case 2 in ``dr15_sack``, segment 9 in ``wrap_ws14``) is
@@ -705,11 +698,19 @@ noted.
 * A SACK retransmission waits for the outcome of the previous one of its
   session, and one that is dropped without an outcome holds the session's
   SACK recovery until an ACK reaches HighRxt or an RTO.
-* When a session's ring of 16 group rows is full of rows of an old generation
-  and a frame of the new generation commits, the index sequencer waits for a
-  row with the commit at its head, which also stops the walker that would free
-  one. The checker flags it (``a_ring_room``), and the design has no way out
-  yet. An OPEN now waits for the session to drain, which makes the case rarer.
+* A commit that finds its session's ring of 16 group rows full of an old
+  generation is parked while the walker frees a row, and commits of every
+  session wait behind it. The writer's queues hold about two frames, so a
+  long wait (a read pinning the oldest old segment) behind frames at line
+  rate would overflow them, which the checker flags (``a_ctl_room``). Only a
+  frame reserved before a release and started after it can meet such a ring,
+  because an OPEN waits for the session to drain. The unit test drives the
+  case with no traffic behind it.
+* Where a session's group rows break depends on how far the walker has got
+  when each commit lands, so the unit testbench's model predicts
+  ``cells_room`` near the limit of 16 rows only within the row starts that
+  the walker's timing allows. It reports how many cycles session 0 spent with
+  two or more possible starts.
 * A SEND whose payload read fails keeps its reservation, and an OPEN of that
   session then waits for a drain that never comes.
 * rx deliver keeps one pending peer-closed entry for a FIN whose frame was
