@@ -702,7 +702,7 @@ noted.
   generation is parked while the walker frees a row, and commits of every
   session wait behind it. The writer's queues hold about two frames, so a
   long wait (a read pinning the oldest old segment) behind frames at line
-  rate would overflow them, which the checker flags (``a_ctl_room``). Only a
+  rate can overflow them, which the checker flags (``a_ctl_room``). Only a
   frame reserved before a release and started after it can meet such a ring,
   because an OPEN waits for the session to drain. The unit test drives the
   case with no traffic behind it.
@@ -711,6 +711,14 @@ noted.
   ``cells_room`` near the limit of 16 rows only within the row starts that
   the walker's timing allows. It reports how many cycles session 0 spent with
   two or more possible starts.
+* A frame reserved before a release and started after it takes the new
+  generation at its start, so its segment enters the index as live data of
+  the new connection although it carries the old connection's sequence
+  numbers. After the release the buffer holds no snd_una for the session
+  until the next ACK, so the walker cannot free that segment, and an OPEN
+  that waits for the drain would wait for it. This was found by reading. No
+  top-level test starts such a frame, and whether the output stage can start
+  one after the release has not been checked.
 * A SEND whose payload read fails keeps its reservation, and an OPEN of that
   session then waits for a drain that never comes.
 * rx deliver keeps one pending peer-closed entry for a FIN whose frame was
