@@ -321,6 +321,31 @@ class otoe_host;
     end
   endfunction
 
+  // Stops the polls, so that RQ_CI stays where it is. SQ_CI is read by the same
+  // polls, so while they are held at most a ring's worth of entries go in.
+  function void hold_polls();
+    next_poll = 64'h7FFF_FFFF_FFFF_FFFF;
+  endfunction
+
+  function void release_polls(longint cycle);
+    next_poll = cycle;
+  endfunction
+
+  // Records between RQ_CI and the given RQ_PI of one type and session, read
+  // from the ring without consuming them
+  function int count_unread(bit [31:0] pi, int kind, int session);
+    bit [31:0] at = rq_ci;
+    int        n = 0;
+    while (at != pi && seq_lt(at, pi)) begin
+      bit [63:0] h = mem.read64(rq_base + 64'(at % (32'd1 << rq_log)));
+      int        len = h[47:32];
+      if (h[7:0] == REC_PAD) len = int'((32'd1 << rq_log) - at % (32'd1 << rq_log)) - 8;
+      else if (int'(h[7:0]) == kind && int'(h[23:16]) == session) n++;
+      at += 32'(8 + ((len + 7) / 8) * 8);
+    end
+    return n;
+  endfunction
+
   function void step(longint cycle);
     // An access cut off by reset is dropped with its answer unread.
     if (axil.vif.rst) return;

@@ -851,6 +851,7 @@ endtask
 `include "otoe_tests_loss.svh"
 `include "otoe_tests_scale.svh"
 `include "otoe_tests_life.svh"
+`include "otoe_tests_rxstall.svh"
 
 // Each test runs in a process of its own, so that the generated C++ has one
 // function per test rather than one function holding every test.
@@ -907,5 +908,8 @@ endtask
 `OTOE_TEST("life_send_slverr", t_life_send_slverr())
 `OTOE_TEST("life_dup_tuple", t_life_dup_tuple())
 `OTOE_TEST("selftest_life_peer", t_selftest_life_peer())
+`OTOE_TEST("rx_stall", t_rx_stall(0))
+`OTOE_TEST("rx_stall_irq", t_rx_stall(1))
+`OTOE_TEST("outcome_hold", t_outcome_hold())
 
 `undef OTOE_TEST
