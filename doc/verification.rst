@@ -590,6 +590,34 @@ files are named the same way in ``build/top/run/``. A single test runs as
        FIN in CLOSE_WAIT, LAST_ACK, FIN_WAIT_1 to TIME_WAIT with a restart by
        a repeated FIN, CLOSING, a FIN that acknowledges the peer's, a
        keepalive, RSTs beside and at ``rcv_nxt`` and a silent peer
+   * - ``rx_stall``, ``rx_stall_irq``
+     - the host stops reading a 4 KiB receive ring while the peer sends
+       session 0 24 to 39 segments of 1,448 bytes, and session 1 goes on with
+       fast-path orders and host messages and takes their ACKs. The peer goes
+       back to its ``snd_una`` after 12,000 cycles without progress, and the
+       host reads again once the peer has resent everything. While stalled,
+       the ring must have no room for another segment's record, the payload
+       buffer must hold 11 segments of 91 rows, every commit and SEND of
+       session 1 must reach the peer, its ``SND_UNA`` must equal the peer's
+       ``rcv_nxt``, and no ACK of session 0 may move or change its window.
+       Each segment of session 0 is sorted from the ports as delivered,
+       refused in order, or beyond or below ``rcv_nxt``. A segment in order counts as delivered when the
+       engine's first ACK past its end follows it with no later copy in
+       between. ``RX_PAYLOAD_FULL``, the session's ``DROPS`` and ``RCV_NXT``
+       and its number of MESSAGE records are checked against that sort, and
+       every byte must reach the ring in order. ``rx_stall_irq`` is the same
+       with the host taking interrupts, and it stops by masking them
+   * - ``outcome_hold``
+     - session 0 gets 1,000 rounds of two triggers 1 to 9 cycles apart, with
+       host messages before and after them, while the receive port runs at
+       line rate with 6-byte peer segments on sessions 0 to 3 and pure ACKs
+       on sessions 2 and 3, so that delayed ACKs and RTO timers run and the
+       execute pipeline is busy when the session's outcomes come back.
+       Session 1 gets host messages and orders too. Besides the usual checks,
+       every pure ACK must carry its session's next new byte. At least one
+       round must send both frames, and the test prints how soon the
+       session's builder frames followed its fast-path frames and needs at
+       least one within 64 cycles
 
 Cover points
 ------------
@@ -787,7 +815,6 @@ Not built yet
 
 * The latency of an RTO resend is not measured, because the ports do not
   show when a deadline falls due.
-* A test that stops reading the receive ring while the peer keeps sending.
 * A top-level test that rewrites a template while a frame uses it.
 
 Open questions
@@ -853,3 +880,13 @@ counted.
    ACK and partial ACKs. The loss tests apply the budget to every hole that
    an ACK reveals, counting the first hole's resend as a frame ahead, so a
    second hole found by the same ACK misses it by 14 cycles.
+#. Which segments count in ``RX_PAYLOAD_FULL`` once the payload buffer is
+   full. The Receive window section says that from then on every segment
+   with payload is refused and that each refusal counts, so ``rx_stall``
+   counts the segments beyond ``rcv_nxt`` that reach a full buffer as well
+   as the refused in-order ones, and the design agreed. After the host reads
+   again, a segment beyond ``rcv_nxt`` may count or not when an in-order
+   refusal shows that the buffer may still be full. ``RX_RING_DROP`` is
+   printed but not checked, because the specification names only raw frames
+   for it while the Architecture document (Receive delivery) also counts TCP
+   frames freed by a drop verdict.
