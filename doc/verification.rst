@@ -692,6 +692,15 @@ tests fail on today's design and are on it:
   reasons in the file. ``life_send_slverr`` fails because a SEND whose
   payload read fails keeps its reserved bytes, token and cells (2,800 of
   4,380 bytes go out), which is not built.
+* ``outcome_hold`` at seed 2: a trigger of session 0 arrives two cycles
+  before the frame on the wire ends, and a host message of the same session
+  starts one cycle after that end and goes ahead of the fast-path frame,
+  whose first beat comes 25 cycles after the end instead of 3. The frame
+  timing rule of the Interface specification sends a queued fast-path frame
+  before any other frame. The model lets a builder frame go first only when
+  it starts at most two cycles after the trigger (open question 9), and this
+  one started three cycles after it. Every sequence number and stream was
+  right.
 
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI runs the seeds that showed them:
@@ -809,6 +818,20 @@ read.
        counters
    * - ``irq_host``
      - interrupts taken instead of polling, none without a cause
+   * - ``rx_stall``, ``rx_stall_irq``
+     - 15 or 16 segments delivered before the first refusal, 11 of them in
+       the payload buffer, then 24 (seed 2) and 36 (seed 1) segments refused
+       at a full buffer, counted exactly in ``RX_PAYLOAD_FULL`` and
+       ``DROPS``. No refusal followed the restart, and every byte reached the
+       ring in order. These figures come from single runs of both seeds, not
+       from a run of ``make test-top``
+   * - ``outcome_hold``
+     - both frames committed in every one of the 1,000 rounds, and 418 and
+       448 builder frames of the session right after its fast-path frames,
+       the first 15 cycles after the fast-path frame's end at the earliest.
+       Seed 2 breaks the trigger latency rule once (above). These figures
+       come from single runs of both seeds, not from a run of
+       ``make test-top``
 
 Not built yet
 -------------
