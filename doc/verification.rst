@@ -700,7 +700,14 @@ tests fail on today's design and are on it:
   before any other frame. The model lets a builder frame go first only when
   it starts at most two cycles after the trigger (open question 9), and this
   one started three cycles after it. Every sequence number and stream was
-  right.
+  right. Seeds 4 and 5, which are not in the list, show the same.
+* ``outcome_hold`` at seed 3: a pure ACK of session 1 goes out right after
+  the session's 64-byte fast-path frame with that frame's own sequence
+  number, 64 below the next new byte, and a TSval one tick older, so the
+  peer rejects it by PAWS. The ACK was prepared before the fast-path frame
+  and sent after it without being rebuilt. Seed 4 shows the same. This is
+  the yielded builder frame of the weaknesses below, and it keeps its
+  sequence number as well as its TSval.
 
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI runs the seeds that showed them:
@@ -756,7 +763,7 @@ noted.
   than sent, and FIN resends have no limit of their own.
 * A yielded builder frame keeps the TSval of its take, so TSval can go back
   one tick on the wire if a tick falls before the fast-path frame ahead of it
-  samples its own. No test has shown it.
+  samples its own. ``outcome_hold`` shows it (above).
 * Template words are written straight into the template RAM, and a word
   write to a template in use waits for the frame's outcome. The testbench's
   template loader waits for ``TPL_BUSY`` after each valid command but does
@@ -826,11 +833,12 @@ read.
        ring in order. These figures come from single runs of both seeds, not
        from a run of ``make test-top``
    * - ``outcome_hold``
-     - both frames committed in every one of the 1,000 rounds, and 418 and
-       448 builder frames of the session right after its fast-path frames,
-       the first 15 cycles after the fast-path frame's end at the earliest.
-       Seed 2 breaks the trigger latency rule once (above). These figures
-       come from single runs of both seeds, not from a run of
+     - both frames committed in every one of the 1,000 rounds, and 418, 448
+       and 421 builder frames of the session right after its fast-path
+       frames (seeds 1 to 3), the first 15 cycles after the fast-path frame's
+       end at the earliest. Seed 2 breaks the trigger latency rule once, and
+       seed 3 sends a pure ACK with an old sequence number (above). These
+       figures come from single runs of the three seeds, not from a run of
        ``make test-top``
 
 Not built yet
