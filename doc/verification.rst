@@ -592,7 +592,7 @@ files are named the same way in ``build/top/run/``. A single test runs as
        keepalive, RSTs beside and at ``rcv_nxt`` and a silent peer
    * - ``rx_stall``, ``rx_stall_irq``
      - the host stops reading a 4 KiB receive ring while the peer sends
-       session 0 24 to 39 segments of 1,448 bytes, and session 1 goes on with
+       session 0 24 to 40 segments of 1,448 bytes, and session 1 goes on with
        fast-path orders and host messages and takes their ACKs. The peer goes
        back to its ``snd_una`` after 12,000 cycles without progress, and the
        host reads again once the peer has resent everything. While stalled,
