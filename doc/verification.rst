@@ -653,6 +653,34 @@ files are named the same way in ``build/top/run/``. A single test runs as
        FIN in CLOSE_WAIT, LAST_ACK, FIN_WAIT_1 to TIME_WAIT with a restart by
        a repeated FIN, CLOSING, a FIN that acknowledges the peer's, a
        keepalive, RSTs beside and at ``rcv_nxt`` and a silent peer
+   * - ``rx_stall``, ``rx_stall_irq``
+     - the host stops reading a 4 KiB receive ring while the peer sends
+       session 0 24 to 40 segments of 1,448 bytes, and session 1 goes on with
+       fast-path orders and host messages and takes their ACKs. The peer goes
+       back to its ``snd_una`` after 12,000 cycles without progress, and the
+       host reads again once the peer has resent everything. While stalled,
+       the ring must have no room for another segment's record, the payload
+       buffer must hold 11 segments of 91 rows, every commit and SEND of
+       session 1 must reach the peer, its ``SND_UNA`` must equal the peer's
+       ``rcv_nxt``, and no ACK of session 0 may move or change its window.
+       Each segment of session 0 is sorted from the ports as delivered,
+       refused in order, or beyond or below ``rcv_nxt``. A segment in order counts as delivered when the
+       engine's first ACK past its end follows it with no later copy in
+       between. ``RX_PAYLOAD_FULL``, the session's ``DROPS`` and ``RCV_NXT``
+       and its number of MESSAGE records are checked against that sort, and
+       every byte must reach the ring in order. ``rx_stall_irq`` is the same
+       with the host taking interrupts, and it stops by masking them
+   * - ``outcome_hold``
+     - session 0 gets 1,000 rounds of two triggers 1 to 9 cycles apart, with
+       host messages before and after them, while the receive port runs at
+       line rate with 6-byte peer segments on sessions 0 to 3 and pure ACKs
+       on sessions 2 and 3, so that delayed ACKs and RTO timers run and the
+       execute pipeline is busy when the session's outcomes come back.
+       Session 1 gets host messages and orders too. Besides the usual checks,
+       every pure ACK must carry its session's next new byte. At least one
+       round must send both frames, and the test prints how soon the
+       session's builder frames followed its fast-path frames and needs at
+       least one within 64 cycles
 
 Cover points
 ------------
@@ -724,6 +752,23 @@ tests fail on today's design and are on it:
   the ACK number of the session's last data segment, so tshark counts it as a
   duplicate ACK, but the testbench marks an expected duplicate only by
   comparing with the session's previous pure ACK.
+  4,380 bytes go out), which is not built.
+* ``outcome_hold`` at seed 2: a trigger of session 0 arrives two cycles
+  before the frame on the wire ends, and a host message of the same session
+  starts one cycle after that end and goes ahead of the fast-path frame,
+  whose first beat comes 25 cycles after the end instead of 3. The frame
+  timing rule of the Interface specification sends a queued fast-path frame
+  before any other frame. The model lets a builder frame go first only when
+  it starts at most two cycles after the trigger (open question 9), and this
+  one started three cycles after it. Every sequence number and stream was
+  right. Seeds 4 and 5, which are not in the list, show the same.
+* ``outcome_hold`` at seed 3: a pure ACK of session 1 goes out right after
+  the session's 64-byte fast-path frame with that frame's own sequence
+  number, 64 below the next new byte, and a TSval one tick older, so the
+  peer rejects it by PAWS. The ACK was prepared before the fast-path frame
+  and sent after it without being rebuilt. Seed 4 shows the same. This is
+  the yielded builder frame of the weaknesses below, and it keeps its
+  sequence number as well as its TSval.
 
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI runs the seeds that showed them:
@@ -802,7 +847,7 @@ noted.
   than sent, and FIN resends have no limit of their own.
 * A yielded builder frame keeps the TSval of its take, so TSval can go back
   one tick on the wire if a tick falls before the fast-path frame ahead of it
-  samples its own. No test has shown it.
+  samples its own. ``outcome_hold`` shows it (above).
 * Template words are written straight into the template RAM, and a word
   write to a template in use waits for the frame's outcome. The testbench's
   template loader waits for ``TPL_BUSY`` after each valid command but does
@@ -864,13 +909,27 @@ read.
        counters
    * - ``irq_host``
      - interrupts taken instead of polling, none without a cause
+   * - ``rx_stall``, ``rx_stall_irq``
+     - 15 or 16 segments delivered before the first refusal, 11 of them in
+       the payload buffer, then 24 (seed 2) and 36 (seed 1) segments refused
+       at a full buffer, counted exactly in ``RX_PAYLOAD_FULL`` and
+       ``DROPS``. No refusal followed the restart, and every byte reached the
+       ring in order. These figures come from single runs of both seeds, not
+       from a run of ``make test-top``
+   * - ``outcome_hold``
+     - both frames committed in every one of the 1,000 rounds, and 418, 448
+       and 421 builder frames of the session right after its fast-path
+       frames (seeds 1 to 3), the first 15 cycles after the fast-path frame's
+       end at the earliest. Seed 2 breaks the trigger latency rule once, and
+       seed 3 sends a pure ACK with an old sequence number (above). These
+       figures come from single runs of the three seeds, not from a run of
+       ``make test-top``
 
 Not built yet
 -------------
 
 * The latency of an RTO resend is not measured, because the ports do not
   show when a deadline falls due.
-* A test that stops reading the receive ring while the peer keeps sending.
 * A top-level test that rewrites a template while a frame uses it.
 
 Open questions
@@ -936,3 +995,13 @@ counted.
    ACK and partial ACKs. The loss tests apply the budget to every hole that
    an ACK reveals, counting the first hole's resend as a frame ahead, so a
    second hole found by the same ACK misses it by 14 cycles.
+#. Which segments count in ``RX_PAYLOAD_FULL`` once the payload buffer is
+   full. The Receive window section says that from then on every segment
+   with payload is refused and that each refusal counts, so ``rx_stall``
+   counts the segments beyond ``rcv_nxt`` that reach a full buffer as well
+   as the refused in-order ones, and the design agreed. After the host reads
+   again, a segment beyond ``rcv_nxt`` may count or not when an in-order
+   refusal shows that the buffer may still be full. ``RX_RING_DROP`` is
+   printed but not checked, because the specification names only raw frames
+   for it while the Architecture document (Receive delivery) also counts TCP
+   frames freed by a drop verdict.
