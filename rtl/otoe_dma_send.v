@@ -53,6 +53,10 @@ module otoe_dma_send #(
     output wire payload_error,
     output wire axi_error_event,
 
+    output wire                        hrel_valid,
+    output wire [$clog2(SESSIONS)-1:0] hrel_session,
+    output wire [                15:0] hrel_len,
+
     output wire                        msg_done_valid,
     output wire [$clog2(SESSIONS)-1:0] msg_done_session
 );
@@ -417,8 +421,6 @@ module otoe_dma_send #(
   wire [      3:0] done_status = done_error ? CPL_DMA_ERROR : CPL_OK;
 
   assign fc_push = e3_valid_reg;
-  // A SEND whose payload read failed is never offered, and its granted
-  // reservation is not returned to the fast path, which has no port for that.
   assign payload_error = e3_valid_reg && done_error;
   assign axi_error_event = beat_error;
 
@@ -647,5 +649,24 @@ module otoe_dma_send #(
   // A SEND message has left staging, taken by the builder or dropped on a read error
   assign msg_done_valid = ((hm_valid && hm_ready) || d_skip) && !msg_raw;
   assign msg_done_session = msg_session[SID_W-1:0];
+
+  // Grant of a failed SEND, handed back a cycle after it leaves staging
+  reg             hrel_valid_reg;
+  reg [SID_W-1:0] hrel_session_reg;
+  reg [     15:0] hrel_len_reg;
+
+  always @(posedge clk) begin
+    hrel_session_reg <= msg_session[SID_W-1:0];
+    hrel_len_reg     <= msg_len;
+    if (rst) begin
+      hrel_valid_reg <= 1'b0;
+    end else begin
+      hrel_valid_reg <= d_skip && !msg_raw;
+    end
+  end
+
+  assign hrel_valid   = hrel_valid_reg;
+  assign hrel_session = hrel_session_reg;
+  assign hrel_len     = hrel_len_reg;
 
 endmodule

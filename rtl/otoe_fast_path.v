@@ -81,6 +81,9 @@ module otoe_fast_path #(
     hr_len,
     hr_grant,
     hr_reason,
+    hrel_valid,
+    hrel_session,
+    hrel_len,
     nsq_rd_session,
     nsq_rd_seq,
     nsq_adv_valid,
@@ -211,6 +214,9 @@ module otoe_fast_path #(
   input wire [LEN_W-1:0] hr_len;
   output wire hr_grant;
   output wire [REASON_W-1:0] hr_reason;
+  input wire hrel_valid;
+  input wire [SID_W-1:0] hrel_session;
+  input wire [LEN_W-1:0] hrel_len;
 
   // Next-sequence table
   output wire [SID_W-1:0] nsq_rd_session;
@@ -580,6 +586,9 @@ module otoe_fast_path #(
       .drop_valid     (done_emit),
       .drop_session   (sess_reg[done_slot]),
       .drop_len       (len_reg[done_slot]),
+      .hrel_valid     (hrel_valid),
+      .hrel_session   (hrel_session),
+      .hrel_len       (hrel_len),
       .trig_ok        (trig_ok),
       .trig_reason    (trig_reason),
       .trig_accept    (trig_accept),

@@ -36,6 +36,9 @@ module otoe_fp_decide #(
     drop_valid,
     drop_session,
     drop_len,
+    hrel_valid,
+    hrel_session,
+    hrel_len,
     trig_ok,
     trig_reason,
     trig_accept,
@@ -81,6 +84,11 @@ module otoe_fp_decide #(
   input wire drop_valid;
   input wire [SID_W-1:0] drop_session;
   input wire [7:0] drop_len;
+
+  // Grant of a host message whose payload could not be fetched
+  input wire hrel_valid;
+  input wire [SID_W-1:0] hrel_session;
+  input wire [LEN_W-1:0] hrel_len;
 
   // Answers
   output reg trig_ok;
@@ -185,6 +193,10 @@ module otoe_fp_decide #(
       if (drop_valid && drop_session == s[SID_W-1:0]) begin
         reserved_next[s*CREDIT_W+:CREDIT_W] = reserved_next[s*CREDIT_W+:CREDIT_W] -
                                               {{(CREDIT_W - 8) {1'b0}}, drop_len};
+      end
+      if (hrel_valid && hrel_session == s[SID_W-1:0]) begin
+        reserved_next[s*CREDIT_W+:CREDIT_W] = reserved_next[s*CREDIT_W+:CREDIT_W] -
+                                              {{(CREDIT_W - LEN_W) {1'b0}}, hrel_len};
       end
     end
   end

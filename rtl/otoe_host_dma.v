@@ -91,6 +91,10 @@ module otoe_host_dma #(
     input  wire                        hr_grant,
     input  wire [                 3:0] hr_reason,
 
+    output wire                        hrel_valid,
+    output wire [$clog2(SESSIONS)-1:0] hrel_session,
+    output wire [                15:0] hrel_len,
+
     output wire                        hm_valid,
     input  wire                        hm_ready,
     output wire [$clog2(SESSIONS)-1:0] hm_session,
@@ -333,6 +337,9 @@ module otoe_host_dma #(
       .payload_error  (payload_error),
       .msg_done_valid (msg_done_valid),
       .msg_done_session(msg_done_session),
+      .hrel_valid     (hrel_valid),
+      .hrel_session   (hrel_session),
+      .hrel_len       (hrel_len),
       .axi_error_event(pl_axi_error)
   );
 

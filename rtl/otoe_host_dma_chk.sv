@@ -28,6 +28,12 @@ module otoe_host_dma_chk #(
     input wire        hr_valid,
     input wire [15:0] hr_len,
 
+    input wire                        hr_grant,
+    input wire [$clog2(SESSIONS)-1:0] hr_session,
+    input wire                        hrel_valid,
+    input wire [$clog2(SESSIONS)-1:0] hrel_session,
+    input wire [                15:0] hrel_len,
+
     input wire                        hm_valid,
     input wire                        hm_ready,
     input wire [$clog2(SESSIONS)-1:0] hm_session,
@@ -148,6 +154,38 @@ module otoe_host_dma_chk #(
       hd_valid |-> hd_keep[0] && ((hd_keep & (hd_keep + 8'd1)) == 8'd0));
   a_keep_full :
   assert property (@(posedge clk) disable iff (rst) hd_valid && !hd_last |-> hd_keep == 8'hFF);
+
+  // Every grant ends exactly once, taken by the builder or handed back, in
+  // the session's order and with its own length
+  int granted[SESSIONS][$];
+  reg grant_end_bad;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int s = 0; s < SESSIONS; s++) granted[s].delete();
+      grant_end_bad <= 1'b0;
+    end else begin
+      grant_end_bad <= 1'b0;
+      if (hrel_valid) begin
+        if (granted[hrel_session].size() == 0 || granted[hrel_session][0] != int'(hrel_len)) begin
+          grant_end_bad <= 1'b1;
+        end else begin
+          void'(granted[hrel_session].pop_front());
+        end
+      end
+      if (hm_valid && hm_ready && !hm_raw) begin
+        if (granted[hm_session].size() == 0 || granted[hm_session][0] != int'(hm_len)) begin
+          grant_end_bad <= 1'b1;
+        end else begin
+          void'(granted[hm_session].pop_front());
+        end
+      end
+      if (hr_valid && hr_grant) granted[hr_session].push_back(int'(hr_len));
+    end
+  end
+
+  a_grant_ends_once :
+  assert property (@(posedge clk) disable iff (rst) !grant_end_bad);
 
   // Store slots and queues never overflow
   a_absorb_slot :

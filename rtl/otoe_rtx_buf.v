@@ -25,6 +25,9 @@ module otoe_rtx_buf #(
     rsv_rel_valid,
     rsv_rel_session,
     rsv_rel_len,
+    hrel_valid,
+    hrel_session,
+    hrel_len,
     cw_start_valid,
     cw_start_session,
     cw_start_seq,
@@ -97,6 +100,9 @@ module otoe_rtx_buf #(
   input wire rsv_rel_valid;
   input wire [SID_W-1:0] rsv_rel_session;
   input wire [LEN_W-1:0] rsv_rel_len;
+  input wire hrel_valid;
+  input wire [SID_W-1:0] hrel_session;
+  input wire [LEN_W-1:0] hrel_len;
 
   input wire cw_start_valid;
   input wire [SID_W-1:0] cw_start_session;
@@ -307,6 +313,7 @@ module otoe_rtx_buf #(
 
   wire [            FC_W-1:0] rsv_cells = cells_of(rsv_len);
   wire [            FC_W-1:0] rel_cells = cells_of(rsv_rel_len);
+  wire [            FC_W-1:0] hrel_cells = cells_of(hrel_len);
 
   // Memories
   otoe_ram_sp #(
@@ -568,6 +575,9 @@ module otoe_rtx_buf #(
       .rel_valid       (rsv_rel_valid),
       .rel_session     (rsv_rel_session),
       .rel_cells       (rel_cells),
+      .hrel_valid      (hrel_valid),
+      .hrel_session    (hrel_session),
+      .hrel_cells      (hrel_cells),
       .end_valid       (do_end),
       .end_session     (wf_session_reg),
       .end_cells       (end_rem),

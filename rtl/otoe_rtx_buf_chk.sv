@@ -22,6 +22,9 @@ module otoe_rtx_buf_chk #(
     input logic                            rsv_rel_valid,
     input logic [               SID_W-1:0] rsv_rel_session,
     input logic [                FC_W-1:0] rel_cells,
+    input logic                            hrel_valid,
+    input logic [               SID_W-1:0] hrel_session,
+    input logic [                FC_W-1:0] hrel_cells,
     input logic                            do_alloc,
     input logic                            do_end,
     input logic [                FC_W-1:0] end_rem,
@@ -119,6 +122,7 @@ module otoe_rtx_buf_chk #(
         automatic int gdelta = 0;
         if (rsv_valid && rsv_session == SID_W'(s)) delta += int'(rsv_cells);
         if (rsv_rel_valid && rsv_rel_session == SID_W'(s)) delta -= int'(rel_cells);
+        if (hrel_valid && hrel_session == SID_W'(s)) delta -= int'(hrel_cells);
         if (do_alloc && wf_session_reg == SID_W'(s)) delta -= 1;
         if (do_end && wf_session_reg == SID_W'(s)) delta -= int'(end_rem);
         reserved[s] <= reserved[s] + delta;
@@ -189,6 +193,11 @@ module otoe_rtx_buf_chk #(
   a_avail_published: assert property (cells_avail <= avail_reg);
   a_alloc_reserved: assert property (do_alloc |-> wf_alloc_reg < wf_rsv_reg);
   a_reserve_once: assert property (!reserve_bad);
+
+  // A failed host message hands back a reservation that is still held, with its index entry
+  a_hrel_held: assert property (hrel_valid |-> reserved[hrel_session] >= int'(hrel_cells));
+  a_hrel_entry: assert property (hrel_valid && hrel_cells != '0 |->
+                                 frames_reg[hrel_session*10+:10] != 10'd0);
 
   // Every cell is taken and freed exactly once, a whole segment at a time
   a_alloc_free_cell: assert property (do_alloc |-> !cell_owned[spare_reg]);

@@ -20,6 +20,9 @@ module otoe_rtx_room #(
     rel_valid,
     rel_session,
     rel_cells,
+    hrel_valid,
+    hrel_session,
+    hrel_cells,
     end_valid,
     end_session,
     end_cells,
@@ -78,6 +81,9 @@ module otoe_rtx_room #(
   input wire rel_valid;
   input wire [SID_W-1:0] rel_session;
   input wire [FC_W-1:0] rel_cells;
+  input wire hrel_valid;
+  input wire [SID_W-1:0] hrel_session;
+  input wire [FC_W-1:0] hrel_cells;
   input wire end_valid;
   input wire [SID_W-1:0] end_session;
   input wire [FC_W-1:0] end_cells;
@@ -180,13 +186,13 @@ module otoe_rtx_room #(
   // Counters
   always @* begin
     avail_sum = widen_count(avail_reg) + widen_frame(rel_cells & {FC_W{rel_valid}}) +
-        widen_frame(end_cells & {FC_W{end_valid}}) + widen_frame(splice_cells & {FC_W{splice_valid}}) -
-        widen_frame(held_cells);
+        widen_frame(hrel_cells & {FC_W{hrel_valid}}) + widen_frame(end_cells & {FC_W{end_valid}}) +
+        widen_frame(splice_cells & {FC_W{splice_valid}}) - widen_frame(held_cells);
     avail_next = avail_sum[CCNT_W-1:0];
 
     rsv_sum = widen_count(rsv_total_reg) + widen_frame(held_cells) -
-        widen_frame(rel_cells & {FC_W{rel_valid}}) - widen_frame(end_cells & {FC_W{end_valid}}) -
-        {{(ACC_W - 1) {1'b0}}, alloc_valid};
+        widen_frame(rel_cells & {FC_W{rel_valid}}) - widen_frame(hrel_cells & {FC_W{hrel_valid}}) -
+        widen_frame(end_cells & {FC_W{end_valid}}) - {{(ACC_W - 1) {1'b0}}, alloc_valid};
     rsv_total_next = rsv_sum[CCNT_W-1:0];
 
     load_next   = load_reg;
@@ -209,6 +215,9 @@ module otoe_rtx_room #(
       end
       if (rel_valid && rel_session == sess_index[SID_W-1:0]) begin
         load_sum = load_sum - widen_frame(rel_cells);
+      end
+      if (hrel_valid && hrel_session == sess_index[SID_W-1:0]) begin
+        load_sum = load_sum - widen_frame(hrel_cells);
       end
       if (end_valid && end_session == sess_index[SID_W-1:0]) begin
         load_sum = load_sum - widen_frame(end_cells);
@@ -235,6 +244,9 @@ module otoe_rtx_room #(
         frames_sum = frames_sum + 1'b1;
       end
       if (rel_valid && rel_cells != {FC_W{1'b0}} && rel_session == sess_index[SID_W-1:0]) begin
+        frames_sum = frames_sum - 1'b1;
+      end
+      if (hrel_valid && hrel_cells != {FC_W{1'b0}} && hrel_session == sess_index[SID_W-1:0]) begin
         frames_sum = frames_sum - 1'b1;
       end
       if (drop_valid && drop_session == sess_index[SID_W-1:0]) begin

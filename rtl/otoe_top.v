@@ -267,6 +267,9 @@ module otoe_top #(
   wire                           rsv_rel_valid;
   wire [              SID_W-1:0] rsv_rel_session;
   wire [              LEN_W-1:0] rsv_rel_len;
+  wire                           hrel_valid;
+  wire [              SID_W-1:0] hrel_session;
+  wire [              LEN_W-1:0] hrel_len;
   wire                           hr_valid;
   wire [              SID_W-1:0] hr_session;
   wire [              LEN_W-1:0] hr_len;
@@ -734,6 +737,9 @@ module otoe_top #(
       .hr_len           (hr_len),
       .hr_grant         (hr_grant),
       .hr_reason        (hr_reason),
+      .hrel_valid       (hrel_valid),
+      .hrel_session     (hrel_session),
+      .hrel_len         (hrel_len),
       .nsq_rd_session   (nsq_rd_session),
       .nsq_rd_seq       (nsq_rd_seq),
       .nsq_adv_valid    (nsq_adv_valid),
@@ -808,6 +814,8 @@ module otoe_top #(
       .tb_ok          (tb_ok),
       .tb_take_valid  (tb_take_valid),
       .tb_take_session(tb_take_session),
+      .tb_give_valid  (hrel_valid),
+      .tb_give_session(hrel_session),
       .nsw_valid      (nsw_valid),
       .nsw_session    (nsw_session),
       .nsw_seq        (nsw_seq),
@@ -881,6 +889,9 @@ module otoe_top #(
       .rsv_rel_valid   (rsv_rel_valid),
       .rsv_rel_session (rsv_rel_session),
       .rsv_rel_len     (rsv_rel_len),
+      .hrel_valid      (hrel_valid),
+      .hrel_session    (hrel_session),
+      .hrel_len        (hrel_len),
       .cw_start_valid  (cw_start_valid),
       .cw_start_session(cw_start_session),
       .cw_start_seq    (cw_start_seq),
@@ -987,6 +998,9 @@ module otoe_top #(
       .hr_len           (hr_len),
       .hr_grant         (hr_grant),
       .hr_reason        (hr_reason),
+      .hrel_valid       (hrel_valid),
+      .hrel_session     (hrel_session),
+      .hrel_len         (hrel_len),
       .hm_valid         (hm_valid),
       .hm_ready         (hm_ready),
       .hm_session       (hm_session),

@@ -41,6 +41,8 @@ module otoe_tx_sched #(
     tb_ok,
     tb_take_valid,
     tb_take_session,
+    tb_give_valid,
+    tb_give_session,
     nsw_valid,
     nsw_session,
     nsw_seq,
@@ -166,6 +168,8 @@ module otoe_tx_sched #(
   output wire [SESSIONS-1:0] tb_ok;
   input wire tb_take_valid;
   input wire [SID_W-1:0] tb_take_session;
+  input wire tb_give_valid;
+  input wire [SID_W-1:0] tb_give_session;
 
   // Next-sequence table
   input wire nsw_valid;
@@ -623,6 +627,8 @@ module otoe_tx_sched #(
       .scfg_burst     (scfg_data[SCFG_TB_BURST+:8]),
       .tb_take_valid  (tb_take_valid),
       .tb_take_session(tb_take_session),
+      .tb_give_valid  (tb_give_valid),
+      .tb_give_session(tb_give_session),
       .tb_ok          (tb_ok)
   );
 

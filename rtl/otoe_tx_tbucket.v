@@ -17,6 +17,9 @@ module otoe_tx_tbucket #(
     input wire                        tb_take_valid,
     input wire [$clog2(SESSIONS)-1:0] tb_take_session,
 
+    input wire                        tb_give_valid,
+    input wire [$clog2(SESSIONS)-1:0] tb_give_session,
+
     output wire [SESSIONS-1:0] tb_ok
 );
 
@@ -68,6 +71,11 @@ module otoe_tx_tbucket #(
   reg     [   ACC_W-1:0] acc_wdata;
 
   integer                s;
+
+  // Tokens handed back, added at the session's next visit
+  reg     [SESSIONS-1:0] give_reg;
+  reg     [SESSIONS-1:0] give_next;
+  reg                    visit_give;
 
   // Period and burst, written only by the configuration
   otoe_ram_1r1w #(
@@ -128,6 +136,10 @@ module otoe_tx_tbucket #(
     visit_add = cmp_valid_reg && cmp_earn_reg && (visit_tokens < cmp_burst_reg);
     visit_take = tb_take_valid && (tb_take_session == cmp_session_reg) && (visit_tokens != 8'd0);
 
+    // A token comes back only below burst, where the bucket would be had it never been taken
+    visit_give = cmp_valid_reg && give_reg[cmp_session_reg] &&
+                 ({1'b0, visit_tokens} + {8'd0, visit_add} < {1'b0, cmp_burst_reg});
+
     // A full bucket stops the clock so that tokens do not pile up past burst
     acc_wen = cmp_valid_reg;
     acc_wdata = cmp_rest_reg;
@@ -151,6 +163,21 @@ module otoe_tx_tbucket #(
         tokens_next[s] = take_tokens - 8'd1;
       end
 
+      // Give back at the visit, after refill and take
+      give_next[s] = give_reg[s];
+      if (cmp_valid_reg && cmp_session_reg == s[SID_W-1:0]) begin
+        give_next[s] = 1'b0;
+        if (visit_give) begin
+          tokens_next[s] = tokens_next[s] + 8'd1;
+        end
+      end
+      if (tb_give_valid && tb_give_session == s[SID_W-1:0]) begin
+        give_next[s] = 1'b1;
+      end
+      if (scfg_valid && scfg_session == s[SID_W-1:0]) begin
+        give_next[s] = 1'b0;
+      end
+
       // New configuration starts with a full bucket
       if (scfg_valid && scfg_session == s[SID_W-1:0]) begin
         unlimited_next[s] = scfg_period == 16'd0;
@@ -167,6 +194,7 @@ module otoe_tx_tbucket #(
       cmp_valid_reg  <= 1'b0;
       unlimited_reg  <= {SESSIONS{1'b1}};
       acc_clear_reg  <= {SESSIONS{1'b1}};
+      give_reg       <= {SESSIONS{1'b0}};
       for (s = 0; s < SESSIONS; s = s + 1) begin
         tokens_reg[s] <= 8'd0;
       end
@@ -176,6 +204,7 @@ module otoe_tx_tbucket #(
       cmp_valid_reg  <= cmp_valid_next;
       unlimited_reg  <= unlimited_next;
       acc_clear_reg  <= acc_clear_next;
+      give_reg       <= give_next;
       for (s = 0; s < SESSIONS; s = s + 1) begin
         tokens_reg[s] <= tokens_next[s];
       end

@@ -162,6 +162,9 @@ module tb_host_dma;
   logic [15:0] hr_len;
   logic hr_grant;
   logic [3:0] hr_reason;
+  logic hrel_valid;
+  logic [SID_W-1:0] hrel_session;
+  logic [15:0] hrel_len;
   logic hm_valid, hm_ready;
   logic [SID_W-1:0] hm_session;
   logic [15:0] hm_len, hm_sum;
@@ -436,6 +439,28 @@ module tb_host_dma;
     end
   end
 
+  // Grants of SENDs whose payload read fails, each handed back once on hrel
+  typedef struct {
+    int session;
+    int len;
+  } hrel_t;
+  hrel_t hrel_q[$];
+  int hrel_seen;
+
+  always @(posedge clk) begin
+    if (rst) hrel_q.delete();
+    else if (hrel_valid) begin
+      hrel_seen++;
+      if (hrel_q.size() == 0) fail($sformatf("grant of session %0d handed back unexpectedly", hrel_session));
+      else begin
+        automatic hrel_t h = hrel_q.pop_front();
+        if (h.session != int'(hrel_session) || h.len != int'(hrel_len))
+          fail($sformatf("grant handed back for session %0d length %0d, expected session %0d length %0d",
+                         hrel_session, hrel_len, h.session, h.len));
+      end
+    end
+  end
+
   function automatic bit in_rerr(longint unsigned a, int len);
     longint unsigned lo = a & ~64'h7;
     longint unsigned hi = a + len;
@@ -454,6 +479,7 @@ module tb_host_dma;
         if (in_rerr(e.addr, e.len)) begin
           cpl_status[e.tag] = 4;
           expect_sq_halt = 1;
+          hrel_q.push_back('{s, e.len});
         end else begin
           cpl_status[e.tag] = 0;
           send_q.push_back(e);
@@ -1104,6 +1130,9 @@ module tb_host_dma;
     if (cnt_records != rec_count) fail($sformatf("RQ_RECORDS counted %0d of %0d after reset", cnt_records, rec_count));
     if (cnt_axi_errors == 0) fail("no AXI error counted");
     if (cnt_drops != rx_oversize) fail($sformatf("%0d drops counted for %0d oversize records", cnt_drops, rx_oversize));
+
+    if (hrel_q.size() != 0) fail($sformatf("%0d failed SENDs never handed their grant back", hrel_q.size()));
+    if (hrel_seen == 0) fail("no failed SEND handed its grant back");
 
     // Every scenario must have been reached
     $display("pads %0d, bursts to a page end %0d/%0d, ring full %0d cycles, store peak %0d, shifted %0d",

@@ -194,6 +194,8 @@ module tb_tx_sched;
       .tb_ok          (tb_ok),
       .tb_take_valid  (tb_take_valid),
       .tb_take_session(tb_take_session),
+      .tb_give_valid  (1'b0),
+      .tb_give_session('0),
       .nsw_valid      (nsw_valid),
       .nsw_session    (nsw_session),
       .nsw_seq        (nsw_seq),
