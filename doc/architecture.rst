@@ -218,7 +218,10 @@ host request is refused with ``RSN_BUSY``. Every grant reserves the bytes, takes
 a token (``tb_take_*``) and reserves ``ceil(len/64)`` cells (``rsv_*``). A frame
 that never starts returns its cells with ``rsv_rel_*``. Committed bytes return
 through ``rel_*`` and aborted bytes through ``TXK_DATA_ABORT`` and then
-``rel_*``. ``cells_avail`` is the free cells not reserved, and ``cells_room``
+``rel_*``. A granted SEND whose payload read fails hands its whole grant back
+on ``hrel_*`` from the host DMA: the bytes to the fast path's counters, the
+cells and index entry to the retransmission buffer and the token to the
+scheduler's bucket. ``cells_avail`` is the free cells not reserved, and ``cells_room``
 is each session's quota less its used and reserved cells. ``tb_ok`` is one
 token-bucket bit per session, owned by the scheduler. ``sess_busy`` marks a
 session with a queued or undecided fast-path frame, whose other frames the
@@ -1082,7 +1085,9 @@ pipeline and credits it with the cycles since its last visit, so one adder
 serves every session. A session earns at most one token a visit, which makes
 ``SESSIONS`` cycles the shortest useful period. Takes from the fast path apply
 in their own cycle, a new configuration starts with a full bucket, and a period
-of zero means no limit.
+of zero means no limit. A token handed back on ``hrel_*`` sets a bit of the
+session, and its next visit adds the token if the bucket is still below
+burst, which is where the bucket would be had the token never been taken.
 
 Period and burst sit in one 1R1W RAM that only the configuration writes, and the
 accumulator in another that only the visit writes. The sweep reads both. The
@@ -1407,8 +1412,9 @@ commands are dispatched only while few events and completions are pending.
 This keeps the event queue from overflowing while the ring is stalled, and an
 event that still finds it full is dropped and counted in RQ_DROP, as is a record
 larger than the ring. A SEND whose payload read fails completes with status 4
-and is never offered, but its reservation of bytes, token and cells is not
-returned, because the fast path has no port for it.
+and is never offered. It is dropped when it reaches the head of staging, after
+the messages fetched ahead of it, and its grant goes back on ``hrel_*`` one
+cycle later (see Credit, tokens and cells).
 
 The store keeps a count per session of SENDs that were granted and have not yet
 left staging. A command waits while its session's count is not zero, so a CLOSE

@@ -661,9 +661,7 @@ tests fail on today's design and are on it:
   started after the ACK. The engine enters SACK recovery later than the model
   there. Every stream at the peer is exact.
 * ``life_*``: the lifecycle tests that still fail are listed with their
-  reasons in the file. ``life_send_slverr`` fails because a SEND whose
-  payload read fails keeps its reserved bytes, token and cells (2,800 of
-  4,380 bytes go out), which is not built.
+  reasons in the file.
 
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI runs the seeds that showed them:
@@ -710,8 +708,6 @@ noted.
   row with the commit at its head, which also stops the walker that would free
   one. The checker flags it (``a_ring_room``), and the design has no way out
   yet. An OPEN now waits for the session to drain, which makes the case rarer.
-* A SEND whose payload read fails keeps its reservation, and an OPEN of that
-  session then waits for a drain that never comes.
 * rx deliver keeps one pending peer-closed entry for a FIN whose frame was
   discarded, so a second such FIN while the frame queue is full loses the
   first record, and a FIN without payload counts in ``RX_RING_DROP``.
