@@ -1358,11 +1358,11 @@ and nothing changes. Recommitting a session's own four-tuple is allowed.
 SEND payload errors. A SEND whose payload read gets SLVERR or DECERR completes
 with status 4. Nothing of it is sent, and it takes no sequence space. Its
 reserved bytes, token and ``ceil(length/64)`` cells go back to the session once
-every message fetched ahead of it has been taken for transmission, which can
-be after its completion record. The bytes and cells return at that point, and
-the cells count as freed for an OPEN that waits for the session's cells. The
-token returns within ``SESSIONS`` + 1 cycles of it, unless the session's bucket has
+every message fetched ahead of it has been taken for transmission, which can be
+after its completion record. The bytes and cells return at that point, and the
+cells count as freed for an OPEN that waits for the session's cells. The token
+returns within ``SESSIONS`` + 1 cycles of it, unless the session's bucket has
 refilled to its burst by then. Later SENDs of the session therefore see the
 same credit, cells and tokens as if the SEND had never been granted, and one
-that asks before the return waits in the descriptor store. The submission
-ring halts as described under Interrupts and errors.
+that asks before the return waits in the descriptor store. The submission ring
+halts as described under Interrupts and errors.
