@@ -745,14 +745,7 @@ tests fail on today's design and are on it:
   started after the ACK. The engine enters SACK recovery later than the model
   there. Every stream at the peer is exact.
 * ``life_*``: the lifecycle tests that still fail are listed with their
-  reasons in the file. ``life_send_slverr`` fails because a SEND whose
-  payload read fails keeps its reserved bytes, token and cells (2,800 of
-  4,380 bytes go out), which is not built. The pcap check of
-  ``life_idle_ack`` fails on the first idle ACK of session 0. That ACK carries
-  the ACK number of the session's last data segment, so tshark counts it as a
-  duplicate ACK, but the testbench marks an expected duplicate only by
-  comparing with the session's previous pure ACK.
-  4,380 bytes go out), which is not built.
+  reasons in the file.
 * ``outcome_hold`` at seed 2: a trigger of session 0 arrives two cycles
   before the frame on the wire ends, and a host message of the same session
   starts one cycle after that end and goes ahead of the fast-path frame,
@@ -838,8 +831,6 @@ noted.
   that waits for the drain would wait for it. This was found by reading. No
   top-level test starts such a frame, and whether the output stage can start
   one after the release has not been checked.
-* A SEND whose payload read fails keeps its reservation, and an OPEN of that
-  session then waits for a drain that never comes.
 * rx deliver keeps one pending peer-closed entry for a FIN whose frame was
   discarded, so a second such FIN while the frame queue is full loses the
   first record, and a FIN without payload counts in ``RX_RING_DROP``.
