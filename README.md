@@ -71,8 +71,9 @@ that walks a submission ring and a receive ring.
 - Abort of a session (RST), registers, per-session and global counters,
   interrupts with count and time moderation.
 
-Not built yet: the release of a SEND's reservation when its payload read
-fails, the formal proofs, the coverage target and the layout flow. The full
+A SEND whose payload read fails hands its bytes, token and cells back.
+
+Not built yet: the formal proofs, the coverage target and the layout flow. The full
 list, with every failing or missing test, is in the known-issues and
 not-built sections of `doc/verification.rst`.
 
