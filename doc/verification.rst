@@ -744,8 +744,6 @@ tests fail on today's design and are on it:
   cycles after the ACK against 65, and 213 against 36), behind a frame that
   started after the ACK. The engine enters SACK recovery later than the model
   there. Every stream at the peer is exact.
-* ``life_*``: the lifecycle tests that still fail are listed with their
-  reasons in the file.
 * ``outcome_hold`` at seed 2: a trigger of session 0 arrives two cycles
   before the frame on the wire ends, and a host message of the same session
   starts one cycle after that end and goes ahead of the fast-path frame,
