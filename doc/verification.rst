@@ -739,11 +739,15 @@ tests fail on today's design and are on it:
   of the Interface specification names the third duplicate ACK and partial
   ACKs only, so the bound for a hole that waits for an earlier resend's
   outcome is an open question (below).
-* ``loss_1pct`` at seed 2: at two recovery entries that the testbench's
-  sender model finds from SACK blocks, the resend starts over the budget (281
-  cycles after the ACK against 65, and 213 against 36), behind a frame that
-  started after the ACK. The engine enters SACK recovery later than the model
-  there. Every stream at the peer is exact.
+* ``loss_1pct`` at seed 2: at two recovery entries the resend starts over
+  the budget (281 cycles after the ACK against 65, and 213 against 36),
+  behind a builder frame that started 38 and 14 cycles after the third
+  duplicate ACK. A trace of the two sessions' records shows the engine
+  entering fast retransmit on the same ACK as the testbench's sender model,
+  with the request leaving from E1. The builder had picked the other frame
+  before the request arrived, and the scheduler's retransmission priority
+  applies only when the builder picks, so the fix belongs to the scheduler
+  and builder. Every stream at the peer is exact.
 * ``outcome_hold`` at seed 2: a trigger of session 0 arrives two cycles
   before the frame on the wire ends, and a host message of the same session
   starts one cycle after that end and goes ahead of the fast-path frame,
