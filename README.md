@@ -128,7 +128,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Back-to-back 64-byte frames received | 10,294 frames at 10.5 cycles a frame, none dropped | no drop | `make test` (`rx_linerate`) |
 | 1% loss both ways, 8 sessions | every stream exact at both seeds; two resends at seed 2 over the budget at SACK recovery entries (known issue) | exact streams | `make test` (`loss_1pct`) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
-| Top-level tests (42 tests, each on two or three seeds, each run with a tshark check) | every run passes except the known issues of `doc/verification.rst` | all pass | `make test` |
+| Top-level tests (45 tests, each on two or three seeds, each run with a tshark check) | every run passes except the known issues of `doc/verification.rst` | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
@@ -142,12 +142,19 @@ as it was changed and before the units were merged:
 |---|---|---|---|
 | `otoe_fast_path` | 52,376 | 7,938 | 1.81 ns |
 | `otoe_sess_exec` | 42,497 | 7,530 | 2.41 ns (SACK slice, E3) |
-| `otoe_rx_parse` | 42,008 | 6,410 | 1.54 ns |
-| `otoe_rtx_buf` | 37,902 | 4,731 | 1.78 ns |
+| `otoe_rx_parse` | 38,763 | 5,525 | 1.54 ns |
+| `otoe_rtx_buf` | 38,397 | 4,726 | 1.76 ns |
 | `otoe_tx_sched` | 36,158 | 6,666 | 1.70 ns |
 | `otoe_host_dma` | 29,897 | 5,816 | 1.60 ns |
 | `otoe_rx_deliver` | 24,893 | 3,935 | 1.61 ns |
+| `otoe_regs` | 17,082 | 3,446 | 0.99 ns |
 
-Not measured yet: the synthesis of the merged top at either size (the
-full-size run, `make synth-full`, ran out of memory on a shared machine), the
-latency of an RTO resend, and timing after layout.
+The merged top at the same size, from `make build/synth/otoe_top/timing.txt`
+run before the last changes of this release to the retransmission buffer and
+the host DMA (the failed-SEND release and the segment-index park), has 292,393
+cells, 49,313 flops and 24 RAM wrappers. Its worst path is 2.41 ns, the same
+SACK path as in the execute stage alone, and 404 endpoints have less than
+512 ps of slack.
+
+Not measured yet: the top at full size (`make synth-full` ran out of memory on
+a shared machine), the latency of an RTO resend, and timing after layout.
