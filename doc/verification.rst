@@ -352,6 +352,27 @@ inside their module, so they must follow changes to it.
        within the depth and equals the entries held, and the head entry is
        the oldest.
      - none
+   * - ``otoe_regs_sess_chk``
+     - A session commit is held until the pipeline takes it and only while
+       the session block is busy, its answer ends the busy state, the
+       four-tuple check runs only while no commit is offered, and a
+       duplicate refusal offers nothing to the pipeline.
+     - none
+   * - ``otoe_regs_tpl_chk``
+     - Template word writes and descriptor commands never meet in a cycle,
+       both wait for ``TPL_BUSY`` low, and a descriptor command carries a
+       checked descriptor.
+     - none
+   * - ``otoe_regs_irq_chk``
+     - A cause stays set until the host clears it, and an event, a pipeline
+       refusal and a duplicate refusal each set their cause, also in a cycle
+       with an IRQ_CAUSE write.
+     - none
+
+The checkers of the host DMA and of the retransmission buffer also assert
+that every SEND grant ends exactly once, taken by the builder or handed back
+after a failed payload read, in the session's order and with its own length
+(``a_grant_ends_once``, ``a_hrel_held``, ``a_hrel_entry``).
 
 Tests
 -----
