@@ -353,20 +353,22 @@ inside their module, so they must follow changes to it.
        the oldest.
      - none
    * - ``otoe_regs_sess_chk``
-     - A session commit is held until the pipeline takes it and only while
-       the session block is busy, its answer ends the busy state, the
-       four-tuple check runs only while no commit is offered, and a
-       duplicate refusal offers nothing to the pipeline.
+     - A pipeline request is held until taken and only while the session
+       block is busy, its answer comes while busy and ends it, no request
+       leaves during the four-tuple check, a duplicate refusal leaves no
+       request and ends the busy state, and only an accepted commit is
+       broadcast.
      - none
    * - ``otoe_regs_tpl_chk``
      - Template word writes and descriptor commands never meet in a cycle,
-       both wait for ``TPL_BUSY`` low, and a descriptor command carries a
-       checked descriptor.
+       each follows a cycle with ``TPL_BUSY`` low, a word write never goes to
+       a valid template, and a descriptor that sets a template valid follows
+       a passed check.
      - none
    * - ``otoe_regs_irq_chk``
-     - A cause stays set until the host clears it, and an event, a pipeline
-       refusal and a duplicate refusal each set their cause, also in a cycle
-       with an IRQ_CAUSE write.
+     - Causes stay set until an IRQ_CAUSE write, and an event, a pipeline
+       refusal or a duplicate refusal is never lost, also when a write comes
+       in its cycle.
      - none
 
 The checkers of the host DMA and of the retransmission buffer also assert
