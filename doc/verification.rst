@@ -374,7 +374,8 @@ inside their module, so they must follow changes to it.
 The checkers of the host DMA and of the retransmission buffer also assert
 that every SEND grant ends exactly once, taken by the builder or handed back
 after a failed payload read, in the session's order and with its own length
-(``a_grant_ends_once``, ``a_hrel_held``, ``a_hrel_entry``).
+(``a_grant_ends_once``), and that the cells handed back are held in the
+session's reservation (``a_hrel_held``, ``a_hrel_entry``).
 
 Tests
 -----
