@@ -86,6 +86,11 @@ module otoe_fast_path #(
     nsq_adv_valid,
     nsq_adv_session,
     nsq_adv_len,
+    nsq_adv_fp,
+    proj_adj_valid,
+    proj_adj_sub,
+    proj_adj_session,
+    proj_adj_len,
     bf_valid,
     bf_take,
     bf_kind,
@@ -218,6 +223,11 @@ module otoe_fast_path #(
   output wire nsq_adv_valid;
   output wire [SID_W-1:0] nsq_adv_session;
   output wire [LEN_W-1:0] nsq_adv_len;
+  output wire nsq_adv_fp;
+  output wire proj_adj_valid;
+  output wire proj_adj_sub;
+  output wire [SID_W-1:0] proj_adj_session;
+  output wire [LEN_W-1:0] proj_adj_len;
 
   // Builder frames
   input wire bf_valid;
@@ -1081,7 +1091,13 @@ module otoe_fast_path #(
       .nsq_adv_valid   (nsq_adv_valid),
       .nsq_adv_session (nsq_adv_session),
       .nsq_adv_len     (nsq_adv_len),
-      .tx_frame        (tx_frame)
+      .tx_frame        (tx_frame),
+      .ts_now          (ts_now),
+      .nsq_adv_fp      (nsq_adv_fp),
+      .proj_adj_valid  (proj_adj_valid),
+      .proj_adj_sub    (proj_adj_sub),
+      .proj_adj_session(proj_adj_session),
+      .proj_adj_len    (proj_adj_len)
   );
 
   assign s_trig_accept     = trig_accept;

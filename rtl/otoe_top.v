@@ -279,6 +279,11 @@ module otoe_top #(
   wire                           nsq_adv_valid;
   wire [              SID_W-1:0] nsq_adv_session;
   wire [              LEN_W-1:0] nsq_adv_len;
+  wire                           nsq_adv_fp;
+  wire                           proj_adj_valid;
+  wire                           proj_adj_sub;
+  wire [              SID_W-1:0] proj_adj_session;
+  wire [              LEN_W-1:0] proj_adj_len;
 
   // Builder frames to the output stage
   wire                           bf_valid;
@@ -739,6 +744,11 @@ module otoe_top #(
       .nsq_adv_valid    (nsq_adv_valid),
       .nsq_adv_session  (nsq_adv_session),
       .nsq_adv_len      (nsq_adv_len),
+      .nsq_adv_fp       (nsq_adv_fp),
+      .proj_adj_valid   (proj_adj_valid),
+      .proj_adj_sub     (proj_adj_sub),
+      .proj_adj_session (proj_adj_session),
+      .proj_adj_len     (proj_adj_len),
       .bf_valid         (bf_valid),
       .bf_take          (bf_take),
       .bf_kind          (bf_kind),
@@ -816,6 +826,11 @@ module otoe_top #(
       .nsq_adv_valid  (nsq_adv_valid),
       .nsq_adv_session(nsq_adv_session),
       .nsq_adv_len    (nsq_adv_len),
+      .nsq_adv_fp     (nsq_adv_fp),
+      .proj_adj_valid (proj_adj_valid),
+      .proj_adj_sub   (proj_adj_sub),
+      .proj_adj_session(proj_adj_session),
+      .proj_adj_len   (proj_adj_len),
       .rr_req_valid   (rr_req_valid),
       .rr_req_ready   (rr_req_ready),
       .rr_req_session (rr_req_session),

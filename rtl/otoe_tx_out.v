@@ -75,7 +75,13 @@ module otoe_tx_out #(
     nsq_adv_valid,
     nsq_adv_session,
     nsq_adv_len,
-    tx_frame
+    tx_frame,
+    ts_now,
+    nsq_adv_fp,
+    proj_adj_valid,
+    proj_adj_sub,
+    proj_adj_session,
+    proj_adj_len
 );
 
   `include "otoe_defs.vh"
@@ -172,6 +178,14 @@ module otoe_tx_out #(
   output wire [SID_W-1:0] nsq_adv_session;
   output wire [LEN_W-1:0] nsq_adv_len;
   output wire tx_frame;
+  input wire [TS_W-1:0] ts_now;
+
+  // Projection of a held builder data frame
+  output wire nsq_adv_fp;
+  output wire proj_adj_valid;
+  output wire proj_adj_sub;
+  output wire [SID_W-1:0] proj_adj_session;
+  output wire [LEN_W-1:0] proj_adj_len;
 
   // Output register
   reg     [                                    63:0] out_data_reg;
@@ -277,11 +291,56 @@ module otoe_tx_out #(
   wire                                               take_bf;
 
   // Builder frame taken but held behind a fast-path frame
-  localparam BF_SESSION_LSB = 7 + 2 + TS_W + 2 * SEQ_W + 2 * LEN_W;
+  localparam BF_FIN_BIT = 8;
+  localparam BF_TSVAL_LSB = BF_FIN_BIT + 1;
+  localparam BF_LEN_LSB = BF_TSVAL_LSB + TS_W + SEQ_W + LEN_W;
+  localparam BF_SEQ_LSB = BF_LEN_LSB + LEN_W;
+  localparam BF_SESSION_LSB = BF_SEQ_LSB + SEQ_W;
+  localparam BF_RAW_BIT = BF_SESSION_LSB + SID_W;
+  localparam BF_KIND_LSB = BF_RAW_BIT + 1;
   reg                                                bf_held_reg;
   reg                                                bf_held_next;
   wire                                               bf_yield;
   wire                                               bf_resume;
+  wire                                               bf_ordered;
+  wire                                               bf_data;
+  wire                                               held_first;
+
+  // Header refresh of a builder frame passed by a fast-path frame of its session
+  reg                                                pass_hit_reg;
+  reg                                                pass_hit_next;
+  reg     [                               SEQ_W-1:0] pass_add_reg;
+  reg     [                               SEQ_W-1:0] pass_add_next;
+  reg                                                fix_start_reg;
+  reg                                                fix_on_reg;
+  reg                                                fix_on_next;
+  reg                                                fix_vlan_reg;
+  reg                                                fix_ts_reg;
+  reg     [                               SEQ_W-1:0] fix_seq_reg;
+  reg     [                               SEQ_W-1:0] fix_seq_next;
+  reg     [                                TS_W-1:0] fix_tsval_reg;
+  reg     [                                TS_W-1:0] fix_tsval_next;
+  reg     [                               SEQ_W-1:0] old_seq_reg;
+  reg     [                                TS_W-1:0] old_tsval_reg;
+  reg     [                                    17:0] delta_seq_reg;
+  reg     [                                    17:0] delta_ts_reg;
+  reg     [                                    16:0] delta_sum_reg;
+  reg     [                                    15:0] delta_reg;
+  reg     [                                     3:0] bbeat_reg;
+  reg     [                                     3:0] bbeat_next;
+  reg     [                                    63:0] bf_data_fixed;
+  reg     [                                    15:0] csum_old;
+  reg     [                                    16:0] csum_sum;
+  reg     [                                    15:0] csum_new;
+  wire                                               pass_now;
+
+  // Projection change, registered to keep the frame choice off the scheduler's table. It
+  // lands a cycle before the fast-path frame that caused the yield reads its sequence.
+  reg                                                adj_valid_reg;
+  reg                                                adj_sub_reg;
+  reg     [                               SID_W-1:0] adj_session_reg;
+  reg     [                               LEN_W-1:0] adj_len_reg;
+  wire                                               bf_seq_fix;
 
   // Wire-frame fields
   wire    [                               TXK_W-1:0] w_kind;
@@ -323,6 +382,16 @@ module otoe_tx_out #(
   reg                                                dirty_base;
   integer                                            lane;
 
+  function [16:0] fold_delta;
+    input [17:0] a;
+    input [17:0] b;
+    reg [18:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      fold_delta = {1'b0, sum[15:0]} + {14'd0, sum[18:16]};
+    end
+  endfunction
+
   assign load_ok = !out_valid_reg || m_axis_tx_tready;
   assign fp_load_w = feed_reg == FEED_FP && fp_beat_valid && load_ok;
   assign bf_load_w = feed_reg == FEED_BF && bf_beat_valid && load_ok;
@@ -337,14 +406,22 @@ module otoe_tx_out #(
                      (bf_load_w && bf_beat_last) ||
                      (feed_reg == FEED_FP && fp_cancel);
   // A builder frame whose first beat waits behind a held last beat gives way to a fast-path
-  // frame queued meanwhile, unless both are of one session, whose sequence the fast path
-  // already placed after the builder frame
+  // frame queued meanwhile. A SYN does not for a frame of its own session, and a held one
+  // goes first. The bytes and FIN of a held frame leave the projected next sequence, so that
+  // a fast-path frame of its session takes the sequence ahead of it.
+  assign bf_ordered = feed_bf_reg[BF_KIND_LSB+:TXK_W] == TXK_SYN;
+  assign bf_data = !feed_bf_reg[BF_RAW_BIT] &&
+                   (feed_bf_reg[BF_KIND_LSB+:TXK_W] == TXK_DATA ||
+                    feed_bf_reg[BF_KIND_LSB+:TXK_W] == TXK_FIN) &&
+                   (feed_bf_reg[BF_LEN_LSB+:LEN_W] != {LEN_W{1'b0}} || feed_bf_reg[BF_FIN_BIT]);
   assign bf_yield = feed_reg == FEED_BF && feed_first_reg && !bf_load_w && fp_valid &&
-                    fp_session != feed_bf_reg[BF_SESSION_LSB+:SID_W];
-  assign take_fp = (choose_ok && fp_valid) || bf_yield;
+                    (fp_session != feed_bf_reg[BF_SESSION_LSB+:SID_W] || !bf_ordered);
+  assign held_first = bf_held_reg && bf_ordered && fp_valid &&
+                      fp_session == feed_bf_reg[BF_SESSION_LSB+:SID_W];
+  assign take_fp = (choose_ok && fp_valid && !held_first) || bf_yield;
   // A trigger accepted in this cycle keeps the builder waiting, so that its frame wins the
   // choice in the next cycle
-  assign bf_resume = choose_ok && !fp_valid && !fp_accept && bf_held_reg;
+  assign bf_resume = choose_ok && bf_held_reg && ((!fp_valid && !fp_accept) || held_first);
   assign take_bf = choose_ok && !fp_valid && !fp_accept && bf_valid && !bf_held_reg;
 
   assign {w_kind, w_raw, w_session, w_seq, w_len, w_rel, w_ack, w_tsval, w_fin, w_store, w_pay_off} =
@@ -361,6 +438,10 @@ module otoe_tx_out #(
       feed_reg       <= FEED_NONE;
       feed_first_reg <= 1'b0;
       bf_held_reg    <= 1'b0;
+      pass_hit_reg   <= 1'b0;
+      fix_start_reg  <= 1'b0;
+      fix_on_reg     <= 1'b0;
+      adj_valid_reg  <= 1'b0;
       wbeat_reg      <= 9'd0;
       word_reg       <= 256'd0;
       dirty_reg      <= 1'b0;
@@ -384,6 +465,10 @@ module otoe_tx_out #(
       feed_reg       <= feed_next;
       feed_first_reg <= feed_first_next;
       bf_held_reg    <= bf_held_next;
+      pass_hit_reg   <= pass_hit_next;
+      fix_start_reg  <= bf_load_w && feed_first_reg;
+      fix_on_reg     <= fix_on_next;
+      adj_valid_reg  <= (bf_yield || bf_resume) && bf_data;
       wbeat_reg      <= wbeat_next;
       word_reg       <= word_next;
       dirty_reg      <= dirty_next;
@@ -403,6 +488,25 @@ module otoe_tx_out #(
     out_keep_reg    <= out_keep_next;
     feed_bf_reg     <= feed_bf_next;
     wire_bf_reg     <= wire_bf_next;
+    pass_add_reg    <= pass_add_next;
+    adj_sub_reg     <= bf_yield;
+    adj_session_reg <= feed_bf_reg[BF_SESSION_LSB+:SID_W];
+    adj_len_reg     <= feed_bf_reg[BF_LEN_LSB+:LEN_W] + {{(LEN_W - 1) {1'b0}}, feed_bf_reg[BF_FIN_BIT]};
+    bbeat_reg       <= bbeat_next;
+    fix_seq_reg     <= fix_seq_next;
+    fix_tsval_reg   <= fix_tsval_next;
+    if (fix_start_reg) begin
+      fix_vlan_reg  <= w_pay_off == 7'd58 || w_pay_off == 7'd70;
+      fix_ts_reg    <= w_pay_off == 7'd66 || w_pay_off == 7'd70;
+      old_seq_reg   <= w_seq;
+      old_tsval_reg <= w_tsval;
+    end
+    delta_seq_reg   <= {2'd0, ~old_seq_reg[31:16]} + {2'd0, ~old_seq_reg[15:0]} +
+                       {2'd0, fix_seq_reg[31:16]} + {2'd0, fix_seq_reg[15:0]};
+    delta_ts_reg    <= {2'd0, ~old_tsval_reg[31:16]} + {2'd0, ~old_tsval_reg[15:0]} +
+                       {2'd0, fix_tsval_reg[31:16]} + {2'd0, fix_tsval_reg[15:0]};
+    delta_sum_reg   <= fold_delta(delta_seq_reg, delta_ts_reg);
+    delta_reg       <= delta_sum_reg[15:0] + {15'd0, delta_sum_reg[16]};
     bs_first_reg    <= bs_first_next;
     bs_swap_reg     <= bs_swap_next;
     bs_sum_reg      <= bs_sum_next;
@@ -435,11 +539,17 @@ module otoe_tx_out #(
     wire_bf_next    = wire_bf_reg;
     bf_held_next    = bf_held_reg;
 
+    // The outcome reports the refreshed fields
+    if (fix_start_reg && fix_on_next) begin
+      wire_bf_next[BF_SEQ_LSB+:SEQ_W]  = fix_seq_next;
+      wire_bf_next[BF_TSVAL_LSB+:TS_W] = fix_tsval_next;
+    end
+
     if (fp_load_w || bf_load_w) begin
       out_valid_next  = 1'b1;
       out_fresh_next  = 1'b1;
       out_fp_next     = fp_load_w;
-      out_data_next   = fp_load_w ? fp_beat_data : bf_beat_data;
+      out_data_next   = fp_load_w ? fp_beat_data : bf_data_fixed;
       out_keep_next   = fp_load_w ? fp_beat_keep : bf_beat_keep;
       out_last_next   = fp_load_w ? fp_beat_last : bf_beat_last;
       out_user_next   = fp_load_w && fp_beat_user;
@@ -488,6 +598,88 @@ module otoe_tx_out #(
         bf_store,
         bf_pay_off
       };
+    end
+  end
+
+  // Header refresh
+  // A taken builder frame that a fast-path frame of its session passed before its first
+  // beat takes the current TSval, and any frame but a retransmission also takes the sequence
+  // number behind that frame, so that neither goes back on the wire. The TCP checksum is
+  // updated by RFC 1624. The header layout follows from the payload offset (66 and 70 carry the
+  // timestamp option, 58 and 70 a VLAN tag).
+  assign pass_now = fp_end && fp_wire_session == feed_bf_reg[BF_SESSION_LSB+:SID_W] &&
+                    (bf_held_reg || (feed_reg == FEED_BF && feed_first_reg));
+  assign bf_seq_fix = w_kind != TXK_SYN && w_kind != TXK_RTX;
+
+  always @* begin
+    pass_hit_next  = pass_hit_reg || pass_now;
+    pass_add_next  = pass_add_reg;
+    fix_on_next    = fix_on_reg;
+    fix_seq_next   = fix_seq_reg;
+    fix_tsval_next = fix_tsval_reg;
+    bbeat_next     = bbeat_reg;
+
+    if (pass_now && fp_end_commit) begin
+      pass_add_next = pass_add_reg + {{(SEQ_W - LEN_W) {1'b0}}, fp_wire_len};
+    end
+    if (take_bf) begin
+      pass_hit_next = 1'b0;
+      pass_add_next = {SEQ_W{1'b0}};
+      fix_on_next   = 1'b0;
+    end
+
+    if (fix_start_reg) begin
+      fix_on_next    = pass_hit_reg && !w_raw && w_kind != TXK_SYN;
+      fix_seq_next   = w_seq + (bf_seq_fix ? pass_add_reg : {SEQ_W{1'b0}});
+      fix_tsval_next = (w_pay_off == 7'd66 || w_pay_off == 7'd70) ? ts_now : w_tsval;
+    end
+
+    if (take_bf || bf_resume) begin
+      bbeat_next = 4'd0;
+    end else if (bf_load_w && bbeat_reg != 4'd15) begin
+      bbeat_next = bbeat_reg + 4'd1;
+    end
+
+    csum_old = fix_vlan_reg ? {bf_beat_data[6*8+:8], bf_beat_data[7*8+:8]} :
+                              {bf_beat_data[2*8+:8], bf_beat_data[3*8+:8]};
+    csum_sum = {1'b0, ~csum_old} + {1'b0, delta_reg};
+    csum_new = ~(csum_sum[15:0] + {15'd0, csum_sum[16]});
+
+    bf_data_fixed = bf_beat_data;
+    if (fix_on_reg && !fix_vlan_reg) begin
+      case (bbeat_reg)
+        4'd4: bf_data_fixed[6*8+:16] = {fix_seq_reg[23:16], fix_seq_reg[31:24]};
+        4'd5: bf_data_fixed[0+:16] = {fix_seq_reg[7:0], fix_seq_reg[15:8]};
+        4'd6: bf_data_fixed[2*8+:16] = {csum_new[7:0], csum_new[15:8]};
+        4'd7: begin
+          if (fix_ts_reg) begin
+            bf_data_fixed[2*8+:32] = {
+              fix_tsval_reg[7:0], fix_tsval_reg[15:8], fix_tsval_reg[23:16], fix_tsval_reg[31:24]
+            };
+          end
+        end
+        default: ;
+      endcase
+    end else if (fix_on_reg) begin
+      case (bbeat_reg)
+        4'd5: begin
+          bf_data_fixed[2*8+:32] = {
+            fix_seq_reg[7:0], fix_seq_reg[15:8], fix_seq_reg[23:16], fix_seq_reg[31:24]
+          };
+        end
+        4'd6: bf_data_fixed[6*8+:16] = {csum_new[7:0], csum_new[15:8]};
+        4'd7: begin
+          if (fix_ts_reg) begin
+            bf_data_fixed[6*8+:16] = {fix_tsval_reg[23:16], fix_tsval_reg[31:24]};
+          end
+        end
+        4'd8: begin
+          if (fix_ts_reg) begin
+            bf_data_fixed[0+:16] = {fix_tsval_reg[7:0], fix_tsval_reg[15:8]};
+          end
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -594,6 +786,9 @@ module otoe_tx_out #(
       if (wbeat_reg == 9'd0) begin
         start_pend_next[0]                    = 1'b1;
         start_info_next[0+:SID_W+SEQ_W+LEN_W] = {w_session, w_seq, w_len};
+        if (fix_start_reg && fix_on_next) begin
+          start_info_next[LEN_W+:SEQ_W] = fix_seq_next;
+        end
       end
       if (word_done) begin
         word_pend_next = 1'b1;
@@ -731,5 +926,11 @@ module otoe_tx_out #(
   assign nsq_adv_session = w_session;
   assign nsq_adv_len = adv_len;
   assign tx_frame = frame_end;
+
+  assign nsq_adv_fp = out_fp_reg;
+  assign proj_adj_valid = adj_valid_reg;
+  assign proj_adj_sub = adj_sub_reg;
+  assign proj_adj_session = adj_session_reg;
+  assign proj_adj_len = adj_len_reg;
 
 endmodule

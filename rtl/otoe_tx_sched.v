@@ -49,6 +49,11 @@ module otoe_tx_sched #(
     nsq_adv_valid,
     nsq_adv_session,
     nsq_adv_len,
+    nsq_adv_fp,
+    proj_adj_valid,
+    proj_adj_sub,
+    proj_adj_session,
+    proj_adj_len,
     rr_req_valid,
     rr_req_ready,
     rr_req_session,
@@ -176,6 +181,11 @@ module otoe_tx_sched #(
   input wire nsq_adv_valid;
   input wire [SID_W-1:0] nsq_adv_session;
   input wire [LEN_W-1:0] nsq_adv_len;
+  input wire nsq_adv_fp;
+  input wire proj_adj_valid;
+  input wire proj_adj_sub;
+  input wire [SID_W-1:0] proj_adj_session;
+  input wire [LEN_W-1:0] proj_adj_len;
 
   // Retransmission buffer reads
   output wire rr_req_valid;
@@ -361,12 +371,23 @@ module otoe_tx_sched #(
   integer s;
 
   // Next-sequence table
+  // A held frame's change can meet an advance of its session, typically the end of the
+  // fast-path frame that passed it, so the advance carries it along
+  wire [SEQ_W-1:0] adj_delta = proj_adj_sub ? ~{{(SEQ_W - LEN_W) {1'b0}}, proj_adj_len} + 1'b1 :
+      {{(SEQ_W - LEN_W) {1'b0}}, proj_adj_len};
+  wire adj_meets_adv = proj_adj_valid && nsq_adv_valid && proj_adj_session == nsq_adv_session &&
+      (!adv_wait_reg[nsq_adv_session] || nsq_adv_fp);
+  wire [SEQ_W-1:0] adj_also = adj_meets_adv ? adj_delta : {SEQ_W{1'b0}};
   wire [SEQ_W-1:0] adv_sum = nsq_reg[nsq_adv_session] + {{(SEQ_W - LEN_W) {1'b0}}, nsq_adv_len};
-  wire [SEQ_W-1:0] adv_proj_sum = proj_reg[nsq_adv_session] + {{(SEQ_W - LEN_W) {1'b0}}, nsq_adv_len};
+  wire [SEQ_W-1:0] adv_proj_sum = proj_reg[nsq_adv_session] + {{(SEQ_W - LEN_W) {1'b0}}, nsq_adv_len} +
+      adj_also;
   wire [SEQ_W-1:0] take_proj_sum = proj_reg[take_session] + {{(SEQ_W - LEN_W) {1'b0}}, take_adv_len};
+  wire [SEQ_W-1:0] adj_proj_sum = proj_reg[proj_adj_session] + adj_delta;
 
-  // The first advance after a builder frame is taken is that frame's own,
-  // because a trigger accepted behind it goes out after it
+  // The first builder advance after a builder frame is taken is that frame's own, so it is
+  // already in the projection. A fast-path frame that passes the frame while the output
+  // stage holds it advances the projection, and the held frame's bytes leave the projection
+  // until it resumes.
   always @* begin
     for (s = 0; s < SESSIONS; s = s + 1) begin
       nsq_next[s]  = nsq_reg[s];
@@ -377,12 +398,15 @@ module otoe_tx_sched #(
       end else begin
         if (nsq_adv_valid && nsq_adv_session == s[SID_W-1:0]) begin
           nsq_next[s] = adv_sum;
-          if (!adv_wait_reg[s]) begin
+          if (!adv_wait_reg[s] || nsq_adv_fp) begin
             proj_next[s] = adv_proj_sum;
           end
         end
         if (take_fire && take_adv && take_session == s[SID_W-1:0]) begin
           proj_next[s] = take_proj_sum;
+        end
+        if (proj_adj_valid && !adj_meets_adv && proj_adj_session == s[SID_W-1:0]) begin
+          proj_next[s] = adj_proj_sum;
         end
       end
     end
@@ -545,7 +569,7 @@ module otoe_tx_sched #(
       end
 
       // Builder frames are never aborted at the output, so the advance always comes
-      if (nsq_adv_valid && nsq_adv_session == s[SID_W-1:0]) begin
+      if (nsq_adv_valid && !nsq_adv_fp && nsq_adv_session == s[SID_W-1:0]) begin
         adv_wait_next[s] = 1'b0;
       end
       if (take_fire && take_adv && take_session == s[SID_W-1:0]) begin

@@ -48,7 +48,12 @@ module otoe_tx_sched_chk #(
     input logic                        wb_valid,
     input logic [$clog2(SESSIONS)-1:0] wb_session,
     input logic [                 2:0] wb_src,
-    input logic [                31:0] ts_now
+    input logic [                31:0] ts_now,
+    input logic                        take_fire,
+    input logic                        take_adv,
+    input logic [$clog2(SESSIONS)-1:0] take_session,
+    input logic                        proj_adj_valid,
+    input logic [$clog2(SESSIONS)-1:0] proj_adj_session
 );
 
   localparam logic [2:0] TXK_RTX = 3'd6;
@@ -241,5 +246,10 @@ module otoe_tx_sched_chk #(
   a_take_after_outcome :
   assert property (bf_valid && bf_take && !bf_raw && bf_kind != TXK_RTX |-> fp_left[bf_session] == 0)
   else $error("frame of s%0d taken before its fast-path outcome was written back", bf_session);
+
+  // A held frame's projection change never meets a take of its session
+  a_proj_adj_alone :
+  assert property (proj_adj_valid |-> !(take_fire && take_adv && take_session == proj_adj_session))
+  else $error("projection of s%0d changed by a take and a held frame in one cycle", proj_adj_session);
 
 endmodule

@@ -51,6 +51,11 @@ class bf_frame;
   int pay_off;
   byte unsigned bytes[$];
   int beat;
+  // fast-path frames of its session that passed it between its take and its first beat
+  bit passed;
+  int unsigned pass_add;
+  longint take_cyc;
+  longint start_cyc;
 endclass
 
 // A frame whose payload goes to cells
@@ -157,6 +162,11 @@ module otoe_fast_path_tb;
   logic nsq_adv_valid;
   logic [SID_W-1:0] nsq_adv_session;
   logic [LEN_W-1:0] nsq_adv_len;
+  logic nsq_adv_fp;
+  logic proj_adj_valid;
+  logic proj_adj_sub;
+  logic [SID_W-1:0] proj_adj_session;
+  logic [LEN_W-1:0] proj_adj_len;
   logic bf_valid;
   logic bf_take;
   logic [TXK_W-1:0] bf_kind;
@@ -396,6 +406,7 @@ module otoe_fast_path_tb;
   int cov_host[16];
   int cov_status[8];
   int cov_cut, cov_held, cov_prestart, cov_idle_lat, cov_busy_lat, cov_bf, cov_bf_store;
+  int cov_bf_pass;
   int cov_stale_late, cov_comp;
   bit [31:0] cov_end_beat;
   int cov_same_cycle;
@@ -425,6 +436,41 @@ module otoe_fast_path_tb;
     while (acc > 32'hffff) acc = (acc & 32'hffff) + (acc >> 16);
     return int'(acc);
   endfunction
+
+  // A builder frame that a fast-path frame of its session passed leaves with the current
+  // TSval and, unless it is a retransmission, the sequence number behind those frames. The
+  // TCP checksum follows by RFC 1624 from the offered fields.
+  task automatic bf_refresh(input bf_frame f, input byte unsigned got[$],
+                            output byte unsigned want[$], output int unsigned seq,
+                            output int unsigned tsval);
+    bit vlan = f.pay_off == 58 || f.pay_off == 70;
+    bit has_ts = f.pay_off == 66 || f.pay_off == 70;
+    int so = vlan ? 42 : 38;
+    int co = vlan ? 54 : 50;
+    int to = vlan ? 62 : 58;
+    int unsigned acc;
+    int unsigned old_csum;
+    want = f.bytes;
+    seq = f.seq;
+    tsval = f.tsval;
+    if (!f.passed || f.raw || f.kind == TXK_SYN) return;
+    if (f.kind != TXK_RTX) seq = f.seq + f.pass_add;
+    if (has_ts && got.size() >= to + 4) begin
+      tsval = {got[to], got[to+1], got[to+2], got[to+3]};
+      if (!ts_seen(f.take_cyc, f.start_cyc + 1, tsval))
+        fail($sformatf("refreshed builder frame TSval %0d not current", tsval));
+    end
+    old_csum = {f.bytes[co], f.bytes[co+1]};
+    acc = (~old_csum & 32'hffff) + (~f.seq >> 16 & 32'hffff) + (~f.seq & 32'hffff) +
+          (seq >> 16) + (seq & 32'hffff) + (~f.tsval >> 16 & 32'hffff) + (~f.tsval & 32'hffff) +
+          (tsval >> 16) + (tsval & 32'hffff);
+    while (acc > 32'hffff) acc = (acc & 32'hffff) + (acc >> 16);
+    acc = ~acc & 32'hffff;
+    for (int j = 0; j < 4; j++) want[so+j] = byte'(seq >> (24 - 8 * j));
+    want[co]   = byte'(acc >> 8);
+    want[co+1] = byte'(acc);
+    if (has_ts) for (int j = 0; j < 4; j++) want[to+j] = byte'(tsval >> (24 - 8 * j));
+  endtask
 
   function automatic bit hs_seen(input int s, input longint from, input longint to,
                                  input int unsigned ack, input int unsigned win,
@@ -1180,10 +1226,12 @@ module otoe_fast_path_tb;
               if (bf_wire.size() == 0) fail("builder frame that was never taken");
               else begin
                 wire_bf = bf_wire.pop_front();
+                wire_bf.start_cyc = cycle;
                 if (wire_bf.store && !wire_bf.raw) begin
                   cw_exp c = new();
                   c.session = wire_bf.session;
-                  c.seq = wire_bf.seq;
+                  c.seq = (wire_bf.passed && wire_bf.kind != TXK_RTX && wire_bf.kind != TXK_SYN) ?
+                      wire_bf.seq + wire_bf.pass_add : wire_bf.seq;
                   c.len = wire_bf.len;
                   c.fp = 0;
                   cw_q.push_back(c);
@@ -1204,6 +1252,11 @@ module otoe_fast_path_tb;
             last_end_cyc = cycle;
             exp_frames++;
             if (frame_is_fp && wire_rec != null) begin
+              foreach (bf_wire[j])
+              if (bf_wire[j].session == wire_rec.session) begin
+                bf_wire[j].passed = 1;
+                if (!m_axis_tx_tuser) bf_wire[j].pass_add += wire_rec.len;
+              end
               wire_rec.bytes = frame_bytes;
               check_fp_frame(wire_rec, m_axis_tx_tuser);
               if (wire_cw != null && wire_cw.rec == wire_rec) begin
@@ -1213,16 +1266,21 @@ module otoe_fast_path_tb;
                   wire_cw.payload.push_back(frame_bytes[j]);
               end else fail("stored frame lost its cell record");
             end else if (!frame_is_fp && wire_bf != null) begin
-              if (frame_bytes != wire_bf.bytes) fail("builder frame changed on the way");
+              byte unsigned want[$];
+              int unsigned want_seq;
+              int unsigned want_tsval;
+              bf_refresh(wire_bf, frame_bytes, want, want_seq, want_tsval);
+              if (wire_bf.passed) cov_bf_pass++;
+              if (frame_bytes != want) fail("builder frame changed on the way");
               if (m_axis_tx_tuser) fail("builder frame with tuser");
               if (!wire_bf.raw) begin
                 txo_kind_q.push_back(wire_bf.kind);
                 txo_sess_q.push_back(wire_bf.session);
-                txo_seq_q.push_back(wire_bf.seq);
+                txo_seq_q.push_back(want_seq);
                 txo_len_q.push_back(wire_bf.len);
                 txo_rel_q.push_back(wire_bf.rel);
                 txo_ack_q.push_back(wire_bf.ack);
-                txo_tsval_q.push_back(wire_bf.tsval);
+                txo_tsval_q.push_back(want_tsval);
                 txo_fin_q.push_back(wire_bf.fin);
               end
               if (!wire_bf.raw && (wire_bf.kind == TXK_DATA || wire_bf.kind == TXK_FIN)) begin
@@ -1640,6 +1698,7 @@ module otoe_fast_path_tb;
       if (bf_take) begin
         if (bf_offer == null) fail("bf_take with nothing offered");
         else begin
+          bf_offer.take_cyc = cycle;
           bf_stream.push_back(bf_offer);
           bf_wire.push_back(bf_offer);
           // A queued fast-path frame goes first unless it is being aborted
@@ -1816,6 +1875,7 @@ module otoe_fast_path_tb;
     $display("resets in mid-traffic %0d", resets);
     $display("template writes held %0d cycles, sum reads behind beat reads %0d", cov_tpl_wait,
              cov_eng_yield);
+    $display("builder frames passed by a fast-path frame of their session %0d", cov_bf_pass);
     $display("cycles %0d accepted %0d refused %0d committed %0d aborted %0d (cut %0d held %0d before start %0d, ending beats %b) misses %0d no-decision %0d reset %0d stale %0d builder %0d idle starts %0d decision with late %0d",
              cycle, exp_accept, exp_refuse, exp_commit, exp_abort, cov_cut, cov_held,
              cov_prestart, cov_end_beat, exp_miss, exp_nodec, cov_status[OUT_ABORT_RESET],
