@@ -1077,6 +1077,20 @@ is always ahead of it. At each frame end the stage pushes a transmit outcome
 for the pipeline and advances the next-sequence table (committed data and FIN
 by their length, a SYN by one). A raw host frame gives neither.
 
+A builder frame can be taken while the beat ahead of it is held by ``tready``.
+If a fast-path frame is queued before its first beat loads, the builder frame
+gives way and is held until no fast-path frame is queued. A held SYN does not
+give way to a frame of its own session and goes first. Any other held frame
+that a fast-path frame of its session passes is refreshed as its header beats
+load. It takes the current TSval, and any frame but a retransmission moves its
+sequence number up by the committed fast-path bytes that passed it. The TCP
+checksum is updated by RFC 1624 a few cycles before the checksum beat, and the
+cell-write start and the outcome carry the new values. For example, a pure ACK
+of session 1 at sequence 1000 that is held while a 64-byte fast-path frame of
+session 1 goes out leaves with sequence 1064. The stage finds the header layout
+from the payload offset (66 and 70 bytes carry the timestamp option, 58 and 70
+a VLAN tag).
+
 Transmit scheduler and builder
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1115,7 +1129,12 @@ The scheduler owns the next-sequence table. Beside ``nsq`` it keeps a projected
 value that already includes a builder frame that has been taken but not yet
 ended, and that is what the fast path reads on ``nsq_rd_*``. A trigger accepted
 behind a builder frame goes out after it, so it must follow that frame's
-sequence space.
+sequence space. The exception is a data frame or FIN that the output stage
+holds for a fast-path frame (above). Its bytes and FIN leave the projection
+while it is held (``proj_adj_*``), so a fast-path frame of its session takes
+the sequence ahead of it. An advance from a fast-path frame (``nsq_adv_fp``)
+always goes into the projection, and the first builder advance after a take is
+that frame's own, which is already in it.
 
 The token buckets (``otoe_tx_tbucket``) sit beside the scheduler. A sweep
 visits one session a cycle through a three-stage read, compare and write-back

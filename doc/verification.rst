@@ -753,22 +753,13 @@ tests fail on today's design and are on it:
   duplicate ACK, but the testbench marks an expected duplicate only by
   comparing with the session's previous pure ACK.
   4,380 bytes go out), which is not built.
-* ``outcome_hold`` at seed 2: a trigger of session 0 arrives two cycles
-  before the frame on the wire ends, and a host message of the same session
-  starts one cycle after that end and goes ahead of the fast-path frame,
-  whose first beat comes 25 cycles after the end instead of 3. The frame
-  timing rule of the Interface specification sends a queued fast-path frame
-  before any other frame. The model lets a builder frame go first only when
-  it starts at most two cycles after the trigger (open question 9), and this
-  one started three cycles after it. Every sequence number and stream was
-  right. Seeds 4 and 5, which are not in the list, show the same.
-* ``outcome_hold`` at seed 3: a pure ACK of session 1 goes out right after
-  the session's 64-byte fast-path frame with that frame's own sequence
-  number, 64 below the next new byte, and a TSval one tick older, so the
-  peer rejects it by PAWS. The ACK was prepared before the fast-path frame
-  and sent after it without being rebuilt. Seed 4 shows the same. This is
-  the yielded builder frame of the weaknesses below, and it keeps its
-  sequence number as well as its TSval.
+* ``outcome_hold`` at seed 3: the pcap check flags one pure ACK of session
+  1 as a duplicate ACK. The builder made it before a 64-byte fast-path frame
+  of the session passed it in the output stage, so it carries the ACK number
+  that the fast-path frame already carried. It leaves with the current
+  sequence number and TSval and the peer accepts it, but the testbench marks
+  an engine ACK as an expected duplicate only when the previous pure ACK of
+  the session had the same ACK number.
 
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI runs the seeds that showed them:
@@ -794,6 +785,19 @@ acceptable segment at Last.ACK.sent, pure ACKs included. A session in
 FIN_WAIT_2 sends nothing but ACKs, so after two idle periods its TSval was
 2^31 ahead of the TS.Recent of its FIN and the peer dropped it by PAWS. The
 lifecycle peer now takes TS.Recent from pure ACKs as well.
+
+``outcome_hold`` found two faults of the output stage, now fixed. A host
+message taken before a trigger of its own session and waiting behind a beat
+held by ``tready`` went ahead of the fast-path frame, whose first beat then
+came 25 cycles after the frame on the wire ended instead of 3 (seeds 2, 4 and
+5). A pure ACK held for a fast-path frame of another session was then passed
+by one of its own session and went out with that frame's sequence number and
+a TSval one tick older, so the peer dropped it by PAWS (seeds 3 and 4). By
+reading we found that a held data frame passed in the same way went out below
+the fast-path frame's sequence, and the projected next sequence counted it
+twice. A held builder frame now gives way to any queued fast-path frame, and
+one that a frame of its own session passes is refreshed as the Architecture
+document (Fast path, template store and output stage) describes.
 
 The tests at scale found four faults of the model, now fixed. It took a late
 field that never arrives as a miss, it expected the outcome of an unstarted
@@ -845,9 +849,12 @@ noted.
   first record, and a FIN without payload counts in ``RX_RING_DROP``.
 * A fast-path frame still undecided at CLOSE is aborted (status 4) rather
   than sent, and FIN resends have no limit of their own.
-* A yielded builder frame keeps the TSval of its take, so TSval can go back
-  one tick on the wire if a tick falls before the fast-path frame ahead of it
-  samples its own. ``outcome_hold`` shows it (above).
+* A pure ACK that a fast-path frame of its session passes in the output
+  stage still goes out, although that frame already carried its ACK number,
+  and a peer with data in flight counts it as a duplicate ACK. ``outcome_hold``
+  shows it at seed 3 (above).
+* A held SYN goes ahead of a queued fast-path frame of its own session. No
+  trigger of a session in SYN_SENT can be accepted, so this is not reached.
 * Template words are written straight into the template RAM, and a word
   write to a template in use waits for the frame's outcome. The testbench's
   template loader waits for ``TPL_BUSY`` after each valid command but does
@@ -917,13 +924,13 @@ read.
        ring in order. These figures come from single runs of both seeds, not
        from a run of ``make test-top``
    * - ``outcome_hold``
-     - both frames committed in every one of the 1,000 rounds, and 418, 448
+     - both frames committed in every one of the 1,000 rounds, and 418, 451
        and 421 builder frames of the session right after its fast-path
-       frames (seeds 1 to 3), the first 15 cycles after the fast-path frame's
-       end at the earliest. Seed 2 breaks the trigger latency rule once, and
-       seed 3 sends a pure ACK with an old sequence number (above). These
-       figures come from single runs of the three seeds, not from a run of
-       ``make test-top``
+       frames (seeds 1 to 3). The first comes 15 cycles after the fast-path
+       frame's end at seeds 1 and 3 and 1 cycle after it at seed 2, where a
+       held frame resumes. Seeds 4 and 5 also pass. The pcap check of seed 3
+       fails on one duplicate ACK (above). These figures come from single
+       runs of the five seeds, not from a run of ``make test-top``
 
 Not built yet
 -------------
