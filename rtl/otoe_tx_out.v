@@ -303,7 +303,7 @@ module otoe_tx_out #(
   wire                                               bf_yield;
   wire                                               bf_resume;
   wire                                               bf_ordered;
-  wire                                               bf_data;
+  wire                                               bf_projected;
   wire                                               held_first;
 
   // Header refresh of a builder frame passed by a fast-path frame of its session
@@ -410,7 +410,7 @@ module otoe_tx_out #(
   // goes first. The bytes and FIN of a held frame leave the projected next sequence, so that
   // a fast-path frame of its session takes the sequence ahead of it.
   assign bf_ordered = feed_bf_reg[BF_KIND_LSB+:TXK_W] == TXK_SYN;
-  assign bf_data = !feed_bf_reg[BF_RAW_BIT] &&
+  assign bf_projected = !feed_bf_reg[BF_RAW_BIT] &&
                    (feed_bf_reg[BF_KIND_LSB+:TXK_W] == TXK_DATA ||
                     feed_bf_reg[BF_KIND_LSB+:TXK_W] == TXK_FIN) &&
                    (feed_bf_reg[BF_LEN_LSB+:LEN_W] != {LEN_W{1'b0}} || feed_bf_reg[BF_FIN_BIT]);
@@ -468,7 +468,7 @@ module otoe_tx_out #(
       pass_hit_reg   <= pass_hit_next;
       fix_start_reg  <= bf_load_w && feed_first_reg;
       fix_on_reg     <= fix_on_next;
-      adj_valid_reg  <= (bf_yield || bf_resume) && bf_data;
+      adj_valid_reg  <= (bf_yield || bf_resume) && bf_projected;
       wbeat_reg      <= wbeat_next;
       word_reg       <= word_next;
       dirty_reg      <= dirty_next;
