@@ -67,7 +67,9 @@ that walks a submission ring and a receive ring.
   beat, and the receive event queue never holds more than two events.
 - A scheduler that serves a session again once its outcomes are written back,
   and a builder that fetches the next host message while the current frame
-  streams, so host frames go back to back.
+  streams, so host frames go back to back. A builder frame that is waiting
+  gives way to a queued fast-path frame, and one passed by a frame of its own
+  session leaves with the current sequence number and TSval.
 - Abort of a session (RST), registers, per-session and global counters,
   interrupts with count and time moderation.
 
