@@ -134,7 +134,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
-| CI wall-clock time on this machine | 643 s (lint 144 s, elab 115 s, unit tests 571 s, mutants 642 s, top-level build 327 s and tests 71 s, side by side) | 10 minutes | `bash .ci/run` |
+| CI wall-clock time on this machine | 922 s (lint 159 s, elab 136 s, unit tests 735 s, mutants 922 s, top-level build 382 s and tests 109 s, side by side), with one synthesis run sharing the machine | 10 minutes | `bash .ci/run` |
 
 Synthesis figures, unit by unit at 8 sessions, 256 cells and 256 templates
 with RAMs excluded, from `make build/synth/<unit>/timing.txt` run on each unit
