@@ -146,7 +146,7 @@ as it was changed and before the units were merged:
 | `otoe_sess_exec` | 42,497 | 7,530 | 2.41 ns (SACK slice, E3) |
 | `otoe_rx_parse` | 38,763 | 5,525 | 1.54 ns |
 | `otoe_rtx_buf` | 38,397 | 4,726 | 1.76 ns |
-| `otoe_tx_sched` | 36,158 | 6,666 | 1.70 ns |
+| `otoe_tx_sched` | 36,163 | 6,336 | 1.64 ns |
 | `otoe_host_dma` | 29,897 | 5,816 | 1.60 ns |
 | `otoe_rx_deliver` | 24,893 | 3,935 | 1.61 ns |
 | `otoe_regs` | 17,082 | 3,446 | 0.99 ns |
