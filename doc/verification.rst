@@ -830,6 +830,10 @@ Weaknesses found by reading and by the unit tests
 These are listed so that they are not lost. No test fails on them unless
 noted.
 
+* Timing of the top at full size, from ``make synth-full`` before layout:
+  the path from the execute stage's final record to the fast-path mirror
+  update (``ex_out_fx``) is 3.00 ns, over the 2.56 ns period, and 910
+  endpoints fail. At 8 sessions the same top has no failing endpoint.
 * Timing, from ``make synth`` before layout at 8 sessions: the SACK slice of
   the execute stages has a 2.41 ns path (IsLost to the credit mirror in E3),
   inside the 2.56 ns period but above the 1.9 ns aim. The other units that

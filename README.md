@@ -158,5 +158,12 @@ cells, 49,313 flops and 24 RAM wrappers. Its worst path is 2.41 ns, the same
 SACK path as in the execute stage alone, and 404 endpoints have less than
 512 ps of slack.
 
-Not measured yet: the top at full size (`make synth-full` ran out of memory on
-a shared machine), the latency of an RTO resend, and timing after layout.
+The top at full size (64 sessions, 2,048 cells, 256 templates), from
+`make synth-full` on this release before its last output-stage change, has
+495,212 cells, 72,848 flops and 24
+RAM wrappers and does not meet the period before placement. Its worst path is
+3.00 ns, from the execute stage's final record to the fast-path mirror update
+(`ex_out_fx`), 910 endpoints fail and 9,052 have less than 512 ps of slack.
+Yosys peaked at 6.5 GB.
+
+Not measured yet: the latency of an RTO resend and timing after layout.
