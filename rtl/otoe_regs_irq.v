@@ -54,23 +54,20 @@ module otoe_regs_irq (
     irq_mod_count_next = irq_mod_count_reg;
     irq_mod_time_next = irq_mod_time_reg;
 
-    if (dup_refused || commit_refused) begin
-      irq_cause_next[IRQ_CFG_ERROR] = 1'b1;
-    end
-
     if (write_en) begin
       case (write_addr)
-        // A refusal answered in the same cycle as the acknowledge must not be lost
-        A_IRQ_CAUSE: begin
-          irq_cause_next = (irq_cause_reg & ~write_data[IRQ_W-1:0]) | irq_event |
-                           ({{(IRQ_W - 1) {1'b0}}, dup_refused | commit_refused} << IRQ_CFG_ERROR);
-        end
+        A_IRQ_CAUSE: irq_cause_next = (irq_cause_reg & ~write_data[IRQ_W-1:0]) | irq_event;
         A_IRQ_MASK: irq_mask_next = write_data[IRQ_W-1:0];
         A_IRQ_MOD_COUNT: irq_mod_count_next = write_data[15:0];
         A_IRQ_MOD_TIME: irq_mod_time_next = write_data;
         default: begin
         end
       endcase
+    end
+
+    // Refusals are set after the write, so that a clear in the same cycle never loses one
+    if (dup_refused || commit_refused) begin
+      irq_cause_next[IRQ_CFG_ERROR] = 1'b1;
     end
   end
 
