@@ -155,7 +155,8 @@ Write-back side effects
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 In the write-back cycle ``otoe_sess_table`` registers ``FX`` and drives every
-side effect in the same cycle as the record write:
+side effect in the same cycle as the record write. The mirrors are loaded from
+W's registers and show the new values one cycle after W:
 
 .. list-table::
    :header-rows: 1
@@ -197,8 +198,9 @@ side effect in the same cycle as the record write:
      - session events and command completions (``HEVB_*``)
    * - ``rel_*``
      - fast path
-     - release of send-credit reservation bytes of a transmit outcome, in the
-       cycle that the new snd_nxt reaches the credit mirror
+     - release of send-credit reservation bytes of a transmit outcome, one
+       cycle before the new snd_nxt reaches the credit mirror, so that the
+       fast path's reserved bytes drop in the cycle the mirror changes
    * - ``nsw_*``
      - scheduler
      - sets the next-sequence table entry of a session (active open)
@@ -428,13 +430,17 @@ which W writes together with every side effect.
      - slice results merged into one record
    * - c+4
      - E3
-     - RTO and deadlines, send credit, side effects formed
+     - RTO and deadlines, window and cwnd room, side effects formed
    * - c+5
      - execute output
-     - W and the mirrors load the result at the end of this cycle
+     - the smaller room is picked and saturated into the credit, and W loads
+       the result at the end of this cycle
    * - c+6
      - W
-     - record write, side-effect pulses, new mirror values visible
+     - record write, side-effect pulses, the mirrors load from W
+   * - c+7
+     -
+     - new mirror values visible
 
 A holds back a requester whose session was admitted at A in any of the three
 cycles before, and serves the highest requester of another session in that
@@ -470,8 +476,21 @@ After reset W runs the init sequence. It writes a zero record, a cleared
 header-shadow row and a disarmed timer row for one session a cycle and then
 raises ``init_done``, before which no requester is served. The mirrors reset to
 CLOSED with no credit. The register answer ``presp_*`` and every other side
-effect leave from W, so a requester sees its result in the same cycle as the
-mirrors.
+effect leave from W.
+
+The mirrors change one cycle after W. They used to load from the execute output
+in the cycle before W, which put the per-session write of 64 mirror rows behind
+the credit compare of E3, the longest path of the top at full size. Every
+reader sees the later mirror together with the other results of the same
+write-back. The fast path's reserved bytes drop one cycle after ``rel_*``, so
+the release and the new credit land in the same cycle, and a trigger in any
+cycle counts a frame's bytes exactly once, either as reserved or as sent. The
+scheduler's count of outcomes not yet written back drops one cycle after
+``wb_*``, so it stops holding a session in the cycle the control and ACK
+requests of that write-back appear in the mirrors. For example, a 64-byte frame
+of session 3 whose outcome is in W at cycle 100 is still reserved at cycle 100
+against the old credit, and from cycle 101 the credit is 64 bytes smaller and
+the reservation is gone.
 
 Execute stages E1 to E3
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -482,7 +501,8 @@ record of the receive slice (segments of synchronized sessions) or of the
 connection manager (everything else) is taken and the congestion fields are
 merged in. In E3 the timer slice settles the RTO and the deadlines on the final
 record, and the mirrors, the header-shadow row and the side effects are formed
-from it.
+from it. The window room and the cwnd room leave E3 in flops, and the credit is
+picked from them and saturated in the output cycle.
 
 .. list-table::
    :header-rows: 1

@@ -481,12 +481,6 @@ module otoe_sess_exec #(
   wire [SEQ_W+1:0] wnd_room = {2'b00, rec3_reg[REC_SND_WND+:SEQ_W]} - {1'b0, flight_fit};
   wire [SEQ_W+1:0] cwnd_flight = {2'b00, rec3_reg[REC_CWND+:SEQ_W]} - {1'b0, flight_fit};
   wire [SEQ_W+1:0] cwnd_room = sk_pipe_on ? sk_cwnd_room : cwnd_flight;
-  wire cwnd_smaller = ($signed(cwnd_room) < $signed(wnd_room));
-  wire [SEQ_W+1:0] room = cwnd_smaller ? cwnd_room : wnd_room;
-  wire room_neg = room[SEQ_W+1];
-  wire room_big = !room_neg && (room[SEQ_W:CREDIT_W] != {(SEQ_W + 1 - CREDIT_W) {1'b0}});
-  wire [CREDIT_W-1:0] credit = !may_send ? {CREDIT_W{1'b0}} : room_neg ? {CREDIT_W{1'b0}} :
-      room_big ? CREDIT_MAX : room[CREDIT_W-1:0];
 
   // Window field to advertise
   wire [3:0] rcv_scale3 = final_rec[REC_RCV_SCALE+:4];
@@ -499,11 +493,9 @@ module otoe_sess_exec #(
     fx = {FX_W{1'b0}};
     fx[FX_MIR_EST] = may_send;
     fx[FX_MIR_CLOSED] = (state3 == ST_CLOSED);
-    fx[FX_MIR_CREDIT+:CREDIT_W] = credit;
     fx[FX_MIR_ACK_NOW] = final_rec[REC_ACK_NOW];
     fx[FX_MIR_CTL+:CTL_W] = final_rec[REC_CTL+:CTL_W];
     fx[FX_MIR_MSS+:16] = final_rec[REC_MSS+:16];
-    fx[FX_MIR_CWND_LIM] = may_send && cwnd_smaller;
     fx[FX_HS_WR] = wr3_reg;
     fx[FX_HS+HS_RCV_NXT+:SEQ_W] = final_rec[REC_RCV_NXT+:SEQ_W];
     fx[FX_HS+HS_WIN+:16] = win_field;
@@ -545,8 +537,18 @@ module otoe_sess_exec #(
   reg [FX_W-1:0] out_fx_next;
   reg [CNT_LR_W-1:0] cnt_lr_reg;
   reg [CNT_LR_W-1:0] cnt_lr_next;
+  reg out_may_send_reg;
+  reg out_may_send_next;
+  reg [SEQ_W+1:0] out_wnd_room_reg;
+  reg [SEQ_W+1:0] out_wnd_room_next;
+  reg [SEQ_W+1:0] out_cwnd_room_reg;
+  reg [SEQ_W+1:0] out_cwnd_room_next;
+  reg [FX_W-1:0] out_fx;
 
   always @* begin
+    out_may_send_next = valid3_reg && may_send;
+    out_wnd_room_next = wnd_room;
+    out_cwnd_room_next = cwnd_room;
     out_valid_next = valid3_reg;
     out_session_next = session3_reg;
     out_wr_next = valid3_reg && wr3_reg;
@@ -561,21 +563,41 @@ module otoe_sess_exec #(
       out_wr_reg <= 1'b0;
       out_fx_reg <= {FX_W{1'b0}};
       cnt_lr_reg <= {CNT_LR_W{1'b0}};
+      out_may_send_reg <= 1'b0;
     end else begin
       out_valid_reg <= out_valid_next;
       out_wr_reg <= out_wr_next;
       out_fx_reg <= out_fx_next;
       cnt_lr_reg <= cnt_lr_next;
+      out_may_send_reg <= out_may_send_next;
     end
     out_session_reg <= out_session_next;
     out_rec_reg <= out_rec_next;
+    out_wnd_room_reg <= out_wnd_room_next;
+    out_cwnd_room_reg <= out_cwnd_room_next;
+  end
+
+  // Credit mirror value
+  // The two rooms leave E3 in flops and the smaller one is picked and saturated in
+  // the output cycle, which is otherwise empty. The table registers the result in W.
+  wire cwnd_smaller = ($signed(out_cwnd_room_reg) < $signed(out_wnd_room_reg));
+  wire [SEQ_W+1:0] room = cwnd_smaller ? out_cwnd_room_reg : out_wnd_room_reg;
+  wire room_neg = room[SEQ_W+1];
+  wire room_big = !room_neg && (room[SEQ_W:CREDIT_W] != {(SEQ_W + 1 - CREDIT_W) {1'b0}});
+  wire [CREDIT_W-1:0] credit = !out_may_send_reg ? {CREDIT_W{1'b0}} :
+      room_neg ? {CREDIT_W{1'b0}} : room_big ? CREDIT_MAX : room[CREDIT_W-1:0];
+
+  always @* begin
+    out_fx = out_fx_reg;
+    out_fx[FX_MIR_CREDIT+:CREDIT_W] = credit;
+    out_fx[FX_MIR_CWND_LIM] = out_may_send_reg && cwnd_smaller;
   end
 
   assign ex_out_valid = out_valid_reg;
   assign ex_out_session = out_session_reg;
   assign ex_out_rec_wr = out_wr_reg;
   assign ex_out_rec = out_rec_reg;
-  assign ex_out_fx = out_fx_reg;
+  assign ex_out_fx = out_fx;
   assign cnt_lr = cnt_lr_reg;
 
   // Retransmission requests. A request from E1 (duplicate ACK, partial ACK, RTO)

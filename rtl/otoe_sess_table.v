@@ -3,8 +3,8 @@
 // any requester whose session was admitted in the three cycles before, so two events of
 // one session enter at least four cycles apart and nothing stalls behind A. R reads the
 // record and F forwards the record that W writes now or wrote while the event was in R.
-// W registers the execute result, writes the record and drives every side effect and
-// mirror update in the same cycle.
+// W registers the execute result, writes the record and drives every side effect in the
+// same cycle. The mirrors load from W and show the result one cycle after it.
 module otoe_sess_table #(
     parameter SESSIONS = 64
 ) (
@@ -272,6 +272,7 @@ module otoe_sess_table #(
   wire [REC_W-1:0] rec_rdata;
   reg [REC_W-1:0] f_rec;
   wire w_event;
+  wire mir_write;
   wire [SESSIONS-1:0] mir_select;
   integer s;
 
@@ -430,7 +431,12 @@ module otoe_sess_table #(
   end
 
   // Mirrors
-  assign mir_select = {{(SESSIONS - 1) {1'b0}}, 1'b1} << ex_out_session;
+  // They load from W's registers rather than from the execute output, which keeps the
+  // per-session write off the end of E3. A reservation release leaves W in the same
+  // cycle and reaches the fast path's counters one cycle later, together with the
+  // credit it belongs to.
+  assign mir_write  = w_valid_reg && w_wen_reg;
+  assign mir_select = {{(SESSIONS - 1) {1'b0}}, 1'b1} << w_session_reg;
 
   always @* begin
     mir_est_next      = mir_est_reg;
@@ -441,14 +447,14 @@ module otoe_sess_table #(
     mir_mss_next      = mir_mss_reg;
     mir_cwnd_lim_next = mir_cwnd_lim_reg;
     for (s = 0; s < SESSIONS; s = s + 1) begin
-      if (w_event && ex_out_rec_wr && mir_select[s]) begin
-        mir_est_next[s]                       = ex_out_fx[FX_MIR_EST];
-        mir_closed_next[s]                    = ex_out_fx[FX_MIR_CLOSED];
-        mir_credit_next[s*CREDIT_W+:CREDIT_W] = ex_out_fx[FX_MIR_CREDIT+:CREDIT_W];
-        mir_ack_now_next[s]                   = ex_out_fx[FX_MIR_ACK_NOW];
-        mir_ctl_next[s*CTL_W+:CTL_W]          = ex_out_fx[FX_MIR_CTL+:CTL_W];
-        mir_mss_next[s*16+:16]                = ex_out_fx[FX_MIR_MSS+:16];
-        mir_cwnd_lim_next[s]                  = ex_out_fx[FX_MIR_CWND_LIM];
+      if (mir_write && mir_select[s]) begin
+        mir_est_next[s]                       = w_fx_reg[FX_MIR_EST];
+        mir_closed_next[s]                    = w_fx_reg[FX_MIR_CLOSED];
+        mir_credit_next[s*CREDIT_W+:CREDIT_W] = w_fx_reg[FX_MIR_CREDIT+:CREDIT_W];
+        mir_ack_now_next[s]                   = w_fx_reg[FX_MIR_ACK_NOW];
+        mir_ctl_next[s*CTL_W+:CTL_W]          = w_fx_reg[FX_MIR_CTL+:CTL_W];
+        mir_mss_next[s*16+:16]                = w_fx_reg[FX_MIR_MSS+:16];
+        mir_cwnd_lim_next[s]                  = w_fx_reg[FX_MIR_CWND_LIM];
       end
     end
   end

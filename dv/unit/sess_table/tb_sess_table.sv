@@ -432,9 +432,9 @@ module tb_sess_table;
   task automatic update_mirrors();
     int s;
     logic [FX_W-1:0] fx;
-    if (!(out_stage.valid && out_stage.rec_wr)) return;
-    s = out_stage.session;
-    fx = out_stage.fx;
+    if (!(wexp.valid && wexp.rec_wr)) return;
+    s = wexp.session;
+    fx = wexp.fx;
     model_est[s] = fx[FX_MIR_EST];
     model_closed[s] = fx[FX_MIR_CLOSED];
     model_credit[s*CREDIT_W+:CREDIT_W] = fx[FX_MIR_CREDIT+:CREDIT_W];
@@ -675,8 +675,9 @@ module tb_sess_table;
       check_mirrors();
       if (phase == PH_STREAM && src_valid[EVS_TX] && !src_ready[EVS_TX]) stream_stalls++;
       if (init_done && (src_valid & src_ready) == '0 && src_valid != '0) stall_cycles++;
-      wexp = out_stage;
+      // The mirrors load from W and change one cycle after it
       update_mirrors();
+      wexp = out_stage;
       execute();
       drive_sources();
     end
