@@ -1069,6 +1069,16 @@ it, and the output stage chooses again. A frame that never started returns its
 cells on ``rsv_rel_*`` and its reserved bytes inside the fast path when its
 outcome leaves.
 
+A session that enters CLOSED sends ``RBU_RELEASE`` from W, and the top hands
+the same pulse to the fast path as ``srel_valid`` and ``srel_session``. In that
+cycle every open frame of the session is aborted with status 4, committed or
+not, through the same paths as an RST abort: a queued or taken frame never
+starts and gives its bytes and cells back with its outcome, and a frame being
+loaded ends with ``tuser`` at its next beat. A trigger of the session in the
+release cycle still sees the old ``mir_est``, because the mirrors follow W by
+a cycle, and is aborted in the next cycle when ``mir_est`` falls, before the
+output stage can choose it.
+
 The template store (``otoe_tpl_store``) holds the template bytes in one
 1R1W RAM of ``TEMPLATES * 4`` rows of 256 bits and the descriptors with
 their sums in a 1R1W RAM of ``TEMPLATES`` rows. The read port goes to beat

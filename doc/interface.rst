@@ -234,7 +234,10 @@ are the slot's generation, which advances by one at every accept into that
 slot. Late fields and decisions carry the tag. One whose slot holds no frame,
 or holds a frame of another generation, is ignored and counted
 (``CNT_STALE_TAG``). A tag therefore stays unambiguous for seven further
-accepts into its slot.
+accepts into its slot. A slot is free from the cycle after its frame's outcome,
+and a trigger of any session may take it in that cycle. A late field or
+decision that still carries the ended frame's tag then finds a free slot or a
+new generation, so it is ignored and counted and never touches the new frame.
 
 Frame timing. With the port idle (no frame on the wire and none queued) the
 first beat of an accepted trigger's frame is presented on ``m_axis_tx`` exactly
@@ -279,6 +282,15 @@ no decision when its last beat is first presented goes out with ``tuser`` set
 (status 3, ``CNT_NO_DECISION``). A later decision with the same tag is ignored
 as stale. An RST accepted for the session, or the session leaving ESTABLISHED,
 aborts its undecided frames (status 4).
+
+Release. When a session enters CLOSED, every accepted trigger of that session
+whose frame has not presented its first beat is aborted with status 4, also
+when it was committed. Nothing of it is sent, and its reserved bytes and cells
+are handed back with the outcome. A frame of the session that is already on
+the wire ends with ``tuser`` set at its next beat and also gets status 4. A
+trigger in the cycle of the release is still decided from the session's old
+state and may be accepted. It is then aborted in the next cycle, before it can
+start.
 
 Outcome. Every accepted trigger produces exactly one outcome pulse. For a frame
 that started it comes in the cycle its last beat transfers. For a frame that
@@ -331,6 +343,12 @@ Requests that meet
        abort
    * - commit and an RST abort of the session in one cycle
      - the frame is aborted with status 4
+   * - trigger of a session in the cycle the session enters CLOSED
+     - accepted if the old state allows it, then aborted with status 4 before
+       its first beat
+   * - trigger into the slot of a frame just ended by a release
+     - accepted from the cycle after that frame's outcome. The ended frame's
+       late fields and decisions are stale from then on
    * - late field or decision after the decision window closed (last beat
        presented, or frame aborted) but before the outcome
      - ignored, and not counted as stale, because the slot still holds the

@@ -64,6 +64,8 @@ module otoe_fast_path #(
     rel_valid,
     rel_session,
     rel_len,
+    srel_valid,
+    srel_session,
     tb_ok,
     tb_take_valid,
     tb_take_session,
@@ -202,6 +204,8 @@ module otoe_fast_path #(
   input wire rel_valid;
   input wire [SID_W-1:0] rel_session;
   input wire [LEN_W-1:0] rel_len;
+  input wire srel_valid;
+  input wire [SID_W-1:0] srel_session;
   input wire [SESSIONS-1:0] tb_ok;
   output wire tb_take_valid;
   output wire [SID_W-1:0] tb_take_session;
@@ -637,7 +641,12 @@ module otoe_fast_path #(
                          (miss_first[9:3] == {2'd0, beat_reg} && fp_room))));
       strat_abort[k] = dec_hit[k] && !s_decide_commit;
       commit_now[k] = dec_hit[k] && s_decide_commit;
-      reset_abort[k] = occ_reg[k] && open_reg[k] && !decided_reg[k] && !mir_est[sess_reg[k]];
+      // A release ends every open frame of the session, committed or not. A trigger
+      // accepted in the release cycle still sees the old mirror and is caught by
+      // mir_est in the next cycle, before it can be chosen.
+      reset_abort[k] = occ_reg[k] && open_reg[k] &&
+                       ((!decided_reg[k] && !mir_est[sess_reg[k]]) ||
+                        (srel_valid && srel_session == sess_reg[k]));
       nodec_abort[k] = fresh_last_slot[k] && open_reg[k] && !decided_reg[k] && !commit_now[k];
       late_take[k] = late_hit[k] && !late_miss[k] && !strat_abort[k];
 

@@ -20,6 +20,17 @@ module otoe_fast_path_chk #(
     input wire [$clog2(SESSIONS)-1:0] rel_session,
     input wire [                15:0] rel_len,
     input wire [     SESSIONS*17-1:0] reserved_reg,
+    input wire                        add_valid,
+    input wire [$clog2(SESSIONS)-1:0] add_session,
+    input wire                        drop_valid,
+    input wire [$clog2(SESSIONS)-1:0] drop_session,
+    input wire                        hrel_valid,
+    input wire [$clog2(SESSIONS)-1:0] hrel_session,
+    input wire                        srel_valid,
+    input wire [$clog2(SESSIONS)-1:0] srel_session,
+    input wire [                 1:0] open_reg,
+    input wire [$clog2(SESSIONS)-1:0] slot0_session,
+    input wire [$clog2(SESSIONS)-1:0] slot1_session,
     input wire                        tw_valid,
     input wire                        tw_pending,
     input wire                        tw_write,
@@ -54,6 +65,34 @@ module otoe_fast_path_chk #(
   a_rel_cover :
   assert property (@(posedge clk) disable iff (rst)
       rel_valid |-> reserved_reg[rel_session*17+:17] >= {1'b0, rel_len});
+
+  // A release lands in the next cycle, which is the cycle the session table's
+  // credit mirror takes the outcome it belongs to
+  logic rel_alone;
+  logic rel_check_q;
+  logic [$clog2(SESSIONS)-1:0] rel_session_q;
+  logic [16:0] rel_expect_q;
+
+  assign rel_alone = rel_valid && !(add_valid && add_session == rel_session) &&
+      !(drop_valid && drop_session == rel_session) && !(hrel_valid && hrel_session == rel_session);
+
+  always_ff @(posedge clk) begin
+    rel_check_q   <= !rst && rel_alone;
+    rel_session_q <= rel_session;
+    rel_expect_q  <= reserved_reg[rel_session*17+:17] - {1'b0, rel_len};
+  end
+
+  a_rel_lands :
+  assert property (@(posedge clk) disable iff (rst)
+      rel_check_q |-> reserved_reg[rel_session_q*17+:17] == rel_expect_q);
+
+  // A release closes every open frame of its session in the next cycle
+  a_srel_close0 :
+  assert property (@(posedge clk) disable iff (rst)
+      srel_valid && occ_reg[0] && open_reg[0] && slot0_session == srel_session |=> !open_reg[0]);
+  a_srel_close1 :
+  assert property (@(posedge clk) disable iff (rst)
+      srel_valid && occ_reg[1] && open_reg[1] && slot1_session == srel_session |=> !open_reg[1]);
 
 
   // Template writes and descriptors arrive at a pace the store can take

@@ -239,6 +239,8 @@ module otoe_top #(
   wire [              SID_W-1:0] rbu_session;
   wire [              RBU_W-1:0] rbu_op;
   wire [              SEQ_W-1:0] rbu_seq;
+  wire                           srel_valid;
+  wire [              SID_W-1:0] srel_session;
   wire                           rxv_valid;
   wire [              SID_W-1:0] rxv_session;
   wire [              RXV_W-1:0] rxv_data;
@@ -666,6 +668,10 @@ module otoe_top #(
       .cnt_rxd       (cnt_rxd)
   );
 
+  // Session release, the entry into CLOSED
+  assign srel_valid   = rbu_valid && rbu_op == RBU_RELEASE;
+  assign srel_session = rbu_session;
+
   otoe_fast_path #(
       .SESSIONS (SESSIONS),
       .CELLS    (CELLS),
@@ -725,6 +731,8 @@ module otoe_top #(
       .rel_valid        (rel_valid),
       .rel_session      (rel_session),
       .rel_len          (rel_len),
+      .srel_valid       (srel_valid),
+      .srel_session     (srel_session),
       .tb_ok            (tb_ok),
       .tb_take_valid    (tb_take_valid),
       .tb_take_session  (tb_take_session),

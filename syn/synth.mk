@@ -50,7 +50,7 @@ SYNTH_RUNS  := $(SYNTH_UNITS) otoe_top
 SYNTH_SCRIPTS := syn/synth.tcl syn/sta.tcl syn/synth.sdc
 SYNTH_RTL     := $(RTL_F) $(shell sed -n '/^[^+]/p' $(RTL_F)) $(wildcard rtl/*.vh)
 
-.PHONY: synth synth-units synth-runs synth-libs synth-full
+.PHONY: synth synth-units synth-runs synth-libs synth-full synth-full-units
 
 synth:
 	@$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) synth-runs; \
@@ -70,6 +70,21 @@ synth-full:
 	@$(MAKE) --no-print-directory SYNTH_DIR=$(SYNTH_FULL_DIR) \
 	  SYNTH_PARAMS_otoe_top="$(SYNTH_FULL_SIZE)" $(SYNTH_FULL_DIR)/otoe_top/timing.txt; \
 	SYNTH_SIZE="$(SYNTH_FULL_SIZE)" $(TCLSH) syn/summary.tcl $(SYNTH_FULL_DIR) otoe_top
+
+# Single units at full size (make synth-full-<unit>), in the same folder as the
+# full-size top. Each unit's layout-size parameters are raised to the full size.
+synth_full_params = $(subst TEMPLATES=8 ,TEMPLATES=256 ,$(subst CELLS=256,CELLS=2048,$(subst SESSIONS=8,SESSIONS=64,$(SYNTH_PARAMS_$(1)) )))
+
+synth-full-%:
+	@$(MAKE) --no-print-directory SYNTH_DIR=$(SYNTH_FULL_DIR) \
+	  SYNTH_PARAMS_$*="$(strip $(call synth_full_params,$*))" $(SYNTH_FULL_DIR)/$*/timing.txt; \
+	SYNTH_SIZE="$(strip $(call synth_full_params,$*))" $(TCLSH) syn/summary.tcl $(SYNTH_FULL_DIR) $*
+
+synth-full-units:
+	@$(foreach unit,$(SYNTH_UNITS),$(MAKE) --no-print-directory SYNTH_DIR=$(SYNTH_FULL_DIR) \
+	  SYNTH_PARAMS_$(unit)="$(strip $(call synth_full_params,$(unit)))" \
+	  $(SYNTH_FULL_DIR)/$(unit)/timing.txt;) \
+	$(TCLSH) syn/summary.tcl $(SYNTH_FULL_DIR) $(SYNTH_UNITS)
 
 synth-runs: $(patsubst %,$(SYNTH_DIR)/%/timing.txt,$(SYNTH_RUNS))
 

@@ -157,6 +157,8 @@ module otoe_fast_path_tb;
   logic [LEN_W-1:0] hr_len;
   logic hr_grant;
   logic [REASON_W-1:0] hr_reason;
+  logic srel_valid;
+  logic [SID_W-1:0] srel_session;
   logic hrel_valid = 1'b0;
   logic [SID_W-1:0] hrel_session = '0;
   logic [LEN_W-1:0] hrel_len = '0;
@@ -232,6 +234,17 @@ module otoe_fast_path_tb;
       .rel_session    (rel_session),
       .rel_len        (rel_len),
       .reserved_reg   (u_decide.reserved_reg),
+      .add_valid      (u_decide.add_valid_reg),
+      .add_session    (u_decide.add_session_reg),
+      .drop_valid     (done_emit),
+      .drop_session   (sess_reg[done_slot]),
+      .hrel_valid     (hrel_valid),
+      .hrel_session   (hrel_session),
+      .srel_valid     (srel_valid),
+      .srel_session   (srel_session),
+      .open_reg       (open_reg),
+      .slot0_session  (sess_reg[0]),
+      .slot1_session  (sess_reg[1]),
       .tw_valid       (tw_valid),
       .tw_pending     (u_tpl_store.pend_valid_reg),
       .tw_write       (u_tpl_store.ram_we),
@@ -319,6 +332,8 @@ module otoe_fast_path_tb;
   int unsigned ts_val[$];
   longint est_cyc[SESSIONS][$];
   bit est_val[SESSIONS][$];
+  longint srel_cyc[SESSIONS][$];
+  int srel_pend = -1;
 
   // Templates as the engine holds them
   byte unsigned tpl_bytes[TEMPLATES][128];
@@ -410,6 +425,7 @@ module otoe_fast_path_tb;
   int cov_status[8];
   int cov_cut, cov_held, cov_prestart, cov_idle_lat, cov_busy_lat, cov_bf, cov_bf_store;
   int cov_bf_pass;
+  int cov_srel;
   int cov_stale_late, cov_comp;
   bit [31:0] cov_end_beat;
   int cov_same_cycle;
@@ -499,6 +515,12 @@ module otoe_fast_path_tb;
     bit v = 1;
     for (int j = 0; j < est_cyc[s].size(); j++) if (est_cyc[s][j] <= c) v = est_val[s][j];
     return v;
+  endfunction
+
+  // Release pulse of the session in that cycle (entry into CLOSED)
+  function automatic bit srel_at(input int s, input longint c);
+    foreach (srel_cyc[s][j]) if (srel_cyc[s][j] == c) return 1;
+    return 0;
   endfunction
 
   // Template generator within the descriptor rules
@@ -591,7 +613,7 @@ module otoe_fast_path_tb;
           if (k >= 1 && k - 1 < r.xfer.size() && c >= r.xfer[k-1]) miss = 1;
         end
       end
-      rst_now = !est_at(r.session, c) && !decided;
+      rst_now = (!est_at(r.session, c) && !decided) || srel_at(r.session, c);
       if (miss) begin
         status = OUT_ABORT_LATE;
       end else if (strat) begin
@@ -939,6 +961,8 @@ module otoe_fast_path_tb;
     rel_valid = 0;
     rel_session = 0;
     rel_len = 0;
+    srel_valid = 0;
+    srel_session = 0;
     tb_ok = '1;
     cells_avail = CCNT_W'(CELLS);
     for (int s = 0; s < SESSIONS; s++) cells_room[s*CCNT_W+:CCNT_W] = CCNT_W'(QUOTA);
@@ -1012,6 +1036,8 @@ module otoe_fast_path_tb;
       bf_valid <= 0;
       bf_beat_valid <= 0;
       rel_valid <= 0;
+      srel_valid <= 0;
+      srel_pend = -1;
       tw_valid <= 0;
       td_valid <= 0;
       scfg_valid <= 0;
@@ -1561,11 +1587,24 @@ module otoe_fast_path_tb;
           mir_mss[s*16+:16] <= 16'(1460);
         end
       end
-      if (cycle - base > 60 && !drain && $urandom % 250 == 0) begin
+      // A release pulse comes from W and the mirror follows a cycle later
+      srel_valid <= 0;
+      if (srel_pend >= 0) begin
+        mir_est[srel_pend] <= 0;
+        est_cyc[srel_pend].push_back(cycle + 1);
+        est_val[srel_pend].push_back(0);
+        srel_pend = -1;
+      end else if (cycle - base > 60 && !drain && $urandom % 250 == 0) begin
         // Mostly a session that has a frame pending, as an RST would find it
         int s = (active.size() != 0 && $urandom % 2 == 0) ? active[0].session :
                                                               $urandom % SESSIONS;
-        if (mir_est[s]) begin
+        if (mir_est[s] && $urandom % 2 == 0) begin
+          srel_valid <= 1;
+          srel_session <= SID_W'(s);
+          srel_cyc[s].push_back(cycle + 1);
+          srel_pend = s;
+          cov_srel++;
+        end else if (mir_est[s]) begin
           mir_est[s] <= 0;
           est_cyc[s].push_back(cycle + 1);
           est_val[s].push_back(0);
@@ -1709,7 +1748,8 @@ module otoe_fast_path_tb;
             fp_rec r = active[j];
             if (r.accept <= cycle && !r.started && !r.outcome_seen) begin
               bit excuse = 0;
-              for (longint c = r.accept + 1; c <= cycle; c++) if (!est_at(r.session, c)) excuse = 1;
+              for (longint c = r.accept + 1; c <= cycle; c++)
+                if (!est_at(r.session, c) || srel_at(r.session, c)) excuse = 1;
               foreach (r.dec_cyc[q]) if (r.dec_cyc[q] <= cycle && !r.dec_commit[q]) excuse = 1;
               if (!excuse) begin
                 fail($sformatf("builder frame taken ahead of rec %0d accepted %0d", r.id, r.accept));
@@ -1879,6 +1919,7 @@ module otoe_fast_path_tb;
     $display("template writes held %0d cycles, sum reads behind beat reads %0d", cov_tpl_wait,
              cov_eng_yield);
     $display("builder frames passed by a fast-path frame of their session %0d", cov_bf_pass);
+    $display("session releases %0d", cov_srel);
     $display("cycles %0d accepted %0d refused %0d committed %0d aborted %0d (cut %0d held %0d before start %0d, ending beats %b) misses %0d no-decision %0d reset %0d stale %0d builder %0d idle starts %0d decision with late %0d",
              cycle, exp_accept, exp_refuse, exp_commit, exp_abort, cov_cut, cov_held,
              cov_prestart, cov_end_beat, exp_miss, exp_nodec, cov_status[OUT_ABORT_RESET],
