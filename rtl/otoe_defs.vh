@@ -125,6 +125,7 @@ localparam HEV_RESET       = 4'd2;
 localparam HEV_CLOSED      = 4'd3;
 localparam HEV_OPEN_FAILED = 4'd4;
 localparam HEV_COMPLETION  = 4'd5;
+localparam HEV_FW2_TIMEOUT = 4'd7;
 
 // Pipeline requesters
 localparam EVS_W     = 3;

@@ -18,6 +18,7 @@ module otoe_exec_conn (
     cfg_syn_retries,
     cfg_keep_probes,
     cfg_rto_max,
+    cfg_fw2_on,
     e1_open,
     e1_est,
     e1_est_ts,
@@ -59,6 +60,7 @@ module otoe_exec_conn (
   input wire [3:0] cfg_syn_retries;
   input wire [3:0] cfg_keep_probes;
   input wire [23:0] cfg_rto_max;
+  input wire cfg_fw2_on;
   output wire e1_open;
   output wire e1_est;
   output wire e1_est_ts;
@@ -184,11 +186,12 @@ module otoe_exec_conn (
   wire keep_give_up = is_timer && e1_fire[TMK_KEEP] && can_send && cfg_keep_on &&
       (keep_sent >= keep_limit);
   wire tw_end = is_timer && e1_fire[TMK_TW] && (state == ST_TIME_WAIT);
+  wire fw2_end = is_timer && e1_fire[TMK_TW] && (state == ST_FIN_WAIT_2) && cfg_fw2_on;
 
   assign e1_open = open_ok;
   assign e1_est = rx_est;
   assign e1_est_ts = ts_ok;
-  assign e1_close = abort_ok || rx_reset || syn_give_up || keep_give_up || tw_end;
+  assign e1_close = abort_ok || rx_reset || syn_give_up || keep_give_up || tw_end || fw2_end;
   assign e1_mss = mss_eff;
 
   // FIN resend interval: the RTO doubled per resend, at most RTO_MAX
@@ -287,6 +290,10 @@ module otoe_exec_conn (
   reg keep_give_up_next;
   reg tw_end_reg;
   reg tw_end_next;
+  reg fw2_end_reg;
+  reg fw2_end_next;
+  reg fw2_hold_reg;
+  reg fw2_hold_next;
   reg rx_answer_reg;
   reg rx_answer_next;
   reg [SEQ_W-1:0] rst_seq_reg;
@@ -328,6 +335,8 @@ module otoe_exec_conn (
     syn_give_up_next = syn_give_up;
     keep_give_up_next = keep_give_up;
     tw_end_next = tw_end;
+    fw2_end_next = fw2_end;
+    fw2_hold_next = (state == ST_FIN_WAIT_2) && cfg_fw2_on;
     rx_answer_next = rx_answer;
     rst_seq_next = rx_rst_seq;
     seg_end_next = rx_seg_end;
@@ -383,6 +392,8 @@ module otoe_exec_conn (
       syn_give_up_reg <= 1'b0;
       keep_give_up_reg <= 1'b0;
       tw_end_reg <= 1'b0;
+      fw2_end_reg <= 1'b0;
+      fw2_hold_reg <= 1'b0;
       rx_answer_reg <= 1'b0;
     end else begin
       cfg_ok_reg <= cfg_ok_next;
@@ -416,6 +427,8 @@ module otoe_exec_conn (
       syn_give_up_reg <= syn_give_up_next;
       keep_give_up_reg <= keep_give_up_next;
       tw_end_reg <= tw_end_next;
+      fw2_end_reg <= fw2_end_next;
+      fw2_hold_reg <= fw2_hold_next;
       rx_answer_reg <= rx_answer_next;
     end
     rst_seq_reg <= rst_seq_next;
@@ -443,12 +456,14 @@ module otoe_exec_conn (
   wire tx_syn = is_tx_reg && (tx_kind_reg == TXK_SYN) && syn_sent_reg;
   wire tx_fin = is_tx_reg && (tx_kind_reg == TXK_FIN) && fin_state_reg;
   wire tx_rst = is_tx_reg && (tx_kind_reg == TXK_RST);
-  wire idle_arm = tx_sent && idle_state_reg && ts_on_reg;
+  // The FIN_WAIT_2 timeout keeps the lifecycle slot, and ends the session long
+  // before an idle ACK would be due
+  wire idle_arm = tx_sent && idle_state_reg && ts_on_reg && !fw2_hold_reg;
   wire [SEQ_W-1:0] fin_end = seq_reg + 32'd1;
   wire [3:0] fin_tries_inc = (e2_rec[REC_FIN_TRIES+:4] == 4'hF) ? 4'hF : e2_rec[REC_FIN_TRIES+:4] + 4'd1;
   wire [3:0] keep_sent_inc = (e2_rec[REC_KEEP_SENT+:4] == 4'hF) ? 4'hF : e2_rec[REC_KEEP_SENT+:4] + 4'd1;
   wire reset_now = rx_reset_reg || keep_give_up_reg;
-  wire ends = abort_reg || reset_now || syn_give_up_reg || tw_end_reg;
+  wire ends = abort_reg || reset_now || syn_give_up_reg || tw_end_reg || fw2_end_reg;
 
   always @* begin
     e2_rec_out = e2_rec;
@@ -628,7 +643,7 @@ module otoe_exec_conn (
       if (fin_state_reg && fin_alone_reg) begin
         e2_rec_out[REC_CTL+CTL_FIN] = 1'b1;
       end
-      if (idle_state_reg && ts_on_reg) begin
+      if (idle_state_reg && ts_on_reg && !fw2_end_reg) begin
         e2_rec_out[REC_ACK_NOW] = 1'b1;
       end
     end
@@ -642,7 +657,7 @@ module otoe_exec_conn (
       e2_rec_out[REC_ACK_NOW] = 1'b0;
       e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b0;
     end
-    if (syn_give_up_reg || tw_end_reg) begin
+    if (syn_give_up_reg || tw_end_reg || fw2_end_reg) begin
       e2_rec_out[REC_CTL+:CTL_W] = {CTL_W{1'b0}};
     end
   end
@@ -675,7 +690,8 @@ module otoe_exec_conn (
   assign e2_rec_wr = is_tx_reg || rx_early_reg || is_timer_reg || is_host_reg || cfg_ok_reg;
   assign e2_close = ends;
   assign e2_hev_type = is_host_reg ? HEV_COMPLETION : rx_est_reg ? HEV_ESTABLISHED :
-      reset_now ? HEV_RESET : syn_give_up_reg ? HEV_OPEN_FAILED : tw_end_reg ? HEV_CLOSED : HEV_NONE;
+      reset_now ? HEV_RESET : syn_give_up_reg ? HEV_OPEN_FAILED : tw_end_reg ? HEV_CLOSED :
+      fw2_end_reg ? HEV_FW2_TIMEOUT : HEV_NONE;
   assign e2_hev_status = is_host_reg ? status_reg : CPL_OK;
   assign e2_hev_tag = is_host_reg ? tag_reg : 16'd0;
   assign e2_rel_valid = is_tx_reg && ((tx_kind_reg == TXK_DATA) || (tx_kind_reg == TXK_DATA_ABORT));

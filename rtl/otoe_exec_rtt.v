@@ -124,9 +124,14 @@ module otoe_exec_rtt (
   wire [TMK_W-1:0] fire = is_timer ? (body[TME_KIND+:TMK_W] & armed & passed) : {TMK_W{1'b0}};
   assign e1_fire = fire;
 
-  // Consecutive expiries without progress reset the session
-  wire giveup = fire[TMK_RTO] && synced && flight_nz && (cfg_rto_limit != 4'd0) &&
-      (backoff >= cfg_rto_limit);
+  // Consecutive expiries without progress reset the session. A FIN that went out
+  // alone is resent by the lifecycle timer, and those resends count as RTOs.
+  wire fin_state = (state == ST_FIN_WAIT_1) || (state == ST_CLOSING) || (state == ST_LAST_ACK);
+  wire fin_alone = e1_rec[REC_CTL_AGAIN] &&
+      (e1_rec[REC_SND_NXT+:SEQ_W] - e1_rec[REC_SND_UNA+:SEQ_W] == 32'd1);
+  wire fin_expiry = fire[TMK_TW] && fin_state && fin_alone;
+  wire rto_expiry = fire[TMK_RTO] && synced && flight_nz;
+  wire giveup = (rto_expiry || fin_expiry) && (cfg_rto_limit != 4'd0) && (backoff >= cfg_rto_limit);
   assign e1_rto_giveup = giveup;
 
   // Transmit outcomes that arm or clear timers
@@ -161,7 +166,7 @@ module otoe_exec_rtt (
   reg clear_backoff;
   reg bump_backoff;
   reg bump_probes;
-  wire closing = e1_rx_close || e1_conn_close;
+  wire closing = e1_rx_close || e1_conn_close || giveup;
 
   always @* begin
     rto_src = RS_KEEP;
@@ -223,6 +228,12 @@ module otoe_exec_rtt (
       end else begin
         rto_act = TA_DISARM;
       end
+    end
+    if (fin_expiry && !giveup) begin
+      bump_backoff = 1'b1;
+    end
+    if (giveup) begin
+      rto_act = TA_DISARM;
     end
     if (fire[TMK_DACK]) begin
       dack_act = TA_DISARM;

@@ -12,6 +12,7 @@ module otoe_exec_rx (
     e1_rec,
     cfg_rcv_wnd,
     cfg_tw_ticks,
+    cfg_fw2_ticks,
     e1_sync,
     e1_adv,
     e1_dup,
@@ -48,6 +49,7 @@ module otoe_exec_rx (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [31:0] cfg_rcv_wnd;
   input wire [31:0] cfg_tw_ticks;
+  input wire [29:0] cfg_fw2_ticks;
   output wire e1_sync;
   output wire e1_adv;
   output wire e1_dup;
@@ -405,11 +407,15 @@ module otoe_exec_rx (
     end
     e2_rec_out[REC_STATE+:ST_W] = state_new;
 
-    // Lifecycle timer: TIME_WAIT, restarted by a repeated FIN, or the idle ACK in FIN_WAIT_2
+    // Lifecycle timer: TIME_WAIT, restarted by a repeated FIN, the FIN_WAIT_2 timeout or
+    // the idle ACK in FIN_WAIT_2
     if (fin_acked_reg) begin
       e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b0;
     end
-    if (to_fin_wait_2 && e2_rec[REC_TS_OK]) begin
+    if (to_fin_wait_2 && (cfg_fw2_ticks != 30'd0)) begin
+      e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b1;
+      e2_rec_out[REC_TMW+TMW_TW+:TS_W] = e2_now + {2'd0, cfg_fw2_ticks};
+    end else if (to_fin_wait_2 && e2_rec[REC_TS_OK]) begin
       e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b1;
       e2_rec_out[REC_TMW+TMW_TW+:TS_W] = e2_rec[REC_LAST_SEND+:TS_W] + IDLE_TICKS;
     end

@@ -48,6 +48,7 @@ module otoe_regs (
     cfg_syn_retries,
     cfg_keep_probes,
     cfg_rto_limit,
+    cfg_fw2_ticks,
     cfg_sq_base,
     cfg_sq_size_log2,
     cfg_sq_pi,
@@ -158,6 +159,7 @@ module otoe_regs (
   output wire [3:0] cfg_syn_retries;
   output wire [3:0] cfg_keep_probes;
   output wire [3:0] cfg_rto_limit;
+  output wire [29:0] cfg_fw2_ticks;
 
   output wire [63:0] cfg_sq_base;
   output wire [3:0] cfg_sq_size_log2;
@@ -310,6 +312,7 @@ module otoe_regs (
       .cfg_syn_retries (cfg_syn_retries),
       .cfg_keep_probes (cfg_keep_probes),
       .cfg_rto_limit   (cfg_rto_limit),
+      .cfg_fw2_ticks   (cfg_fw2_ticks),
       .cfg_sq_base     (cfg_sq_base),
       .cfg_sq_size_log2(cfg_sq_size_log2),
       .cfg_sq_pi       (cfg_sq_pi),

@@ -27,6 +27,7 @@ module otoe_regs_cfg (
     cfg_syn_retries,
     cfg_keep_probes,
     cfg_rto_limit,
+    cfg_fw2_ticks,
     cfg_sq_base,
     cfg_sq_size_log2,
     cfg_sq_pi,
@@ -58,6 +59,7 @@ module otoe_regs_cfg (
   localparam A_KEEP_TICKS = 16'h0040;
   localparam A_TW_TICKS = 16'h0044;
   localparam A_RTO_LIMIT = 16'h0048;
+  localparam A_FW2_TICKS = 16'h004C;
   localparam A_SQ_BASE_LO = 16'h0060;
   localparam A_SQ_BASE_HI = 16'h0064;
   localparam A_SQ_SIZE = 16'h0068;
@@ -101,6 +103,7 @@ module otoe_regs_cfg (
   output wire [3:0] cfg_syn_retries;
   output wire [3:0] cfg_keep_probes;
   output wire [3:0] cfg_rto_limit;
+  output wire [29:0] cfg_fw2_ticks;
 
   output wire [63:0] cfg_sq_base;
   output wire [3:0] cfg_sq_size_log2;
@@ -149,6 +152,8 @@ module otoe_regs_cfg (
   reg [3:0] keep_probes_next;
   reg [3:0] rto_limit_reg;
   reg [3:0] rto_limit_next;
+  reg [29:0] fw2_ticks_reg;
+  reg [29:0] fw2_ticks_next;
 
   // Host rings
   reg [63:0] sq_base_reg;
@@ -187,6 +192,7 @@ module otoe_regs_cfg (
     syn_retries_next = syn_retries_reg;
     keep_probes_next = keep_probes_reg;
     rto_limit_next = rto_limit_reg;
+    fw2_ticks_next = fw2_ticks_reg;
     sq_base_next = sq_base_reg;
     sq_size_next = sq_size_reg;
     sq_pi_next = sq_pi_reg;
@@ -218,6 +224,7 @@ module otoe_regs_cfg (
         A_SYN_RETRIES: syn_retries_next = write_data[3:0];
         A_KEEP_PROBES: keep_probes_next = write_data[3:0];
         A_RTO_LIMIT: rto_limit_next = write_data[3:0];
+        A_FW2_TICKS: fw2_ticks_next = write_data[29:0];
         A_SQ_BASE_LO: sq_base_next[31:0] = write_data;
         A_SQ_BASE_HI: sq_base_next[63:32] = write_data;
         A_SQ_SIZE: sq_size_next = (write_data[3:0] > 4'd8) ? 4'd8 : write_data[3:0];
@@ -257,6 +264,7 @@ module otoe_regs_cfg (
       A_SYN_RETRIES: read_data = {28'd0, syn_retries_reg};
       A_KEEP_PROBES: read_data = {28'd0, keep_probes_reg};
       A_RTO_LIMIT: read_data = {28'd0, rto_limit_reg};
+      A_FW2_TICKS: read_data = {2'd0, fw2_ticks_reg};
       A_SQ_BASE_LO: read_data = sq_base_reg[31:0];
       A_SQ_BASE_HI: read_data = sq_base_reg[63:32];
       A_SQ_SIZE: read_data = {28'd0, sq_size_reg};
@@ -292,6 +300,7 @@ module otoe_regs_cfg (
       syn_retries_reg <= 4'd6;
       keep_probes_reg <= 4'd9;
       rto_limit_reg <= 4'd8;
+      fw2_ticks_reg <= 30'd0;
       sq_base_reg <= 64'd0;
       sq_size_reg <= 4'd0;
       sq_pi_reg <= 16'd0;
@@ -318,6 +327,7 @@ module otoe_regs_cfg (
       syn_retries_reg <= syn_retries_next;
       keep_probes_reg <= keep_probes_next;
       rto_limit_reg <= rto_limit_next;
+      fw2_ticks_reg <= fw2_ticks_next;
       sq_base_reg <= sq_base_next;
       sq_size_reg <= sq_size_next;
       sq_pi_reg <= sq_pi_next;
@@ -348,6 +358,7 @@ module otoe_regs_cfg (
   assign cfg_syn_retries = syn_retries_reg;
   assign cfg_keep_probes = keep_probes_reg;
   assign cfg_rto_limit = rto_limit_reg;
+  assign cfg_fw2_ticks = fw2_ticks_reg;
   assign cfg_sq_base = sq_base_reg;
   assign cfg_sq_size_log2 = sq_size_reg;
   assign cfg_sq_pi = sq_pi_reg;

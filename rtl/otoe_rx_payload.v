@@ -137,17 +137,27 @@ module otoe_rx_payload #(
   reg [RX_TAG_W-1:0] rx_tag_next;
   reg [4:0] oq_count_next;
   reg [RXV_W-1:0] vq_put_data;
-  reg fin_pend_reg;
-  reg fin_pend_next;
-  reg [SID_W-1:0] fin_sid_reg;
-  reg [SID_W-1:0] fin_sid_next;
+  // Late FINs waiting for a frame queue entry
+  localparam FP_AW = SID_W;
+  localparam FP_DEPTH = 1 << FP_AW;
+  reg [FP_DEPTH*SID_W-1:0] fin_sid_reg;
+  reg [FP_DEPTH*SID_W-1:0] fin_sid_next;
+  reg [FP_AW-1:0] fin_wr_reg;
+  reg [FP_AW-1:0] fin_wr_next;
+  reg [FP_AW-1:0] fin_rd_reg;
+  reg [FP_AW-1:0] fin_rd_next;
+  reg [FP_AW:0] fin_count_reg;
+  reg [FP_AW:0] fin_count_next;
+  reg fin_push;
+  reg fin_pop;
 
   wire pfd_tcp = pfd_valid && (pfd_kind == PFD_TCP);
   wire [RX_TAG_W-1:0] rxv_tag = rxv_data[RXV_TAG+:RX_TAG_W];
 
   // A FIN without payload still needs a queue entry for its peer-closed record. With
   // its verdict already here the frame is kept with no rows. A verdict that comes after
-  // the frame was discarded leaves a pending entry for the tail.
+  // the frame was discarded queues a late entry for the tail. A session has at most one
+  // peer FIN per connection, so SESSIONS late entries are enough.
   wire fin_now = rxv_valid && (rxv_tag == rx_tag_reg) && rxv_data[RXV_FIN];
   wire fin_early = (vt_state_reg[rx_tag_reg*2+:2] == VT_EARLY) &&
       vt_data_reg[rx_tag_reg*RXV_W+RXV_FIN];
@@ -170,8 +180,9 @@ module otoe_rx_payload #(
     vt_slot_next = vt_slot_reg;
     vt_data_next = vt_data_reg;
     rx_tag_next = rx_tag_reg;
-    fin_pend_next = fin_pend_reg;
     fin_sid_next = fin_sid_reg;
+    fin_push = 1'b0;
+    fin_pop = 1'b0;
     vq_set = 1'b0;
     vq_set_slot = vt_slot_reg[rxv_tag*FQ_AW+:FQ_AW];
     vq_put = 1'b0;
@@ -242,8 +253,8 @@ module otoe_rx_payload #(
         VT_DISCARD: begin
           vt_state_next[rxv_tag*2+:2] = VT_IDLE;
           if (rxv_data[RXV_FIN]) begin
-            fin_pend_next = 1'b1;
-            fin_sid_next  = rxv_session;
+            fin_push = 1'b1;
+            fin_sid_next[fin_wr_reg*SID_W+:SID_W] = rxv_session;
           end
         end
         default: begin
@@ -273,14 +284,21 @@ module otoe_rx_payload #(
     end
 
     // Late FIN entry, in a cycle without a frame end
-    if (fin_pend_reg && !pfd_valid && (fq_count_reg < FQ_DEPTH[FQ_AW:0])) begin
-      fin_pend_next = 1'b0;
-      fq_next[fq_tail_reg*FQ_W+:FQ_W] = {fin_sid_reg, {LEN_W{1'b0}}, base_reg, 1'b0};
+    if ((fin_count_reg != {(FP_AW + 1) {1'b0}}) && !pfd_valid &&
+        (fq_count_reg < FQ_DEPTH[FQ_AW:0])) begin
+      fin_pop = 1'b1;
+      fq_next[fq_tail_reg*FQ_W+:FQ_W] = {
+        fin_sid_reg[fin_rd_reg*SID_W+:SID_W], {LEN_W{1'b0}}, base_reg, 1'b0
+      };
       fq_tail_next = fq_tail_reg + 1'b1;
       vq_put = 1'b1;
       vq_put_data = {RXV_W{1'b0}};
       vq_put_data[RXV_FIN] = 1'b1;
     end
+
+    fin_wr_next = fin_wr_reg + {{(FP_AW - 1) {1'b0}}, fin_push};
+    fin_rd_next = fin_rd_reg + {{(FP_AW - 1) {1'b0}}, fin_pop};
+    fin_count_next = fin_count_reg + {{FP_AW{1'b0}}, fin_push} - {{FP_AW{1'b0}}, fin_pop};
 
     oq_count_next = 5'd0;
     for (v = 0; v < RX_TAGS; v = v + 1) begin
@@ -330,7 +348,9 @@ module otoe_rx_payload #(
       vq_count_reg <= {(VQ_AW + 1) {1'b0}};
       vt_state_reg <= {(RX_TAGS * 2) {1'b0}};
       rx_tag_reg <= {RX_TAG_W{1'b0}};
-      fin_pend_reg <= 1'b0;
+      fin_wr_reg <= {FP_AW{1'b0}};
+      fin_rd_reg <= {FP_AW{1'b0}};
+      fin_count_reg <= {(FP_AW + 1) {1'b0}};
     end else begin
       wp_reg <= wp_next;
       base_reg <= base_next;
@@ -344,7 +364,9 @@ module otoe_rx_payload #(
       vq_count_reg <= vq_count_next;
       vt_state_reg <= vt_state_next;
       rx_tag_reg <= rx_tag_next;
-      fin_pend_reg <= fin_pend_next;
+      fin_wr_reg <= fin_wr_next;
+      fin_rd_reg <= fin_rd_next;
+      fin_count_reg <= fin_count_next;
     end
     lo_reg <= lo_next;
     fq_reg <= fq_next;

@@ -156,9 +156,6 @@ module otoe_rx_records #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [ROW_AW:0] free_next;
-  reg engine_drop;
-  reg drop_pend_reg;
-  reg drop_pend_next;
   reg cfg_hit_reg;
   reg cfg_hit_next;
   reg [TPL_W-1:0] te_raddr_reg;
@@ -322,7 +319,6 @@ module otoe_rx_records #(
     row_bytes = 128'd0;
     rem_after = f_rem;
 
-    engine_drop = 1'b0;
 
     // Read data goes straight to the aligner when the row queue is empty
     row_push = data_rd_reg;
@@ -364,7 +360,6 @@ module otoe_rx_records #(
           end else begin
             fq_pop = 1'b1;
             free_next = fq_head[FQ_BASE+:ROW_AW+1] + rows_of(head_len);
-            engine_drop = 1'b1;
             if (vq_head[RXV_FIN]) begin
               state_next = D_FIN;
             end
@@ -569,9 +564,7 @@ module otoe_rx_records #(
       end
     end
 
-    // Two drops in one cycle: the second is counted a cycle later
-    cnt_next[CNT_RXD_RING_DROP] = drop_raw || engine_drop || drop_pend_reg;
-    drop_pend_next = (drop_raw && engine_drop) || (drop_pend_reg && (drop_raw || engine_drop));
+    cnt_next[CNT_RXD_RING_DROP] = drop_raw;
 
     // A configuration change in the middle of a segment restarts the framing state
     cfg_hit_next = cfg_hit_reg;
@@ -618,7 +611,6 @@ module otoe_rx_records #(
       out_left_reg <= 16'd0;
       out_valid_reg <= 1'b0;
       cnt_reg <= {CNT_RXD_W{1'b0}};
-      drop_pend_reg <= 1'b0;
       cfg_hit_reg <= 1'b0;
     end else begin
       free_reg <= free_next;
@@ -635,7 +627,6 @@ module otoe_rx_records #(
       out_left_reg <= out_left_next;
       out_valid_reg <= out_valid_next;
       cnt_reg <= cnt_next;
-      drop_pend_reg <= drop_pend_next;
       cfg_hit_reg <= cfg_hit_next;
     end
     cur_base_reg <= cur_base_next;

@@ -34,7 +34,8 @@ module otoe_sess_exec #(
     cfg_tw_ticks,
     cfg_syn_retries,
     cfg_keep_probes,
-    cfg_rto_limit
+    cfg_rto_limit,
+    cfg_fw2_ticks
 );
 
   `include "otoe_defs.vh"
@@ -67,6 +68,7 @@ module otoe_sess_exec #(
   input wire [15:0] cfg_dack_ticks;
   input wire [31:0] cfg_keep_ticks;
   input wire [3:0] cfg_rto_limit;
+  input wire [29:0] cfg_fw2_ticks;
   input wire [31:0] cfg_tw_ticks;
   input wire [3:0] cfg_syn_retries;
   input wire [3:0] cfg_keep_probes;
@@ -135,6 +137,7 @@ module otoe_sess_exec #(
       .e1_rec      (ex_in_rec),
       .cfg_rcv_wnd (cfg_rcv_wnd),
       .cfg_tw_ticks(cfg_tw_ticks),
+      .cfg_fw2_ticks(cfg_fw2_ticks),
       .e1_sync     (rx_sync),
       .e1_adv      (rx_adv),
       .e1_dup      (rx_dup),
@@ -167,6 +170,7 @@ module otoe_sess_exec #(
       .cfg_syn_retries(cfg_syn_retries),
       .cfg_keep_probes(cfg_keep_probes),
       .cfg_rto_max   (cfg_rto_max),
+      .cfg_fw2_on    (cfg_fw2_ticks != 30'd0),
       .e1_open       (cn_open),
       .e1_est        (cn_est),
       .e1_est_ts     (cn_est_ts),

@@ -141,6 +141,7 @@ module otoe_top #(
   wire [                    3:0] cfg_syn_retries;
   wire [                    3:0] cfg_keep_probes;
   wire [                    3:0] cfg_rto_limit;
+  wire [                   29:0] cfg_fw2_ticks;
 
   // Host DMA configuration and status
   wire [                   63:0] cfg_sq_base;
@@ -425,6 +426,7 @@ module otoe_top #(
       .cfg_syn_retries  (cfg_syn_retries),
       .cfg_keep_probes  (cfg_keep_probes),
       .cfg_rto_limit    (cfg_rto_limit),
+      .cfg_fw2_ticks    (cfg_fw2_ticks),
       .cfg_sq_base      (cfg_sq_base),
       .cfg_sq_size_log2 (cfg_sq_size_log2),
       .cfg_sq_pi        (cfg_sq_pi),
@@ -571,7 +573,8 @@ module otoe_top #(
       .cfg_tw_ticks  (cfg_tw_ticks),
       .cfg_syn_retries(cfg_syn_retries),
       .cfg_keep_probes(cfg_keep_probes),
-      .cfg_rto_limit (cfg_rto_limit)
+      .cfg_rto_limit (cfg_rto_limit),
+      .cfg_fw2_ticks (cfg_fw2_ticks)
   );
 
   otoe_timer_wheel #(

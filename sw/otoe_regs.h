@@ -25,6 +25,7 @@
 #define OTOE_SYN_RETRIES      0x00C0u
 #define OTOE_KEEP_PROBES      0x00C4u
 #define OTOE_RTO_LIMIT        0x0048u
+#define OTOE_FW2_TICKS        0x004Cu
 #define OTOE_IRQ_CAUSE        0x0050u
 #define OTOE_IRQ_MASK         0x0054u
 #define OTOE_IRQ_MOD_COUNT    0x0058u
@@ -220,7 +221,8 @@ enum otoe_rq_event {
   OTOE_EV_RESET = 2,
   OTOE_EV_CLOSED = 3,
   OTOE_EV_OPEN_FAILED = 4,
-  OTOE_EV_PEER_CLOSED = 6
+  OTOE_EV_PEER_CLOSED = 6,
+  OTOE_EV_FW2_TIMEOUT = 7
 };
 
 #define OTOE_RQ_MSG_START       (1u << 0)

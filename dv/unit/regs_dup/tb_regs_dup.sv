@@ -60,6 +60,7 @@ module tb_regs_dup;
   logic [3:0] cfg_syn_retries;
   logic [3:0] cfg_keep_probes;
   logic [3:0] cfg_rto_limit;
+  logic [29:0] cfg_fw2_ticks;
   logic [63:0] cfg_sq_base;
   logic [3:0] cfg_sq_size_log2;
   logic [15:0] cfg_sq_pi;

@@ -1,5 +1,6 @@
 // Peer-closed records of rx deliver: after the FIN segment's data, and for a FIN
-// without payload whose verdict comes before or after the frame's end
+// without payload whose verdict comes before or after the frame's end, also while
+// the frame queue is full, and what RX_RING_DROP counts
 module tb_rx_fin;
 
 `include "otoe_defs.vh"
@@ -8,6 +9,8 @@ module tb_rx_fin;
   localparam int SID_W = $clog2(SESSIONS);
   localparam int TEMPLATES = 256;
   localparam logic [1:0] PFD_TCP = 2'd1;
+  localparam logic [1:0] PFD_RAW = 2'd2;
+  localparam int FRAME_QUEUE = 32;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -29,6 +32,7 @@ module tb_rx_fin;
   logic [63:0] rxr_data;
   logic rxr_last;
   logic [CNT_RXD_W-1:0] cnt_rxd;
+  logic rxr_ready = 1'b1;
 
   otoe_rx_deliver #(
       .SESSIONS (SESSIONS),
@@ -57,7 +61,7 @@ module tb_rx_fin;
       .td_template   ('0),
       .td_data       ('0),
       .rxr_valid     (rxr_valid),
-      .rxr_ready     (1'b1),
+      .rxr_ready     (rxr_ready),
       .rxr_data      (rxr_data),
       .rxr_last      (rxr_last),
       .cnt_rxd       (cnt_rxd)
@@ -66,14 +70,24 @@ module tb_rx_fin;
   // Every word the engine writes, in order
   logic [64:0] words[$];
   always @(posedge clk) begin
-    if (!rst && rxr_valid) words.push_back({rxr_last, rxr_data});
+    if (!rst && rxr_valid && rxr_ready) words.push_back({rxr_last, rxr_data});
+  end
+
+  logic last_stored = 1'b0;
+  always @(posedge clk) begin
+    if (pfd_valid) last_stored <= pfd_stored;
+  end
+
+  int ring_drops = 0;
+  always @(posedge clk) begin
+    if (!rst && cnt_rxd[CNT_RXD_RING_DROP]) ring_drops++;
   end
 
   int errors = 0;
   int checks = 0;
   logic [RX_TAG_W-1:0] tag = '0;
 
-  task automatic frame(logic [SID_W-1:0] session, int len);
+  task automatic frame(logic [SID_W-1:0] session, int len, logic [1:0] kind = PFD_TCP);
     @(negedge clk);
     pb_frame_start = 1'b1;
     @(negedge clk);
@@ -86,7 +100,7 @@ module tb_rx_fin;
     end
     pbw_valid = 1'b0;
     pfd_valid = 1'b1;
-    pfd_kind = PFD_TCP;
+    pfd_kind = kind;
     pfd_session = session;
     pfd_len = LEN_W'(len);
     @(negedge clk);
@@ -171,6 +185,56 @@ module tb_rx_fin;
     if (words.size() != 0) begin
       errors++;
       $display("ERROR pure ACK: %0d words written", words.size());
+    end
+
+    // RX_RING_DROP so far: nothing, as no record was refused by the ring
+    checks++;
+    if (ring_drops != 0) begin
+      errors++;
+      $display("ERROR ring drops: %0d counted for FINs, ACKs and delivered data", ring_drops);
+    end
+
+    // Frame queue full behind a stalled ring. Two FINs without payload whose verdicts
+    // come late both keep their peer-closed records. A raw frame that finds no room
+    // counts in RX_RING_DROP, a segment refused for want of room does not.
+    rxr_ready = 1'b0;
+    for (int i = 0; i < FRAME_QUEUE; i++) begin
+      frame(1, 8);
+      verdict(1, tag, 8, 0);
+      tag++;
+    end
+    frame(2, 0);
+    verdict(2, tag, 0, 1);
+    tag++;
+    frame(3, 0);
+    verdict(3, tag, 0, 1);
+    tag++;
+    frame(4, 30, PFD_RAW);
+    tag++;
+    frame(5, 8);
+    checks++;
+    if (last_stored !== 1'b0) begin
+      errors++;
+      $display("ERROR full queue: segment stored");
+    end
+    tag++;
+    repeat (20) @(negedge clk);
+    rxr_ready = 1'b1;
+    repeat (FRAME_QUEUE * 12 + 100) @(negedge clk);
+    for (int i = 0; i < FRAME_QUEUE; i++) begin
+      expect_header("data queued before the FINs", RQ_REC_MSG, 8'd0, 1, 8);
+    end
+    expect_header("first late FIN at a full queue", RQ_REC_EVENT, 8'd6, 2, 0);
+    expect_header("second late FIN at a full queue", RQ_REC_EVENT, 8'd6, 3, 0);
+    checks++;
+    if (words.size() != 0) begin
+      errors++;
+      $display("ERROR full queue: %0d words left over", words.size());
+    end
+    checks++;
+    if (ring_drops != 1) begin
+      errors++;
+      $display("ERROR ring drops: %0d counted, expected the one raw frame", ring_drops);
     end
 
     if (errors == 0) $display("PASS rx_fin: %0d checks", checks);

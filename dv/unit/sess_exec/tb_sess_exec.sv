@@ -75,7 +75,8 @@ module tb_sess_exec;
       .cfg_tw_ticks  (cfg_tw_ticks),
       .cfg_syn_retries(cfg_syn_retries),
       .cfg_keep_probes(cfg_keep_probes),
-      .cfg_rto_limit (cfg_rto_limit)
+      .cfg_rto_limit (cfg_rto_limit),
+      .cfg_fw2_ticks (30'd0)
   );
 
   bind otoe_sess_exec otoe_sess_exec_chk #(
@@ -775,9 +776,13 @@ module tb_sess_exec;
 
       EVS_TIMER: begin
         logic [4:0] fire = 0;
+        bit fin_expiry;
         for (int k = 0; k < 5; k++) begin
           fire[k] = b[TME_KIND+k] && s.arm[k] && !seq_lt(now, s.dl[k]);
         end
+        // A lifecycle resend of a lone FIN counts towards RTO_LIMIT like an RTO
+        fin_expiry = fire[TMK_TW] && fin_state(s.st) && s.again && (s.nxt - s.una == 1);
+        if (fin_expiry && cfg_rto_limit != 0 && s.backoff >= cfg_rto_limit) f.giveup = 1;
         if (fire[TMK_RTO]) begin
           if (s.st == ST_SYN_SENT) begin
             if (s.backoff >= cfg_syn_retries) begin
@@ -836,6 +841,7 @@ module tb_sess_exec;
         end
         if (fire[TMK_TW]) begin
           s.arm[TMK_TW] = 0;
+          if (fin_expiry && !f.giveup && !fire[TMK_RTO]) s.backoff = sat4(s.backoff);
           if (fin_state(s.st) && s.again && (s.nxt - s.una == 1)) s.ctl[CTL_FIN] = 1;
           if (idle_state(s.st) && s.ts_ok) s.ack_now = 1;
         end

@@ -41,6 +41,8 @@ module tb_sess_life;
   logic [31:0] cfg_keep_ticks = 32'd0;
   logic [3:0] cfg_syn_retries = 4'd2;
   logic [3:0] cfg_keep_probes = 4'd2;
+  logic [3:0] cfg_rto_limit = 4'd0;
+  logic [29:0] cfg_fw2_ticks = 30'd0;
 
   otoe_sess_exec #(
       .SESSIONS(SESSIONS)
@@ -69,7 +71,9 @@ module tb_sess_life;
       .cfg_keep_ticks (cfg_keep_ticks),
       .cfg_tw_ticks   (TW_TICKS),
       .cfg_syn_retries(cfg_syn_retries),
-      .cfg_keep_probes(cfg_keep_probes)
+      .cfg_keep_probes(cfg_keep_probes),
+      .cfg_rto_limit  (cfg_rto_limit),
+      .cfg_fw2_ticks  (cfg_fw2_ticks)
   );
 
   bind otoe_sess_exec otoe_sess_exec_chk #(
@@ -225,6 +229,7 @@ module tb_sess_life;
     step(ev_rx(IRS + 1, FIN_SEQ + 1, F_ACK, 0, 0, 0));
     expect_eq("state after the ACK of our FIN", state(), ST_FIN_WAIT_2);
     expect_eq("no event", hev_type(), HEV_NONE);
+    expect_eq("no FIN_WAIT_2 timeout by default", rec[REC_TMW+TMW_ARM+TMK_TW], 0);
     step(ev_rx(IRS + 1, FIN_SEQ + 1, F_ACK, 16'd20, 0, 0));
     expect_eq("data taken in FIN_WAIT_2", fx[FX_RXV_LEN+:16], 20);
     step(ev_rx(IRS + 21, FIN_SEQ + 1, F_FIN | F_ACK, 0, 0, 0));
@@ -323,6 +328,89 @@ module tb_sess_life;
     expect_eq("FIN requested on RTO", fx[FX_MIR_CTL+CTL_FIN], 1);
     step(ev_rx(IRS + 1, 0, F_RST, 0, 0, 0));
     expect_closed(HEV_RESET);
+
+    // FIN resends count towards RTO_LIMIT: with 3, the FIN is sent once, resent three
+    // times, and the fourth expiry resets the session with an RST
+    case_name = "fin_resend_limit";
+    cfg_rto_limit = 4'd3;
+    establish(1'b0);
+    send_data_and_close(1'b0);
+    for (int resend = 0; resend < 3; resend++) begin
+      ts_now = rec[REC_TMW+TMW_TW+:32];
+      step(ev_timer(5'd1 << TMK_TW));
+      expect_eq("FIN resent below the limit", fx[FX_MIR_CTL+CTL_FIN], 1);
+      expect_eq("state below the limit", state(), ST_FIN_WAIT_1);
+      expect_eq("no event below the limit", hev_type(), HEV_NONE);
+      step(ev_tx(TXK_FIN, FIN_SEQ, 0, IRS + 1));
+    end
+    ts_now = rec[REC_TMW+TMW_TW+:32];
+    step(ev_timer(5'd1 << TMK_TW));
+    expect_closed(HEV_RESET);
+    expect_eq("RST at the limit", fx[FX_MIR_CTL+CTL_RST], 1);
+    expect_eq("no FIN at the limit", fx[FX_MIR_CTL+CTL_FIN], 0);
+
+    // The same limit in LAST_ACK
+    case_name = "fin_resend_limit_last_ack";
+    cfg_rto_limit = 4'd1;
+    establish(1'b0);
+    step(ev_rx(IRS + 1, ISS + 1, F_FIN | F_ACK, 0, 0, 0));
+    step(ev_tx(TXK_ACK, ISS + 1, 0, IRS + 2));
+    rec[REC_RCV_NXT+:32] = IRS + 2;
+    send_data_and_close(1'b1);
+    ts_now = rec[REC_TMW+TMW_TW+:32];
+    step(ev_timer(5'd1 << TMK_TW));
+    expect_eq("one resend allowed", fx[FX_MIR_CTL+CTL_FIN], 1);
+    step(ev_tx(TXK_FIN, FIN_SEQ, 0, IRS + 2));
+    ts_now = rec[REC_TMW+TMW_TW+:32];
+    step(ev_timer(5'd1 << TMK_TW));
+    expect_closed(HEV_RESET);
+    expect_eq("RST at the limit in LAST_ACK", fx[FX_MIR_CTL+CTL_RST], 1);
+
+    // RTO_LIMIT 0 leaves FIN resends unlimited
+    case_name = "fin_resend_no_limit";
+    cfg_rto_limit = 4'd0;
+    establish(1'b0);
+    send_data_and_close(1'b0);
+    for (int resend = 0; resend < 20; resend++) begin
+      ts_now = rec[REC_TMW+TMW_TW+:32];
+      step(ev_timer(5'd1 << TMK_TW));
+      expect_eq("FIN resent without a limit", fx[FX_MIR_CTL+CTL_FIN], 1);
+      step(ev_tx(TXK_FIN, FIN_SEQ, 0, IRS + 1));
+    end
+    expect_eq("still FIN_WAIT_1", state(), ST_FIN_WAIT_1);
+
+    // FIN_WAIT_2 timeout: FW2_TICKS after the ACK of our FIN the session is released
+    // with event 7 and no RST. A frame sent meanwhile does not move the deadline.
+    case_name = "fin_wait_2_timeout";
+    cfg_fw2_ticks = 30'd700;
+    establish(1'b1);
+    send_data_and_close(1'b0);
+    step(ev_rx(IRS + 1, FIN_SEQ + 1, F_ACK, 0, 1, 32'd9));
+    expect_eq("state", state(), ST_FIN_WAIT_2);
+    expect_eq("timeout armed", rec[REC_TMW+TMW_ARM+TMK_TW], 1);
+    expect_eq("timeout deadline", rec[REC_TMW+TMW_TW+:32], 32'(ts_now + 700));
+    step(ev_tx(TXK_ACK, FIN_SEQ + 1, 0, IRS + 1));
+    expect_eq("deadline kept after an ACK", rec[REC_TMW+TMW_TW+:32], 32'(ts_now + 700));
+    ts_now = ts_now + 699;
+    step(ev_timer(5'd1 << TMK_TW));
+    expect_eq("FIN_WAIT_2 before the deadline", state(), ST_FIN_WAIT_2);
+    ts_now = ts_now + 1;
+    step(ev_timer(5'd1 << TMK_TW));
+    expect_closed(4'd7);
+    expect_eq("no RST on the timeout", fx[FX_MIR_CTL+CTL_RST], 0);
+
+    // The peer's FIN before the timeout goes to TIME_WAIT as usual
+    case_name = "fin_wait_2_fin_first";
+    establish(1'b0);
+    send_data_and_close(1'b0);
+    step(ev_rx(IRS + 1, FIN_SEQ + 1, F_ACK, 0, 0, 0));
+    expect_eq("timeout armed without timestamps", rec[REC_TMW+TMW_ARM+TMK_TW], 1);
+    ts_now = ts_now + 100;
+    step(ev_rx(IRS + 1, FIN_SEQ + 1, F_FIN | F_ACK, 0, 0, 0));
+    expect_eq("TIME_WAIT", state(), ST_TIME_WAIT);
+    expect_eq("TIME_WAIT deadline replaces the timeout", rec[REC_TMW+TMW_TW+:32],
+              32'(ts_now + TW_TICKS));
+    cfg_fw2_ticks = 30'd0;
 
     // RSTs in TIME_WAIT: challenge ACK in window, reset at rcv_nxt
     case_name = "time_wait_rst";

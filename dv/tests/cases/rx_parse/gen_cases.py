@@ -244,11 +244,11 @@ class Model:
             deliver, trim, length = verdict(info, pay_ok)
             self.counts["SEGMENTS"] += 1
             self.events.append((info, pay_ok, deliver, trim, length, index))
+            # A segment freed by its verdict is no ring drop: RX_RING_DROP counts
+            # only frames for the host that found no room
             if len(pay) and pay_ok:
                 if deliver and length and trim + length <= len(pay):
                     self.deliver(info["sess"], pay[trim:trim + length])
-                else:
-                    self.counts["RING_DROP"] += 1
 
     def add_record(self, rtype, flags, sid, data):
         self.records.append((rtype, flags, sid, bytes(data)))
