@@ -680,14 +680,28 @@ timer slice leaves it alone. Its meaning depends on the state:
    * - TIME_WAIT
      - entry or the last repeated FIN plus TW_TICKS
      - CLOSED, closed event, cells released
-   * - ESTABLISHED, CLOSE_WAIT, FIN_WAIT_2 with timestamps
+   * - FIN_WAIT_2 with FW2_TICKS not zero
+     - entry plus FW2_TICKS
+     - CLOSED, FIN_WAIT_2 timeout event (7), cells released
+   * - ESTABLISHED, CLOSE_WAIT, and FIN_WAIT_2 with FW2_TICKS zero, with
+       timestamps
      - the last frame sent plus 2^30 ticks
      - ``ACK_NOW``, a pure ACK at snd_nxt
 
 An RTO that expires while only the FIN is unacknowledged also sets ``CTL_FIN``.
 The RTO timer is armed for a FIN only when data was still in flight, so the
-lifecycle timer is what resends a FIN that went out alone. The resend keeps
-going until the FIN is acknowledged or the session is reset.
+lifecycle timer is what resends a FIN that went out alone. The timer slice
+counts a lifecycle expiry that resends a lone FIN in ``REC_BACKOFF``, as it
+counts an RTO, and the same RTO_LIMIT test turns the expiry into a reset, so
+FIN resends stop at the limit. The reset leaves through the same path as the
+RTO limit, with the RST request, the reset event and every timer disarmed.
+
+The FIN_WAIT_2 timeout shares the lifecycle slot with the idle ACK. The
+receive slice arms it on entry to FIN_WAIT_2 when FW2_TICKS is not zero, and
+the connection manager then leaves the slot alone at transmit outcomes, which
+would otherwise move it to the idle-ACK deadline. FW2_TICKS is 30 bits wide,
+so the timeout always comes before an idle ACK would be due, and PAWS at the
+peer is not at risk.
 
 In the receive slice, a FIN is taken in ESTABLISHED, FIN_WAIT_1 and FIN_WAIT_2
 when it is in order and every byte before it was taken. The slice also finds
@@ -753,7 +767,18 @@ quiet session never holds it up.
      - 1
 
 A deadline has passed when ``ts_now - deadline`` is not negative as a signed
-32-bit value, so deadlines work across the clock's wrap. An expired timer is
+32-bit value, so deadlines work across the clock's wrap.
+
+The latency of an expiry follows from the sweep. A row that was read just
+before the tick on which its deadline falls due is read again ``SESSIONS``
+rows later, and the sweep loses a row only in a cycle in which a hint waits
+for the pipeline and the next row also has an expiry. A row written with a
+deadline that is already due can be read in the cycle of the write, which
+returns the old row, so it costs one more cycle. The expiry is therefore taken
+within ``SESSIONS`` + 1 cycles of falling due plus the cycles in which some
+hint waited, as the Interface specification (Connection lifecycle) states.
+The checker keeps a shadow of every row and asserts this bound for every
+deadline and prints the longest latency it saw. An expired timer is
 offered again on every sweep until W disarms or re-arms it. The RAM returns the
 old row when it is read in the cycle of a write, and the stale hint this can
 give is harmless because E1 checks it against the record.
@@ -901,8 +926,11 @@ come back before the descriptor of the eighth frame after its own.
 A FIN without payload is the exception, because its verdict carries the
 peer-closed record. When the verdict with ``RXV_FIN`` is already there at the
 descriptor, the frame is queued with no rows. When it comes after the frame
-was discarded, one pending entry is added at the tail of the frame queue in the
-next cycle without a descriptor. The frames it passes in the queue hold no data
+was discarded, which is the usual order for a pure FIN, the session number
+goes into a queue of late FINs, and each is added at the tail of the frame
+queue in a cycle without a descriptor once the frame queue has room. The queue
+has ``SESSIONS`` entries, one for each session's FIN of the current
+connection, so a full frame queue never loses a peer-closed record. The frames it passes in the queue hold no data
 of its session that could be delivered, because nothing after the FIN is
 taken. After a frame whose verdict has ``RXV_FIN`` the engine writes a SESSION
 EVENT record with code 6 (one header word).
@@ -941,8 +969,9 @@ DMA through a byte aligner on ``rxr_*``, header word first.
 Delivery is strictly in arrival order, so a raw frame behind a TCP frame waits
 for that frame's verdict. When the receive ring is full the engine waits on
 ``rxr_ready``, the buffer fills, and further payload is refused, which clears
-``RXE_PAY_OK`` and leaves rcv_nxt alone. RX_RING_DROP counts raw frames that did
-not fit and TCP frames freed by a drop verdict. A configuration broadcast for
+``RXE_PAY_OK`` and leaves rcv_nxt alone. RX_RING_DROP counts only raw frames that
+did not fit. A TCP frame freed by a drop verdict is counted by the pipeline in
+the session's DROPS, and a refused segment by rx parse in RX_PAYLOAD_FULL. A configuration broadcast for
 the session being delivered restarts its framing state rather than mixing old
 and new framing.
 

@@ -155,12 +155,13 @@ When the host stops reading the receive ring, things happen in this order:
 #. The ring fills. Records wait in the payload buffer, because a record is
    written only when ``RQ_PI + size - RQ_CI <= 2^RQ_SIZE``.
 #. The payload buffer fills, after 16 KiB of payload or 32 frames, whichever
-   comes first. Raw frames that do not fit are dropped and counted in
-   ``RX_RING_DROP``.
+   comes first. Frames for the host (raw-frame records) that do not fit are
+   dropped and counted in ``RX_RING_DROP``.
 #. From then on, every segment with payload is refused. An in-order segment is
    dropped without an ACK, and a segment beyond ``rcv_nxt`` is dropped and
    answered with a duplicate ACK, as always. Each refusal counts in
-   ``RX_PAYLOAD_FULL`` and in the session's DROPS. The rest of such a segment
+   ``RX_PAYLOAD_FULL`` and in the session's DROPS, and never in
+   ``RX_RING_DROP``. The rest of such a segment
    is still processed, so its ACK field, window and timestamps update the
    send side, and pure ACKs are never refused. Transmit, the fast path and
    timers run on.
@@ -231,7 +232,9 @@ template's length of sequence space, one token and ``ceil(length/64)`` cells.
 
 ``s_trig_tag`` names the frame. Bit 0 is the frame slot (0 or 1) and bits 3:1
 are the slot's generation, which advances by one at every accept into that
-slot. Late fields and decisions carry the tag. One whose slot holds no frame,
+slot. A slot is free again from the cycle after its frame's outcome pulse, so
+a trigger in the cycle of an outcome still finds that slot occupied. Late
+fields and decisions carry the tag. One whose slot holds no frame,
 or holds a frame of another generation, is ignored and counted
 (``CNT_STALE_TAG``). A tag therefore stays unambiguous for seven further
 accepts into its slot.
@@ -239,28 +242,35 @@ accepts into its slot.
 Frame timing. With the port idle (no frame on the wire and none queued) the
 first beat of an accepted trigger's frame is presented on ``m_axis_tx`` exactly
 3 cycles after the trigger (trigger in cycle ``t``, first beat presented in
-cycle ``t+3``). When a frame is on the wire, the first beat is presented no
-later than 3 cycles after the cycle in which the last beat of that frame
-transfers. A queued fast-path frame always goes before any other frame. The
-second slot's frame follows the first slot's frame.
+cycle ``t+3``). A frame of the transmit builder whose first beat is presented
+in cycle ``t+1`` or ``t+2`` had already been chosen by the output stage, and it
+counts as a frame on the wire. When a frame is on the wire, the first beat is
+presented no later than 3 cycles after the cycle in which the last beat of that
+frame transfers. A queued fast-path frame always goes before any other frame.
+The second slot's frame follows the first slot's frame.
 
 Retransmission timing. A fast retransmission starts no later than 16 cycles
 after the cycle in which the last beat of the third duplicate ACK (or of a
 NewReno partial ACK) transfers on ``s_axis_rx``. A frame already on the wire
 at that cycle is finished first, and the retransmission then starts no later
-than 3 cycles after its last beat. Queued fast-path frames go first, and the
-cycles they occupy the port are added to the bound.
+than 3 cycles after its last beat. A frame is on the wire at that cycle when
+its first beat was presented in that cycle or earlier, so a frame that starts
+while the engine parses the ACK counts against the 16 cycles. Queued fast-path
+frames go first, and the cycles they occupy the port are added to the bound.
 
 Late fields. Each template has up to four late fields (index 0 to 3). Byte
 ``i`` of a late field is ``s_late_data[8*i+7:8*i]``, and the field's width (1
 to 8 bytes) comes from the template descriptor. A late field whose first byte
 is in beat ``k`` of the frame must arrive no later than two cycles before the
-cycle in which beat ``k`` is first presented. A late field that arrives after this
-deadline aborts the frame (status 2), even one that has already been
-committed, and is counted (``CNT_LATE_MISS``). A late field may arrive any time
-after the accept, also before the frame starts. A second late field with the
-same index replaces the first if both meet the deadline. A late field that
-never arrives is not a miss, and the template's bytes go out.
+cycle in which beat ``k`` is first presented. A late field that arrives after
+this deadline aborts the frame (status 2) in the cycle in which it arrives,
+even one that has already been committed, and is counted (``CNT_LATE_MISS``).
+The frame then ends as for any abort in that cycle (see MAC transmit), and
+until then its beats carry the template's bytes in place of the field. A late
+field may arrive any time after the accept, also before the frame starts. A
+second late field with the same index replaces the first if both meet the
+deadline. A late field that never arrives is not a miss, and the template's
+bytes go out.
 
 Compensation. The TCP checksum in beat 6 is computed over the template's
 payload as loaded. As late fields are patched, the engine accumulates the
@@ -277,8 +287,19 @@ abort. An abort (or an engine abort) ends the frame as described under MAC
 transmit. An abort of a frame that has not started sends nothing. A frame with
 no decision when its last beat is first presented goes out with ``tuser`` set
 (status 3, ``CNT_NO_DECISION``). A later decision with the same tag is ignored
-as stale. An RST accepted for the session, or the session leaving ESTABLISHED,
-aborts its undecided frames (status 4).
+as stale. A CLOSE aborts the session's undecided frames (status 4), and a
+frame that was already committed goes out before the FIN.
+
+Reset. When a session is reset (an RST accepted for it, ABORT, RTO_LIMIT or
+the keepalive limit), every frame of the session that has not ended is aborted
+with status 4, committed or not. A frame that has not started sends nothing.
+A frame on the wire ends with ``tuser`` set, and for an RST the last beat is
+presented no later than 21 cycles after the cycle in which the RST's last beat
+transfers on ``s_axis_rx``, when ``m_axis_tx_tready`` stays high. The 21
+cycles are the RST's receive event, which enters the pipeline at most 14
+cycles after the last beat (see the Architecture document, Receive parser),
+the pipeline's 6 cycles to the session's mirrors, and the one beat that the
+output stage may still present.
 
 Outcome. Every accepted trigger produces exactly one outcome pulse. For a frame
 that started it comes in the cycle its last beat transfers. For a frame that
@@ -338,7 +359,8 @@ Requests that meet
    * - two late fields with the same index
      - the later one that meets the deadline is used
    * - ACK or RST for a session whose fast-path frame is on the wire
-     - the frame continues. An RST aborts it (status 4) at its next beat
+     - an ACK leaves the frame alone. An accepted RST aborts it (status 4),
+       committed or not, within the 21 cycles given under Reset
    * - register write to an open session's configuration
      - refused. ``SESS_CMD.REFUSED`` is set and nothing changes
    * - template write or descriptor change of a valid template
@@ -555,7 +577,13 @@ and WO registers read zero.
      - RW
      - 8
      - [3:0] RTO expiries in a row after which a session is reset, 0 for no
-       limit
+       limit. FIN resends count as expiries
+   * - 0x004C
+     - FW2_TICKS
+     - RW
+     - 0
+     - [29:0] FIN_WAIT_2 timeout in ticks, 0 for no timeout (see Connection
+       lifecycle)
    * - 0x0050
      - IRQ_CAUSE
      - W1C
@@ -706,7 +734,8 @@ and WO registers read zero.
      - SESS_TBUCKET
      - RW
      - 0
-     - [15:0] cycles per token (0 = unlimited), [23:16] burst
+     - [15:0] cycles per token (0 = unlimited), [23:16] burst. A commit
+       fills the bucket to its burst
    * - 0x012C
      - SESS_QUOTA
      - RW
@@ -842,6 +871,35 @@ Counters are 32 bits and wrap.
    * - 0x0368
      - RX_EVQ_DROP
 
+The counters that are not obvious from their names count as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Counts
+   * - RX_FRAMES
+     - every frame received on ``s_axis_rx``, those with a bad FCS and every
+       other dropped frame included
+   * - RX_PAYLOAD_FULL
+     - segments with payload whose payload the payload buffer or its frame
+       queue had no room for when the frame ended, in order or not, and
+       segments dropped whole because the receive event queue was full. A
+       segment beyond ``rcv_nxt`` that finds room is stored and then dropped
+       by the sequence checks, so it does not count here
+   * - RX_RING_DROP
+     - frames bound for the host as RAW FRAME records (TCP segments of no
+       session included) that found no room in the payload buffer or its
+       frame queue. Segments of a session never count here, and the
+       peer-closed record of a FIN is never dropped
+   * - FP_COMMIT, FP_ABORT
+     - outcomes with status 0, and outcomes with any other status (1 to 4)
+   * - LATE_MISS, NO_DECISION
+     - outcomes with status 2 and with status 3, one per frame
+   * - RQ_DROP
+     - records that the receive ring never takes, as described under Receive
+       ring
+
 Session configuration is staged in the SESS registers and takes effect when 1
 is written to SESS_CMD while the session is CLOSED. A status read (2 written to
 SESS_CMD) fills the SESS_ST registers from the session record. SESS_CMD.BUSY is
@@ -976,6 +1034,28 @@ Ethernet frame without FCS and is sent as it is. OPEN completes when the
 pipeline has taken it, and the session event ESTABLISHED follows when the
 handshake ends. CLOSE and ABORT are described under Connection lifecycle.
 
+Completion time. NOP, an unknown opcode, a bad session number and a length
+over the staging buffer complete without waiting for any session. A SEND or
+RAW completes when its payload has been read from host memory, after the SEND
+has waited for credit, so its completion time depends on the peer and on host
+memory. An OPEN, CLOSE or ABORT is free to go once it is the oldest entry of
+its session, every SEND before it has been taken by the transmit builder, the
+session's previous command has completed and, for an OPEN, the session's cells
+have been freed. From then on its completion is queued for the receive ring
+within ``SESSIONS`` + 18 cycles (82 at 64 sessions), plus every cycle in which
+one of these holds it back:
+
+* four or more commands in flight and events queued for the ring,
+* the descriptor store's job queue waiting for the payload reader, or for
+  room for an immediate completion, which the ring takes in turn,
+* the descriptor store absorbing an entry from the submission ring,
+* the pipeline passing over the command, as it does in a cycle in which it
+  takes a receive event, a transmit outcome or a timer expiry, in the three
+  cycles after it took an event of the same session, and while a segment of
+  that session is between its last beat and its receive event.
+
+The record then reaches the ring as described under Receive ring.
+
 .. list-table::
    :header-rows: 1
 
@@ -1020,7 +1100,7 @@ read everything below ``RQ_PI``. Header, as a 64-bit little-endian word:
      - session (0xFF for raw frames)
    * - [31:24]
      - code: event (1 established, 2 reset, 3 closed, 4 open failed, 6 peer
-       closed) or completion status
+       closed, 7 FIN_WAIT_2 timeout) or completion status
    * - [47:32]
      - data length in bytes, excluding header and padding
    * - [63:48]
@@ -1036,9 +1116,28 @@ message length comes from the framing template's length field: the field of
 plus the signed adjustment. A result smaller than ``offset + width`` is taken
 as ``offset + width``.
 
+A PAD record's length field gives the bytes from the end of its header to the
+end of the ring, so the next record starts at the ring's first byte. The
+engine writes a PAD only when the space up to the end is free, and the host
+skips the PAD by its length like any other record.
+
 When the ring is full, received data waits in the receive payload buffer, and
 when that is full further payload is dropped and counted (``RX_PAYLOAD_FULL``)
-without advancing ``rcv_nxt``. Records are never overwritten.
+without advancing ``rcv_nxt``. Records are never overwritten. The same holds
+while ``DMA_CTRL.RQ_ENABLE`` is clear or the ring is halted: every record, raw
+frames included, waits for the ring, and the payload buffer fills as if the
+ring were full. Session events and completions wait in a queue of 128 entries,
+and OPEN, CLOSE and ABORT wait in the descriptor store while the commands in
+flight and the queued events number four or more. An event that finds that
+queue full, and a record larger than the ring, is dropped and counted in
+``RQ_DROP``.
+
+An error response to a record's write loses that record and every record whose
+writes were issued after it. ``RQ_PI`` stays at the end of the last record
+whose writes all succeeded, and when the ring is restarted (see Interrupts and
+errors) the next record is written at ``RQ_PI``. The lost records are not
+counted, so a host that sees ``RQ_ERROR`` must treat the sessions' state as
+unknown and read it with status reads, or reset the engine.
 
 Interrupts and errors
 ---------------------
@@ -1205,6 +1304,12 @@ arrives in order, after every byte before it has been taken.
      - TIME_WAIT
      - ACK
      - event 6
+   * - FIN_WAIT_2
+     - ``FW2_TICKS`` ticks since entering FIN_WAIT_2, when ``FW2_TICKS`` is
+       not 0
+     - CLOSED
+     -
+     - event 7
    * - CLOSING
      - our FIN acknowledged
      - TIME_WAIT
@@ -1245,12 +1350,17 @@ arrives in order, after every byte before it has been taken.
      - CLOSED
      - RST
      - event 2
+   * - ESTABLISHED to LAST_ACK
+     - an RTO or FIN resend expiry after ``RTO_LIMIT`` expiries in a row
+     - CLOSED
+     - RST
+     - event 2
 
 A command in a state that the table does not list for it completes with
 status 1 and changes nothing. This covers OPEN in any state but CLOSED, CLOSE
 in CLOSED, SYN_SENT and every state after a CLOSE, and ABORT in CLOSED. Event
 6 comes once per connection, when the peer's FIN is taken, and is written
-after every MESSAGE record of the data before the FIN. Event 3 and event 2 end
+after every MESSAGE record of the data before the FIN. Events 2, 3 and 7 end
 the connection, and no record of the session follows them until the next OPEN.
 
 Active close. CLOSE is applied when every SEND of the session before it in the
@@ -1277,8 +1387,24 @@ send a FIN before seeing the other's, the session goes through CLOSING
 FIN retransmission. While our FIN is unacknowledged (FIN_WAIT_1, CLOSING and
 LAST_ACK) it is resent when the session's RTO expires with nothing else before
 it unacknowledged, with the same sequence number. The interval doubles with
-each resend up to ``RTO_MAX``. The session's retransmission cells are released
-when it enters CLOSED, whatever the state it leaves.
+each resend up to ``RTO_MAX``. Every resend counts towards ``RTO_LIMIT`` as an
+RTO expiry does (see Loss recovery), so with the reset value of 8 a FIN is sent
+once and resent eight times, and the ninth expiry resets the session: it goes
+to CLOSED, an RST is sent with sequence number ``snd_nxt`` and event 2 is
+posted. An ACK of new data clears the count, and an ``RTO_LIMIT`` of 0 leaves
+FIN resends unlimited.
+
+FIN_WAIT_2 timeout. With ``FW2_TICKS`` not 0, a session that is still in
+FIN_WAIT_2 ``FW2_TICKS`` ticks after it entered that state is released. It goes
+to CLOSED without sending anything, its cells are released and event 7 is
+posted. Segments received in FIN_WAIT_2 do not restart the timeout, and a
+segment that arrives after the release finds the session CLOSED and is answered
+with an RST. With ``FW2_TICKS`` at 0, the reset value, a session stays in
+FIN_WAIT_2 until the peer's FIN or an ABORT. The deadline is set when the
+session enters FIN_WAIT_2, so ``FW2_TICKS`` should be changed only while no
+session is in that state. The field is 30 bits wide, so the timeout always ends
+the session before an idle ACK would be due. The session's retransmission cells
+are released when it enters CLOSED, whatever the state it leaves.
 
 TIME_WAIT lasts ``TW_TICKS`` ticks (2 x MSL, 60 s by default). A repeat of the
 peer's FIN is answered with an ACK and restarts the timer. Other segments are
@@ -1313,6 +1439,10 @@ RST generation. The engine sends an RST in these cases:
      - ``snd_nxt``
      - ``rcv_nxt``
      - RST, ACK
+   * - ``RTO_LIMIT`` reached, by data or FIN resends
+     - ``snd_nxt``
+     - ``rcv_nxt``
+     - RST, ACK
    * - a segment without RST for a configured session in CLOSED, with ACK set
      - SEG.ACK
      - SEG.SEQ + SEG.LEN
@@ -1342,11 +1472,34 @@ when ``KEEP_PROBES`` probes in a row got no acceptable segment. Any acceptable
 segment clears the count. Zero-window probing never gives up, as RFC 9293
 requires.
 
+Timer latency. Every timer (RTO, delayed ACK, persist, keepalive and the
+lifecycle timer) has a deadline in ticks of the timestamp clock. A deadline
+falls due on the tick, or the ``TS_NOW`` write, at which ``ts_now - deadline``
+as a signed 32-bit value stops being negative, or when it is set to a value
+that is already due, in which case it counts from the cycle after the write.
+Its expiry is taken by the pipeline no later than ``SESSIONS`` + 1 cycles after
+that cycle plus every cycle in which a timer expiry,
+of any session, was waiting and the pipeline did not take it. The pipeline
+passes over a waiting expiry in a cycle in which it takes a receive event or a
+transmit outcome, in the three cycles after it took any event of the expiry's
+session, and while a segment of that session is between its last beat on
+``s_axis_rx`` and its receive event (at most 14 cycles a segment). The session's
+write-back follows 6 cycles after the expiry is taken, and frames it asks for
+are then scheduled as usual. As examples at 64 sessions: with nothing else
+going on the bound is 65 cycles, and with frames leaving back to back, no
+aborted frames, no receive traffic and no host commands it is 138 cycles
+(2 x ``SESSIONS`` + 10), because a transmit outcome comes at most every 8
+cycles and costs at most 4. Note that a run of
+back-to-back segments of one session can keep a segment of it in flight at
+every cycle, and for as long as it lasts it holds that session's expiries and
+those behind it in the sweep.
+
 Idle ACK. A session with timestamps that has sent nothing for 2^30 ticks
 sends a pure ACK with sequence number ``snd_nxt`` and a current TSval. This
 keeps the peer's TS.Recent within 2^31 of the session's TSval, so that PAWS at
 the peer never rejects the session's next segment (about 12 days with the
-1 ms tick). The ACK is sent in ESTABLISHED, CLOSE_WAIT and FIN_WAIT_2.
+1 ms tick). The ACK is sent in ESTABLISHED and CLOSE_WAIT, and in FIN_WAIT_2
+when ``FW2_TICKS`` is 0.
 
 PAWS. Both sides compare timestamps as 32-bit serial numbers, so PAWS works
 across the wrap of the timestamp clock. The clock can be preset with a TS_NOW
@@ -1355,7 +1508,9 @@ write to test this.
 Four-tuple check. A commit to SESS_CMD is refused when another session has the
 same local port, remote port and remote IP, whatever that session's state.
 SESS_CMD.REFUSED and SESS_CMD.DUPLICATE are set, the CFG_ERROR cause is raised
-and nothing changes. Recommitting a session's own four-tuple is allowed.
+and nothing changes. Recommitting a session's own four-tuple is allowed. A
+session that was never committed since reset has no four-tuple and matches
+nothing, so ports and address zero can be committed like any other tuple.
 
 SEND payload errors. A SEND whose payload read gets SLVERR or DECERR completes
 with status 4. Nothing of it is sent, and it takes no sequence space. Its

@@ -629,7 +629,9 @@ files are named the same way in ``build/top/run/``. A single test runs as
        a 25-beat fast-path frame (the frame must commit with status 0), then
        an RST at ``rcv_nxt`` arriving the same way into a frame whose commit
        is due at its last beat. That frame must end early with ``tuser`` set
-       and status 4, the reset event must follow, and nothing more may be sent
+       and status 4, the reset event must follow, and nothing more may be
+       sent. The delay from the RST's last beat to the frame's end is printed,
+       and the Interface specification allows 21 cycles
    * - ``life_rst_states``
      - ABORT with four fast-path frames unacknowledged, repeated over 18
        connections of one session with a quota of 8 cells, each RST checked
@@ -865,11 +867,15 @@ noted.
   that waits for the drain would wait for it. This was found by reading. No
   top-level test starts such a frame, and whether the output stage can start
   one after the release has not been checked.
-* rx deliver keeps one pending peer-closed entry for a FIN whose frame was
-  discarded, so a second such FIN while the frame queue is full loses the
-  first record, and a FIN without payload counts in ``RX_RING_DROP``.
-* A fast-path frame still undecided at CLOSE is aborted (status 4) rather
-  than sent, and FIN resends have no limit of their own.
+* An RST, ABORT or RTO or keepalive limit aborts only the undecided fast-path
+  frames of the session today. The fast path takes the reset from the
+  established mirror, which falls at a CLOSE as well, so a committed frame
+  goes out after the reset although the Interface specification (Trigger,
+  late fields, decision and outcome, Reset) aborts it with status 4 within 21
+  cycles of the RST's last beat. Found by reading the fast path. The reset
+  abort needs the closed mirror (``mir_closed``), which the session table
+  already drives, to abort decided frames as well. ``life_spec_ack_rst``
+  sends its RST into an undecided frame, so it does not show this.
 * A pure ACK that a fast-path frame of its session passes in the output
   stage still goes out, although that frame already carried its ACK number,
   and a peer with data in flight counts it as a duplicate ACK. ``outcome_hold``
@@ -956,80 +962,55 @@ read.
 Not built yet
 -------------
 
-* The latency of an RTO resend is not measured, because the ports do not
-  show when a deadline falls due.
+* The latency of an RTO resend is not measured at the ports. The timer
+  wheel's checker asserts the expiry latency of the Interface specification
+  (Connection lifecycle, Timer latency) for every deadline in every test that
+  binds it, and prints the longest latency it saw.
 * A top-level test that rewrites a template while a frame uses it.
 
 Open questions
 --------------
 
-These points are not settled by the Interface specification. The testbench
-takes the reading given here. The specification has since settled four earlier
-questions: the window scale comes from ``RCV_WSCALE`` alone, a late field that
-never arrives is not a miss, and a late field or decision is stale only when
-its slot holds no frame or a frame of another generation, so one that arrives
-after the decision window closed but before the outcome is ignored and not
-counted.
+No question is open. The earlier ones are settled by the Interface
+specification as listed here. Where a check of the testbench still takes an
+old reading, that is said.
 
-#. The cycle at which a missed late field aborts the frame: at the deadline,
-   at the late arrival, or at the beat. The model accepts status 1 or 2 when
-   an abort falls between the deadline and the late arrival or in the cycle
-   of the late arrival, and does not check the ending beat of a late-miss
-   abort.
-#. Which statuses ``FP_ABORT`` counts (strategy aborts only, or statuses 1 to
-   4), and whether ``LATE_MISS`` counts frames or fields. ``FP_ABORT`` is not
-   checked. ``LATE_MISS`` is compared with the number of status 2 outcomes.
-#. Whether a session's token bucket starts full (``burst`` tokens) after the
-   configuration commit. The test expects the first trigger to be accepted.
-#. The length field of a PAD record. The host model skips to the ring's end.
-#. What happens to the record whose write got an error response, and to
-   ``RQ_PI``, when a halted receive ring is restarted.
-#. Whether raw-frame records wait while the receive ring is disabled. The
-   reset test enables the ring after the frame and expects the record.
-#. Whether the trigger that arrives in the cycle of an outcome pulse sees the
-   slot as free (reason 6). The model does not judge that cycle.
-#. Whether ``RX_FRAMES`` counts frames with a bad FCS.
-#. What "port idle" means when the scheduler has chosen a builder frame that
-   starts one or two cycles after the trigger. The model treats that frame as
-   on the wire.
-#. When a frame counts as on the wire for the retransmission budget. The loss
-   tests take a frame whose first beat was presented by the third duplicate
-   ACK's last beat, so a frame started in the cycles the engine needs to
-   parse that ACK counts against the budget.
-#. Whether an RST aborts a fast-path frame that was committed before the RST
-   arrived. The decision rule names undecided frames only, while the table of
-   requests that meet says that an RST aborts the frame on the wire.
-   ``life_spec_ack_rst`` sends its RST into a frame whose commit is due at the
-   last beat, which both readings abort.
-#. How long after an RST's last beat the frame on the wire must end. The
-   specification says "at its next beat" without a bound from the RST. The
-   test only requires that the frame ends before its last beat and prints the
-   delay, which was 8 cycles.
-#. The four-tuple of a session that was never configured. Every such session
-   holds zeros after reset, so a commit of ports and address zero could be
-   refused as a duplicate. No test commits that tuple.
-#. When a timer expiry reaches the pipeline. A deadline falls due on a tick
-   of the timestamp clock and the sweep reaches a session's row once every
-   ``SESSIONS`` cycles, and neither is visible at the ports. ``rtx_hold``
-   spreads the delayed-ACK deadlines around the third duplicate ACK and prints
-   when the delayed ACKs left, so its timer case is covered by chance, not by
-   construction. In the latest run no delayed ACK left at all, because the
-   same-session fast-path frame that the test places before ``D`` carries
-   the ACK first, so the timer case was not reached. A keepalive deadline,
-   which only received segments re-arm, would avoid this and is the next
-   step.
+#. A missed late field aborts the frame in the cycle in which it arrives
+   (Late fields). The model's acceptance of status 1 or 2 around the late
+   arrival still stands and can now be narrowed to the rule.
+#. ``FP_ABORT`` counts outcomes with status 1 to 4, and ``LATE_MISS`` one per
+   status 2 outcome (Registers, counter table). ``FP_ABORT`` is not checked
+   yet.
+#. A configuration commit fills the token bucket to its burst
+   (``SESS_TBUCKET``), as the tests expect.
+#. A PAD record's length runs from the end of its header to the ring's end
+   (Receive ring), which the host model's skip agrees with.
+#. An error response loses the record and those issued after it, ``RQ_PI``
+   stays at the last complete record, and a restart writes at ``RQ_PI``
+   (Receive ring).
+#. Every record, raw frames included, waits while the receive ring is
+   disabled or halted (Receive ring), as the reset test expects.
+#. A slot is free from the cycle after its outcome pulse (Trigger, late
+   fields, decision and outcome), so a trigger in the outcome's cycle may be
+   refused with reason 6.
+#. ``RX_FRAMES`` counts every frame, bad FCS included (counter table).
+#. A builder frame whose first beat comes one or two cycles after the trigger
+   counts as on the wire (Frame timing), the reading the model takes.
+#. A frame is on the wire for the retransmission budget when its first beat
+   was presented by the cycle of the ACK's last beat (Retransmission timing),
+   the reading the loss tests take.
+#. An RST aborts every frame of its session that has not ended, committed or
+   not (Reset), and the frame ends within 21 cycles of the RST's last beat.
+   The design does not yet abort a committed frame (Weaknesses).
+#. A session never committed since reset matches no four-tuple (Four-tuple
+   check).
+#. A timer expiry is taken within ``SESSIONS`` + 1 cycles of falling due plus
+   the cycles in which the pipeline passed over a waiting expiry (Timer
+   latency). The timer wheel's checker asserts it.
 #. The bound for a lost hole that waits for the outcome of an earlier SACK
-   retransmission of its session. The 16-cycle rule names the third duplicate
-   ACK and partial ACKs. The loss tests apply the budget to every hole that
-   an ACK reveals, counting the first hole's resend as a frame ahead, so a
-   second hole found by the same ACK misses it by 14 cycles.
-#. Which segments count in ``RX_PAYLOAD_FULL`` once the payload buffer is
-   full. The Receive window section says that from then on every segment
-   with payload is refused and that each refusal counts, so ``rx_stall``
-   counts the segments beyond ``rcv_nxt`` that reach a full buffer as well
-   as the refused in-order ones, and the design agreed. After the host reads
-   again, a segment beyond ``rcv_nxt`` may count or not when an in-order
-   refusal shows that the buffer may still be full. ``RX_RING_DROP`` is
-   printed but not checked, because the specification names only raw frames
-   for it while the Architecture document (Receive delivery) also counts TCP
-   frames freed by a drop verdict.
+   retransmission belongs to Loss recovery and is settled there by its owner,
+   not in this list.
+#. ``RX_PAYLOAD_FULL`` counts segments whose payload found no room, in order
+   or not, and ``RX_RING_DROP`` only frames for the host that found no room
+   (counter table). ``RX_RING_DROP`` is still printed rather than checked in
+   ``rx_stall``, where it must stay 0.

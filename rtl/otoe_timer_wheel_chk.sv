@@ -8,6 +8,9 @@ module otoe_timer_wheel_chk #(
     cfg_ts_tick,
     ts_preset_valid,
     ts_now,
+    tmw_valid,
+    tmw_session,
+    tmw_data,
     tme_valid,
     tme_ready,
     tme_session,
@@ -24,6 +27,9 @@ module otoe_timer_wheel_chk #(
   input logic [31:0] cfg_ts_tick;
   input logic ts_preset_valid;
   input logic [31:0] ts_now;
+  input logic tmw_valid;
+  input logic [SID_W-1:0] tmw_session;
+  input logic [TMW_W-1:0] tmw_data;
   input logic tme_valid;
   input logic tme_ready;
   input logic [SID_W-1:0] tme_session;
@@ -73,5 +79,76 @@ module otoe_timer_wheel_chk #(
   assert property (@(posedge clk) disable iff (rst)
       !ts_preset_valid |=> ts_now == ts_last || ts_now == ts_last + 1)
   else fail("timestamp jumped without a preset");
+
+  // Expiry latency
+  // A deadline falls due when ts_now passes it, or when it is written already due.
+  // Its expiry must be taken within SESSIONS + 1 cycles of that, not counting the
+  // cycles in which some hint waited for the pipeline. The shadow rows follow the
+  // row writes, and only a change of a deadline or its arm bit restarts its clock.
+  localparam int LATENCY = SESSIONS + 1;
+
+  logic [TMK_W-1:0] arm_shadow[SESSIONS];
+  logic [TS_W-1:0] deadline_shadow[SESSIONS][TMK_W];
+  bit pending[SESSIONS][TMK_W];
+  longint unsigned due_cycle[SESSIONS][TMK_W];
+  longint unsigned due_waited[SESSIONS][TMK_W];
+  longint unsigned cycle = 0;
+  longint unsigned waited = 0;
+  longint unsigned worst = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        arm_shadow[s] <= '0;
+        for (int k = 0; k < TMK_W; k++) pending[s][k] <= 1'b0;
+      end
+    end else if (init_done) begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        for (int k = 0; k < TMK_W; k++) begin
+          logic [TS_W-1:0] since;
+          bit due;
+          longint unsigned spent;
+          since = ts_now - deadline_shadow[s][k];
+          due = arm_shadow[s][k] && !since[TS_W-1];
+          spent = (cycle - due_cycle[s][k]) - (waited - due_waited[s][k]);
+          if (pending[s][k] && tme_valid && tme_ready && int'(tme_session) == s && tme_data[k]) begin
+            pending[s][k] <= 1'b0;
+            if (spent > worst) worst <= spent;
+          end else if (pending[s][k] && !due) begin
+            pending[s][k] <= 1'b0;
+          end else if (pending[s][k] && spent > LATENCY) begin
+            fail($sformatf("expiry of timer %0d of session %0d not taken within %0d cycles", k, s,
+                           LATENCY));
+            pending[s][k] <= 1'b0;
+          end else if (!pending[s][k] && due) begin
+            pending[s][k] <= 1'b1;
+            due_cycle[s][k] <= cycle;
+            due_waited[s][k] <= waited;
+          end
+        end
+      end
+      if (tme_valid && !tme_ready) waited <= waited + 1;
+    end
+    if (!rst) cycle <= cycle + 1;
+
+    // Row writes, from the init sequence on
+    if (!rst && tmw_valid) begin
+      for (int k = 0; k < TMK_W; k++) begin
+        logic [TS_W-1:0] deadline;
+        deadline = tmw_data[TMW_RTO+k*TS_W+:TS_W];
+        if (tmw_data[TMW_ARM+k] != arm_shadow[tmw_session][k] ||
+            deadline != deadline_shadow[tmw_session][k]) begin
+          pending[tmw_session][k] <= 1'b0;
+        end
+        deadline_shadow[tmw_session][k] <= deadline;
+      end
+      arm_shadow[tmw_session] <= tmw_data[TMW_ARM+:TMK_W];
+    end
+  end
+
+  final begin
+    $display("otoe_timer_wheel_chk %m: longest expiry latency %0d cycles, bound %0d", worst,
+             LATENCY);
+  end
 
 endmodule

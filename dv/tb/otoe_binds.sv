@@ -103,6 +103,8 @@ bind otoe_host_dma otoe_host_dma_chk #(
     .write_resp_expected(u_rq.resp_valid)
 );
 
+bind otoe_dma_desc otoe_dma_desc_chk #(.SESSIONS(SESSIONS)) u_desc_chk (.*);
+
 bind otoe_rtx_buf otoe_rtx_buf_chk #(
     .SESSIONS(SESSIONS),
     .CELLS   (CELLS),

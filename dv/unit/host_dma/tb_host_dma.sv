@@ -205,6 +205,12 @@ module tb_host_dma;
       .write_resp_expected(u_rq.resp_valid)
   );
 
+  // The pipeline stand-in answers commands after a random delay
+  bind otoe_dma_desc otoe_dma_desc_chk #(
+      .SESSIONS   (SESSIONS),
+      .PIPE_CYCLES(0)
+  ) u_desc_chk (.*);
+
   bind otoe_dma_fifo otoe_dma_fifo_chk #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)

@@ -9,7 +9,8 @@ HOST_DMA_RTL := $(HOST_DMA_ROOT)/rtl/otoe_ram_sp.v $(HOST_DMA_ROOT)/rtl/otoe_ram
 	$(HOST_DMA_ROOT)/rtl/otoe_dma_fifo.v $(HOST_DMA_ROOT)/rtl/otoe_dma_sq.v \
 	$(HOST_DMA_ROOT)/rtl/otoe_dma_desc.v $(HOST_DMA_ROOT)/rtl/otoe_dma_send.v \
 	$(HOST_DMA_ROOT)/rtl/otoe_dma_rq.v $(HOST_DMA_ROOT)/rtl/otoe_host_dma.v \
-	$(HOST_DMA_ROOT)/rtl/otoe_host_dma_chk.sv $(HOST_DMA_ROOT)/rtl/otoe_dma_fifo_chk.sv
+	$(HOST_DMA_ROOT)/rtl/otoe_host_dma_chk.sv $(HOST_DMA_ROOT)/rtl/otoe_dma_fifo_chk.sv \
+	$(HOST_DMA_ROOT)/rtl/otoe_dma_desc_chk.sv
 # Seed and ring sizes of each run
 HOST_DMA_RUNS := 1:4:12 2:4:12 3:4:12 4:8:16 5:0:8 6:1:6 7:2:20 8:3:10
 
