@@ -864,7 +864,10 @@ noted.
   until the next ACK, so the walker cannot free that segment, and an OPEN
   that waits for the drain would wait for it. This was found by reading. No
   top-level test starts such a frame, and whether the output stage can start
-  one after the release has not been checked.
+  one after the release has not been checked. A fast-path trigger can no
+  longer be one, because the release aborts it before its first beat
+  (``unit-fast_path``, case ``fast_path_wb``). Builder frames are not covered
+  by that case.
 * rx deliver keeps one pending peer-closed entry for a FIN whose frame was
   discarded, so a second such FIN while the frame queue is full loses the
   first record, and a FIN without payload counts in ``RX_RING_DROP``.
