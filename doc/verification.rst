@@ -866,16 +866,10 @@ noted.
   until the next ACK, so the walker cannot free that segment, and an OPEN
   that waits for the drain would wait for it. This was found by reading. No
   top-level test starts such a frame, and whether the output stage can start
-  one after the release has not been checked.
-* An RST, ABORT or RTO or keepalive limit aborts only the undecided fast-path
-  frames of the session today. The fast path takes the reset from the
-  established mirror, which falls at a CLOSE as well, so a committed frame
-  goes out after the reset although the Interface specification (Trigger,
-  late fields, decision and outcome, Reset) aborts it with status 4 within 21
-  cycles of the RST's last beat. Found by reading the fast path. The reset
-  abort needs the closed mirror (``mir_closed``), which the session table
-  already drives, to abort decided frames as well. ``life_spec_ack_rst``
-  sends its RST into an undecided frame, so it does not show this.
+  one after the release has not been checked. A fast-path trigger can no
+  longer be one, because the release aborts it before its first beat
+  (``unit-fast_path``, case ``fast_path_wb``). Builder frames are not covered
+  by that case.
 * A pure ACK that a fast-path frame of its session passes in the output
   stage still goes out, although that frame already carried its ACK number,
   and a peer with data in flight counts it as a duplicate ACK. ``outcome_hold``
