@@ -298,7 +298,7 @@ Every unit with handshakes, FIFOs or invariants carries its assertions in a
 checker that is bound into it (``rtl/otoe_<unit>_chk.sv``). The top-level
 testbench binds all of them in ``dv/tb/otoe_binds.sv``, and a unit testbench
 binds those of the modules it instantiates. The checkers below cover
-submodules that no other checker reached. Two of them also read signals
+submodules that no other checker reached. Three of them also read signals
 inside their module, so they must follow changes to it.
 
 .. list-table::
@@ -370,6 +370,23 @@ inside their module, so they must follow changes to it.
        refusal or a duplicate refusal is never lost, also when a write comes
        in its cycle.
      - none
+   * - ``otoe_timer_wheel_chk``
+     - Besides the hint handshake and the clock, every armed deadline that
+       falls due is taken by the pipeline within ``SESSIONS`` + 1 cycles, not
+       counting cycles in which a hint waited (Interface specification,
+       Connection lifecycle, Timer latency). It keeps a shadow of the timer
+       rows from ``tmw_*`` and prints the longest latency it saw.
+     - none
+   * - ``otoe_dma_desc_chk``
+     - An OPEN, CLOSE or ABORT that is free to go is handed to the pipeline
+       within ``SESSIONS`` + 8 cycles, not counting cycles in which the job
+       queue, the ring's event room, an absorb or the pipeline held it back,
+       and its completion follows 6 cycles after the hand-over, so the
+       ``SESSIONS`` + 18 of the Interface specification (Submission ring,
+       Completion time) holds. The host DMA unit testbench checks the first
+       part only, because its pipeline stand-in answers after a random delay.
+     - the queue heads, ``sends_open_reg``, ``cmd_wait_reg`` and the job
+       reader
 
 The checkers of the host DMA and of the retransmission buffer also assert
 that every SEND grant ends exactly once, taken by the builder or handed back

@@ -52,7 +52,8 @@ that walks a submission ring and a receive ring.
   for sessions without SACK, RFC 6298 RTO with backoff and a limit of
   consecutive RTOs, persist and keepalive probes.
 - Connection lifecycle: active, passive and simultaneous close through
-  FIN_WAIT, CLOSING, TIME_WAIT, CLOSE_WAIT and LAST_ACK, FIN resend, the RST of
+  FIN_WAIT, CLOSING, TIME_WAIT, CLOSE_WAIT and LAST_ACK, FIN resend under the
+  RTO limit, an optional FIN_WAIT_2 timeout (FW2_TICKS), the RST of
   RFC 9293 for segments of a session in CLOSED and for a bad ACK in SYN_SENT,
   SYN and keepalive limits with their events, the idle ACK of a long-idle
   timestamp session, an OPEN that waits until the old connection's cells are
