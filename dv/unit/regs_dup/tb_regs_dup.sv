@@ -1,4 +1,4 @@
-// Four-tuple check of session commits: a copy of another session's tuple is refused
+// Four-tuple check of session commits: a copy of another session's tuple is refused. Also FW2_TICKS
 module tb_regs_dup;
 
 `include "otoe_defs.vh"
@@ -9,6 +9,7 @@ module tb_regs_dup;
   localparam int SID_W = $clog2(SESSIONS);
   localparam int TPL_W = $clog2(TEMPLATES);
 
+  localparam logic [15:0] A_FW2_TICKS = 16'h004C;
   localparam logic [15:0] A_IRQ_CAUSE = 16'h0050;
   localparam logic [15:0] A_SESS_SEL = 16'h0100;
   localparam logic [15:0] A_SESS_CMD = 16'h0104;
@@ -202,6 +203,25 @@ module tb_regs_dup;
     commit(4, 16'd1000, 16'd2001, 32'h0A00_0001, 1, 1, "tuple of session 1");
     commit(1, 16'd3000, 16'd4000, 32'h0A00_0001, 0, 0, "session 1 moves");
     commit(4, 16'd1000, 16'd2001, 32'h0A00_0001, 0, 0, "old tuple of session 1 is free");
+
+    // Sessions never committed have no four-tuple, so zeros are free
+    commit(5, 16'd0, 16'd0, 32'h0000_0000, 0, 0, "zero tuple");
+    commit(6, 16'd0, 16'd0, 32'h0000_0000, 1, 1, "zero tuple of session 5");
+
+    // FW2_TICKS: reset value 0, 30 bits, straight to the pipeline
+    reg_rd(A_FW2_TICKS, v);
+    checks++;
+    if (v !== 32'd0 || cfg_fw2_ticks !== 30'd0) begin
+      errors++;
+      $display("ERROR FW2_TICKS after reset: %h, output %h", v, cfg_fw2_ticks);
+    end
+    reg_wr(A_FW2_TICKS, 32'hFFFF_FFFF);
+    reg_rd(A_FW2_TICKS, v);
+    checks++;
+    if (v !== 32'h3FFF_FFFF || cfg_fw2_ticks !== 30'h3FFF_FFFF) begin
+      errors++;
+      $display("ERROR FW2_TICKS after writing all ones: %h, output %h", v, cfg_fw2_ticks);
+    end
 
     if (errors == 0) $display("PASS regs_dup: %0d checks", checks);
     else $display("FAIL regs_dup: %0d of %0d checks failed", errors, checks);
