@@ -1,4 +1,5 @@
-// Four-tuple check of session commits: a copy of another session's tuple is refused. Also FW2_TICKS
+// Four-tuple check of session commits, where a copy of another session's tuple is
+// refused, and the FW2_TICKS register
 module tb_regs_dup;
 
 `include "otoe_defs.vh"
