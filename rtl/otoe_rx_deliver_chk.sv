@@ -3,7 +3,8 @@
 // the ports from verdict_en on leaves them undriven.
 module otoe_rx_deliver_chk #(
     parameter int BUF_ROWS = 1024,
-    parameter bit VERDICT_CHECKS = 1'b0
+    parameter bit VERDICT_CHECKS = 1'b0,
+    parameter int LATE_FINS = 64
 ) (
     clk,
     rst,
@@ -38,7 +39,9 @@ module otoe_rx_deliver_chk #(
     vq_put_slot,
     vq_pop,
     vq_pop_slot,
-    vq_valid
+    vq_valid,
+    fin_push,
+    fin_count
 );
 
   localparam int ROW_AW = $clog2(BUF_ROWS);
@@ -84,6 +87,8 @@ module otoe_rx_deliver_chk #(
   input logic vq_pop;
   input logic [4:0] vq_pop_slot;
   input logic [31:0] vq_valid;
+  input logic fin_push;
+  input logic [31:0] fin_count;
 
   // Failures are counted for the unit testbench's verdict and stop any other run
   int unsigned fail_count = 0;
@@ -247,5 +252,11 @@ module otoe_rx_deliver_chk #(
   assert property (@(posedge clk) disable iff (rst)
       VERDICT_CHECKS && verdict_en |-> 32'(vq_count) == $countones(vq_valid))
   else fail("verdict count differs from the slots held");
+
+  // The late FINs of one connection per session never fill their queue
+  a_late_fin_room :
+  assert property (@(posedge clk) disable iff (rst)
+      VERDICT_CHECKS && verdict_en && fin_push |-> fin_count < LATE_FINS)
+  else fail("late FIN pushed into a full queue");
 
 endmodule

@@ -157,7 +157,8 @@ bind otoe_rx_parse otoe_rx_parse_chk #(
 
 bind otoe_rx_deliver otoe_rx_deliver_chk #(
     .BUF_ROWS      (BUF_ROWS),
-    .VERDICT_CHECKS(1'b1)
+    .VERDICT_CHECKS(1'b1),
+    .LATE_FINS     (1 << $clog2(SESSIONS))
 ) u_deliver_chk (
     .clk       (clk),
     .rst       (rst),
@@ -192,7 +193,9 @@ bind otoe_rx_deliver otoe_rx_deliver_chk #(
     .vq_put_slot(fq_tail_reg),
     .vq_pop     (vq_pop),
     .vq_pop_slot(fq_head_reg),
-    .vq_valid   (vq_valid_reg)
+    .vq_valid   (vq_valid_reg),
+    .fin_push   (u_payload.fin_push),
+    .fin_count  (32'(u_payload.fin_count_reg))
 );
 
 bind otoe_sess_exec otoe_sess_exec_chk #(
