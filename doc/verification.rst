@@ -967,6 +967,16 @@ read.
        ``DROPS``. No refusal followed the restart, and every byte reached the
        ring in order. These figures come from single runs of both seeds, not
        from a run of ``make test-top``
+   * - ``otoe_timer_wheel_chk``, ``otoe_dma_desc_chk``
+     - longest expiry latency 41 cycles against the bound of 65, and longest
+       command wait 4 cycles against 72, over the ``life_*``, ``rx_stall``,
+       ``rx_stall_irq``, ``irq_host``, ``regs_rw``, ``reset_traffic`` and
+       ``e2e_basic`` tests at both seeds. The timer wheel unit test reaches
+       the bound exactly (9, 5 and 65 cycles at 8, 4 and 64 sessions). These
+       figures come from that run, not from a run of ``make test-top``
+   * - ``life_spec_ack_rst``
+     - the aborted frame's last beat 9 and 8 cycles after the RST's last beat
+       (seeds 1 and 2), against the 21 of the rule
    * - ``outcome_hold``
      - both frames committed in every one of the 1,000 rounds, and 418, 451
        and 421 builder frames of the session right after its fast-path
