@@ -110,7 +110,9 @@ First review
      - Default tick 1 ms. A session with timestamps that has sent nothing for
        2^30 ticks sends a pure ACK at snd_nxt. The deadline sits in the
        lifecycle timer (the TIME_WAIT slot) in ESTABLISHED, CLOSE_WAIT and
-       FIN_WAIT_2 and moves with every frame sent.
+       FIN_WAIT_2 and moves with every frame sent. With a FIN_WAIT_2 timeout
+       (FW2_TICKS, 30 bits) the slot holds that timeout instead, which ends
+       the session before an idle ACK would be due.
      - lifecycle unit test, ``idle_ack`` and ``paws_wrap`` cases with the
        clock just below its wrap, and the top-level tests ``life_idle_ack``
        (ESTABLISHED, CLOSE_WAIT and FIN_WAIT_2) and ``life_paws_wrap``
