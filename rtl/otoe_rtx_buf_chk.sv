@@ -207,6 +207,11 @@ module otoe_rtx_buf_chk #(
   a_splice_unpinned: assert property (splice_valid && pin_valid |-> splice_first != pin_cell);
   a_pin_owned: assert property (pin_valid |-> cell_owned[pin_cell] && cell_head[pin_cell] == pin_cell);
 
+  // No pin outlives its resend. The pin rises with the found answer and must be gone once the
+  // last word has been delivered or the requester has aborted the read.
+  a_pin_in_read: assert property (pin_valid |-> data_open || (rr_rsp_valid && rr_rsp_found));
+  a_pin_not_after_abort: assert property (rr_abort |=> !pin_valid);
+
   // Group rows: a commit always finds one, each is taken and returned once, 16 per session at most
   a_commit_finds_row: assert property (!grp_starved);
   a_ring_room: assert property (!ring_full);

@@ -1585,6 +1585,92 @@ module otoe_rtx_buf_tb;
     refill_verify();
   endtask
 
+  // DR-21: every way a resend ends gives its pin back. Endings: 0 sent whole after an ACK
+  // covered it, 1 dropped at the final choice (stale, aborted before its first word), 2 dropped
+  // at a release, 3 ended early with tuser (aborted partway, not stale), 4 a hint with no request.
+  task automatic resend_end(int ending);
+    int s = 1 % SESSIONS;
+    rtx_seg seg;
+    rtx_seg third;
+    int pinned_cells = 0;
+    int words;
+    write_now(s, cap_len(urange(65, 700)), 1);
+    write_now(s, cap_len(urange(700, 1448)), 1);
+    write_now(s, cap_len(urange(1, 500)), 1);
+    wait_writer();
+    wait_cycles(READ_DELAY);
+    seg = model.live_segs[s][1];
+    third = model.live_segs[s][2];
+    words = (seg.len + 31) / 32;
+    hold_ready = 1;
+    next_cycle();
+    wait_req_ready();
+    if (ending == 4) begin
+      drive_hint(s, seg.seq + 3);
+    end else begin
+      drive_request(s, seg.seq + 3);
+      while (rd_state == RD_WAIT) next_cycle();
+      if (!rd_found || rd_seg != seg) fail($sformatf("DR-21 ending %0d: read did not find its segment", ending));
+      pinned_cells = seg.cells;
+    end
+    wait_cycles(6);
+    next_cycle();
+    case (ending)
+      0, 1, 4: drive_ack(s, seg.seq + seg.len);
+      2: begin
+        drive_release(s);
+        pinned_cells += third.cells;
+      end
+      default: ;
+    endcase
+    if (ending == 2) begin
+      next_cycle();
+      drive_ack(s, model.una[s]);
+      model.closed[s] = 0;
+    end
+    wait_cycles(200);
+    if (ending == 3) pinned_cells = 0;
+    if (ending != 3 && CELLS - int'(cells_avail) != model.cells_claimed + pinned_cells)
+      fail($sformatf("DR-21 ending %0d: cells_avail %0d while pinned, expected %0d", ending, cells_avail,
+                     CELLS - model.cells_claimed - pinned_cells));
+    if (ending <= 2 && !rr_stale) fail($sformatf("DR-21 ending %0d: rr_stale low after the update", ending));
+    case (ending)
+      0: begin
+        hold_ready = 0;
+        ready_pct = 60;
+        wait_read();
+        if (rd_word != words) fail("DR-21 resend was not sent whole");
+      end
+      1, 2: begin
+        abort_at = 0;
+        hold_ready = 0;
+        wait_read();
+        if (!rd_aborted && rd_word != 0) fail($sformatf("DR-21 ending %0d: read delivered %0d words before the drop", ending, rd_word));
+        wait_cycles(4);
+      end
+      3: begin
+        int stop = words > 1 ? urange(1, words - 1) : 0;
+        abort_at = stop;
+        hold_ready = 0;
+        ready_pct = 100;
+        wait_read();
+        wait_cycles(4);
+        if (rd_word != stop) fail($sformatf("DR-21 early end after %0d words, expected %0d", rd_word, stop));
+      end
+      default: hold_ready = 0;
+    endcase
+    ack_now(s, model.nsq[s]);
+    settle(0);
+    if (int'(cells_avail) != CELLS) fail($sformatf("DR-21 ending %0d: cells_avail %0d at the end, expected %0d", ending, cells_avail, CELLS));
+  endtask
+
+  task automatic run_dr21();
+    configure(1);
+    fixed_timing = 1;
+    for (int round = 0; round < 2; round++) for (int ending = 0; ending < 5; ending++) resend_end(ending);
+    refill_verify();
+  endtask
+
   // Same-cycle cases: commit into the row a lookup reads, walker freeing the row a lookup picked
   task automatic run_same();
     int o = 1 % SESSIONS;
@@ -1939,6 +2025,7 @@ module otoe_rtx_buf_tb;
       "dr17": run_dr17();
       "dr18": run_dr18();
       "dr20": run_dr20();
+      "dr21": run_dr21();
       "same": run_same();
       "groups": run_groups();
       "ring": run_ring();

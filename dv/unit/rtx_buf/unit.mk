@@ -14,13 +14,13 @@ RTX_BUF_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irt
 RTX_BUF_SIZES := s4_c16:4:16 s8_c256:8:256 s64_c2048:64:2048
 # Runs: size, test, seed, cycles
 RTX_BUF_RUNS  := s4_c16:random:1:200000 s4_c16:random:2:200000 s4_c16:dr2:1:0 s4_c16:dr4:1:0 \
-                 s4_c16:dr16:1:0 s4_c16:dr18:1:0 s4_c16:dr20:1:0 s4_c16:same:1:0 \
+                 s4_c16:dr16:1:0 s4_c16:dr18:1:0 s4_c16:dr20:1:0 s4_c16:dr21:1:0 s4_c16:same:1:0 \
                  s8_c256:random:3:200000 s8_c256:random:6:100000 s8_c256:dr15:1:0 s8_c256:dr16:2:0 \
-                 s8_c256:dr17:1:0 s8_c256:dr18:2:0 s8_c256:dr20:2:0 s8_c256:same:2:0 s8_c256:groups:1:0 \
+                 s8_c256:dr17:1:0 s8_c256:dr18:2:0 s8_c256:dr20:2:0 s8_c256:dr21:2:0 s8_c256:same:2:0 s8_c256:groups:1:0 \
                  s8_c256:ring:1:0 \
                  s8_c256:rsmall:8:100000 s64_c2048:rsmall:7:60000 s64_c2048:rsmall:2:60000 \
                  s64_c2048:random:4:200000 s64_c2048:random:5:50000 s64_c2048:dr2:1:0 s64_c2048:dr4:1:0 \
-                 s64_c2048:dr15:1:0 s64_c2048:dr16:1:0 s64_c2048:dr17:1:0 s64_c2048:dr20:1:0 \
+                 s64_c2048:dr15:1:0 s64_c2048:dr16:1:0 s64_c2048:dr17:1:0 s64_c2048:dr20:1:0 s64_c2048:dr21:1:0 \
                  s64_c2048:groups:1:0 s64_c2048:ring:1:0
 
 .PHONY: unit-rtx_buf
