@@ -249,7 +249,11 @@ up to the beat with ``bf_beat_last``. The descriptor says what the output stage
 reports at the end (``bf_kind``, sequence, payload length, reservation bytes,
 ACK, TSval, FIN), whether the payload is written into cells (``bf_store``), and
 where the payload starts in the frame (``bf_pay_off``). A raw host frame has
-``bf_raw`` set and produces no outcome.
+``bf_raw`` set and produces no outcome. ``bf_pure`` marks a pure ACK (not a
+probe or keepalive) and ``bf_win`` carries its window field, because the
+output stage may drop it (below). ``bf_drop`` tells the scheduler that the
+last beat of a taken frame was consumed without reaching the MAC, so that no
+frame end and no outcome are owed for it.
 
 Cells
 ~~~~~
@@ -1090,9 +1094,30 @@ sequence number up by the committed fast-path bytes that passed it. The TCP
 checksum is updated by RFC 1624 a few cycles before the checksum beat, and the
 cell-write start and the outcome carry the new values. For example, a pure ACK
 of session 1 at sequence 1000 that is held while a 64-byte fast-path frame of
-session 1 goes out leaves with sequence 1064. The stage finds the header layout
+session 1 goes out leaves with sequence 1064.
+
+A pure ACK is treated more strictly, because a peer with data in flight counts
+a pure ACK that repeats the previous segment's ACK number and window as a
+duplicate ACK. If a committed fast-path frame of its session passed it and
+carried the same ACK number and window, the ACK is dropped at its first beat.
+Its remaining beats are taken from the builder without being loaded, and it
+produces no outcome. Otherwise it leaves with the ACK number and window of the
+last committed frame that passed it, which are the newest the stage has seen,
+and with the current sequence number and TSval. The window of each fast-path
+frame is taken from its beat 6 as it transfers. The pass in the cycle of the
+ACK's first beat counts, because the frame that passed it usually ends in that
+cycle. The stage finds the header layout
 from the payload offset (66 and 70 bytes carry the timestamp option, 58 and 70
-a VLAN tag).
+a VLAN tag) and each field from its byte offset in the shared include file
+(``TCP_SEQ_OFF``, ``TCP_CSUM_OFF``, ``TCP_TSVAL_OFF``), moved by the tag's 4
+bytes. The checksum difference takes five cycles from the first beat's load,
+so it is ready a cycle before the checksum beat (beat 6) loads, and the
+checker asserts this.
+
+The fast path, the builder and the output stage share one set of
+ones'-complement helpers in ``otoe_csum.vh``: the fold of a wide sum, the RFC
+1624 difference of a 32-bit field and the patch of a folded sum by one 16-bit
+word.
 
 Transmit scheduler and builder
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1184,12 +1209,27 @@ the buffer, which keeps the frame order.
 A prepared frame takes its TSval from ``ts_now`` in the fields step, and a
 retransmission takes it again when its descriptor arrives. A frame that is
 still waiting when ``ts_now`` ticks stays offered with its old header while
-the builder updates the unfolded TCP sum by RFC 1624 in two steps, and in the
-third step the new TSval and checksum replace the old ones together. An offered
-TSval is therefore at most about six cycles older than the take. The frame
+the builder updates the unfolded TCP sum by RFC 1624 in one step, and in the
+next step the new TSval and checksum replace the old ones together. An offered
+TSval is therefore at most about five cycles older than the take. The frame
 ahead of a builder frame started at least eight cycles before the take, so a
 frame never carries a TSval older than that of a frame sent ahead of it. A SYN
 and a raw frame keep theirs.
+
+A retransmission goes ahead of every frame that the builder has prepared but
+the output stage has not taken. When a loss report arrives, or a resend request
+is pending, while the builder holds another frame, the builder sets that frame
+aside. A loss report that finds no other retransmission waiting is taken in its
+own cycle, as with an idle builder, so its shadow and buffer reads start at
+once. A host message keeps its payload in the 16-beat buffer and its
+reservation, and the builder keeps only its session, length, sum and raw bit,
+so it is rebuilt from the shadows as soon as no retransmission waits. Any other frame is dropped, and its request comes back
+from the mirror. While a message is set aside the scheduler picks only
+retransmission-class frames, and the message's session is held as if its frame
+were prepared. For example, session 5's 1,448-byte message that waits behind
+another frame when session 5's third duplicate ACK arrives goes out after the
+resend, with the same sequence number and a fresh ACK number and TSval.
+A frame that the output stage has already taken is not set aside.
 
 Some rules are easy to miss. A prepared frame whose session became busy with a
 fast-path frame is dropped and its request comes back, except a host message,

@@ -313,3 +313,56 @@ requirements and the changed plan.
      - retransmission buffer unit test (``dr20``), scheduler unit test (stale
        cases), top-level tests ``rtx_stale`` and ``dr20_top``
      - passes
+
+Review of the preemption and release changes
+--------------------------------------------
+
+A fourth review covered three changes to the plan: one ACK that reveals
+several holes requests them all, a retransmission goes ahead of a builder
+frame that has not started, and no frame of a closed connection starts after
+its release. The rows below are those of the retransmission buffer and the
+output stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 28 18 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - DR-21
+     - Two holes of session 3 are looked up, pinned and then wait behind a
+       191-beat host frame. The first hole's original arrives late and an ACK
+       covers it, so its resend is dropped at the final choice and its pin is
+       never released. An ABORT while the second waits, or an abort that ends
+       its resend with ``tuser`` partway, does the same. The walker waits at
+       the pin for ever and no cell is freed again.
+     - critical
+     - A pin lasts from the found answer until the segment's last cell has
+       been read or the requester pulses ``rr_abort``. The builder opens a read
+       only for the retransmission it prepares, so a request still waiting in
+       the scheduler holds no pin. A resend dropped at the final choice or at
+       a release has a stale read, which the builder aborts, and the buffer
+       drops the pin at any abort, also one partway through the words.
+     - retransmission buffer unit test ``dr21`` (sent whole, dropped stale
+       before its first word, dropped at a release, ended partway, and a
+       hint with no request, with the free cell count back to its total after
+       each), and the buffer checker's ``a_pin_in_read`` and
+       ``a_pin_not_after_abort``
+     - unit test passes. No builder frame is ended early on the wire yet,
+       because the release rule is not built, and there is no top-level test
+       of the four endings
+   * - DR-24
+     - A host ABORT enters CLOSED and asks for its RST in the same write-back.
+       Under the release rule the RST is a frame of the old connection that
+       has not started, so it is dropped and the peer keeps a half-open
+       connection.
+     - major
+     - The RST that the release itself sends is exempt from the rule.
+     - top-level tests ``life_rst_states`` and ``abort_streams`` (the RST on
+       the wire, checked by the peer model and the pcap check)
+     - the release rule is not built, so no frame is dropped at a release
+       and the RST always goes out. Both tests pass

@@ -371,6 +371,20 @@ inside their module, so they must follow changes to it.
        in its cycle.
      - none
 
+The retransmission buffer's checker asserts that no pin outlives its resend:
+a pin is held only while a found read is open, and it is gone in the cycle
+after ``rr_abort`` (``a_pin_in_read``, ``a_pin_not_after_abort``). The output
+stage's checker follows each taken builder frame to its first beat and asserts
+that it is refreshed exactly when a fast-path frame of its session passed it,
+that a refreshed frame leaves with a sequence number and TSval no older than
+those of the frames that passed it, that a pure ACK is dropped exactly when a
+committed frame that passed it carried its ACK number and window, that a SYN
+never goes ahead of a queued fast-path frame of its own session, and that the
+checksum difference is ready before beat 6 loads. The scheduler's checker
+asserts that an offered frame never stays ahead of a waiting retransmission
+and that the builder takes only retransmission-class picks while a host
+message is set aside.
+
 The checkers of the host DMA and of the retransmission buffer also assert
 that every SEND grant ends exactly once, taken by the builder or handed back
 after a failed payload read, in the session's order and with its own length
@@ -763,22 +777,13 @@ tests fail on today's design and are on it:
   of the Interface specification names the third duplicate ACK and partial
   ACKs only, so the bound for a hole that waits for an earlier resend's
   outcome is an open question (below).
-* ``loss_1pct`` at seed 2: at two recovery entries the resend starts over
-  the budget (281 cycles after the ACK against 65, and 213 against 36),
-  behind a builder frame that started 38 and 14 cycles after the third
-  duplicate ACK. A trace of the two sessions' records shows the engine
-  entering fast retransmit on the same ACK as the testbench's sender model,
-  with the request leaving from E1. The builder had picked the other frame
-  before the request arrived, and the scheduler's retransmission priority
-  applies only when the builder picks, so the fix belongs to the scheduler
-  and builder. Every stream at the peer is exact.
-* ``outcome_hold`` at seed 3: the pcap check flags one pure ACK of session
-  1 as a duplicate ACK. The builder made it before a 64-byte fast-path frame
-  of the session passed it in the output stage, so it carries the ACK number
-  that the fast-path frame already carried. It leaves with the current
-  sequence number and TSval and the peer accepts it, but the testbench marks
-  an engine ACK as an expected duplicate only when the previous pure ACK of
-  the session had the same ACK number.
+* ``loss_1pct`` at seed 2: one resend of session 7 starts 17 cycles after
+  the third duplicate ACK against 16, with no frame ahead of it. This was
+  measured with the displacement of prepared frames but before the builder
+  took a loss report in the cycle that it sets its frame aside, which saves
+  the cycle that the pick waited for the builder. The resends that waited
+  behind builder frames picked before the loss report are within their
+  budgets.
 
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI runs the seeds that showed them:
@@ -804,6 +809,16 @@ acceptable segment at Last.ACK.sent, pure ACKs included. A session in
 FIN_WAIT_2 sends nothing but ACKs, so after two idle periods its TSval was
 2^31 ahead of the TS.Recent of its FIN and the peer dropped it by PAWS. The
 lifecycle peer now takes TS.Recent from pure ACKs as well.
+
+``loss_1pct`` at seed 2 found that a resend waited behind a builder frame that
+the builder had picked before the loss report arrived (281 cycles after the
+ACK against a budget of 65 for session 5, and 213 against 36 for session 7).
+A retransmission now displaces a prepared frame that the output stage has not
+taken, as the Architecture document (Transmit scheduler and builder)
+describes. ``outcome_hold`` at seed 3 found a pure ACK that a
+64-byte fast-path frame of its session had passed in the output stage. It
+carried the ACK number of that frame, and tshark counted it as a duplicate
+ACK. Such an ACK is now dropped.
 
 ``outcome_hold`` found two faults of the output stage, now fixed. A host
 message taken before a trigger of its own session and waiting behind a beat
@@ -870,12 +885,24 @@ noted.
   first record, and a FIN without payload counts in ``RX_RING_DROP``.
 * A fast-path frame still undecided at CLOSE is aborted (status 4) rather
   than sent, and FIN resends have no limit of their own.
-* A pure ACK that a fast-path frame of its session passes in the output
-  stage still goes out, although that frame already carried its ACK number,
-  and a peer with data in flight counts it as a duplicate ACK. ``outcome_hold``
-  shows it at seed 3 (above).
+* A pure ACK passed by a fast-path frame of its session that carried a newer
+  ACK number or window leaves with that frame's values, so it repeats them,
+  and a peer with data in flight counts it as a duplicate ACK. The output
+  stage has no read of the header shadow, so the passing frame's values are
+  the newest it knows. No test has shown this case.
+* The fast-path unit testbench's builder model sends no pure ACK marked as
+  such, so the drop and the ACK and window refresh are exercised only by the
+  top-level tests (``outcome_hold``).
 * A held SYN goes ahead of a queued fast-path frame of its own session. No
-  trigger of a session in SYN_SENT can be accepted, so this is not reached.
+  trigger of a session in SYN_SENT can be accepted, so this is not reached,
+  and the output stage's checker asserts it (``a_syn_after_fp``).
+* A retransmission goes ahead of a frame that the builder has prepared, but
+  not of one that the output stage has already taken and holds behind a beat
+  held by ``tready`` or behind fast-path frames. The plan puts it ahead of
+  every builder frame whose first beat has not been presented.
+* A host message set aside for retransmissions waits as long as
+  retransmissions keep arriving, so heavy loss on other sessions can delay it
+  without bound.
 * Template words are written straight into the template RAM, and a word
   write to a template in use waits for the frame's outcome. The testbench's
   template loader waits for ``TPL_BUSY`` after each valid command but does
@@ -958,6 +985,14 @@ Not built yet
 
 * The latency of an RTO resend is not measured, because the ports do not
   show when a deadline falls due.
+* The release rule of the Architecture document (Transmit scheduler and
+  builder): frames of a session that enters CLOSED are not yet dropped
+  before their first beat, and a frame on the wire is not ended with
+  ``tuser``. The parked-commit state of the retransmission buffer (a commit
+  of a new generation meeting a ring full of old rows) is therefore still
+  reachable and kept.
+* Top-level tests of the four ways a resend ends (DR-21). The retransmission
+  buffer's unit test covers them at the buffer's ports.
 * A top-level test that rewrites a template while a frame uses it.
 
 Open questions

@@ -43,6 +43,14 @@ localparam PAYLOAD_OFF_VLAN      = 58;
 localparam PAYLOAD_OFF_VLAN_TS   = 70;
 localparam TCP_CSUM_BEAT         = 6;
 
+// Byte offsets of TCP header fields in an untagged frame (a VLAN tag adds VLAN_TAG_BYTES)
+localparam TCP_HDR_OFF           = ETH_HDR_BYTES + IPV4_HDR_BYTES;
+localparam TCP_SEQ_OFF           = TCP_HDR_OFF + 4;
+localparam TCP_ACK_OFF           = TCP_HDR_OFF + 8;
+localparam TCP_WIN_OFF           = TCP_HDR_OFF + 14;
+localparam TCP_CSUM_OFF          = TCP_HDR_OFF + 16;
+localparam TCP_TSVAL_OFF         = TCP_HDR_OFF + TCP_HDR_BYTES + 4;
+
 // TCP flag bits in the flags byte
 localparam TCPF_FIN = 0;
 localparam TCPF_SYN = 1;

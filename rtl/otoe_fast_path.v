@@ -103,6 +103,8 @@ module otoe_fast_path #(
     bf_len,
     bf_rel,
     bf_ack,
+    bf_win,
+    bf_pure,
     bf_tsval,
     bf_fin,
     bf_store,
@@ -112,6 +114,7 @@ module otoe_fast_path #(
     bf_beat_data,
     bf_beat_keep,
     bf_beat_last,
+    bf_drop,
     cw_start_valid,
     cw_start_session,
     cw_start_seq,
@@ -245,6 +248,8 @@ module otoe_fast_path #(
   input wire [LEN_W-1:0] bf_len;
   input wire [LEN_W-1:0] bf_rel;
   input wire [SEQ_W-1:0] bf_ack;
+  input wire [15:0] bf_win;
+  input wire bf_pure;
   input wire [TS_W-1:0] bf_tsval;
   input wire bf_fin;
   input wire bf_store;
@@ -254,6 +259,7 @@ module otoe_fast_path #(
   input wire [63:0] bf_beat_data;
   input wire [7:0] bf_beat_keep;
   input wire bf_beat_last;
+  output wire bf_drop;
 
   // Cell writes and transmit outcomes
   output wire cw_start_valid;
@@ -271,15 +277,7 @@ module otoe_fast_path #(
   output wire [TXE_W-1:0] txo_data;
   output wire [CNT_FP_W-1:0] cnt_fp;
 
-  // Ones'-complement fold of an 18-bit sum
-  function automatic [15:0] fold18;
-    input [17:0] value;
-    reg [16:0] partial;
-    begin
-      partial = {1'b0, value[15:0]} + {15'd0, value[17:16]};
-      fold18  = partial[15:0] + {15'd0, partial[16]};
-    end
-  endfunction
+  `include "otoe_csum.vh"
 
   // Slot state
   reg [1:0] occ_reg;
@@ -774,7 +772,7 @@ module otoe_fast_path #(
       late_word = {lp_data_reg[l*8+:8], lp_data_reg[l*8+8+:8]};
       late_acc  = late_acc + {2'd0, late_word};
     end
-    late_word = fold18(late_acc);
+    late_word = csum_fold({4'd0, late_acc});
     if (lp_odd_reg) begin
       late_word = {late_word[7:0], late_word[15:8]};
     end
@@ -838,8 +836,7 @@ module otoe_fast_path #(
       up_valid_next = 1'b1;
     end
     if (up_valid_reg && occ_reg[up_slot_reg] && gen_reg[up_slot_reg] == up_gen_reg) begin
-      delta_next[up_slot_reg] =
-          fold18({2'd0, delta_reg[up_slot_reg]} + {2'd0, up_old_reg} + {2'd0, ~up_new_reg});
+      delta_next[up_slot_reg] = csum_patch(delta_reg[up_slot_reg], up_new_reg, up_old_reg);
     end
 
     // Descriptor copy the cycle after the accept
@@ -1075,6 +1072,8 @@ module otoe_fast_path #(
       .bf_len          (bf_len),
       .bf_rel          (bf_rel),
       .bf_ack          (bf_ack),
+      .bf_win          (bf_win),
+      .bf_pure         (bf_pure),
       .bf_tsval        (bf_tsval),
       .bf_fin          (bf_fin),
       .bf_store        (bf_store),
@@ -1084,6 +1083,7 @@ module otoe_fast_path #(
       .bf_beat_data    (bf_beat_data),
       .bf_beat_keep    (bf_beat_keep),
       .bf_beat_last    (bf_beat_last),
+      .bf_drop         (bf_drop),
       .cw_start_valid  (cw_start_valid),
       .cw_start_session(cw_start_session),
       .cw_start_seq    (cw_start_seq),

@@ -117,25 +117,7 @@ module otoe_fp_beat #(
   output reg [7:0] beat_keep;
   output reg beat_last;
 
-  // Ones'-complement fold of an 18-bit sum
-  function automatic [15:0] fold18;
-    input [17:0] value;
-    reg [16:0] partial;
-    begin
-      partial = {1'b0, value[15:0]} + {15'd0, value[17:16]};
-      fold18  = partial[15:0] + {15'd0, partial[16]};
-    end
-  endfunction
-
-  // Ones'-complement fold of a 22-bit sum
-  function automatic [15:0] fold22;
-    input [21:0] value;
-    reg [16:0] partial;
-    begin
-      partial = {1'b0, value[15:0]} + {11'd0, value[21:16]};
-      fold22  = partial[15:0] + {15'd0, partial[16]};
-    end
-  endfunction
+  `include "otoe_csum.vh"
 
   // Header of the frame being loaded
   reg [47:0] nh_mac_reg;
@@ -389,7 +371,7 @@ module otoe_fp_beat #(
     if (late_bypass) begin
       comp_acc = comp_acc + {2'd0, late_old} + {2'd0, ~late_new};
     end
-    comp_value = fold18(comp_acc);
+    comp_value = csum_fold({4'd0, comp_acc});
     beat_data  = prep_data_reg;
     for (l = 0; l < 8; l = l + 1) begin
       code = prep_code_reg[l*3+:3];
@@ -413,7 +395,7 @@ module otoe_fp_beat #(
 
   // Checksums: the IPv4 one from the shadows, the TCP one with the sequence last
   always @* begin
-    ip_csum_next = ~fold22({3'd0, ip_acc_reg});
+    ip_csum_next = ~csum_fold({3'd0, ip_acc_reg});
     tcp_part_next = {6'd0, port_ip_reg[31:16]} + {6'd0, port_ip_reg[15:0]} +
                     {6'd0, remote_ip_reg[31:16]} + {6'd0, remote_ip_reg[15:0]} +
                     {14'd0, IP_PROTO_TCP} + {6'd0, tcp_total} +
@@ -455,7 +437,7 @@ module otoe_fp_beat #(
     ip_csum_reg   <= ip_csum_next;
     tcp_part_reg  <= tcp_part_next;
     tcp_acc_reg   <= tcp_acc_next;
-    tcp_fold_reg  <= fold22(tcp_acc_reg);
+    tcp_fold_reg  <= csum_fold(tcp_acc_reg);
     tcp_csum_reg  <= csum_pipe_reg[2] ? tcp_csum_next : tcp_csum_reg;
     prep_data_reg <= prep_data_next;
     prep_keep_reg <= prep_keep_next;

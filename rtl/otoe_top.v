@@ -298,6 +298,9 @@ module otoe_top #(
   wire [              LEN_W-1:0] bf_len;
   wire [              LEN_W-1:0] bf_rel;
   wire [              SEQ_W-1:0] bf_ack;
+  wire [                   15:0] bf_win;
+  wire                           bf_pure;
+  wire                           bf_drop;
   wire [               TS_W-1:0] bf_tsval;
   wire                           bf_fin;
   wire                           bf_store;
@@ -764,6 +767,8 @@ module otoe_top #(
       .bf_len           (bf_len),
       .bf_rel           (bf_rel),
       .bf_ack           (bf_ack),
+      .bf_win           (bf_win),
+      .bf_pure          (bf_pure),
       .bf_tsval         (bf_tsval),
       .bf_fin           (bf_fin),
       .bf_store         (bf_store),
@@ -773,6 +778,7 @@ module otoe_top #(
       .bf_beat_data     (bf_beat_data),
       .bf_beat_keep     (bf_beat_keep),
       .bf_beat_last     (bf_beat_last),
+      .bf_drop          (bf_drop),
       .cw_start_valid   (cw_start_valid),
       .cw_start_session (cw_start_session),
       .cw_start_seq     (cw_start_seq),
@@ -815,6 +821,7 @@ module otoe_top #(
       .wb_session     (wb_session),
       .wb_src         (wb_src),
       .tx_end         (tx_end),
+      .bf_drop        (bf_drop),
       .fo_valid       (m_outcome_valid),
       .fo_session     (m_outcome_session),
       .rtq_valid      (rtq_valid),
@@ -874,6 +881,8 @@ module otoe_top #(
       .bf_len         (bf_len),
       .bf_rel         (bf_rel),
       .bf_ack         (bf_ack),
+      .bf_win         (bf_win),
+      .bf_pure        (bf_pure),
       .bf_tsval       (bf_tsval),
       .bf_fin         (bf_fin),
       .bf_store       (bf_store),

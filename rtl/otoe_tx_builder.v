@@ -29,6 +29,10 @@ module otoe_tx_builder #(
     pick_session,
     pick_seq,
     pick_accept,
+    rtx_wait,
+    slot_yield,
+    park_valid,
+    park_session,
     slot_valid,
     slot_session,
     slot_nsq,
@@ -72,6 +76,8 @@ module otoe_tx_builder #(
     bf_len,
     bf_rel,
     bf_ack,
+    bf_win,
+    bf_pure,
     bf_tsval,
     bf_fin,
     bf_store,
@@ -117,6 +123,12 @@ module otoe_tx_builder #(
   input wire [SID_W-1:0] pick_session;
   input wire [SEQ_W-1:0] pick_seq;
   output wire pick_accept;
+
+  // Preemption by a waiting retransmission
+  input wire rtx_wait;
+  output wire slot_yield;
+  output wire park_valid;
+  output wire [SID_W-1:0] park_session;
 
   // Slot and stream state for request masking
   output wire slot_valid;
@@ -168,6 +180,8 @@ module otoe_tx_builder #(
   output wire [LEN_W-1:0] bf_len;
   output wire [LEN_W-1:0] bf_rel;
   output wire [SEQ_W-1:0] bf_ack;
+  output wire [15:0] bf_win;
+  output wire bf_pure;
   output wire [TS_W-1:0] bf_tsval;
   output wire bf_fin;
   output wire bf_store;
@@ -201,7 +215,6 @@ module otoe_tx_builder #(
   localparam PS_SUM3 = 4'd8;
   localparam PS_TS1 = 4'd9;
   localparam PS_TS2 = 4'd10;
-  localparam PS_TS3 = 4'd11;
 
   // The static shadow is the leading part of the session configuration
   localparam SS_W = SCFG_FRAME_EN;
@@ -216,16 +229,7 @@ module otoe_tx_builder #(
   // retransmission terms added before the fold
   localparam SUM_W = 22;
 
-  function automatic [15:0] fold_sum;
-    input [SUM_W-1:0] sum;
-    reg [16:0] first;
-    reg [15:0] second;
-    begin
-      first    = {1'b0, sum[15:0]} + {{(33 - SUM_W) {1'b0}}, sum[SUM_W-1:16]};
-      second   = first[15:0] + {15'd0, first[16]};
-      fold_sum = second;
-    end
-  endfunction
+  `include "otoe_csum.vh"
 
   // Prepare state
   reg  [   PS_W-1:0] ps_reg;
@@ -264,6 +268,18 @@ module otoe_tx_builder #(
   reg                bypass_valid_next;
   reg  [   HS_W-1:0] bypass_data_reg;
   reg  [   HS_W-1:0] bypass_data_next;
+
+  // Host message displaced by a retransmission, rebuilt after it
+  reg                park_valid_reg;
+  reg                park_valid_next;
+  reg  [  SID_W-1:0] park_session_reg;
+  reg  [  SID_W-1:0] park_session_next;
+  reg                park_raw_reg;
+  reg                park_raw_next;
+  reg  [  LEN_W-1:0] park_hm_len_reg;
+  reg  [  LEN_W-1:0] park_hm_len_next;
+  reg  [       15:0] park_hm_sum_reg;
+  reg  [       15:0] park_hm_sum_next;
 
   // Frame fields
   reg  [  SEQ_W-1:0] f_seq_reg;
@@ -381,9 +397,18 @@ module otoe_tx_builder #(
   wire stream_free;
   wire stream_raw;
   // A frame stays offered with its old TSval while the new one is prepared
-  wire ready = (ps_reg == PS_READY) || (ps_reg == PS_TS1) || (ps_reg == PS_TS2) || (ps_reg == PS_TS3);
+  wire ready = (ps_reg == PS_READY) || (ps_reg == PS_TS1) || (ps_reg == PS_TS2);
   wire offer = ready && stream_free && !hold_busy && !hold_quiet && rtx_go && !stale_drop;
   wire take = offer && bf_take;
+
+  // A retransmission goes ahead of any other prepared frame that has not been taken. A host
+  // message is set aside with what it needs to be rebuilt, and keeps its payload in the
+  // buffer and its reservation. Any other frame is dropped, and its request comes back.
+  wire displace = rtx_wait && ps_reg != PS_IDLE && !pr_rtx && !take;
+
+  // The slot frees in this cycle, whether its frame is taken or displaced, so a loss report
+  // that arrives now is picked in its own cycle, as with an idle builder
+  wire yield = rtx_wait && ps_reg != PS_IDLE && !pr_rtx;
 
   integer i;
 
@@ -450,12 +475,11 @@ module otoe_tx_builder #(
   // the fields-step TSval of a retransmission for the current one
   wire [    9:0] ts_byte = f_vlan_reg ? 10'd496 : 10'd464;
   wire [    9:0] csum_byte = f_vlan_reg ? 10'd432 : 10'd400;
-  wire [SUM_W-1:0] ts_swap = f_ts_live_reg ? ({6'd0, ~f_tsval_reg[31:16]} + {6'd0, ~f_tsval_reg[15:0]} +
-      {6'd0, ts_now[31:16]} + {6'd0, ts_now[15:0]}) : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] ts_swap = f_ts_live_reg ? {4'd0, csum_diff32(f_tsval_reg, ts_now)} : {SUM_W{1'b0}};
 
   always @* begin
-    tcp_csum = ~fold_sum(tcp_sum_reg);
-    ip_csum = ~fold_sum(ip_sum_reg);
+    tcp_csum = ~csum_fold(tcp_sum_reg);
+    ip_csum = ~csum_fold(ip_sum_reg);
     fix_found = rsp_take ? rr_rsp_found : rsp_found_reg;
     fix_seq = rsp_take ? rr_rsp_seq : pr_rsp_seq_reg;
     fix_len = rsp_take ? rr_rsp_len : pr_rsp_len_reg;
@@ -526,6 +550,13 @@ module otoe_tx_builder #(
             rr_req_valid_next = 1'b1;
             rsp_done_next     = 1'b0;
           end
+        end else if (park_valid_reg && !rtx_wait) begin
+          pr_type_next    = FT_HOST;
+          pr_session_next = park_session_reg;
+          pr_raw_next     = park_raw_reg;
+          pr_hm_len_next  = park_hm_len_reg;
+          pr_hm_sum_next  = park_hm_sum_reg;
+          ps_next         = PS_WAIT;
         end
       end
 
@@ -680,11 +711,10 @@ module otoe_tx_builder #(
       // A frame that waits past a timestamp tick takes the new TSval, so that
       // TSval never goes backwards on the wire behind a newer frame. The TCP sum
       // is updated by RFC 1624 while the old header stays offered, and TSval and
-      // checksum change together in the last step.
+      // checksum change together in the next step.
       PS_TS1: begin
-        ts_new_next = ts_now;
-        tcp_sum_next = {{(SUM_W - 16) {1'b0}}, fold_sum(tcp_sum_reg)} + {6'd0, ~f_tsval_reg[31:16]} +
-            {6'd0, ~f_tsval_reg[15:0]};
+        ts_new_next  = ts_now;
+        tcp_sum_next = {6'd0, csum_fold(tcp_sum_reg)} + {4'd0, csum_diff32(f_tsval_reg, ts_now)};
         if (take) begin
           ps_next = PS_IDLE;
         end else if (hold_busy || hold_quiet) begin
@@ -695,17 +725,6 @@ module otoe_tx_builder #(
       end
 
       PS_TS2: begin
-        tcp_sum_next = tcp_sum_reg + {6'd0, ts_new_reg[31:16]} + {6'd0, ts_new_reg[15:0]};
-        if (take) begin
-          ps_next = PS_IDLE;
-        end else if (hold_busy || hold_quiet) begin
-          ps_next = pr_host ? PS_WAIT : PS_IDLE;
-        end else begin
-          ps_next = PS_TS3;
-        end
-      end
-
-      PS_TS3: begin
         f_tsval_next = ts_new_reg;
         f_opt_next[96+:TS_W] = ts_new_reg;
         pr_hdr_next[ts_byte+:32] = {ts_new_reg[7:0], ts_new_reg[15:8], ts_new_reg[23:16], ts_new_reg[31:24]};
@@ -720,7 +739,7 @@ module otoe_tx_builder #(
       end
 
       PS_WAIT: begin
-        if (!sess_busy[pr_session_reg] && !slot_quiet) begin
+        if (!hold_busy && !hold_quiet) begin
           shadow_ren = 1'b1;
           ps_next    = PS_FIELDS;
         end
@@ -733,6 +752,38 @@ module otoe_tx_builder #(
 
     if (stale_drop) begin
       ps_next = PS_IDLE;
+    end
+
+    park_valid_next   = park_valid_reg;
+    park_session_next = park_session_reg;
+    park_raw_next     = park_raw_reg;
+    park_hm_len_next  = park_hm_len_reg;
+    park_hm_sum_next  = park_hm_sum_reg;
+    // Only retransmission-class frames are picked while a message is set aside
+    if (displace && !park_valid_reg) begin
+      park_valid_next   = pr_host;
+      park_session_next = pr_session_reg;
+      park_raw_next     = pr_raw_reg;
+      park_hm_len_next  = pr_hm_len_reg;
+      park_hm_sum_next  = pr_hm_sum_reg;
+    end
+    if (displace) begin
+      ps_next = PS_IDLE;
+    end
+    if (yield && pick_valid) begin
+      pr_type_next    = pick_type;
+      pr_session_next = pick_session;
+      pr_req_seq_next = pick_seq;
+      pr_raw_next     = 1'b0;
+      shadow_raddr    = pick_session;
+      shadow_ren      = 1'b1;
+      ps_next         = PS_FIELDS;
+      if (pick_type == FT_RTX) begin
+        rr_req_valid_next = 1'b1;
+        rsp_done_next     = 1'b0;
+      end
+    end else if (ps_reg == PS_IDLE && !pick_valid && !rtx_wait) begin
+      park_valid_next = 1'b0;
     end
 
     // Only one read is in flight, so the words that follow a response are its own
@@ -840,6 +891,7 @@ module otoe_tx_builder #(
       rsp_done_reg     <= 1'b0;
       bypass_valid_reg <= 1'b0;
       ts_stale_reg     <= 1'b0;
+      park_valid_reg   <= 1'b0;
     end else begin
       ps_reg           <= ps_next;
       rr_req_valid_reg <= rr_req_valid_next;
@@ -847,6 +899,7 @@ module otoe_tx_builder #(
       rsp_done_reg     <= rsp_done_next;
       bypass_valid_reg <= bypass_valid_next;
       ts_stale_reg     <= f_ts_live_next && (f_tsval_next != ts_now);
+      park_valid_reg   <= park_valid_next;
     end
   end
 
@@ -884,6 +937,10 @@ module otoe_tx_builder #(
     f_ts_live_reg   <= f_ts_live_next;
     ts_new_reg      <= ts_new_next;
     pr_hdr_reg      <= pr_hdr_next;
+    park_session_reg <= park_session_next;
+    park_raw_reg     <= park_raw_next;
+    park_hm_len_reg  <= park_hm_len_next;
+    park_hm_sum_reg  <= park_hm_sum_next;
     for (i = 0; i < 5; i = i + 1) begin
       tcp_group_reg[i] <= tcp_group_next[i];
     end
@@ -893,9 +950,12 @@ module otoe_tx_builder #(
   end
 
   // Outputs
-  assign pick_accept = (ps_reg == PS_IDLE) && pick_valid;
+  assign pick_accept = (ps_reg == PS_IDLE || yield) && pick_valid;
+  assign slot_yield = yield;
   assign hm_ready = pick_accept && (pick_type == FT_HOST);
   assign slot_valid = ps_reg != PS_IDLE;
+  assign park_valid = park_valid_reg;
+  assign park_session = park_session_reg;
   assign slot_session = pr_session_reg;
   assign take_fire = take;
   assign take_session = pr_session_reg;
@@ -920,6 +980,8 @@ module otoe_tx_builder #(
   assign bf_len = f_pay_len_reg;
   assign bf_rel = (pr_host && !pr_raw_reg) ? pr_hm_len_reg : {LEN_W{1'b0}};
   assign bf_ack = f_ack_reg;
+  assign bf_win = f_win_reg;
+  assign bf_pure = pr_type_reg == FT_ACK;
   assign bf_tsval = f_tsval_reg;
   assign bf_fin = pr_fin && !f_again_reg;
   assign bf_store = pr_host && !pr_raw_reg;

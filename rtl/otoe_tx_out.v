@@ -50,6 +50,8 @@ module otoe_tx_out #(
     bf_len,
     bf_rel,
     bf_ack,
+    bf_win,
+    bf_pure,
     bf_tsval,
     bf_fin,
     bf_store,
@@ -59,6 +61,7 @@ module otoe_tx_out #(
     bf_beat_data,
     bf_beat_keep,
     bf_beat_last,
+    bf_drop,
     cw_start_valid,
     cw_start_session,
     cw_start_seq,
@@ -85,11 +88,13 @@ module otoe_tx_out #(
 );
 
   `include "otoe_defs.vh"
+  `include "otoe_csum.vh"
 
   localparam SID_W = $clog2(SESSIONS);
   localparam FEED_NONE = 2'd0;
   localparam FEED_FP = 2'd1;
   localparam FEED_BF = 2'd2;
+  localparam FEED_DROP = 2'd3;
   localparam TXQ_DEPTH = 4;
   localparam TXQ_W = SID_W + TXE_W;
   localparam ACC_W = 28;
@@ -99,6 +104,13 @@ module otoe_tx_out #(
   localparam CW_START = 2'd1;
   localparam CW_WORD = 2'd2;
   localparam CW_END = 2'd3;
+
+  // Lanes of the TCP checksum in its beat, untagged and tagged
+  localparam CSUM_LANE = TCP_CSUM_OFF % 8;
+  localparam CSUM_LANE_VLAN = (TCP_CSUM_OFF + VLAN_TAG_BYTES) % 8;
+  localparam WIN_BEAT = TCP_WIN_OFF / 8;
+  localparam WIN_LANE = TCP_WIN_OFF % 8;
+  localparam WIN_LANE_VLAN = (TCP_WIN_OFF + VLAN_TAG_BYTES) % 8;
 
   input wire clk;
   input wire rst;
@@ -148,6 +160,8 @@ module otoe_tx_out #(
   input wire [LEN_W-1:0] bf_len;
   input wire [LEN_W-1:0] bf_rel;
   input wire [SEQ_W-1:0] bf_ack;
+  input wire [15:0] bf_win;
+  input wire bf_pure;
   input wire [TS_W-1:0] bf_tsval;
   input wire bf_fin;
   input wire bf_store;
@@ -157,6 +171,7 @@ module otoe_tx_out #(
   input wire [63:0] bf_beat_data;
   input wire [7:0] bf_beat_keep;
   input wire bf_beat_last;
+  output wire bf_drop;
 
   // Cell writes
   output wire cw_start_valid;
@@ -293,6 +308,7 @@ module otoe_tx_out #(
   // Builder frame taken but held behind a fast-path frame
   localparam BF_FIN_BIT = 8;
   localparam BF_TSVAL_LSB = BF_FIN_BIT + 1;
+  localparam BF_ACK_LSB = BF_TSVAL_LSB + TS_W;
   localparam BF_LEN_LSB = BF_TSVAL_LSB + TS_W + SEQ_W + LEN_W;
   localparam BF_SEQ_LSB = BF_LEN_LSB + LEN_W;
   localparam BF_SESSION_LSB = BF_SEQ_LSB + SEQ_W;
@@ -305,6 +321,26 @@ module otoe_tx_out #(
   wire                                               bf_ordered;
   wire                                               bf_projected;
   wire                                               held_first;
+
+  // Pure ACK of the taken frame, and what the fast-path frames that passed it carried
+  reg     [                                    15:0] feed_win_reg;
+  reg                                                feed_pure_reg;
+  reg     [                                    15:0] wire_win_reg;
+  reg                                                wire_pure_reg;
+  reg     [                                    15:0] fp_win_reg;
+  reg                                                pass_ack_hit_reg;
+  reg                                                pass_ack_hit_next;
+  reg     [                               SEQ_W-1:0] pass_ack_reg;
+  reg     [                               SEQ_W-1:0] pass_ack_next;
+  reg     [                                    15:0] pass_win_reg;
+  reg     [                                    15:0] pass_win_next;
+  reg     [                                    15:0] fp_win_now;
+  reg     [                               SEQ_W-1:0] last_ack;
+  reg     [                                    15:0] last_win;
+  reg                                                last_hit;
+  wire                                               bf_keep_w;
+  wire                                               drop_now;
+  wire                                               drop_last;
 
   // Header refresh of a builder frame passed by a fast-path frame of its session
   reg                                                pass_hit_reg;
@@ -322,9 +358,18 @@ module otoe_tx_out #(
   reg     [                                TS_W-1:0] fix_tsval_next;
   reg     [                               SEQ_W-1:0] old_seq_reg;
   reg     [                                TS_W-1:0] old_tsval_reg;
+  reg     [                               SEQ_W-1:0] fix_ack_reg;
+  reg     [                               SEQ_W-1:0] fix_ack_next;
+  reg     [                                    15:0] fix_win_reg;
+  reg     [                                    15:0] fix_win_next;
+  reg     [                               SEQ_W-1:0] old_ack_reg;
+  reg     [                                    15:0] old_win_reg;
+  reg                                                fix_aw_reg;
+  reg     [                                    17:0] delta_ack_reg;
+  reg     [                                    16:0] delta_win_reg;
   reg     [                                    17:0] delta_seq_reg;
   reg     [                                    17:0] delta_ts_reg;
-  reg     [                                    16:0] delta_sum_reg;
+  reg     [                                    19:0] delta_sum_reg;
   reg     [                                    15:0] delta_reg;
   reg     [                                     3:0] bbeat_reg;
   reg     [                                     3:0] bbeat_next;
@@ -332,6 +377,7 @@ module otoe_tx_out #(
   reg     [                                    15:0] csum_old;
   reg     [                                    16:0] csum_sum;
   reg     [                                    15:0] csum_new;
+  reg     [                                     7:0] hdr_byte;
   wire                                               pass_now;
 
   // Projection change, registered to keep the frame choice off the scheduler's table. It
@@ -382,16 +428,6 @@ module otoe_tx_out #(
   reg                                                dirty_base;
   integer                                            lane;
 
-  function [16:0] fold_delta;
-    input [17:0] a;
-    input [17:0] b;
-    reg [18:0] sum;
-    begin
-      sum = {1'b0, a} + {1'b0, b};
-      fold_delta = {1'b0, sum[15:0]} + {14'd0, sum[18:16]};
-    end
-  endfunction
-
   assign load_ok = !out_valid_reg || m_axis_tx_tready;
   assign fp_load_w = feed_reg == FEED_FP && fp_beat_valid && load_ok;
   assign bf_load_w = feed_reg == FEED_BF && bf_beat_valid && load_ok;
@@ -403,7 +439,7 @@ module otoe_tx_out #(
   // Choice of the next frame
   assign choose_ok = feed_reg == FEED_NONE ||
                      (fp_load_w && fp_beat_last) ||
-                     (bf_load_w && bf_beat_last) ||
+                     (bf_load_w && bf_beat_last) || drop_last ||
                      (feed_reg == FEED_FP && fp_cancel);
   // A builder frame whose first beat waits behind a held last beat gives way to a fast-path
   // frame queued meanwhile. A SYN does not for a frame of its own session, and a held one
@@ -424,6 +460,27 @@ module otoe_tx_out #(
   assign bf_resume = choose_ok && bf_held_reg && ((!fp_valid && !fp_accept) || held_first);
   assign take_bf = choose_ok && !fp_valid && !fp_accept && bf_valid && !bf_held_reg;
 
+  // A pure ACK passed by a committed fast-path frame of its session that carried the same ACK
+  // number and window is dropped at its first beat, and the rest of its beats are taken
+  // without loading. The pass in the cycle of that beat counts, because the frame that passed
+  // it usually ends in the same cycle.
+  always @* begin
+    fp_win_now = fp_win_reg;
+    if (transfer && out_fp_reg && wbeat_reg == WIN_BEAT) begin
+      fp_win_now = (w_pay_off == PAYLOAD_OFF_VLAN || w_pay_off == PAYLOAD_OFF_VLAN_TS) ?
+          {out_data_reg[WIN_LANE_VLAN*8+:8], out_data_reg[WIN_LANE_VLAN*8+8+:8]} :
+          {out_data_reg[WIN_LANE*8+:8], out_data_reg[WIN_LANE*8+8+:8]};
+    end
+    last_hit = pass_ack_hit_reg || (pass_now && fp_end_commit);
+    last_ack = (pass_now && fp_end_commit) ? fp_wire_ack : pass_ack_reg;
+    last_win = (pass_now && fp_end_commit) ? fp_win_now : pass_win_reg;
+  end
+
+  assign drop_now = bf_load_w && feed_first_reg && feed_pure_reg && last_hit &&
+                    last_ack == feed_bf_reg[BF_ACK_LSB+:SEQ_W] && last_win == feed_win_reg;
+  assign drop_last = feed_reg == FEED_DROP && bf_beat_valid && bf_beat_last;
+  assign bf_keep_w = bf_load_w && !drop_now;
+
   assign {w_kind, w_raw, w_session, w_seq, w_len, w_rel, w_ack, w_tsval, w_fin, w_store, w_pay_off} =
       out_fp_reg ? {TXK_DATA, 1'b0, fp_wire_session, fp_wire_seq, fp_wire_len, fp_wire_len,
                     fp_wire_ack, fp_wire_tsval, 1'b0, 1'b1, fp_wire_pay_off} : wire_bf_reg;
@@ -439,6 +496,7 @@ module otoe_tx_out #(
       feed_first_reg <= 1'b0;
       bf_held_reg    <= 1'b0;
       pass_hit_reg   <= 1'b0;
+      pass_ack_hit_reg <= 1'b0;
       fix_start_reg  <= 1'b0;
       fix_on_reg     <= 1'b0;
       adj_valid_reg  <= 1'b0;
@@ -466,7 +524,8 @@ module otoe_tx_out #(
       feed_first_reg <= feed_first_next;
       bf_held_reg    <= bf_held_next;
       pass_hit_reg   <= pass_hit_next;
-      fix_start_reg  <= bf_load_w && feed_first_reg;
+      fix_start_reg  <= bf_keep_w && feed_first_reg;
+      pass_ack_hit_reg <= pass_ack_hit_next;
       fix_on_reg     <= fix_on_next;
       adj_valid_reg  <= (bf_yield || bf_resume) && bf_projected;
       wbeat_reg      <= wbeat_next;
@@ -495,18 +554,34 @@ module otoe_tx_out #(
     bbeat_reg       <= bbeat_next;
     fix_seq_reg     <= fix_seq_next;
     fix_tsval_reg   <= fix_tsval_next;
+    fix_ack_reg     <= fix_ack_next;
+    fix_win_reg     <= fix_win_next;
+    pass_ack_reg    <= pass_ack_next;
+    pass_win_reg    <= pass_win_next;
+    fp_win_reg      <= fp_win_now;
+    if (take_bf) begin
+      feed_win_reg  <= bf_win;
+      feed_pure_reg <= bf_pure;
+    end
+    if (bf_keep_w && feed_first_reg) begin
+      wire_win_reg  <= feed_win_reg;
+      wire_pure_reg <= feed_pure_reg;
+    end
     if (fix_start_reg) begin
-      fix_vlan_reg  <= w_pay_off == 7'd58 || w_pay_off == 7'd70;
-      fix_ts_reg    <= w_pay_off == 7'd66 || w_pay_off == 7'd70;
+      fix_vlan_reg  <= w_pay_off == PAYLOAD_OFF_VLAN || w_pay_off == PAYLOAD_OFF_VLAN_TS;
+      fix_ts_reg    <= w_pay_off == PAYLOAD_OFF_TS || w_pay_off == PAYLOAD_OFF_VLAN_TS;
       old_seq_reg   <= w_seq;
       old_tsval_reg <= w_tsval;
+      old_ack_reg   <= w_ack;
+      old_win_reg   <= wire_win_reg;
+      fix_aw_reg    <= wire_pure_reg && pass_ack_hit_reg;
     end
-    delta_seq_reg   <= {2'd0, ~old_seq_reg[31:16]} + {2'd0, ~old_seq_reg[15:0]} +
-                       {2'd0, fix_seq_reg[31:16]} + {2'd0, fix_seq_reg[15:0]};
-    delta_ts_reg    <= {2'd0, ~old_tsval_reg[31:16]} + {2'd0, ~old_tsval_reg[15:0]} +
-                       {2'd0, fix_tsval_reg[31:16]} + {2'd0, fix_tsval_reg[15:0]};
-    delta_sum_reg   <= fold_delta(delta_seq_reg, delta_ts_reg);
-    delta_reg       <= delta_sum_reg[15:0] + {15'd0, delta_sum_reg[16]};
+    delta_seq_reg   <= csum_diff32(old_seq_reg, fix_seq_reg);
+    delta_ts_reg    <= csum_diff32(old_tsval_reg, fix_tsval_reg);
+    delta_ack_reg   <= csum_diff32(old_ack_reg, fix_ack_reg);
+    delta_win_reg   <= {1'b0, ~old_win_reg} + {1'b0, fix_win_reg};
+    delta_sum_reg   <= {2'd0, delta_seq_reg} + {2'd0, delta_ts_reg} + {2'd0, delta_ack_reg} + {3'd0, delta_win_reg};
+    delta_reg       <= csum_fold({2'd0, delta_sum_reg});
     bs_first_reg    <= bs_first_next;
     bs_swap_reg     <= bs_swap_next;
     bs_sum_reg      <= bs_sum_next;
@@ -543,9 +618,10 @@ module otoe_tx_out #(
     if (fix_start_reg && fix_on_next) begin
       wire_bf_next[BF_SEQ_LSB+:SEQ_W]  = fix_seq_next;
       wire_bf_next[BF_TSVAL_LSB+:TS_W] = fix_tsval_next;
+      wire_bf_next[BF_ACK_LSB+:SEQ_W]  = fix_ack_next;
     end
 
-    if (fp_load_w || bf_load_w) begin
+    if (fp_load_w || bf_keep_w) begin
       out_valid_next  = 1'b1;
       out_fresh_next  = 1'b1;
       out_fp_next     = fp_load_w;
@@ -554,10 +630,10 @@ module otoe_tx_out #(
       out_last_next   = fp_load_w ? fp_beat_last : bf_beat_last;
       out_user_next   = fp_load_w && fp_beat_user;
       feed_first_next = 1'b0;
-      if (bf_load_w && feed_first_reg) begin
+      if (bf_keep_w && feed_first_reg) begin
         wire_bf_next = feed_bf_reg;
       end
-      if ((fp_load_w && fp_beat_last) || (bf_load_w && bf_beat_last)) begin
+      if ((fp_load_w && fp_beat_last) || (bf_keep_w && bf_beat_last)) begin
         feed_next = FEED_NONE;
       end
     end else if (transfer) begin
@@ -569,6 +645,14 @@ module otoe_tx_out #(
     end
 
     if (feed_reg == FEED_FP && (fp_cancel || (out_fresh_reg && out_fp_reg && fp_or_last))) begin
+      feed_next = FEED_NONE;
+    end
+
+    if (drop_now) begin
+      feed_next       = bf_beat_last ? FEED_NONE : FEED_DROP;
+      feed_first_next = 1'b0;
+    end
+    if (drop_last) begin
       feed_next = FEED_NONE;
     end
 
@@ -614,6 +698,11 @@ module otoe_tx_out #(
   always @* begin
     pass_hit_next  = pass_hit_reg || pass_now;
     pass_add_next  = pass_add_reg;
+    pass_ack_hit_next = last_hit;
+    pass_ack_next  = last_ack;
+    pass_win_next  = last_win;
+    fix_ack_next   = fix_ack_reg;
+    fix_win_next   = fix_win_reg;
     fix_on_next    = fix_on_reg;
     fix_seq_next   = fix_seq_reg;
     fix_tsval_next = fix_tsval_reg;
@@ -623,15 +712,19 @@ module otoe_tx_out #(
       pass_add_next = pass_add_reg + {{(SEQ_W - LEN_W) {1'b0}}, fp_wire_len};
     end
     if (take_bf) begin
-      pass_hit_next = 1'b0;
-      pass_add_next = {SEQ_W{1'b0}};
-      fix_on_next   = 1'b0;
+      pass_hit_next     = 1'b0;
+      pass_add_next     = {SEQ_W{1'b0}};
+      fix_on_next       = 1'b0;
+      pass_ack_hit_next = 1'b0;
     end
 
     if (fix_start_reg) begin
       fix_on_next    = pass_hit_reg && !w_raw && w_kind != TXK_SYN;
       fix_seq_next   = w_seq + (bf_seq_fix ? pass_add_reg : {SEQ_W{1'b0}});
-      fix_tsval_next = (w_pay_off == 7'd66 || w_pay_off == 7'd70) ? ts_now : w_tsval;
+      fix_tsval_next = (w_pay_off == PAYLOAD_OFF_TS || w_pay_off == PAYLOAD_OFF_VLAN_TS) ? ts_now : w_tsval;
+      // A pure ACK that is not dropped takes the ACK number and window of the last frame that passed it
+      fix_ack_next   = (wire_pure_reg && pass_ack_hit_reg) ? pass_ack_reg : w_ack;
+      fix_win_next   = (wire_pure_reg && pass_ack_hit_reg) ? pass_win_reg : wire_win_reg;
     end
 
     if (take_bf || bf_resume) begin
@@ -640,46 +733,31 @@ module otoe_tx_out #(
       bbeat_next = bbeat_reg + 4'd1;
     end
 
-    csum_old = fix_vlan_reg ? {bf_beat_data[6*8+:8], bf_beat_data[7*8+:8]} :
-                              {bf_beat_data[2*8+:8], bf_beat_data[3*8+:8]};
+    // RFC 1624 update of the checksum, with the difference ready before its beat
+    csum_old = fix_vlan_reg ? {bf_beat_data[CSUM_LANE_VLAN*8+:8], bf_beat_data[CSUM_LANE_VLAN*8+8+:8]} :
+                              {bf_beat_data[CSUM_LANE*8+:8], bf_beat_data[CSUM_LANE*8+8+:8]};
     csum_sum = {1'b0, ~csum_old} + {1'b0, delta_reg};
     csum_new = ~(csum_sum[15:0] + {15'd0, csum_sum[16]});
 
+    // Fields by their byte in the frame, big-endian, behind the tag if there is one
     bf_data_fixed = bf_beat_data;
-    if (fix_on_reg && !fix_vlan_reg) begin
-      case (bbeat_reg)
-        4'd4: bf_data_fixed[6*8+:16] = {fix_seq_reg[23:16], fix_seq_reg[31:24]};
-        4'd5: bf_data_fixed[0+:16] = {fix_seq_reg[7:0], fix_seq_reg[15:8]};
-        4'd6: bf_data_fixed[2*8+:16] = {csum_new[7:0], csum_new[15:8]};
-        4'd7: begin
-          if (fix_ts_reg) begin
-            bf_data_fixed[2*8+:32] = {
-              fix_tsval_reg[7:0], fix_tsval_reg[15:8], fix_tsval_reg[23:16], fix_tsval_reg[31:24]
-            };
-          end
-        end
-        default: ;
-      endcase
-    end else if (fix_on_reg) begin
-      case (bbeat_reg)
-        4'd5: begin
-          bf_data_fixed[2*8+:32] = {
-            fix_seq_reg[7:0], fix_seq_reg[15:8], fix_seq_reg[23:16], fix_seq_reg[31:24]
-          };
-        end
-        4'd6: bf_data_fixed[6*8+:16] = {csum_new[7:0], csum_new[15:8]};
-        4'd7: begin
-          if (fix_ts_reg) begin
-            bf_data_fixed[6*8+:16] = {fix_tsval_reg[23:16], fix_tsval_reg[31:24]};
-          end
-        end
-        4'd8: begin
-          if (fix_ts_reg) begin
-            bf_data_fixed[0+:16] = {fix_tsval_reg[7:0], fix_tsval_reg[15:8]};
-          end
-        end
-        default: ;
-      endcase
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      hdr_byte = {1'b0, bbeat_reg, 3'd0} + lane[7:0] - (fix_vlan_reg ? VLAN_TAG_BYTES[7:0] : 8'd0);
+      if (fix_on_reg && hdr_byte >= TCP_SEQ_OFF && hdr_byte < TCP_SEQ_OFF + 4) begin
+        bf_data_fixed[lane*8+:8] = fix_seq_reg[(TCP_SEQ_OFF+3-hdr_byte)*8+:8];
+      end
+      if (fix_on_reg && hdr_byte >= TCP_CSUM_OFF && hdr_byte < TCP_CSUM_OFF + 2) begin
+        bf_data_fixed[lane*8+:8] = csum_new[(TCP_CSUM_OFF+1-hdr_byte)*8+:8];
+      end
+      if (fix_on_reg && fix_ts_reg && hdr_byte >= TCP_TSVAL_OFF && hdr_byte < TCP_TSVAL_OFF + 4) begin
+        bf_data_fixed[lane*8+:8] = fix_tsval_reg[(TCP_TSVAL_OFF+3-hdr_byte)*8+:8];
+      end
+      if (fix_on_reg && fix_aw_reg && hdr_byte >= TCP_ACK_OFF && hdr_byte < TCP_ACK_OFF + 4) begin
+        bf_data_fixed[lane*8+:8] = fix_ack_reg[(TCP_ACK_OFF+3-hdr_byte)*8+:8];
+      end
+      if (fix_on_reg && fix_aw_reg && hdr_byte >= TCP_WIN_OFF && hdr_byte < TCP_WIN_OFF + 2) begin
+        bf_data_fixed[lane*8+:8] = fix_win_reg[(TCP_WIN_OFF+1-hdr_byte)*8+:8];
+      end
     end
   end
 
@@ -904,7 +982,8 @@ module otoe_tx_out #(
   assign fp_load = fp_load_w;
   assign fp_room = feed_reg == FEED_FP && load_ok;
   assign bf_take = take_bf;
-  assign bf_beat_ready = feed_reg == FEED_BF && load_ok;
+  assign bf_beat_ready = (feed_reg == FEED_BF && load_ok) || feed_reg == FEED_DROP;
+  assign bf_drop = (drop_now || feed_reg == FEED_DROP) && bf_beat_valid && bf_beat_last;
   assign out_fresh = out_fresh_reg;
   assign out_fp = out_fp_reg;
   assign out_last = out_last_reg;

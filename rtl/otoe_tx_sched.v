@@ -32,6 +32,7 @@ module otoe_tx_sched #(
     wb_session,
     wb_src,
     tx_end,
+    bf_drop,
     fo_valid,
     fo_session,
     rtq_valid,
@@ -91,6 +92,8 @@ module otoe_tx_sched #(
     bf_len,
     bf_rel,
     bf_ack,
+    bf_win,
+    bf_pure,
     bf_tsval,
     bf_fin,
     bf_store,
@@ -158,6 +161,7 @@ module otoe_tx_sched #(
 
   // Frame ends at the MAC and fast-path outcomes
   input wire tx_end;
+  input wire bf_drop;
   // Only the checker looks at the valid, because every fast-path frame end carries one
   /* verilator lint_off UNUSEDSIGNAL */
   input wire fo_valid;
@@ -234,6 +238,8 @@ module otoe_tx_sched #(
   output wire [LEN_W-1:0] bf_len;
   output wire [LEN_W-1:0] bf_rel;
   output wire [SEQ_W-1:0] bf_ack;
+  output wire [15:0] bf_win;
+  output wire bf_pure;
   output wire [TS_W-1:0] bf_tsval;
   output wire bf_fin;
   output wire bf_store;
@@ -362,6 +368,10 @@ module otoe_tx_sched #(
   // Builder status
   wire pick_accept;
   wire slot_valid;
+  wire park_valid;
+  wire [SID_W-1:0] park_session;
+  wire rtx_wait;
+  wire slot_yield;
   wire [SID_W-1:0] slot_session;
   wire take_fire;
   wire [SID_W-1:0] take_session;
@@ -429,6 +439,7 @@ module otoe_tx_sched #(
           (tail_reg && tail_count_reg && tail_session_reg == s[SID_W-1:0]) ||
           (pick_valid_reg && pick_session_reg == s[SID_W-1:0]) ||
           (slot_valid && slot_session == s[SID_W-1:0]) ||
+          (park_valid && park_session == s[SID_W-1:0]) ||
           (stream_active && stream_count && stream_session == s[SID_W-1:0]);
 
       rq_probe_next[s] = mir_ctl[s*CTL_W+CTL_PROBE] && !blocked[s];
@@ -452,12 +463,13 @@ module otoe_tx_sched #(
   wire [OWED_W-1:0] host_owed = owed_reg[hm_session] + {{(OWED_W - 1) {1'b0}}, host_tail};
   wire host_ok = hm_valid && (hm_raw || (!sess_busy[hm_session] && !fp_wait[hm_session] && !adv_wait_reg[hm_session] &&
                                          host_owed < HOST_CNT_LIMIT));
-  wire pick_free = init_done && !pick_valid_reg && !slot_valid;
+  wire pick_free = init_done && !pick_valid_reg && (!slot_valid || slot_yield);
 
   // A loss report with no other retransmission waiting is picked as it
   // arrives. With the builder free it goes straight in, which starts the
   // shadow read and the buffer read in the report's own cycle.
   wire rtq_direct = rtq_valid && (class_rtx == {SESSIONS{1'b0}});
+  assign rtx_wait = (|rq_rtx_reg) || rtq_valid;
   wire direct_now = pick_free && rtq_direct;
   wire bpick_valid = pick_valid_reg || direct_now;
   wire [2:0] bpick_type = pick_valid_reg ? pick_type_reg : FT_RTX;
@@ -497,6 +509,8 @@ module otoe_tx_sched #(
         end
       end else if (rtq_direct) begin
         last_rtx_next = rtq_session;
+      end else if (park_valid) begin
+        // The builder's displaced host message goes next
       end else if (pick_ctl[SID_W]) begin
         pick_valid_next   = 1'b1;
         pick_session_next = sel_ctl;
@@ -545,7 +559,8 @@ module otoe_tx_sched #(
     if (tail_end) begin
       tail_next = 1'b0;
     end
-    if (last_fire) begin
+    // A pure ACK that the output stage drops never reaches the MAC
+    if (last_fire && !bf_drop) begin
       tail_next         = 1'b1;
       tail_count_next   = stream_count;
       tail_session_next = stream_session;
@@ -679,6 +694,10 @@ module otoe_tx_sched #(
       .pick_session  (bpick_session),
       .pick_seq      (bpick_seq),
       .pick_accept   (pick_accept),
+      .rtx_wait      (rtx_wait),
+      .slot_yield    (slot_yield),
+      .park_valid    (park_valid),
+      .park_session  (park_session),
       .slot_valid    (slot_valid),
       .slot_session  (slot_session),
       .slot_nsq      (nsq_reg[slot_session]),
@@ -722,6 +741,8 @@ module otoe_tx_sched #(
       .bf_len        (bf_len),
       .bf_rel        (bf_rel),
       .bf_ack        (bf_ack),
+      .bf_win        (bf_win),
+      .bf_pure       (bf_pure),
       .bf_tsval      (bf_tsval),
       .bf_fin        (bf_fin),
       .bf_store      (bf_store),

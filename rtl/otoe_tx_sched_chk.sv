@@ -53,7 +53,11 @@ module otoe_tx_sched_chk #(
     input logic                        take_adv,
     input logic [$clog2(SESSIONS)-1:0] take_session,
     input logic                        proj_adj_valid,
-    input logic [$clog2(SESSIONS)-1:0] proj_adj_session
+    input logic [$clog2(SESSIONS)-1:0] proj_adj_session,
+    input logic                        rtx_wait,
+    input logic                        park_valid,
+    input logic                        pick_accept,
+    input logic [                 2:0] bpick_type
 );
 
   localparam logic [2:0] TXK_RTX = 3'd6;
@@ -94,8 +98,22 @@ module otoe_tx_sched_chk #(
       bf_session
   )] || ($past(
       bf_kind
-  ) == TXK_RTX && rr_stale))
-  else $error("bf_valid fell without bf_take, a busy session or a stale read");
+  ) == TXK_RTX && rr_stale) || ($past(
+      bf_kind
+  ) != TXK_RTX && $past(
+      rtx_wait
+  )))
+  else $error("bf_valid fell without bf_take, a busy session, a stale read or a waiting retransmission");
+
+  // A waiting retransmission displaces an offered frame that is not taken
+  a_rtx_displaces :
+  assert property (bf_valid && !bf_take && bf_kind != TXK_RTX && rtx_wait |=> !bf_valid)
+  else $error("frame stayed offered ahead of a waiting retransmission");
+
+  // While a host message is set aside, the builder takes only retransmission-class picks
+  a_park_rtx_only :
+  assert property (pick_accept && park_valid |-> bpick_type <= 3'd2)
+  else $error("pick other than a retransmission taken while a host message is set aside");
 
   a_offer_not_stale :
   assert property (bf_valid && bf_kind == TXK_RTX |-> !rr_stale)

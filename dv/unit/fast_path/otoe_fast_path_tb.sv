@@ -179,6 +179,9 @@ module otoe_fast_path_tb;
   logic [LEN_W-1:0] bf_len;
   logic [LEN_W-1:0] bf_rel;
   logic [SEQ_W-1:0] bf_ack;
+  logic [15:0] bf_win = '0;
+  logic bf_pure = 1'b0;
+  logic bf_drop;
   logic [TS_W-1:0] bf_tsval;
   logic bf_fin;
   logic bf_store;
@@ -243,7 +246,11 @@ module otoe_fast_path_tb;
       .occ_act_check  (occ_reg)
   );
 
-  bind otoe_tx_out otoe_tx_out_chk u_tx_out_chk (
+  // The builder model draws sequence numbers at random, so they follow no table
+  bind otoe_tx_out otoe_tx_out_chk #(
+      .SID_W($clog2(SESSIONS)),
+      .SEQ_FROM_TABLE(0)
+  ) u_tx_out_chk (
       .clk             (clk),
       .rst             (rst),
       .m_axis_tx_tdata (m_axis_tx_tdata),
@@ -271,7 +278,33 @@ module otoe_fast_path_tb;
       .cwq_count_reg   (cwq_count_reg),
       .word_pend       (word_pend_reg),
       .flush_pend      (flush_pipe_reg[1]),
-      .end_pend        (end_pipe_reg[3])
+      .end_pend        (end_pipe_reg[3]),
+      .bf_session      (bf_session),
+      .bf_kind         (bf_kind),
+      .bf_raw          (bf_raw),
+      .fp_session      (fp_session),
+      .fp_end          (fp_end),
+      .fp_end_commit   (fp_end_commit),
+      .fp_wire_session (fp_wire_session),
+      .fp_wire_seq     (fp_wire_seq),
+      .fp_wire_ack     (fp_wire_ack),
+      .fp_wire_len     (fp_wire_len),
+      .fp_wire_tsval   (fp_wire_tsval),
+      .out_fp          (out_fp_reg),
+      .w_pay_off       (w_pay_off),
+      .txe_kind        (txe[TXE_KIND+:TXK_W]),
+      .txe_seq         (txe[TXE_SEQ+:SEQ_W]),
+      .txe_tsval       (txe[TXE_TSVAL+:TS_W]),
+      .bbeat           (bbeat_reg),
+      .bf_load         (bf_load_w),
+      .fix_start       (fix_start_reg),
+      .fix_on          (fix_on_reg),
+      .bf_ack          (bf_ack),
+      .bf_win          (bf_win),
+      .bf_pure         (bf_pure),
+      .drop_now        (drop_now),
+      .bf_drop         (bf_drop),
+      .txe_ack         (txe[TXE_ACK+:SEQ_W])
   );
 
   bind otoe_fast_path otoe_fp_reader_chk #(
