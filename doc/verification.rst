@@ -1010,14 +1010,10 @@ read.
 Not built yet
 -------------
 
-<<<<<<< HEAD
 * The latency of an RTO resend is not measured at the ports. The timer
   wheel's checker asserts the expiry latency of the Interface specification
   (Connection lifecycle, Timer latency) for every deadline in every test that
   binds it, and prints the longest latency it saw.
-=======
-* The latency of an RTO resend is not measured, because the ports do not
-  show when a deadline falls due.
 * The release rule of the Architecture document (Transmit scheduler and
   builder): frames of a session that enters CLOSED are not yet dropped
   before their first beat, and a frame on the wire is not ended with
@@ -1026,7 +1022,6 @@ Not built yet
   reachable and kept.
 * Top-level tests of the four ways a resend ends (DR-21). The retransmission
   buffer's unit test covers them at the buffer's ports.
->>>>>>> h-txrel
 * A top-level test that rewrites a template while a frame uses it.
 
 Open questions
