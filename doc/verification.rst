@@ -830,10 +830,22 @@ Weaknesses found by reading and by the unit tests
 These are listed so that they are not lost. No test fails on them unless
 noted.
 
-* Timing of the top at full size, from ``make synth-full`` before layout:
-  the path from the execute stage's final record to the fast-path mirror
-  update (``ex_out_fx``) is 3.00 ns, over the 2.56 ns period, and 910
-  endpoints fail. At 8 sessions the same top has no failing endpoint.
+* Timing of the top at full size, from ``make synth-full`` before layout on
+  the previous release: the path from the execute stage's final record to the
+  credit mirror field (``ex_out_fx``) is 3.00 ns, over the 2.56 ns period, and
+  910 endpoints fail. At 8 sessions the same top has no failing endpoint. The
+  mirrors now load from W a cycle later and the credit is picked from
+  registered rooms in the execute output cycle. The execute stage alone at
+  full size went from 2.49 ns (the same synthesis rule at 64 sessions on the
+  previous release) to 2.35 ns (``make synth-full-otoe_sess_exec``).
+  ``make synth-full`` after the change was stopped by its 3,600 s limit on a
+  shared machine, so the top at full size has not been measured since.
+* Timing of single units at full size (``make synth-full-<unit>``): the
+  retransmission buffer fails by 78 ps on 64 endpoints (commit session to the
+  walker's work set, depth 59) and the host DMA by 153 ps on 34 endpoints
+  (receive-ring event count to ``hr_len``, depth 76). The host DMA path ends
+  in the host reservation request, which the fast path answers
+  combinationally in the same cycle, so at the top it is longer still.
 * Timing, from ``make synth`` before layout at 8 sessions: the SACK slice of
   the execute stages has a 2.41 ns path (IsLost to the credit mirror in E3),
   inside the 2.56 ns period but above the 1.9 ns aim. The other units that

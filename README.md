@@ -136,34 +136,67 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
 | CI wall-clock time on this machine | 922 s (lint 159 s, elab 136 s, unit tests 735 s, mutants 922 s, top-level build 382 s and tests 109 s, side by side), with one synthesis run sharing the machine | 10 minutes | `bash .ci/run` |
 
-Synthesis figures, unit by unit at 8 sessions, 256 cells and 256 templates
-with RAMs excluded, from `make build/synth/<unit>/timing.txt` run on each unit
-as it was changed and before the units were merged:
+Synthesis figures, unit by unit with RAMs excluded, before placement at the
+slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
+`make build/synth/<unit>/timing.txt` run on each unit as it was changed and
+before the units were merged, except the session table and the timer wheel,
+which were run on commit 58ca6e3. The full size is 64 sessions, 2,048 cells
+and 256 templates, from `make synth-full-<unit>` on commit 58ca6e3, one unit
+after the other:
 
-| Unit | Cells | Flops | Worst path before placement |
-|---|---|---|---|
-| `otoe_fast_path` | 52,376 | 7,938 | 1.81 ns |
-| `otoe_sess_exec` | 42,497 | 7,530 | 2.41 ns (SACK slice, E3) |
-| `otoe_rx_parse` | 38,763 | 5,525 | 1.54 ns |
-| `otoe_rtx_buf` | 38,397 | 4,726 | 1.76 ns |
-| `otoe_tx_sched` | 36,163 | 6,336 | 1.64 ns |
-| `otoe_host_dma` | 29,897 | 5,816 | 1.60 ns |
-| `otoe_rx_deliver` | 24,893 | 3,935 | 1.61 ns |
-| `otoe_regs` | 17,082 | 3,446 | 0.99 ns |
+| Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
+|---|---|---|---|---|---|---|
+| `otoe_fast_path` | 52,376 | 7,938 | 1.81 ns | 88,294 | 9,192 | 1.97 ns |
+| `otoe_sess_exec` | 42,497 | 7,530 | 2.41 ns (SACK slice, E3) | 44,768 | 7,731 | 2.35 ns (SACK slice to the final record) |
+| `otoe_rx_parse` | 38,763 | 5,525 | 1.54 ns | 57,675 | 9,311 | 1.52 ns |
+| `otoe_rtx_buf` | 38,397 | 4,726 | 1.76 ns | 107,516 | 10,605 | 2.63 ns, 64 endpoints fail |
+| `otoe_tx_sched` | 36,163 | 6,336 | 1.64 ns | 89,766 | 13,262 | 1.74 ns |
+| `otoe_host_dma` | 29,897 | 5,816 | 1.60 ns | 48,716 | 8,726 | 2.69 ns, 34 endpoints fail |
+| `otoe_rx_deliver` | 24,893 | 3,935 | 1.61 ns | 29,782 | 4,638 | 1.75 ns |
+| `otoe_regs` | 17,082 | 3,446 | 0.99 ns | 37,027 | 7,204 | 1.00 ns |
+| `otoe_sess_table` | 15,431 | 4,403 | 0.65 ns | 23,904 | 6,770 | 0.64 ns |
+| `otoe_timer_wheel` | 940 | 81 | 0.97 ns | 984 | 90 | 0.97 ns |
 
-The merged top at the same size, from `make build/synth/otoe_top/timing.txt`
-run before the last changes of this release to the retransmission buffer and
-the host DMA (the failed-SEND release and the segment-index park), has 292,393
-cells, 49,313 flops and 24 RAM wrappers. Its worst path is 2.41 ns, the same
-SACK path as in the execute stage alone, and 404 endpoints have less than
-512 ps of slack.
+From 8 to 64 sessions the retransmission buffer grows by 69,119 cells (its
+cells grow eightfold as well), the scheduler by 53,603, the fast path by
+35,918, the registers by 19,945, rx parse by 18,912 and the host DMA by
+18,819, while the execute stage and the timer wheel barely change (the
+8-session figures of most units are older, so the differences also hold their
+later changes). By reading the RTL, the growth is per-session state kept in
+flops because a session named in the request's
+own cycle, or every session, is read in one cycle: the fast path's
+reserved-byte counters and the session table's mirrors (read by the one-cycle
+decision and by the scheduler's request scan), the scheduler's per-session
+request, outcome and sequence arrays, the four-tuple match and the
+retransmission buffer's per-session room, generation and snd_una copies. Two
+units that meet the period at 8 sessions fail alone at full size: the
+retransmission buffer from the commit's session to the walker's 64-bit work
+set (depth 59, -78 ps), and the host DMA from the receive ring's event count
+to the host reservation request `hr_len` (depth 76, -153 ps), which at the top
+continues into the fast path's host decision.
 
-The top at full size (64 sessions, 2,048 cells, 256 templates), from
-`make synth-full` on this release before its last output-stage change, has
-495,212 cells, 72,848 flops and 24
-RAM wrappers and does not meet the period before placement. Its worst path is
-3.00 ns, from the execute stage's final record to the fast-path mirror update
+The execute stage alone at full size had a worst path of 2.49 ns from the SACK
+slice to the credit mirror field of `ex_out_fx` before the credit was split
+over the execute output cycle (the same rule at 64 sessions on commit
+12af482, 44,857 cells), and 2.35 ns after it, now ending in the final record.
+
+The merged top at the layout size, from `make build/synth/otoe_top/timing.txt`
+run before the last changes of the previous release to the retransmission
+buffer and the host DMA (the failed-SEND release and the segment-index park),
+has 292,393 cells, 49,313 flops and 24 RAM wrappers. Its worst path is
+2.41 ns, the same SACK path as in the execute stage alone, and 404 endpoints
+have less than 512 ps of slack.
+
+The top at full size, from `make synth-full` on the previous release before
+its last output-stage change, has 495,212 cells, 72,848 flops and 24 RAM
+wrappers and does not meet the period before placement. Its worst path is
+3.00 ns, from the execute stage's final record to the credit mirror field
 (`ex_out_fx`), 910 endpoints fail and 9,052 have less than 512 ps of slack.
-Yosys peaked at 6.5 GB.
+Yosys peaked at 6.5 GB. The run on commit 733461c, which takes the mirror
+write and the credit compare off that path, did not complete: Yosys was
+stopped by the 3,600 s limit of the synthesis rule (`SYNTH_TIMEOUT`) in its
+ABC step, after 60 minutes on a shared machine with 5.8 GiB resident. Timing closure of
+the top at full size is therefore not shown, and the five worst path families
+after the change are not measured.
 
 Not measured yet: the latency of an RTO resend and timing after layout.
