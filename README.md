@@ -139,15 +139,15 @@ The top-level testbench build runs at a higher priority than the other phases.
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
 `make build/synth/<unit>/timing.txt` run on each unit as it was changed and
-before the units were merged, except the session table and the timer wheel,
-which were run on commit 58ca6e3. The full size is 64 sessions, 2,048 cells
+before the units were merged, except the fast path, the execute stage, the
+session table and the timer wheel, which were run on commit 58ca6e3. The full size is 64 sessions, 2,048 cells
 and 256 templates, from `make synth-full-<unit>` on commit 58ca6e3, one unit
 after the other:
 
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
-| `otoe_fast_path` | 52,376 | 7,938 | 1.81 ns | 88,294 | 9,192 | 1.97 ns |
-| `otoe_sess_exec` | 42,497 | 7,530 | 2.41 ns (SACK slice, E3) | 44,768 | 7,731 | 2.35 ns (SACK slice to the final record) |
+| `otoe_fast_path` | 55,052 | 8,198 | 1.80 ns | 88,294 | 9,192 | 1.97 ns |
+| `otoe_sess_exec` | 44,837 | 7,716 | 2.28 ns (E3 to the final record) | 44,768 | 7,731 | 2.35 ns (SACK slice to the final record) |
 | `otoe_rx_parse` | 38,763 | 5,525 | 1.54 ns | 57,675 | 9,311 | 1.52 ns |
 | `otoe_rtx_buf` | 38,397 | 4,726 | 1.76 ns | 107,516 | 10,605 | 2.63 ns, 64 endpoints fail |
 | `otoe_tx_sched` | 36,163 | 6,336 | 1.64 ns | 89,766 | 13,262 | 1.74 ns |
@@ -159,7 +159,7 @@ after the other:
 
 From 8 to 64 sessions the retransmission buffer grows by 69,119 cells (its
 cells grow eightfold as well), the scheduler by 53,603, the fast path by
-35,918, the registers by 19,945, rx parse by 18,912 and the host DMA by
+33,242, the registers by 19,945, rx parse by 18,912 and the host DMA by
 18,819, while the execute stage and the timer wheel barely change (the
 8-session figures of most units are older, so the differences also hold their
 later changes). By reading the RTL, the growth is per-session state kept in
