@@ -128,7 +128,7 @@ module otoe_exec_rtt (
   // alone is resent by the lifecycle timer, and those resends count as RTOs.
   wire fin_state = (state == ST_FIN_WAIT_1) || (state == ST_CLOSING) || (state == ST_LAST_ACK);
   wire fin_alone = e1_rec[REC_CTL_AGAIN] &&
-      (e1_rec[REC_SND_NXT+:SEQ_W] - e1_rec[REC_SND_UNA+:SEQ_W] == 32'd1);
+      (e1_rec[REC_SND_NXT+:SEQ_W] == e1_rec[REC_SND_UNA+:SEQ_W] + 32'd1);
   wire fin_expiry = fire[TMK_TW] && fin_state && fin_alone;
   wire rto_expiry = fire[TMK_RTO] && synced && flight_nz;
   wire giveup = (rto_expiry || fin_expiry) && (cfg_rto_limit != 4'd0) && (backoff >= cfg_rto_limit);
