@@ -855,8 +855,12 @@ noted.
   endpoints fail. At 8 sessions the same top has no failing endpoint.
 * Timing, from ``make synth`` before layout at 8 sessions: the SACK slice of
   the execute stages has a 2.41 ns path (IsLost to the credit mirror in E3),
-  inside the 2.56 ns period but above the 1.9 ns aim. The other units that
-  were changed are below 1.9 ns.
+  inside the 2.56 ns period but above the 1.9 ns aim. The timer slice has a
+  1.96 ns path from the event body to the next RTO value in E1, the same
+  with and without the FIN resend limit. It was found by listing every path
+  slower than 1.9 ns with OpenSTA on the netlist of ``make
+  build/synth/otoe_sess_exec/timing.txt``, which reports only the three
+  slowest. The other units that were changed are below 1.9 ns.
 * The scheduler's outcome handshake counts outcomes owed per session from
   the frame end at the MAC. It relies on a session's outcomes being written
   back in wire order, which the checker asserts.
