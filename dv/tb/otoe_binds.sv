@@ -327,3 +327,5 @@ bind otoe_dma_fifo otoe_dma_fifo_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_fifo_chk (.*);
+
+bind otoe_fp_decide otoe_fp_decide_chk #(.SESSIONS(SESSIONS)) u_decide_chk (.*);

@@ -290,6 +290,8 @@ module otoe_fast_path_tb;
       .eng_read     (u_tpl_store.eng_read_go)
   );
 
+  bind otoe_fp_decide otoe_fp_decide_chk #(.SESSIONS(SESSIONS)) u_decide_chk (.*);
+
   always #1 clk = ~clk;
 
   // Run control

@@ -3,7 +3,8 @@
 FAST_PATH_DIR   := $(BUILD)/unit/fast_path
 FAST_PATH_RTL   := rtl/otoe_fast_path.v rtl/otoe_fp_decide.v rtl/otoe_fp_reader.v rtl/otoe_fp_beat.v rtl/otoe_tpl_store.v rtl/otoe_tx_out.v \
                    rtl/otoe_ram_sp.v rtl/otoe_ram_1r1w.v \
-                   rtl/otoe_fast_path_chk.sv rtl/otoe_fp_reader_chk.sv rtl/otoe_tx_out_chk.sv
+                   rtl/otoe_fast_path_chk.sv rtl/otoe_fp_reader_chk.sv rtl/otoe_tx_out_chk.sv \
+                   rtl/otoe_fp_decide_chk.sv
 FAST_PATH_TB    := dv/unit/fast_path/otoe_fast_path_tb.sv
 FAST_PATH_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
                    --x-assign unique --x-initial unique -j 2 --top-module otoe_fast_path_tb

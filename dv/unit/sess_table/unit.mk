@@ -32,17 +32,3 @@ unit-sess_table:
 	$(SESS_TABLE_BUILD)/timer_wheel_s8/tb $(SESS_TABLE_RUN) +verilator+seed+21
 	$(SESS_TABLE_BUILD)/timer_wheel_s4/tb $(SESS_TABLE_RUN) +verilator+seed+23
 	$(SESS_TABLE_BUILD)/timer_wheel_s64/tb $(SESS_TABLE_RUN) +verilator+seed+22
-
-# Unbounded proof of same-session forwarding at four sessions (not part of CI)
-.PHONY: formal-sess_table
-formal-sess_table:
-	mkdir -p $(SESS_TABLE_BUILD)
-	rm -rf $(SESS_TABLE_BUILD)/sess_table_fv
-	cd $(SESS_TABLE_TB)/formal && TMPDIR=/tmp timeout 900 sby -f -d $(SESS_TABLE_BUILD)/sess_table_fv \
-		sess_table_fv.sby > $(SESS_TABLE_BUILD)/sess_table_fv.log 2>&1; \
-	if grep -q "DONE (PASS" $(SESS_TABLE_BUILD)/sess_table_fv.log; then \
-		echo "PASS formal_sess_table_forwarding"; \
-	else \
-		tail -n 20 $(SESS_TABLE_BUILD)/sess_table_fv.log; \
-		echo "FAIL formal_sess_table_forwarding: proof did not pass"; exit 1; \
-	fi

@@ -1,7 +1,7 @@
 // Same-session forwarding proof harness
 // Every event must see the number of record writes its session had before it. Only a
 // 4-bit count travels through the execute stand-in, and the requester bundles are zero.
-module sess_table_fv (
+module sess_table_fwd (
     input logic clk,
     input logic rst,
     input logic [4:0] req_valid,

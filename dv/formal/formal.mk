@@ -1,0 +1,6 @@
+# SymbiYosys proofs at 4 sessions and 16 cells, two tasks at a time
+FORMAL_PROOFS := sess_table_fwd fp_decide_credit
+
+.PHONY: formal
+formal:
+	@bash dv/formal/run_formal.sh $(FORMAL_PROOFS)

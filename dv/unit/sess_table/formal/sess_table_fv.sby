@@ -1,16 +1,0 @@
-[options]
-mode prove
-
-[engines]
-abc pdr
-
-[script]
-read_slang -I. otoe_ram_1r1w.v otoe_sess_table.v sess_table_fv.sv --top sess_table_fv
-prep -top sess_table_fv
-
-[files]
-../../../../rtl/otoe_defs.vh
-../../../../rtl/otoe_rec.vh
-../../../../rtl/otoe_ram_1r1w.v
-../../../../rtl/otoe_sess_table.v
-sess_table_fv.sv
