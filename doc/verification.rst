@@ -371,6 +371,20 @@ inside their module, so they must follow changes to it.
        in its cycle.
      - none
 
+``otoe_fp_decide_chk`` keeps its own count of each session's reserved bytes
+(grants less returns) and asserts that every accepted trigger and host grant
+fits the session's credit mirror after those bytes, and that the decision's
+counter plus the reservation still in flight equals the count
+(``a_trig_credit``, ``a_host_credit``, ``a_reserved_exact``). The checker of
+the execute stages asserts at every write-back that the credit stays within
+the window and within cwnd less flight, or less pipe when the SACK slice
+counts pipe, that a session that may not send gets none, and that a release
+of reserved bytes comes with a record write (``a_credit_wnd``,
+``a_credit_cwnd``, ``a_credit_closed``, ``a_rel_mirror``). The session-table
+checker asserts that a release leaves with its write-back's credit in the
+mirror and its length (``a_rel_credit``, ``a_rel_len``). These are the
+properties of the formal proofs below.
+
 The checkers of the host DMA and of the retransmission buffer also assert
 that every SEND grant ends exactly once, taken by the builder or handed back
 after a failed payload read, in the session's order and with its own length
@@ -748,6 +762,102 @@ checks, not by a coverage database yet.
 * More reopens of one session than its generation counter counts, each after
   an abort with cells in use.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal/`` at 4 sessions and
+16 cells, two at a time, and gives each at most 600 seconds
+(``FORMAL_JOBS`` and ``FORMAL_TIMEOUT`` change both). It prints one
+``PASS formal_<proof>`` or ``FAIL formal_<proof>: <reason>`` line per proof
+and closes with ``formal: N passed, N failed, N known``. A proof that ends in
+anything but a pass fails, whether the solver found a trace, could not decide,
+stopped on an error or ran out of time. Only a failure listed in
+``dv/tests/known_issues.txt`` as ``formal_<proof>`` is reported as ``KNOWN``
+and lets the target pass. Logs and traces go to ``build/formal/``.
+
+Each proof has a harness (``dv/formal/<proof>.sv``) that instantiates the RTL
+unit, drives its inputs and constrains them with ``assume`` to what the
+Interface specification allows the rest of the design to do. Yosys takes
+immediate assertions and single-expression clocked properties only, so the
+harness states every property as an immediate assertion in a combinational
+block. The same properties are also written as concurrent assertions in the
+unit's bound checker, so that they run in the unit tests and the top-level
+tests as well. A harness that follows one session picks it as an input that
+the solver chooses and then holds, so the proof covers every session.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Property
+     - Abstraction
+     - Method
+     - Result
+   * - ``sess_table_fwd``
+     - ``otoe_sess_table``
+     - Every event that enters the execute stages carries its session's record
+       with every earlier write-back of that session in it (same-session
+       forwarding)
+     - The execute stages are a 3-cycle shift that carries a 4-bit count of
+       the session's record writes, and every requester bundle is zero
+     - ``abc pdr``, unbounded
+     - proved
+   * - ``sess_table_rel``
+     - ``otoe_sess_table``
+     - A release of reserved bytes (``rel_*``) leaves in the cycle that its
+       write-back's credit reaches the mirror of its session, with that
+       write-back's length
+     - The execute stages are free inputs, except that a write-back that
+       releases bytes also writes the record, which ``sess_exec_credit``
+       proves
+     - ``smtbmc`` with yices, k-induction of depth 8 (init of 4 sessions
+       and a write-back fit in the base case)
+     - proved
+   * - ``fp_decide_credit``
+     - ``otoe_fp_decide``
+     - An accepted trigger or a host grant fits the session's credit mirror
+       after every byte already reserved for it. The reserved-byte counter,
+       plus the reservation registered in the last cycle, always equals the
+       bytes granted less the bytes returned
+     - Credit mirrors, template lengths, token bits and cell counts are free.
+       Releases (``rel_*``, the dropped frame's bytes and ``hrel_*``) only
+       return bytes still reserved for their session
+     - ``smtbmc`` with yices after ``--syn``, 1-induction
+     - proved
+   * - ``sess_exec_credit``
+     - ``otoe_sess_exec``
+     - At every write-back with a record write and a credit above zero,
+       ``snd_nxt - snd_una`` plus the credit stays within ``snd_wnd``, and
+       within ``cwnd`` counted from flight, or from pipe when the SACK slice
+       counts pipe. A session that is neither ESTABLISHED nor CLOSE_WAIT
+       gets no credit. A release of reserved bytes always comes with a
+       record write, so the credit mirror moves in the cycle the bytes are
+       released
+     - Events, records and configuration are free inputs in every cycle, so
+       an event's record may hold any values
+     - ``smtbmc`` with yices, k-induction of depth 5
+     - proved
+
+The three credit proofs together cover the send limit from the record to the
+grant. The execute stages never publish a credit beyond the window or the
+congestion limit, the session table moves the mirror and releases the
+accounted bytes in one cycle, and the decision never grants beyond that
+credit less what is already reserved. The harness of ``fp_decide_credit``
+takes the mirror as given, and ``sess_table_rel`` shows that the release and
+the mirror it assumes arrive together.
+
+Every proof was also run once on a copy of the RTL with a planted fault and
+failed there: the decision without the reservation still in flight
+(``fp_decide_credit``), the credit taking the larger of the window and
+cwnd room or ignoring pipe (``sess_exec_credit``), and a mirror that skips
+the write-back of a release (``sess_table_rel``).
+
+The latest ``make formal`` took 58 seconds of wall clock on two cores, and all
+four proofs passed.
+
+Proofs not built yet are listed under Not built yet below.
+
 Known issues
 ------------
 
@@ -956,6 +1066,18 @@ read.
 Not built yet
 -------------
 
+* Formal proofs of the retransmission buffer: a committed frame entered once
+  in the index at its outcome's sequence and above every earlier commit of its
+  session, no aborted frame entered, and every cell, group row and cell
+  reservation released exactly once (``otoe_rtx_writer``, ``otoe_rtx_index``,
+  ``otoe_rtx_room``). A harness of the room's counts against a model of
+  reservations, frames and stored chains did not close: k-induction and
+  ``abc pdr`` gave no answer in 5 minutes, and bounded checking stalled at
+  depth 6. A harness of the writer's commit order did not get past depth 10
+  of bounded checking in 5 minutes. Neither is in ``make formal``.
+* Formal proofs of exclusive frame-slot ownership in the fast path, of the
+  bound from an accepted trigger to its one outcome and of the lookup
+  latency of the retransmission buffer.
 * The latency of an RTO resend is not measured, because the ports do not
   show when a deadline falls due.
 * A top-level test that rewrites a template while a frame uses it.

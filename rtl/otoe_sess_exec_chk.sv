@@ -12,7 +12,8 @@ module otoe_sess_exec_chk #(
     ex_out_rec_wr,
     ex_out_rec,
     ex_out_fx,
-    rtq_valid
+    rtq_valid,
+    sk_pipe_on
 );
 
 `include "otoe_defs.vh"
@@ -31,6 +32,7 @@ module otoe_sess_exec_chk #(
   input logic [REC_W-1:0] ex_out_rec;
   input logic [FX_W-1:0] ex_out_fx;
   input logic rtq_valid;
+  input logic sk_pipe_on;
 
   int errors = 0;
 
@@ -201,5 +203,43 @@ module otoe_sess_exec_chk #(
     errors++;
     $display("ERROR otoe_sess_exec_chk: pipe kept outside loss recovery");
   end
+
+  // Credit of a write-back within the window and cwnd less flight, or pipe in SACK recovery
+  logic pipe_on_reg;
+  logic [SEQ_W-1:0] cr_flight;
+  logic [SEQ_W-1:0] cr_used;
+  logic [SEQ_W+1:0] cr_wnd_left;
+  logic [SEQ_W+1:0] cr_cwnd_left;
+  logic [CREDIT_W-1:0] cr_credit;
+  logic cr_may_send;
+
+  always_ff @(posedge clk) pipe_on_reg <= sk_pipe_on;
+
+  always_comb begin
+    cr_credit = ex_out_fx[FX_MIR_CREDIT+:CREDIT_W];
+    cr_flight = ex_out_rec[REC_SND_NXT+:SEQ_W] - ex_out_rec[REC_SND_UNA+:SEQ_W];
+    cr_used = pipe_on_reg ? ex_out_rec[REC_PIPE+:SEQ_W] : cr_flight;
+    cr_wnd_left = {2'b0, ex_out_rec[REC_SND_WND+:SEQ_W]} - {2'b0, cr_flight} -
+        {{(SEQ_W + 2 - CREDIT_W) {1'b0}}, cr_credit};
+    cr_cwnd_left = {2'b0, ex_out_rec[REC_CWND+:SEQ_W]} - {2'b0, cr_used} -
+        {{(SEQ_W + 2 - CREDIT_W) {1'b0}}, cr_credit};
+    cr_may_send = ex_out_rec[REC_STATE+:ST_W] == ST_ESTABLISHED ||
+        ex_out_rec[REC_STATE+:ST_W] == ST_CLOSE_WAIT;
+  end
+
+  a_credit_wnd :
+  assert property (@(posedge clk) disable iff (rst)
+      ex_out_valid && ex_out_rec_wr && cr_credit != '0 |-> !cr_wnd_left[SEQ_W+1]);
+  a_credit_cwnd :
+  assert property (@(posedge clk) disable iff (rst)
+      ex_out_valid && ex_out_rec_wr && cr_credit != '0 |-> !cr_cwnd_left[SEQ_W+1]);
+  a_credit_closed :
+  assert property (@(posedge clk) disable iff (rst)
+      ex_out_valid && ex_out_rec_wr && !cr_may_send |-> cr_credit == '0);
+
+  // Released bytes reach the credit mirror in the same write-back
+  a_rel_mirror :
+  assert property (@(posedge clk) disable iff (rst)
+      ex_out_valid && ex_out_fx[FX_REL_VALID] |-> ex_out_rec_wr);
 
 endmodule

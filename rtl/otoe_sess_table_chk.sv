@@ -43,7 +43,12 @@ module otoe_sess_table_chk #(
     rxv_valid,
     hev_valid,
     rel_valid,
-    nsw_valid
+    nsw_valid,
+    rel_session,
+    rel_len,
+    mir_credit,
+    ex_out_rec_wr,
+    ex_out_fx
 );
 
   `include "otoe_defs.vh"
@@ -95,6 +100,11 @@ module otoe_sess_table_chk #(
   input logic hev_valid;
   input logic rel_valid;
   input logic nsw_valid;
+  input logic [SID_W-1:0] rel_session;
+  input logic [LEN_W-1:0] rel_len;
+  input logic [SESSIONS*CREDIT_W-1:0] mir_credit;
+  input logic ex_out_rec_wr;
+  input logic [FX_W-1:0] ex_out_fx;
 
   // Failures are counted for the unit testbench's verdict and stop any other run
   int unsigned fail_count = 0;
@@ -390,5 +400,16 @@ module otoe_sess_table_chk #(
   a_in_flight :
   assert property (@(posedge clk) disable iff (rst) order_count <= 6)
   else fail("more events in flight than the pipeline holds");
+
+  // A release leaves in the cycle its write-back's credit reaches the session's mirror
+  a_rel_credit :
+  assert property (@(posedge clk) disable iff (rst)
+      rel_valid && $past(ex_out_rec_wr) |->
+      mir_credit[rel_session*CREDIT_W+:CREDIT_W] == $past(ex_out_fx[FX_MIR_CREDIT+:CREDIT_W]))
+  else fail("release without its credit in the mirror");
+  a_rel_len :
+  assert property (@(posedge clk) disable iff (rst)
+      rel_valid |-> rel_len == $past(ex_out_fx[FX_REL_LEN+:LEN_W]))
+  else fail("release length differs from its write-back");
 
 endmodule

@@ -206,7 +206,8 @@ bind otoe_sess_exec otoe_sess_exec_chk #(
     .ex_out_rec_wr (ex_out_rec_wr),
     .ex_out_rec    (ex_out_rec),
     .ex_out_fx     (ex_out_fx),
-    .rtq_valid     (rtq_valid)
+    .rtq_valid     (rtq_valid),
+    .sk_pipe_on    (sk_pipe_on)
 );
 
 bind otoe_sess_table otoe_sess_table_chk #(.SESSIONS(SESSIONS)) u_chk (.*);

@@ -91,7 +91,8 @@ module tb_sess_exec;
       .ex_out_rec_wr (ex_out_rec_wr),
       .ex_out_rec    (ex_out_rec),
       .ex_out_fx     (ex_out_fx),
-      .rtq_valid     (rtq_valid)
+      .rtq_valid     (rtq_valid),
+      .sk_pipe_on    (sk_pipe_on)
   );
 
   // ---------------------------------------------------------------------------

@@ -80,7 +80,8 @@ module tb_sess_life;
       .ex_out_session(ex_out_session),
       .ex_out_rec_wr (ex_out_rec_wr),
       .ex_out_fx     (ex_out_fx),
-      .rtq_valid     (rtq_valid)
+      .rtq_valid     (rtq_valid),
+      .sk_pipe_on    (sk_pipe_on)
   );
 
   // Event builders
