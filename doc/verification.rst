@@ -382,8 +382,10 @@ counts pipe, that a session that may not send gets none, and that a release
 of reserved bytes comes with a record write (``a_credit_wnd``,
 ``a_credit_cwnd``, ``a_credit_closed``, ``a_rel_mirror``). The session-table
 checker asserts that a release leaves with its write-back's credit in the
-mirror and its length (``a_rel_credit``, ``a_rel_len``). These are the
-properties of the formal proofs below.
+mirror and its length (``a_rel_credit``, ``a_rel_len``), and that a transmit
+outcome waits at most 7 cycles unless receive events came closer than 8
+cycles apart during its wait (``a_txo_wait_bound``). Its existing
+``a_rxe_wait`` already bounds the wait of a receive event by 3 cycles. These are the properties of the formal proofs below.
 
 The checkers of the host DMA and of the retransmission buffer also assert
 that every SEND grant ends exactly once, taken by the builder or handed back
@@ -814,6 +816,19 @@ the solver chooses and then holds, so the proof covers every session.
      - ``smtbmc`` with yices, k-induction of depth 8 (init of 4 sessions
        and a write-back fit in the base case)
      - proved
+   * - ``sess_table_wait``
+     - ``otoe_sess_table``
+     - After init, a receive event waits at most 3 cycles and a transmit
+       outcome at most 7 before the pipeline takes it. The 3 cycles are the
+       same-session hold. An outcome can wait for its own session's hold,
+       then for a receive event of that session, which goes first, and then
+       for that event's hold. Bounded model checking to depth 24 found an
+       outcome that waits 7 cycles, so 7 is the exact bound
+     - Requesters hold valid and session until ready, receive events come at
+       most one every 8 cycles (Architecture document, Pipeline requesters),
+       and the other requesters and the execute stages are free
+     - ``smtbmc`` with yices, k-induction of depth 8
+     - proved
    * - ``fp_decide_credit``
      - ``otoe_fp_decide``
      - An accepted trigger or a host grant fits the session's credit mirror
@@ -847,14 +862,16 @@ credit less what is already reserved. The harness of ``fp_decide_credit``
 takes the mirror as given, and ``sess_table_rel`` shows that the release and
 the mirror it assumes arrive together.
 
-Every proof was also run once on a copy of the RTL with a planted fault and
-failed there: the decision without the reservation still in flight
-(``fp_decide_credit``), the credit taking the larger of the window and
-cwnd room or ignoring pipe (``sess_exec_credit``), and a mirror that skips
-the write-back of a release (``sess_table_rel``).
+The credit and release proofs were also run once on a copy of the RTL with a
+planted fault and failed there: the decision without the reservation still in
+flight (``fp_decide_credit``), the credit taking the larger of the window and
+cwnd room or ignoring pipe (``sess_exec_credit``), and a mirror that skips the
+write-back of a release (``sess_table_rel``). ``sess_table_wait`` fails when
+its outcome bound is set to 6 cycles. The forwarding proof was not tried on a
+planted fault.
 
-The latest ``make formal`` took 58 seconds of wall clock on two cores, and all
-four proofs passed.
+The latest ``make formal`` took 85 seconds of wall clock on two cores, and all
+five proofs passed.
 
 Proofs not built yet are listed under Not built yet below.
 
@@ -1076,7 +1093,8 @@ Not built yet
   depth 6. A harness of the writer's commit order did not get past depth 10
   of bounded checking in 5 minutes. Neither is in ``make formal``.
 * Formal proofs of exclusive frame-slot ownership in the fast path, of the
-  bound from an accepted trigger to its one outcome and of the lookup
+  bound from an accepted trigger to its one outcome (only the outcome's wait
+  at the session table is proved, by ``sess_table_wait``) and of the lookup
   latency of the retransmission buffer.
 * The latency of an RTO resend is not measured, because the ports do not
   show when a deadline falls due.

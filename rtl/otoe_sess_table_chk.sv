@@ -412,4 +412,31 @@ module otoe_sess_table_chk #(
       rel_valid |-> rel_len == $past(ex_out_fx[FX_REL_LEN+:LEN_W]))
   else fail("release length differs from its write-back");
 
+  // A transmit outcome waits at most 7 cycles while receive events keep their spacing of 8 cycles
+  // and the outcome keeps its session
+  int txo_wait_cnt;
+  int rxe_gap_cnt;
+  logic rxe_crowded;
+  logic [SID_W-1:0] txo_wait_session;
+
+  always_ff @(posedge clk) begin
+    if (rst || !init_done) begin
+      txo_wait_cnt <= 0;
+      rxe_gap_cnt  <= 0;
+      rxe_crowded  <= 1'b0;
+    end else begin
+      txo_wait_cnt <= (txo_valid && !txo_ready) ? txo_wait_cnt + 1 : 0;
+      if (rxe_valid && rxe_ready) rxe_gap_cnt <= 7;
+      else if (rxe_gap_cnt != 0) rxe_gap_cnt <= rxe_gap_cnt - 1;
+      txo_wait_session <= txo_session;
+      if (!(txo_valid && !txo_ready)) rxe_crowded <= 1'b0;
+      else if ((rxe_valid && rxe_gap_cnt != 0) || (txo_wait_cnt != 0 && txo_session != txo_wait_session))
+        rxe_crowded <= 1'b1;
+    end
+  end
+
+  a_txo_wait_bound :
+  assert property (@(posedge clk) disable iff (rst) txo_wait_cnt <= 7 || rxe_crowded)
+  else fail("transmit outcome waited more than 7 cycles");
+
 endmodule

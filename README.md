@@ -107,7 +107,7 @@ the models.
 | `make top-build` | the top-level testbench, compiled on every core |
 | `make test` | every unit test and the top-level tests, ending with a pass and fail count |
 | `make test-unit` | the unit tests alone |
-| `make formal` | SymbiYosys proofs at 4 sessions and 16 cells, two at a time: same-session forwarding, and the send credit through the execute stages, the mirror write-back and the trigger and host decision (about a minute) |
+| `make formal` | SymbiYosys proofs at 4 sessions and 16 cells, two at a time: same-session forwarding, the bounded wait of receive events and transmit outcomes, and the send credit through the execute stages, the mirror write-back and the trigger and host decision (about a minute) |
 | `make mutants` | every row of the mutant table |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | ASAP7 synthesis and a pre-layout timing check (outside CI) |
