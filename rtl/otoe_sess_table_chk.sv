@@ -43,7 +43,12 @@ module otoe_sess_table_chk #(
     rxv_valid,
     hev_valid,
     rel_valid,
-    nsw_valid
+    nsw_valid,
+    rel_session,
+    rel_len,
+    mir_credit,
+    ex_out_rec_wr,
+    ex_out_fx
 );
 
   `include "otoe_defs.vh"
@@ -95,6 +100,11 @@ module otoe_sess_table_chk #(
   input logic hev_valid;
   input logic rel_valid;
   input logic nsw_valid;
+  input logic [SID_W-1:0] rel_session;
+  input logic [LEN_W-1:0] rel_len;
+  input logic [SESSIONS*CREDIT_W-1:0] mir_credit;
+  input logic ex_out_rec_wr;
+  input logic [FX_W-1:0] ex_out_fx;
 
   // Failures are counted for the unit testbench's verdict and stop any other run
   int unsigned fail_count = 0;
@@ -390,5 +400,43 @@ module otoe_sess_table_chk #(
   a_in_flight :
   assert property (@(posedge clk) disable iff (rst) order_count <= 6)
   else fail("more events in flight than the pipeline holds");
+
+  // A release leaves in the cycle its write-back's credit reaches the session's mirror
+  a_rel_credit :
+  assert property (@(posedge clk) disable iff (rst)
+      rel_valid && $past(ex_out_rec_wr) |->
+      mir_credit[rel_session*CREDIT_W+:CREDIT_W] == $past(ex_out_fx[FX_MIR_CREDIT+:CREDIT_W]))
+  else fail("release without its credit in the mirror");
+  a_rel_len :
+  assert property (@(posedge clk) disable iff (rst)
+      rel_valid |-> rel_len == $past(ex_out_fx[FX_REL_LEN+:LEN_W]))
+  else fail("release length differs from its write-back");
+
+  // A transmit outcome waits at most 7 cycles while receive events keep their spacing of 8 cycles
+  // and the outcome keeps its session
+  int txo_wait_cnt;
+  int rxe_gap_cnt;
+  logic rxe_crowded;
+  logic [SID_W-1:0] txo_wait_session;
+
+  always_ff @(posedge clk) begin
+    if (rst || !init_done) begin
+      txo_wait_cnt <= 0;
+      rxe_gap_cnt  <= 0;
+      rxe_crowded  <= 1'b0;
+    end else begin
+      txo_wait_cnt <= (txo_valid && !txo_ready) ? txo_wait_cnt + 1 : 0;
+      if (rxe_valid && rxe_ready) rxe_gap_cnt <= 7;
+      else if (rxe_gap_cnt != 0) rxe_gap_cnt <= rxe_gap_cnt - 1;
+      txo_wait_session <= txo_session;
+      if (!(txo_valid && !txo_ready)) rxe_crowded <= 1'b0;
+      else if ((rxe_valid && rxe_gap_cnt != 0) || (txo_wait_cnt != 0 && txo_session != txo_wait_session))
+        rxe_crowded <= 1'b1;
+    end
+  end
+
+  a_txo_wait_bound :
+  assert property (@(posedge clk) disable iff (rst) txo_wait_cnt <= 7 || rxe_crowded)
+  else fail("transmit outcome waited more than 7 cycles");
 
 endmodule

@@ -250,7 +250,8 @@ bind otoe_sess_exec otoe_sess_exec_chk #(
     .ex_out_rec_wr (ex_out_rec_wr),
     .ex_out_rec    (ex_out_rec),
     .ex_out_fx     (ex_out_fx),
-    .rtq_valid     (rtq_valid)
+    .rtq_valid     (rtq_valid),
+    .sk_pipe_on    (sk_pipe_on)
 );
 
 bind otoe_sess_table otoe_sess_table_chk #(.SESSIONS(SESSIONS)) u_chk (.*);
@@ -371,3 +372,5 @@ bind otoe_dma_fifo otoe_dma_fifo_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_fifo_chk (.*);
+
+bind otoe_fp_decide otoe_fp_decide_chk #(.SESSIONS(SESSIONS)) u_decide_chk (.*);

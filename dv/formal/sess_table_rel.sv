@@ -1,23 +1,25 @@
-// Same-session forwarding proof harness
-// Every event must see the number of record writes its session had before it. Only a
-// 4-bit count travels through the execute stand-in, and the requester bundles are zero.
-module sess_table_fv (
+// Release and credit mirror proof harness for otoe_sess_table
+// The execute stages are free inputs, constrained only as the proof of sess_exec_credit shows
+// them to behave: a write-back that releases reserved bytes also writes the record.
+`include "otoe_defs.vh"
+`include "otoe_rec.vh"
+
+module sess_table_rel (
     input logic clk,
     input logic rst,
     input logic [4:0] req_valid,
     input logic [9:0] req_session,
     input logic rxd_valid,
     input logic [1:0] rxd_session,
-    input logic rec_wr
+    input logic ex_out_valid,
+    input logic [1:0] ex_out_session,
+    input logic ex_out_rec_wr,
+    input logic [REC_W-1:0] ex_out_rec,
+    input logic [FX_W-1:0] ex_out_fx
 );
-
-  `include "otoe_defs.vh"
-  `include "otoe_rec.vh"
 
   localparam int SESSIONS = 4;
   localparam int SID_W = 2;
-  localparam int COUNT_W = 4;
-  localparam int COUNT = REC_CNT_TX_SEG;
 
   logic init_done;
   logic [4:0] req_ready;
@@ -25,13 +27,10 @@ module sess_table_fv (
   logic [SID_W-1:0] ex_in_session;
   logic [EV_W-1:0] ex_in_event;
   logic [REC_W-1:0] ex_in_rec;
-  logic [EXEC_LAT-1:0] stage_valid;
-  logic [EXEC_LAT*SID_W-1:0] stage_session;
-  logic [EXEC_LAT*COUNT_W-1:0] stage_count;
-  logic ex_out_valid;
-  logic [SID_W-1:0] ex_out_session;
-  logic [REC_W-1:0] ex_out_rec;
-  logic [COUNT_W-1:0] writes[SESSIONS];
+  logic [SESSIONS*CREDIT_W-1:0] mir_credit;
+  logic rel_valid;
+  logic [SID_W-1:0] rel_session;
+  logic [LEN_W-1:0] rel_len;
   logic first_cycle = 1'b1;
 
   otoe_sess_table #(
@@ -72,12 +71,12 @@ module sess_table_fv (
       .ex_in_rec     (ex_in_rec),
       .ex_out_valid  (ex_out_valid),
       .ex_out_session(ex_out_session),
-      .ex_out_rec_wr (rec_wr),
+      .ex_out_rec_wr (ex_out_rec_wr),
       .ex_out_rec    (ex_out_rec),
-      .ex_out_fx     ('0),
+      .ex_out_fx     (ex_out_fx),
       .mir_est       (),
       .mir_closed    (),
-      .mir_credit    (),
+      .mir_credit    (mir_credit),
       .mir_ack_now   (),
       .mir_ctl       (),
       .mir_mss       (),
@@ -101,50 +100,39 @@ module sess_table_fv (
       .hev_valid     (),
       .hev_session   (),
       .hev_data      (),
-      .rel_valid     (),
-      .rel_session   (),
-      .rel_len       (),
+      .rel_valid     (rel_valid),
+      .rel_session   (rel_session),
+      .rel_len       (rel_len),
       .nsw_valid     (),
       .nsw_session   (),
       .nsw_seq       ()
   );
 
-  // Execute stand-in: only the count field travels, the rest of the record is zero
+  // Released bytes and the credit that accounts for them
+  logic [CREDIT_W-1:0] wb_credit_reg;
+  logic [LEN_W-1:0] wb_len_reg;
+
   always_ff @(posedge clk) begin
-    if (rst) begin
-      stage_valid <= '0;
-    end else begin
-      stage_valid <= {stage_valid[EXEC_LAT-2:0], ex_in_valid};
-    end
-    stage_session <= {stage_session[(EXEC_LAT-1)*SID_W-1:0], ex_in_session};
-    stage_count   <= {stage_count[(EXEC_LAT-1)*COUNT_W-1:0], ex_in_rec[COUNT+:COUNT_W] + 1'b1};
-  end
-
-  assign ex_out_valid   = stage_valid[EXEC_LAT-1];
-  assign ex_out_session = stage_session[(EXEC_LAT-1)*SID_W+:SID_W];
-
-  always_comb begin
-    ex_out_rec = '0;
-    ex_out_rec[COUNT+:COUNT_W] = stage_count[(EXEC_LAT-1)*COUNT_W+:COUNT_W];
-  end
-
-  // Writes per session, counted outside the design
-  always_ff @(posedge clk) begin
-    first_cycle <= 1'b0;
-    if (rst) begin
-      for (int s = 0; s < SESSIONS; s++) writes[s] <= '0;
-    end else if (ex_out_valid && rec_wr && init_done) begin
-      writes[ex_out_session] <= writes[ex_out_session] + 1'b1;
-    end
+    first_cycle   <= 1'b0;
+    wb_credit_reg <= ex_out_fx[FX_MIR_CREDIT+:CREDIT_W];
+    wb_len_reg    <= ex_out_fx[FX_REL_LEN+:LEN_W];
   end
 
   always_comb begin
     if (first_cycle) assume (rst);
+    if (!rst && ex_out_valid && ex_out_fx[FX_REL_VALID]) assume (ex_out_rec_wr);
   end
 
-  always_ff @(posedge clk) begin
-    if (!first_cycle && !rst && ex_in_valid) begin
-      assert (ex_in_rec[COUNT+:COUNT_W] == writes[ex_in_session]);
+  // Init ends before the first write-back, as a lemma for induction
+  always_comb begin
+    if (!first_cycle && !rst) assert (!(dut.init_busy_reg && dut.init_done_reg));
+  end
+
+  // A release leaves in the cycle its write-back's credit reaches the mirror of its session
+  always_comb begin
+    if (!first_cycle && !rst && rel_valid) begin
+      assert (mir_credit[rel_session*CREDIT_W+:CREDIT_W] == wb_credit_reg);
+      assert (rel_len == wb_len_reg);
     end
   end
 
