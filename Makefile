@@ -53,6 +53,7 @@ elab:
 include $(UNIT_MK)
 -include dv/top.mk
 -include syn/synth.mk
+-include syn/pnr.mk
 
 test-unit:
 	@TEST_LOGS=$(BUILD)/logs/unit bash dv/scripts/run_tests.sh $(UNIT_TARGETS)

@@ -1,0 +1,85 @@
+# Table of the layout runs: tclsh report.tcl PNR_DIR UNIT...
+# A run whose report is missing, incomplete or unreadable fails the table.
+package require json
+
+lassign $argv pnr_dir
+set units [lrange $argv 1 end]
+set failed 0
+
+proc read_file {path} {
+  set fh [open $path r]
+  set text [read $fh]
+  close $fh
+  return $text
+}
+
+proc metric {metrics key path} {
+  if {![dict exists $metrics $key]} {
+    error "no $key in $path"
+  }
+  return [dict get $metrics $key]
+}
+
+proc unit_row {pnr_dir unit} {
+  set logs $pnr_dir/$unit/logs/asap7/$unit/base
+  set reports $pnr_dir/$unit/reports/asap7/$unit/base
+
+  set path $logs/6_report.json
+  set finish [json::json2dict [read_file $path]]
+  set area [metric $finish finish__design__instance__area $path]
+  set cells [metric $finish finish__design__instance__count__stdcell $path]
+  set macros [metric $finish finish__design__instance__count__macros $path]
+  set util [metric $finish finish__design__instance__utilization $path]
+
+  set path $logs/5_2_route.json
+  set route [json::json2dict [read_file $path]]
+  set drc [metric $route detailedroute__route__drc_errors $path]
+
+  # Slack at each corner and unrouted nets
+  set path $reports/otoe_signoff.txt
+  set complete 0
+  foreach line [split [read_file $path] "\n"] {
+    if {[regexp {^slack (\w+) (setup|hold) (-?[\d.]+)$} $line -> corner check value]} {
+      set slack($corner,$check) $value
+    } elseif {[regexp {^unrouted_nets (\d+)$} $line -> value]} {
+      set unrouted $value
+    } elseif {$line eq "end"} {
+      set complete 1
+    } elseif {![regexp {^path } $line] && $line ne ""} {
+      error "cannot parse '$line' in $path"
+    }
+  }
+  if {!$complete || ![info exists unrouted]} {
+    error "$path is incomplete"
+  }
+  set row [list $unit [format %.0f $area] $cells $macros [format %.1f [expr {$util * 100}]]]
+  foreach corner {WC BC} {
+    foreach check {setup hold} {
+      if {![info exists slack($corner,$check)]} {
+        error "no $check slack at $corner in $path"
+      }
+      lappend row [format %.0f $slack($corner,$check)]
+    }
+  }
+  lappend row $drc $unrouted
+  set pass [expr {$drc == 0 && $unrouted == 0 && $slack(WC,setup) >= 0 && $slack(WC,hold) >= 0 &&
+                  $slack(BC,setup) >= 0 && $slack(BC,hold) >= 0}]
+  lappend row [expr {$pass ? "pass" : "FAIL"}]
+  return $row
+}
+
+set format "%-18s %10s %8s %6s %6s %9s %8s %9s %8s %5s %8s %s"
+puts [format $format unit area_um2 cells macros util% wc_setup wc_hold bc_setup bc_hold drc unrouted result]
+foreach unit $units {
+  if {[catch {unit_row $pnr_dir $unit} row]} {
+    puts [format "%-18s error: %s" $unit $row]
+    set failed 1
+    continue
+  }
+  puts [format $format {*}$row]
+  if {[lindex $row end] ne "pass"} {
+    set failed 1
+  }
+}
+puts "slack in ps, after detailed routing with extracted parasitics"
+exit $failed
