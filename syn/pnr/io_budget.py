@@ -16,6 +16,11 @@ PERIOD_PS = 2560
 TOP_SETUP_PS = 512
 TOP_HOLD_PS = 0
 
+# Clock insertion delay of otoe_regs after CTS (make pnr): earliest register
+# at the fast corner and latest at the slow one
+CLOCK_EARLY_PS = 139
+CLOCK_LATE_PS = 260
+
 KEYWORDS = {"input", "output", "wire", "reg", "signed"}
 
 
@@ -103,6 +108,17 @@ def main():
         f"set clk_period {PERIOD_PS}",
         "create_clock -name clk -period $clk_period [get_ports clk]",
         "",
+        "# Registers of the neighbouring units",
+        "# The ports are timed against a virtual clock whose source latency spans",
+        "# the insertion delay of our own clock tree, because the neighbours'",
+        "# registers sit on the same tree. The figures were measured on the clock",
+        f"# tree of otoe_regs: {CLOCK_EARLY_PS} ps to the earliest register at the fast corner",
+        f"# and {CLOCK_LATE_PS} ps to the latest at the slow one. One span serves both",
+        "# corners, so each check takes the pessimistic end.",
+        "create_clock -name clk_io -period $clk_period",
+        f"set_clock_latency -source -min {CLOCK_EARLY_PS} [get_clocks clk_io]",
+        f"set_clock_latency -source -max {CLOCK_LATE_PS} [get_clocks clk_io]",
+        "",
         "# Boundary of each unit",
         "# An input is given the latest (-max, slow corner) and earliest (-min, fast",
         "# corner) arrival that its driving unit showed at that output in its own",
@@ -149,13 +165,10 @@ def main():
         lines.append(f"  {unit} {{")
         for (direction, source, setup, hold), ports in sorted(groups.items()):
             command = "set_input_delay" if direction == "input" else "set_output_delay"
-            if direction == "input":
-                selection = "[get_ports {" + " ".join(ports) + "}]"
-            else:
-                selection = "[get_ports {" + " ".join(ports) + "}]"
+            selection = "[get_ports {" + " ".join(ports) + "}]"
             lines.append(f"    # {direction}s, {'from' if direction == 'input' else 'to'} {source}")
-            lines.append(f"    {command} -max {setup} -clock clk {selection}")
-            lines.append(f"    {command} -min {hold} -clock clk {selection}")
+            lines.append(f"    {command} -max {setup} -clock clk_io {selection}")
+            lines.append(f"    {command} -min {hold} -clock clk_io {selection}")
         lines.append("  }")
 
     lines.append("  default {")
