@@ -11,6 +11,11 @@ PNR_UNITS ?= otoe_regs otoe_sess_table otoe_timer_wheel otoe_rx_deliver \
              otoe_host_dma otoe_tx_sched otoe_rtx_buf otoe_rx_parse \
              otoe_sess_exec otoe_fast_path
 
+# Core utilisation in percent. The session table has 6,537 port bits, which
+# need a longer die edge than its cells give at the default.
+PNR_UTIL ?= 40
+PNR_UTIL_otoe_sess_table := 20
+
 PNR_FAST_LIBS := $(foreach name,AO_RVT_FF_nldm_211120.lib.gz INVBUF_RVT_FF_nldm_220122.lib.gz \
                    OA_RVT_FF_nldm_211120.lib.gz SIMPLE_RVT_FF_nldm_211120.lib.gz \
                    SEQ_RVT_FF_nldm_220123.lib,$(ASAP7_LIB)/asap7sc7p5t_$(name))
@@ -37,6 +42,7 @@ $(PNR_DIR)/%/flow.done: $(PNR_SDC) $(PNR_CONFIG) $(SYNTH_RTL)
 	if nice $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(@D)) \
 	  PNR_UNIT=$* PNR_PARAMS="$(SYNTH_PARAMS_$*)" NUM_CORES=$(PNR_CORES) \
+	  CORE_UTILIZATION=$(or $(PNR_UTIL_$*),$(PNR_UTIL)) \
 	  > $(@D)/flow.log 2>&1; then touch $@; \
 	else echo "pnr $*: flow failed, see $(@D)/flow.log" >&2; exit 1; fi
 

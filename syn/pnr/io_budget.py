@@ -16,10 +16,12 @@ PERIOD_PS = 2560
 TOP_SETUP_PS = 512
 TOP_HOLD_PS = 0
 
-# Clock insertion delay of otoe_regs after CTS (make pnr): earliest register
-# at the fast corner and latest at the slow one
-CLOCK_EARLY_PS = 139
-CLOCK_LATE_PS = 260
+# Clock insertion delay of otoe_regs after CTS (make pnr), earliest and
+# latest register at the slow (WC) and fast (BC) corners
+CLOCK_WC_EARLY_PS = 214
+CLOCK_WC_LATE_PS = 260
+CLOCK_BC_EARLY_PS = 139
+CLOCK_BC_LATE_PS = 176
 
 KEYWORDS = {"input", "output", "wire", "reg", "signed"}
 
@@ -109,15 +111,21 @@ def main():
         "create_clock -name clk -period $clk_period [get_ports clk]",
         "",
         "# Registers of the neighbouring units",
-        "# The ports are timed against a virtual clock whose source latency spans",
-        "# the insertion delay of our own clock tree, because the neighbours'",
-        "# registers sit on the same tree. The figures were measured on the clock",
-        f"# tree of otoe_regs: {CLOCK_EARLY_PS} ps to the earliest register at the fast corner",
-        f"# and {CLOCK_LATE_PS} ps to the latest at the slow one. One span serves both",
-        "# corners, so each check takes the pessimistic end.",
-        "create_clock -name clk_io -period $clk_period",
-        f"set_clock_latency -source -min {CLOCK_EARLY_PS} [get_clocks clk_io]",
-        f"set_clock_latency -source -max {CLOCK_LATE_PS} [get_clocks clk_io]",
+        "# They hang on the same clock tree as ours, so the ports are timed against",
+        "# virtual clocks whose source latency is the insertion delay of that tree,",
+        f"# measured on otoe_regs: {CLOCK_WC_EARLY_PS} to {CLOCK_WC_LATE_PS} ps at WC and "
+        f"{CLOCK_BC_EARLY_PS} to {CLOCK_BC_LATE_PS} ps at BC.",
+        "# SDC has one latency a check for both corners, so each takes the corner",
+        "# where it binds: a neighbour launches late at WC for setup and early at BC",
+        "# for hold, and captures early at WC for setup and late at BC for hold.",
+        "# This is pessimistic for input hold at WC, and optimistic by up to 84 ps",
+        "# for output setup at BC and output hold at WC, where the slack is wide.",
+        "create_clock -name clk_in -period $clk_period",
+        f"set_clock_latency -source -max {CLOCK_WC_LATE_PS} [get_clocks clk_in]",
+        f"set_clock_latency -source -min {CLOCK_BC_EARLY_PS} [get_clocks clk_in]",
+        "create_clock -name clk_out -period $clk_period",
+        f"set_clock_latency -source -min {CLOCK_WC_EARLY_PS} [get_clocks clk_out]",
+        f"set_clock_latency -source -max {CLOCK_BC_LATE_PS} [get_clocks clk_out]",
         "",
         "# Boundary of each unit",
         "# An input is given the latest (-max, slow corner) and earliest (-min, fast",
@@ -167,8 +175,9 @@ def main():
             command = "set_input_delay" if direction == "input" else "set_output_delay"
             selection = "[get_ports {" + " ".join(ports) + "}]"
             lines.append(f"    # {direction}s, {'from' if direction == 'input' else 'to'} {source}")
-            lines.append(f"    {command} -max {setup} -clock clk_io {selection}")
-            lines.append(f"    {command} -min {hold} -clock clk_io {selection}")
+            clock = "clk_in" if direction == "input" else "clk_out"
+            lines.append(f"    {command} -max {setup} -clock {clock} {selection}")
+            lines.append(f"    {command} -min {hold} -clock {clock} {selection}")
         lines.append("  }")
 
     lines.append("  default {")
