@@ -54,6 +54,7 @@ include $(UNIT_MK)
 -include dv/top.mk
 -include syn/synth.mk
 -include syn/pnr.mk
+-include syn/gate.mk
 
 test-unit:
 	@TEST_LOGS=$(BUILD)/logs/unit bash dv/scripts/run_tests.sh $(UNIT_TARGETS)

@@ -779,6 +779,13 @@ tests fail on today's design and are on it:
   sequence number and TSval and the peer accepts it, but the testbench marks
   an engine ACK as an expected duplicate only when the previous pure ACK of
   the session had the same ACK number.
+* ``gate_reset`` (``make gate-reset``, outside CI): in the synthesized top at
+  8 sessions, simulated from unknown flops in Icarus, ``m_axi_wlast`` stays
+  unknown on all 2,000 cycles after reset. Its register in the receive-ring
+  writer of the host DMA (``w_last_reg``) is loaded only with a write beat
+  and has no reset. ``m_axi_wvalid`` is known and low, so no beat is wrong,
+  but every control output must be known after reset. The other 17 control
+  outputs are known. The fix is a reset of that register.
 
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI runs the seeds that showed them:

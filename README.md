@@ -90,7 +90,7 @@ not-built sections of `doc/verification.rst`.
 | `dv/mutants/` | mutant table (deliberate test bugs, applied only to copies) |
 | `doc/` | interface specification, architecture, design review, verification plan, models |
 | `sw/otoe_regs.h` | register map and ring formats for software |
-| `syn/` | elaboration check, synthesis and timing probe, ASAP7 macro models |
+| `syn/` | elaboration check, synthesis and timing probe, ASAP7 macro models, layout flow (`syn/pnr/`) and gate-level checks (`syn/gate/`) |
 
 ## Build and test
 
@@ -109,6 +109,10 @@ the models.
 | `make mutants` | every row of the mutant table |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | ASAP7 synthesis and a pre-layout timing check (outside CI) |
+| `make pnr` | layout of each unit in the OpenROAD flow, one after another (outside CI) |
+| `make pnr-report` | one table of the layout runs: area, cells, utilisation, slack at both corners, DRC and unrouted nets |
+| `make pnr-sdc` | the layout constraints, from the port figures of `make synth-units` |
+| `make gate-reset` | the synthesized top at 8 sessions in Icarus from unknown flops: every control output known after reset (outside CI) |
 
 The top-level testbench is built once per run from small C++ files compiled
 in parallel, and its tests run side by side from that one binary. Every
