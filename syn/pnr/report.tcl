@@ -24,13 +24,6 @@ proc unit_row {pnr_dir unit} {
   set logs $pnr_dir/$unit/logs/asap7/$unit/base
   set reports $pnr_dir/$unit/reports/asap7/$unit/base
 
-  set path $logs/6_report.json
-  set finish [json::json2dict [read_file $path]]
-  set area [metric $finish finish__design__instance__area $path]
-  set cells [metric $finish finish__design__instance__count__stdcell $path]
-  set macros [metric $finish finish__design__instance__count__macros $path]
-  set util [metric $finish finish__design__instance__utilization $path]
-
   set path $logs/5_2_route.json
   set route [json::json2dict [read_file $path]]
   set drc [metric $route detailedroute__route__drc_errors $path]
@@ -41,18 +34,25 @@ proc unit_row {pnr_dir unit} {
   foreach line [split [read_file $path] "\n"] {
     if {[regexp {^slack (\w+) (setup|hold) (-?[\d.]+)$} $line -> corner check value]} {
       set slack($corner,$check) $value
-    } elseif {[regexp {^unrouted_nets (\d+)$} $line -> value]} {
-      set unrouted $value
+    } elseif {[regexp {^(cells|macros|unrouted_nets) (\d+)$} $line -> key value]} {
+      set figure($key) $value
+    } elseif {[regexp {^(cell_area_um2|macro_area_um2|core_area_um2) ([\d.]+)$} $line -> key value]} {
+      set figure($key) $value
     } elseif {$line eq "end"} {
       set complete 1
     } elseif {![regexp {^path } $line] && $line ne ""} {
       error "cannot parse '$line' in $path"
     }
   }
-  if {!$complete || ![info exists unrouted]} {
-    error "$path is incomplete"
+  foreach key {cells macros unrouted_nets cell_area_um2 macro_area_um2 core_area_um2} {
+    if {!$complete || ![info exists figure($key)]} {
+      error "$path is incomplete"
+    }
   }
-  set row [list $unit [format %.0f $area] $cells $macros [format %.1f [expr {$util * 100}]]]
+  set area [expr {$figure(cell_area_um2) + $figure(macro_area_um2)}]
+  set util [expr {100.0 * $area / $figure(core_area_um2)}]
+  set unrouted $figure(unrouted_nets)
+  set row [list $unit [format %.0f $area] $figure(cells) $figure(macros) [format %.1f $util]]
   foreach corner {WC BC} {
     foreach check {setup hold} {
       if {![info exists slack($corner,$check)]} {
@@ -81,5 +81,5 @@ foreach unit $units {
     set failed 1
   }
 }
-puts "slack in ps, after detailed routing with extracted parasitics"
+puts "area of logic cells and macros in um2, utilisation of the core, slack in ps after detailed routing"
 exit $failed

@@ -27,9 +27,35 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Logic cells and macros, without fill, decap and tap cells
+set block [ord::get_db_block]
+set dbu [expr {double([$block getDbUnitsPerMicron])}]
+set cells 0
+set cell_area 0.0
+set macros 0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {[$master getWidth] * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif {[$master getType] in {CORE CORE_TIEHIGH CORE_TIELOW}} {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {[$core dx] * [$core dy] / $dbu / $dbu}]
+lappend lines "cells $cells"
+lappend lines [format "cell_area_um2 %.1f" $cell_area]
+lappend lines "macros $macros"
+lappend lines [format "macro_area_um2 %.1f" $macro_area]
+lappend lines [format "core_area_um2 %.1f" $core_area]
+
 # Nets with more than one pin and no wire
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
     continue
   }
