@@ -936,7 +936,8 @@ tests fail on today's design and are on it:
   writer of the host DMA (``w_last_reg``) is loaded only with a write beat
   and has no reset. ``m_axi_wvalid`` is known and low, so no beat is wrong,
   but every control output must be known after reset. The other 17 control
-  outputs are known. The fix is a reset of that register.
+  outputs are known. The register now has a reset, and ``make gate-reset``
+  has not been run again on a netlist with it.
 
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI runs the seeds that showed them:

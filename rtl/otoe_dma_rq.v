@@ -547,14 +547,17 @@ module otoe_dma_rq #(
   always @(posedge clk) begin
     if (w_load) begin
       w_data_reg <= word_data;
-      w_last_reg <= w_load_last;
     end
     if (rst) begin
       w_valid_reg <= 1'b0;
+      w_last_reg  <= 1'b0;
       w_beat_reg  <= 8'd0;
     end else begin
       w_valid_reg <= w_valid_next;
       w_beat_reg  <= w_beat_next;
+      if (w_load) begin
+        w_last_reg <= w_load_last;
+      end
     end
   end
 
