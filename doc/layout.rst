@@ -1,0 +1,146 @@
+Layout
+======
+
+The engine is laid out in the OpenROAD flow on ASAP7 at the reduced size of 8
+sessions, 256 retransmission cells (16 KiB) and 256 templates. At that size
+the top has about 290,000 cells, more than one flow run can place and route
+on a build machine in a working day, so each unit instantiated by the top is
+laid out on its own. ``make pnr`` runs the units one after another, smallest
+first, and ``make pnr-report`` collects their results in one table. Both run
+outside CI.
+
+Flow
+----
+
+Every unit uses the same flow configuration, ``syn/pnr/config.mk``, with the
+unit's name and parameters handed in by ``syn/pnr.mk``. The parameters are
+the ones ``make synth`` uses. The flow reads the RTL of ``rtl/otoe.f`` through
+slang and runs Yosys's generic synthesis without its ABC pass (``-noabc``).
+Carry chains become Kogge-Stone prefix trees, as in ``make synth``, and the
+platform's full-adder map is left out.
+
+The RAM wrappers are built with ``OTOE_ASAP7`` defined, so that every array
+over 4,096 bits becomes a tiling of ``fakeram7_*`` (one port) or
+``fakeregfile_*`` (one read, one write) macros and smaller arrays stay in
+flops. The macros have no layout of their own, so their GDS may be empty, and
+they carry a 2 um placement halo. Their single timing view is used at both
+corners.
+
+Timing is checked at two corners, WC (slow, 0.63 V, 100 C) and BC (fast,
+0.77 V, 25 C), after detailed routing with parasitics extracted by OpenRCX.
+
+Constraints
+-----------
+
+The clock is 390.625 MHz (2.56 ns) on ``clk``. Every other port of a unit has
+its own ``-max`` and ``-min`` delay, taken from the synthesis of the unit on
+the other side of the wire (``make synth-units``). We run OpenSTA on each
+unit's netlist with zero port delays and record, for each port:
+
+* for an output, the latest arrival at the slow corner and the earliest at
+  the fast corner, which become the input delays of the units it drives;
+* for an input, the time from the port to the capturing register including
+  its setup (the period less the worst setup slack), and its hold slack,
+  which become the output delays of the units that drive it.
+
+``syn/pnr/io_budget.py`` joins these figures through the port connections of
+``otoe_top`` and writes ``syn/pnr/otoe_pnr.sdc`` (``make pnr-sdc``). Where a
+port has several peers, the worst figure is taken. The engine's own ports are
+given a fifth of the period (512 ps) outside for setup and nothing for hold.
+
+The neighbours' registers hang on the same clock tree as the unit's own, so
+the port delays refer to two virtual clocks whose source latency is the
+insertion delay of that tree, measured on a first layout of ``otoe_regs``
+after clock tree synthesis: 214 to 260 ps at WC and 139 to 176 ps at BC. Inputs are launched
+by ``clk_in`` (260 ps for setup, 139 ps for hold) and outputs are captured by
+``clk_out`` (214 ps for setup, 176 ps for hold). On the real clock, every
+input is launched at the clock's source and looks late for hold by the whole
+insertion delay: ``otoe_regs`` had 2,343 hold violations after clock tree
+synthesis and took 4,062 hold buffers that way, against 364 and 649 with the
+virtual clocks. SDC gives a check one latency for both corners, so each value
+is taken at the corner where the check binds. That is pessimistic for input hold
+at WC, and optimistic by up to 84 ps for output setup at BC and output hold at
+WC, where the slack is wide.
+
+The sum of the two sides of every connection fits in the period before any
+wire between the units is counted. The tightest pair is the fast path's
+``tb_take_session`` into the transmit scheduler, 1,419 ps of logic in the
+fast path after its register and 1,040 ps in the scheduler before its
+register, which leaves about 100 ps for the wire. The unit runs do not check
+those wires.
+
+Pass criteria
+-------------
+
+A unit passes when every net is routed, the router reports no DRC violation,
+and setup and hold slack are non-negative at WC and at BC. A failing path is
+fixed in the RTL, never by relaxing the clock.
+
+Results
+-------
+
+The figures below come from ``make pnr`` on the RTL of commit ``12af482`` with
+the flow of commit ``1c82fe5``, three cores a run. No unit has finished
+detailed routing yet, so ``make pnr-report`` has no row that passes and no
+unit is signed off.
+
+``otoe_regs`` (8 sessions, 256 templates) was the first run. Its figures after
+each stage, from the flow's own reports, which give the worse of the two
+corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Figure
+   * - Synthesis
+     - 20,577 cells, 2,912 um2
+   * - Floorplan
+     - core of 7,252 um2 at 40% utilisation
+   * - Detailed placement
+     - setup slack 59 ps with an ideal clock, worst path from ``cnt_fp``
+       (arriving 1,410 ps after the fast path's clock) through the event
+       counter adders of ``u_cnt``
+   * - Clock tree
+     - insertion delay 213 to 257 ps at WC and 138 to 174 ps at BC, setup
+       slack 258 ps, 649 hold buffers
+   * - Global routing
+     - 23,108 cells, 43.4% utilisation, setup slack 211 ps, hold slack 0.1 ps,
+       no antenna violation
+   * - Detailed routing
+     - 6,059 violations after the first iteration, still running
+
+Detailed routing of ``otoe_regs`` takes about half an hour an iteration on
+three cores of a busy machine, and its router had used 6.5 GB. The units after
+it in ``make pnr`` are, in this order, ``otoe_sess_table`` (20% utilisation
+for its 6,537 port bits), ``otoe_timer_wheel``, ``otoe_rx_deliver``,
+``otoe_host_dma``, ``otoe_tx_sched``, ``otoe_rtx_buf``, ``otoe_rx_parse``,
+``otoe_sess_exec`` and ``otoe_fast_path``.
+
+Gate-level checks
+-----------------
+
+``make gate-reset`` (outside CI) simulates the top synthesized by ``make
+synth`` at the layout size in Icarus Verilog. That netlist has 299,034 cells,
+49,587 flops and 24 RAMs, which synthesis leaves as black boxes.
+``syn/gate/gate_models.py`` turns each black box back into the RAM wrapper
+with its behavioural model, at the depth that its address width gives. The
+cells are the platform's Verilog models, whose flops start unknown. The
+testbench (``dv/gate/otoe_gate_reset_tb.v``) ties every input to an idle
+value, holds reset for 4 cycles as the top-level testbench does, and then
+samples 18 control outputs before every rising edge for 2,000 cycles: the
+stream valid, last and user bits, every ready and valid of the AXI4-Lite and
+AXI4 ports, ``m_axi_wlast``, ``s_trig_accept``, ``m_outcome_valid`` and
+``irq``. Any unknown sample fails the check. The run takes about 3 minutes
+and 3.1 GB.
+
+The check fails on ``m_axi_wlast``, which stays unknown because its register
+in the receive-ring writer is not reset (see the Top-level verification
+document, section Known issues). The other 17 outputs are known from the
+first cycle after reset.
+
+``e2e_basic`` has not been run on the netlist. The top-level testbench needs
+Verilator, and Verilator had used 6.5 GB without writing any C++ after 9
+minutes on the netlist with the cells' Liberty functions inlined (137 MB of
+Verilog, written by Yosys in 2 minutes). It was stopped to leave memory for
+the layout runs.

@@ -75,7 +75,8 @@ that walks a submission ring and a receive ring.
 
 A SEND whose payload read fails hands its bytes, token and cells back.
 
-Not built yet: the formal proofs, the coverage target and the layout flow. The full
+Not built yet: the formal proofs and the coverage target. The layout flow
+runs unit by unit, and no unit has finished detailed routing yet. The full
 list, with every failing or missing test, is in the known-issues and
 not-built sections of `doc/verification.rst`.
 
@@ -88,7 +89,7 @@ not-built sections of `doc/verification.rst`.
 | `dv/tb/`, `dv/tests/` | top-level testbench, reference model, peer model, test list, known issues |
 | `dv/model/` | Murphi models of the message protocol and the session pipeline |
 | `dv/mutants/` | mutant table (deliberate test bugs, applied only to copies) |
-| `doc/` | interface specification, architecture, design review, verification plan, models |
+| `doc/` | interface specification, architecture, design review, verification plan, models, layout |
 | `sw/otoe_regs.h` | register map and ring formats for software |
 | `syn/` | elaboration check, synthesis and timing probe, ASAP7 macro models, layout flow (`syn/pnr/`) and gate-level checks (`syn/gate/`) |
 
@@ -169,5 +170,21 @@ RAM wrappers and does not meet the period before placement. Its worst path is
 3.00 ns, from the execute stage's final record to the fast-path mirror update
 (`ex_out_fx`), 910 endpoints fail and 9,052 have less than 512 ps of slack.
 Yosys peaked at 6.5 GB.
+
+### Layout
+
+`make pnr` lays out each unit at 8 sessions, 256 cells and 256 templates in
+the OpenROAD flow (ASAP7, corners WC and BC), on the RTL of commit `12af482`.
+No unit has finished detailed routing yet, so there is no signed-off figure.
+The first unit, `otoe_regs`, had 23,108 cells at 43.4% utilisation after
+global routing, with 211 ps of setup slack and 0.1 ps of hold slack in the
+flow's estimate, and was in detailed routing with 6,059 violations left after
+its first iteration. The method, the constraints and the stage figures are in
+`doc/layout.rst`.
+
+`make gate-reset` runs the top from `make synth` (299,034 cells) in Icarus
+from unknown flops. 17 of its 18 control outputs are known after reset;
+`m_axi_wlast` is not, because its register has no reset (known issue).
+`e2e_basic` has not been run on the netlist.
 
 Not measured yet: the latency of an RTO resend and timing after layout.
