@@ -39,3 +39,16 @@ $(TOP_BIN): $(TOP_DEPS)
 
 test-top: $(TOP_BIN)
 	@bash dv/scripts/run_top $(TOP_BIN) $(TOP_BUILD)/run
+
+# loss_scale runs outside CI, because one seed takes longer than the wall-clock
+# limit of a CI test: make test-loss-scale LOSS_SCALE_SEEDS="1 2"
+LOSS_SCALE_SEEDS ?= 1 2
+LOSS_SCALE_TIMEOUT ?= 7200
+
+.PHONY: test-loss-scale
+
+test-loss-scale: $(TOP_BIN)
+	@mkdir -p $(TOP_BUILD)/loss_scale
+	@for seed in $(LOSS_SCALE_SEEDS); do echo "loss_scale $$seed 8000000"; done >$(TOP_BUILD)/loss_scale/list.txt
+	@TOP_LIST=$(TOP_BUILD)/loss_scale/list.txt TOP_TIMEOUT=$(LOSS_SCALE_TIMEOUT) \
+	  bash dv/scripts/run_top $(TOP_BIN) $(TOP_BUILD)/loss_scale

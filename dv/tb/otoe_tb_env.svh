@@ -8,6 +8,7 @@ class otoe_tx_rec;
   int           len;
   bit    [ 7:0] flags;
   bit           resend;  // data below the next new byte
+  bit           rto;  // a resend after an RTO, go-back-N included
 endclass
 
 class otoe_env;
@@ -474,6 +475,7 @@ class otoe_env;
       rto_seen[s]++;
       watch.on_rto(s);
     end
+    rec.rto = w.after_rto;
     if (!resend_count.exists(s) || !resend_count[s].exists(rec.seq)) resend_count[s][rec.seq] = 0;
     resend_count[s][rec.seq]++;
     if (w.sack && !w.after_rto && watch.sacked_before(w, rec.seq, hi, rec.f.present[0])) begin

@@ -633,6 +633,7 @@ localparam int EV_RESET = 2;
 localparam int EV_CLOSED = 3;
 localparam int EV_OPEN_FAILED = 4;
 localparam int EV_PEER_CLOSED = 6;
+localparam int EV_FW2_TIMEOUT = 7;
 
 typedef enum int {
   CAUSE_OPEN,
@@ -647,7 +648,9 @@ typedef enum int {
   CAUSE_TW_EXPIRE,
   CAUSE_ABORT,
   CAUSE_RST_EXACT,
-  CAUSE_KEEP_GIVEUP
+  CAUSE_KEEP_GIVEUP,
+  CAUSE_RTO_LIMIT,  // RTO_LIMIT expiries in a row, FIN resends included
+  CAUSE_FW2_EXPIRE
 } otoe_life_cause_e;
 
 typedef enum int {
@@ -763,6 +766,16 @@ class otoe_life_model;
       if (q == ST_ESTABLISHED || q == ST_CLOSE_WAIT) begin
         n  = ST_CLOSED;
         ev = EV_RESET;
+      end
+      CAUSE_RTO_LIMIT:
+      if (synchronized(q) && q != ST_TIME_WAIT) begin
+        n  = ST_CLOSED;
+        ev = EV_RESET;
+      end
+      CAUSE_FW2_EXPIRE:
+      if (q == ST_FIN_WAIT_2) begin
+        n  = ST_CLOSED;
+        ev = EV_FW2_TIMEOUT;
       end
       default: ;
     endcase

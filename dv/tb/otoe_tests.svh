@@ -852,6 +852,8 @@ endtask
 `include "otoe_tests_scale.svh"
 `include "otoe_tests_life.svh"
 `include "otoe_tests_rxstall.svh"
+`include "otoe_tests_release.svh"
+`include "otoe_tests_close.svh"
 
 // Each test runs in a process of its own, so that the generated C++ has one
 // function per test rather than one function holding every test.
@@ -911,5 +913,18 @@ endtask
 `OTOE_TEST("rx_stall", t_rx_stall(0))
 `OTOE_TEST("rx_stall_irq", t_rx_stall(1))
 `OTOE_TEST("outcome_hold", t_outcome_hold())
+`OTOE_TEST("dr22_holes", t_dr22_holes())
+`OTOE_TEST("loss_scale", t_loss_scale())
+`OTOE_TEST("rel_abort", t_rel_abort())
+`OTOE_TEST("rel_rst", t_rel_rst())
+`OTOE_TEST("rel_rto_limit", t_rel_rto_limit())
+`OTOE_TEST("rel_rounds", t_rel_rounds())
+`OTOE_TEST("dr23_top", t_dr23_top())
+`OTOE_TEST("life_fin_limit", t_life_fin_limit())
+`OTOE_TEST("life_fw2", t_life_fw2())
+`OTOE_TEST("life_keep_latency", t_life_keep_latency())
+`OTOE_TEST("life_rst_commit", t_life_rst_commit())
+`OTOE_TEST("life_open_after_fail", t_life_open_after_fail())
+`OTOE_TEST("life_commit_una", t_life_commit_una())
 
 `undef OTOE_TEST

@@ -77,7 +77,7 @@ task automatic check_events(int s);
       fail_now($sformatf("session %0d: record of type %0d after the connection ended", s, r.kind));
     if (r.kind != REC_EVENT) continue;
     got.push_back(r.code);
-    if (r.code == EV_RESET || r.code == EV_CLOSED) ended = 1;
+    if (r.code == EV_RESET || r.code == EV_CLOSED || r.code == EV_FW2_TIMEOUT) ended = 1;
   end
   if (lm.events.exists(s)) want = lm.events[s];
   if (got != want) begin

@@ -60,6 +60,19 @@ endfunction
 // Measures the budget for every loss point whose resend has appeared. Entry
 // points and NewReno partial ACKs must be followed by a resend; with
 // holes set, so must a SACK hole found in recovery.
+bit dr25_mode = 0;  // measure with the rule for every lost segment that one ACK reveals
+
+// The last peer frame of session s whose last beat came in the cycles [lo, hi)
+function automatic longint last_ack_in(int s, longint lo, longint hi);
+  for (int i = env.rx_log.size() - 1; i >= 0; i--) begin
+    otoe_rx_item it = env.rx_log[i];
+    if (it.end_cycle >= lo && it.end_cycle < hi && it.bytes.size() > 36 &&
+        {it.bytes[34], it.bytes[35]} == remote_port(s))
+      return it.end_cycle;
+  end
+  return lo;
+endfunction
+
 function automatic void measure_points(bit holes);
   for (int i = 0; i < env.watch.points.size();) begin
     otoe_loss_point p = env.watch.points[i];
@@ -68,7 +81,15 @@ function automatic void measure_points(bit holes);
     bit             must = holes || p.why != "SACK hole";
     if (r != null) begin
       int lat;
-      if (must) begin
+      if (dr25_mode && r.rto) lb_covered++;
+      else if (dr25_mode) begin
+        // The testbench keeps no pipe, so a hole that cwnd held back is
+        // measured from the last ACK before its resend.
+        longint d = p.why == "SACK hole" ? last_ack_in(p.session, p.cycle, r.f.present[0]) : p.cycle;
+        lat = dr25_rule(p.why, d, r);
+        lb_count++;
+        if (lat > lb_max) lb_max = lat;
+      end else if (must) begin
         lat = loss_rule(p.why, p.cycle, r);
         lb_count++;
         if (lat > lb_max) lb_max = lat;
@@ -77,7 +98,7 @@ function automatic void measure_points(bit holes);
     end else if (resend_in(p.session, p.seq, p.cycle - 4000, p.cycle) != null) begin
       lb_early++;
       env.watch.points.delete(i);
-    end else if (seq_lt(p.seq, w.high_ack) || (env.rto_seen.exists(p.session) && !must)) begin
+    end else if (seq_lt(p.seq, w.high_ack) || (env.rto_seen.exists(p.session) && (!must || dr25_mode))) begin
       lb_covered++;
       env.watch.points.delete(i);
     end else if (env.cycle > p.cycle + 4000) begin
@@ -888,5 +909,232 @@ task automatic t_newreno_stream();
   if (env.rto_seen.num() != 0) fail_now($sformatf("%0d RTO resends", rto_total()));
   print_bound("newreno_stream");
   if (lb_count != 8) fail_now($sformatf("%0d of 8 resends measured", lb_count));
+  final_checks();
+endtask
+
+// Resend budget with the rule for every lost segment that one ACK reveals.
+// The frame on the wire at d, fast-path frames and earlier resends of any
+// session hold the port ahead of the resend and add the cycles they hold it
+// after d. Once the deadline d + 16 has passed, a resend must also start
+// within 3 cycles of the last beat of the frame just ahead of it.
+int dr25_max = -1;
+int dr25_count = 0;
+int dr25_ahead_max = 0;  // most frames ahead of one measured resend
+
+function automatic int dr25_rule(string what, longint d, otoe_tx_rec r);
+  longint     start = r.f.present[0];
+  longint     held = 0;
+  longint     bound;
+  int         ahead_n = 0;
+  string      other = "";
+  otoe_tx_rec prev = null;
+  foreach (env.tx_hist[i]) begin
+    otoe_tx_rec o = env.tx_hist[i];
+    if (o == r || o.f.present[0] >= start || o.f.last_xfer < d) continue;
+    if (o.f.present[0] <= d || env.trig.frame_fast.exists(o.f.index) || o.resend) begin
+      held += o.f.last_xfer - (o.f.present[0] > d ? o.f.present[0] : d) + 1;
+      ahead_n++;
+    end else if (other == "")
+      other = $sformatf(" (a builder frame of session %0d started %0d cycles after the ACK)",
+                        o.session, o.f.present[0] - d);
+    if (prev == null || o.f.last_xfer > prev.f.last_xfer) prev = o;
+  end
+  bound = d + 16 + held;
+  if (start > bound)
+    fail_now($sformatf(
+             "%s: resend of session %0d seq %0d started %0d cycles after the ACK, the rule allows %0d with %0d cycles held by %0d frames ahead%s",
+             what, r.session, r.seq, start - d, bound - d, held, ahead_n, other));
+  else if (prev != null && prev.f.last_xfer >= d + 13 && start > prev.f.last_xfer + 3)
+    fail_now($sformatf(
+             "%s: resend of session %0d seq %0d started %0d cycles after the last beat of the frame ahead of it, 16 cycles after the ACK having passed",
+             what, r.session, r.seq, start - prev.f.last_xfer));
+  if (ahead_n > dr25_ahead_max) dr25_ahead_max = ahead_n;
+  dr25_count++;
+  if (int'(start - d) > dr25_max) dr25_max = int'(start - d);
+  return int'(start - d);
+endfunction
+
+// Two adjacent lost segments in one hole and a second hole above them, all
+// revealed by one ACK of a SACK session
+task automatic t_dr22_holes();
+  otoe_rng       rng = new(64'(seed));
+  otoe_peer_sess ps;
+  otoe_rx_item   first;
+  bit     [31:0] base;
+  longint        start;
+  longint        d;
+  otoe_tx_rec    got[3];
+  int            lost[3] = '{2, 3, 6};
+  string         order;
+  loss_up(2);
+  reg_wr(R_RTO_MIN, 400);
+  warm_up(0, 40);
+  warm_up(1, 40);
+
+  // Each round has a session of its own, so that both start with a large cwnd.
+  for (int round = 0; round < 2; round++) begin
+    int s = round;
+    ps    = env.peer.by_index(s);
+    base  = env.trig.ms[s].wire_nxt;
+    start = env.cycle;
+    env.to_peer.drop_list = {env.to_peer.data_frames + lost[0] - 1,
+                             env.to_peer.data_frames + lost[1] - 1,
+                             env.to_peer.data_frames + lost[2] - 1};
+    ps.hold_dupacks = 1;
+    ps.dupacks_owed = 0;
+    for (int k = 0; k < 12; k++) host_send(s, random_bytes(rng, SEG));
+    `OTOE_WAIT(env.trig.ms[s].wire_nxt == base + 32'(12 * SEG) && env.to_peer.items.size() == 0 &&
+               ps.dupacks_owed >= 8, 40000, "segments 4, 5 and 7 to 12 at the peer")
+    if (ps.rcv_nxt != base + SEG)
+      fail_now($sformatf("peer at %0d, segment 2 starts at %0d", ps.rcv_nxt, base + SEG));
+    if (resend_list(s, start, base, SEG) != "")
+      fail_now($sformatf("resent before the ACK:%s", resend_list(s, start, base, SEG)));
+
+    // Only the first duplicate ACK goes: it SACKs 4 to 5 and 7 to 12.
+    ps.hold_dupacks = 0;
+    ps.dupacks_owed = 0;
+    first = send_dupack(ps);
+    `OTOE_WAIT(first.end_cycle >= 0, 3000, "the duplicate ACK on the receive port")
+    d = first.end_cycle;
+    for (int i = 0; i < 3; i++) begin
+      bit [31:0] seq = base + 32'((lost[i] - 1) * SEG);
+      `OTOE_WAIT(find_resend(s, seq, d) != null, 8000, $sformatf("resend of segment %0d", lost[i]))
+      got[i] = find_resend(s, seq, d);
+    end
+    loss_quiet(60000);
+    env.to_peer.drop_list = {};
+
+    // one resend each, in NextSeg order, each within its budget from the one ACK
+    order = resend_list(s, start, base, SEG);
+    if (order != " 2 3 6")
+      fail_now($sformatf("session %0d: segments resent:%s, expected 2 3 6 once each", s, order));
+    for (int i = 0; i < 3; i++)
+    if (got[i] != null)
+      $display("dr22_holes: round %0d, segment %0d resent %0d cycles after the ACK", round,
+               lost[i], dr25_rule($sformatf("segment %0d", lost[i]), d, got[i]));
+    env.watch.points = {};
+  end
+  if (env.rto_seen.num() != 0) fail_now($sformatf("%0d RTO resends", rto_total()));
+  $display("dr22_holes: rtx_bound max %0d cycles (%0d resends measured, at most %0d frames ahead)",
+           dr25_max, dr25_count, dr25_ahead_max);
+  if (dr25_count != 6) fail_now($sformatf("%0d of 6 resends measured", dr25_count));
+  final_checks();
+endtask
+
+// Options of session s in loss_scale: every fourth without SACK (NewReno),
+// every eighth with the peer's window scale 14 and an ISS just below the wrap
+function automatic bit scale_sack(int s);
+  return s % 4 != 1;
+endfunction
+
+function automatic bit scale_wrap(int s);
+  return s % 8 == 3;
+endfunction
+
+task automatic loss_scale_up(int sessions);
+  reset_engine();
+  init_port(7);
+  init_rings(8, 16);
+  for (int s = 0; s < sessions; s++) begin
+    otoe_peer_sess ps;
+    config_session(s);
+    ps = env.peer.by_index(s);
+    ps.sack_offer = scale_sack(s);
+    ps.ws_offer   = scale_wrap(s) ? 14 : 7;
+    ps.rcv_wnd    = 65535 << 4;
+  end
+  for (int s = 0; s < sessions; s++) begin
+    bit [31:0] iss = scale_wrap(s) ? 32'hFFFF_FFFF - 32'(30000 + 977 * s) : 32'h2222_0000 * (s + 1) + 32'h0101;
+    otoe_sq_entry e = env.host.submit(OP_OPEN, s, no_bytes, iss);
+    e.exp_status = 0;
+    env.trig.ms[s].iss = iss;
+  end
+  `OTOE_WAIT(established_count() == sessions, 2000 * sessions, "ESTABLISHED events")
+  for (int s = 0; s < sessions; s++) begin
+    otoe_peer_sess ps = env.peer.by_index(s);
+    if (ps.state != PEER_ESTABLISHED || ps.irs != env.trig.ms[s].iss || ps.sack_on != scale_sack(s) ||
+        !ps.ts_on || !ps.ws_on)
+      fail_now($sformatf("session %0d open: state %0d, SYN seq %0d, TS %0d, SACK %0d, WS %0d",
+                         s, ps.state, ps.irs, ps.ts_on, ps.sack_on, ps.ws_on));
+    env.trig.ms[s].established = 1;
+    env.watch.get(s).sack      = ps.sack_on;
+    env.watch.get(s).mss       = SEG;
+  end
+  env.loss_mode        = 1;
+  env.peer.loss_mode   = 1;
+  env.peer.reassemble  = 1;
+  env.peer.sack_blocks = 1;
+  env.peer.ack_old     = 1;
+  env.explain_check    = 1;
+endtask
+
+// loss_1pct at the scale of the requirements: 64 sessions, SACK and NewReno,
+// window scale 14 across the sequence wrap, host messages, orders and peer
+// data together, until the channel has dropped LOSS_SCALE_DROPS frames each way
+localparam int LOSS_SCALE_DROPS = 300;
+
+task automatic t_loss_scale();
+  otoe_rng  rng = new(64'(seed));
+  int       lens[4] = '{20, 64, 100, 128};
+  int       sessions = 64;
+  longint   stop;
+  longint   t0;
+  int       sent = 0;
+  int       fired = 0;
+  int       peer_msgs = 0;
+  int       wrapped = 0;
+  otoe_trig waiting[$];
+  loss_scale_up(sessions);
+  for (int i = 0; i < 4; i++) load_template(make_template(rng, i, lens[i], 1 + i % 3));
+  dr25_mode               = 1;
+  env.to_peer.drop_pct    = 1;
+  env.to_engine.drop_pct  = 1;
+  env.to_peer.dup_pct     = 1;
+  env.to_engine.dup_pct   = 1;
+  env.to_peer.delay_max   = 40;
+  env.to_engine.delay_max = 40;
+
+  t0   = env.cycle;
+  stop = env.cycle + 3000000;
+  while (env.cycle < stop &&
+         (env.to_peer.dropped < LOSS_SCALE_DROPS || env.to_engine.dropped < LOSS_SCALE_DROPS)) begin
+    @(negedge clk);
+    measure_points(1);
+    if (env.host.pending.size() < 24 && rng.chance(4)) begin
+      int r = rng.range(0, 99);
+      host_send(rng.range(0, sessions - 1),
+                random_bytes(rng, r < 50 ? 40 + rng.range(0, 160) : r < 80 ? 200 + rng.range(0, 1248) : SEG));
+      sent++;
+    end
+    if (env.trig.slots_claimed() == 0 && waiting.size() == 0 && rng.chance(5)) begin
+      waiting.push_back(env.trig.trigger(env.cycle + 2, rng.range(0, sessions - 1), rng.range(0, 3)));
+      fired++;
+    end
+    foreach (waiting[i]) if (waiting[i].sampled) place_actions(rng, waiting[i]);
+    while (waiting.size() != 0 && waiting[0].sampled) void'(waiting.pop_front());
+    if (rng.chance(1) && env.mac_rx.queue.size() < 4) begin
+      int s = rng.range(0, sessions - 1);
+      int n = 20 + rng.range(0, 400);
+      env.add_rx_msg(s, n);
+      env.peer.send_data(s, random_bytes(rng, n));
+      peer_msgs++;
+    end
+  end
+  $display("loss_scale: %0d cycles of traffic, %0d frames dropped towards the peer and %0d towards the engine",
+           env.cycle - t0, env.to_peer.dropped, env.to_engine.dropped);
+  if (env.to_peer.dropped < LOSS_SCALE_DROPS || env.to_engine.dropped < LOSS_SCALE_DROPS)
+    fail_now($sformatf("the channel dropped %0d and %0d frames, %0d each way wanted",
+                       env.to_peer.dropped, env.to_engine.dropped, LOSS_SCALE_DROPS));
+  env.to_peer.drop_pct   = 0;
+  env.to_engine.drop_pct = 0;
+  loss_quiet(600000, 1);
+  for (int s = 0; s < sessions; s++)
+    if (scale_wrap(s) && env.trig.ms[s].wire_nxt < env.trig.ms[s].iss) wrapped++;
+  $display("loss_scale: %0d host messages, %0d orders, %0d peer messages, %0d resends all explained by the channel, %0d RTO resends, %0d of %0d wrap sessions past 2^32",
+           sent, fired, peer_msgs, env.explained_resends, rto_total(), wrapped, sessions / 8);
+  $display("loss_scale: rtx_bound max %0d cycles (%0d resends measured, at most %0d frames ahead, %0d loss points ACKed or after an RTO, %0d resends ahead of the model, %0d recovery entries)",
+           lb_max, lb_count, dr25_ahead_max, lb_covered, lb_early, env.watch.entries);
+  if (env.explained_resends == 0) fail_now("no resend in the whole run");
+  if (wrapped == 0) fail_now("no window-scale 14 session crossed the sequence wrap");
   final_checks();
 endtask

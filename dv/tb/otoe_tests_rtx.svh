@@ -336,13 +336,148 @@ task automatic t_rtx_latency();
   final_checks();
 endtask
 
+// Timestamp clock as the testbench sees it: tick ts_ref_tick began in cycle
+// ts_ref_cycle, give or take ts_ref_err cycles, and a tick is 64 cycles.
+localparam int TS_CYCLES = 64;
+// Cycles from a tick to the pipeline taking the expiry that falls due on it:
+// one sweep of the timer rows and one more cycle (SESSIONS + 1), with no hint
+// waiting
+localparam int TIMER_BOUND = 65;
+localparam int KEEP_T = 12;  // keepalive ticks in the timer part of rtx_hold
+localparam int RTO_FIX = 60;  // RTO_MIN = RTO_MAX for the RTO measurement
+
+bit [31:0] ts_ref_tick;
+longint    ts_ref_cycle;
+int        ts_ref_err;
+
+task automatic ts_phase();
+  otoe_reg_op op;
+  bit  [31:0] v0;
+  longint     lo = -1;
+  reg_rd(R_TS_NOW, v0);
+  for (int k = 0; k < 400; k++) begin
+    longint issued = env.cycle;
+    op = env.axil.read(R_TS_NOW);
+    `OTOE_WAIT(op.done, 2000, "TS_NOW read")
+    if (op.data != v0) begin
+      ts_ref_tick  = op.data;
+      ts_ref_cycle = lo < 0 ? op.accept_cycle : (lo + env.cycle) / 2;
+      ts_ref_err   = lo < 0 ? TS_CYCLES : int'(env.cycle - lo + 1) / 2;
+      return;
+    end
+    lo = issued;
+  end
+  fail_now("TS_NOW did not move in 400 reads");
+endtask
+
+function automatic bit [31:0] tick_at(longint c);
+  return ts_ref_tick + 32'((c - ts_ref_cycle) / TS_CYCLES);
+endfunction
+
+function automatic longint tick_start(bit [31:0] t);
+  return ts_ref_cycle + longint'(int'(t - ts_ref_tick)) * TS_CYCLES;
+endfunction
+
+// A pure ACK of session s below its next new byte (a keepalive) whose first
+// beat came in the cycles (lo, hi]
+function automatic otoe_tx_rec probe_in(int s, longint lo, longint hi);
+  foreach (env.tx_hist[i]) begin
+    otoe_tx_rec o = env.tx_hist[i];
+    if (o.session == s && o.len == 0 && o.flags == TCP_ACK && o.f.present[0] > lo &&
+        o.f.present[0] <= hi && seq_lt(o.seq, env.trig.ms[s].wire_nxt))
+      return o;
+  end
+  return null;
+endfunction
+
+int keep_probe[int][int];  // session, offset of D from the keepalive tick: probe seen
+int keep_lat_max = -1;
+
+// One fast retransmission whose third duplicate ACK ends off cycles after the
+// tick at which the session's keepalive falls due. Only a received segment
+// re-arms the keepalive, and the second duplicate ACK is the last one before
+// the third, so the deadline is KEEP_T ticks after the tick in which the
+// second was taken.
+task automatic keep_trial(otoe_rng rng, int s, int off);
+  otoe_peer_sess ps = env.peer.by_index(s);
+  bit            ok;
+  bit     [31:0] seq;
+  otoe_rx_item   second;
+  otoe_rx_item   third;
+  longint        tk;
+  longint        rl;
+  longint        d;
+  otoe_tx_rec    r;
+  int            lat;
+  lossy_burst(rng, s, 6, 1, 0, 0, ok);
+  if (!ok) return;
+  seq = env.to_peer.picked_seq;
+  send_window_ack(ps);
+  void'(send_dupack(ps));
+  `OTOE_WAIT(env.mac_rx.idle(), 2000, "first duplicate ACK")
+
+  // The second ends mid-tick, so that the tick that takes it is known.
+  while (int'((env.cycle - ts_ref_cycle) % TS_CYCLES) != 12) @(negedge clk);
+  second = send_dupack(ps);
+  `OTOE_WAIT(second.end_cycle >= 0, 2000, "second duplicate ACK")
+  tk = tick_start(tick_at(second.end_cycle) + KEEP_T);
+  rl = tk + off - DUPACK_BEATS;
+  if (rl < env.cycle + 2) begin
+    fail_now($sformatf("keepalive trial: release cycle %0d already passed", rl));
+    return;
+  end
+  while (env.cycle < rl - 1) @(negedge clk);
+  third = send_dupack(ps);
+  flush_dupacks(ps);
+  `OTOE_WAIT(third.end_cycle >= 0, 3000, "third duplicate ACK on the receive port")
+  d = third.end_cycle;
+  `OTOE_WAIT(find_resend(s, seq, 0) != null, 8000,
+             $sformatf("keepalive trial: resend of session %0d seq %0d", s, seq))
+  r = find_resend(s, seq, 0);
+  if (r == null) return;
+  if (r.f.present[0] <= d)
+    fail_now($sformatf("keepalive trial: session %0d seq %0d resent before the third duplicate ACK", s, seq));
+  lat = rtx_rule("keepalive", d, r);
+  rtx_count++;
+  if (lat > keep_lat_max) keep_lat_max = lat;
+  wait_cycles(300);
+  keep_probe[s][int'(d - tk)] = probe_in(s, second.end_cycle, d + 300) != null;
+  `OTOE_WAIT(trial_idle(), 40000, {"quiet after a keepalive trial:", not_settled()})
+endtask
+
+// The expiry reached the pipeline just before a third duplicate ACK when a
+// trial with that ACK a few cycles earlier saw no keepalive and this one did.
+function automatic bit keep_bracket(int s, output int lo, output int hi);
+  int last_none = -1000;
+  bit found = 0;
+  lo = 0;
+  hi = 0;
+  foreach (keep_probe[s][o]) begin
+    if (!keep_probe[s][o]) last_none = o;
+    else if (o - last_none <= 4 && (!found || o - last_none < hi - lo)) begin
+      lo    = last_none;
+      hi    = o;
+      found = 1;
+    end
+  end
+  return found;
+endfunction
+
 // The latency rule with an outcome, a timer expiry and a status read of the
-// same session arriving just before the third duplicate ACK
+// same session arriving just before the third duplicate ACK, then keepalive
+// deadlines placed around the third duplicate ACK by the tick, and the RTO
+// resend measured from its expiry tick
 task automatic t_rtx_hold();
   otoe_rng rng = new(64'(seed));
   int      lens [4] = '{20, 64, 100, 128};
   int      lat;
   int      trials = 80;
+  int      keep_trials = 0;
+  int      reached = 0;
+  int      rto_lo = 1 << 30;
+  int      rto_hi = -(1 << 30);
+  int      rto_end_lo = 1 << 30;
+  int      rto_end_hi = -(1 << 30);
   bring_up(4);
   for (int i = 0; i < 4; i++) load_template(make_template(rng, i, lens[i], 1 + i % 3));
   reg_wr(R_DACK_TICKS, DACK_TICKS);
@@ -358,6 +493,92 @@ task automatic t_rtx_hold();
   if (rtx_count != trials) fail_now($sformatf("%0d of %0d trials measured", rtx_count, trials));
   if (hook_near[0] == 0 || hook_near[2] == 0)
     fail_now("no trial had the outcome and the status read within 8 cycles before the third ACK");
+
+  // Keepalive deadlines swept across the third duplicate ACK, 3 cycles apart,
+  // on sessions 0 and 1
+  // The peer does not answer keepalives here, so sessions 2 and 3 get a
+  // message each trial to stay clear of KEEP_PROBES.
+  ts_phase();
+  reg_wr(R_KEEP_TICKS, KEEP_T);
+  for (int off = -24; off <= TIMER_BOUND + 24; off += 3)
+    for (int s = 0; s < 2; s++) begin
+      host_send(2, random_bytes(rng, 40));
+      host_send(3, random_bytes(rng, 40));
+      keep_trial(rng, s, off);
+      keep_trials++;
+    end
+  reg_wr(R_KEEP_TICKS, 0);
+  for (int s = 0; s < 2; s++) begin
+    int    lo;
+    int    hi;
+    string seen = "";
+    foreach (keep_probe[s][o]) seen = {seen, keep_probe[s][o] ? "+" : "."};
+    if (keep_bracket(s, lo, hi)) begin
+      reached++;
+      $display("rtx_hold: session %0d keepalive expiry reached the pipeline between third duplicate ACKs %0d and %0d cycles after its tick (timer case of DR-19)",
+               s, lo, hi);
+    end
+    $display("rtx_hold: session %0d keepalive sent per offset from %0d: %s", s, -24, seen);
+  end
+  $display("rtx_hold: %0d keepalive trials, resend largest %0d cycles, tick phase known to %0d cycles",
+           keep_trials, keep_lat_max, ts_ref_err);
+  if (reached == 0)
+    fail_now("timer case not reached: no keepalive expiry fell between two third duplicate ACKs 4 cycles apart");
+
+  // RTO resend, from the tick at which the expiry falls due to its first beat.
+  // With RTO_MIN equal to RTO_MAX the RTO is RTO_FIX ticks, started at the
+  // latest in the tick of the original's last beat and at the earliest in
+  // the tick of its TSval.
+  // A message each first, so that both sessions compute their RTO from the new limits
+  reg_wr(R_RTO_MAX, RTO_FIX);
+  reg_wr(R_RTO_MIN, RTO_FIX);
+  host_send(2, random_bytes(rng, 100));
+  host_send(3, random_bytes(rng, 100));
+  `OTOE_WAIT(trial_idle(), 40000, {"quiet before the RTO trials:", not_settled()})
+  ts_phase();
+  for (int k = 0; k < 8; k++) begin
+    int            s = 2 + k % 2;
+    otoe_peer_sess ps = env.peer.by_index(s);
+    bit     [31:0] seq;
+    otoe_tx_rec    orig = null;
+    otoe_tx_rec    r;
+    otoe_seg       g = new();
+    longint        early;
+    longint        late;
+    `OTOE_WAIT(trial_idle(), 40000, {"quiet before an RTO trial:", not_settled()})
+    wait_cycles(rng.range(0, TS_CYCLES - 1));
+    seq = env.trig.ms[s].wire_nxt;
+    env.to_peer.drop_seq_port  = remote_port(s);
+    env.to_peer.drop_seq       = seq;
+    env.to_peer.drop_seq_times = 1;
+    host_send(s, random_bytes(rng, 60 + rng.range(0, 200)));
+    `OTOE_WAIT(find_resend(s, seq, 0) != null, 64 * (RTO_FIX + 10) + 20000,
+               $sformatf("RTO resend of session %0d seq %0d", s, seq))
+    r = find_resend(s, seq, 0);
+    foreach (env.tx_hist[i])
+    if (env.tx_hist[i].session == s && env.tx_hist[i].seq == seq && !env.tx_hist[i].resend &&
+        env.tx_hist[i].len != 0)
+      orig = env.tx_hist[i];
+    if (r == null || orig == null || !g.parse(orig.f.bytes) || !g.has_ts) begin
+      fail_now($sformatf("RTO trial %0d: original or resend not found", k));
+      continue;
+    end
+    early = r.f.present[0] - tick_start(g.tsval + RTO_FIX);
+    late  = r.f.present[0] - tick_start(tick_at(orig.f.last_xfer) + RTO_FIX);
+    if (early < rto_lo) rto_lo = int'(early);
+    if (early > rto_hi) rto_hi = int'(early);
+    if (late < rto_end_lo) rto_end_lo = int'(late);
+    if (late > rto_end_hi) rto_end_hi = int'(late);
+    if (early < -ts_ref_err)
+      fail_now($sformatf("RTO trial %0d: resend %0d cycles before the tick of TSval + RTO", k, -early));
+    // One tick of slack, because the timer may start at the write-back after the last beat
+    if (late > TIMER_BOUND + 16 + TS_CYCLES + ts_ref_err)
+      fail_now($sformatf("RTO trial %0d: resend %0d cycles after the expiry tick, bound %0d + 16 and a tick",
+                         k, late, TIMER_BOUND));
+    `OTOE_WAIT(trial_idle(), 40000, {"quiet after an RTO trial:", not_settled()})
+  end
+  $display("rtx_hold: RTO resend %0d to %0d cycles after the tick of TSval + RTO, %0d to %0d after the tick of the original's last beat + RTO (RTO %0d ticks of %0d cycles)",
+           rto_lo, rto_hi, rto_end_lo, rto_end_hi, RTO_FIX, TS_CYCLES);
   final_checks();
 endtask
 

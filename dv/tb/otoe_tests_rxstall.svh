@@ -391,6 +391,9 @@ task automatic t_rx_stall(bit irq);
     $display("%s: %0d ACKs of session 0 while the buffer was full", name, acks);
     if (acks == 0) fail_now("no duplicate ACK answered a segment beyond rcv_nxt");
   end
+  // Every segment with payload that found the buffer full counts, in order or
+  // not. Segments of a session never count in RX_RING_DROP, and no raw frame
+  // arrives here.
   reg_rd(R_CNT_BASE + 16'(C_RX_PAYLOAD_FULL), v);
   $display("%s: RX_PAYLOAD_FULL %0d, model %0d (up to %0d more that are not settled)", name, v,
            stall_full, stall_unclear);
@@ -398,7 +401,8 @@ task automatic t_rx_stall(bit irq);
     fail_now($sformatf("RX_PAYLOAD_FULL %0d, model %0d to %0d", v, stall_full,
                        stall_full + stall_unclear));
   reg_rd(R_CNT_BASE + 16'(C_RX_RING_DROP), v);
-  $display("%s: RX_RING_DROP %0d (not checked)", name, v);
+  $display("%s: RX_RING_DROP %0d, model 0", name, v);
+  if (v != 0) fail_now($sformatf("RX_RING_DROP %0d, no raw frame was sent", v));
   status_read(0);
   reg_rd(R_SESS_ST_DROPS, v);
   if (v != 32'(stall_refused + stall_beyond + stall_below))
