@@ -937,6 +937,10 @@ failure is on the list with its figures:
   status 0, against 21). Its status read then finds ``TX_SEGMENTS`` 8
   against 16, because the engine does not count the orders sent whole after
   the RST.
+* At seed 2 the pcap check of ``life_open_after_fail`` flags the
+  reopen's second SYN as a retransmission. This is a race of the test,
+  which lets the peer listen again only once the ABORT's completion record
+  has arrived, so the first SYN found the peer closed.
 * The status read of ``life_open_after_fail`` finds ``TX_SEGMENTS`` 17
   against 18. The second SEND before the ABORT left whole before the RST,
   but its outcome reached the pipeline after the ABORT, so the engine did
