@@ -917,8 +917,12 @@ failure is on the list with its figures:
   the RTO limit the release's RST then follows that segment with the
   sequence number after it. The old segment reaches the peer's new
   connection and the reopen fails.
-* ``rel_abort``, ``dr23_top`` and ``rel_rounds`` fail in their first ABORT
-  release for a fault of the test. It triggers the undecided order two
+* ``rel_rounds`` fails in its first round for a fault of the test. Its
+  other session's host frames keep the port busy, so ``tready`` is held
+  while one of them is part-way through, and the test recognises the held
+  frame only by a first beat that waits.
+* ``rel_abort`` and ``dr23_top`` fail in their first ABORT release for a
+  fault of the test, which ``rel_rounds`` would meet next. It triggers the undecided order two
   cycles after the session's SEND, before the builder has taken the SEND.
   The SEND's frame is then prepared only behind that order, the ABORT waits
   until the builder has taken the SEND (Interface specification, Connection
