@@ -1095,12 +1095,13 @@ same way on their listed seeds, not from a run of ``make test-top``.
      - 53 resends, none over the rule
    * - ``rtx_hold``
      - 80 resends, largest 17 cycles (seed 1) and 16 (seed 2), none over the
-       rule. In the keepalive sweep a keepalive was sent only when the third
-       duplicate ACK ended 39 to 63 cycles after the keepalive's tick
-       (session 0, seed 1), so the timer case of DR-19 was reached on both
-       sessions at both seeds (between 36 and 45 cycles after the tick). No
-       keepalive was sent when the ACK ended 66 or more cycles after the
-       tick, which we cannot explain from the ports. The RTO resends came 56
+       rule. In the keepalive sweep the keepalive first appeared between
+       third duplicate ACKs that ended 36 and 39 cycles after its tick
+       (session 0) and 39 and 42 (session 1) at seed 1, and 42 and 45 on both
+       sessions at seed 2, so the timer case of DR-19 was reached on both
+       sessions at both seeds. In the last 8 trials of each sweep, with the
+       ACK latest, no keepalive was seen, which we cannot explain from the
+       ports. The RTO resends came 56
        to 59 cycles after the tick of the original's last beat plus the RTO
        (56 to 123 after the tick of its TSval plus the RTO), so the RTO runs
        from the frame's end. Failing trials are listed above
