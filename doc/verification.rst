@@ -1109,7 +1109,8 @@ same way on their listed seeds, not from a run of ``make test-top``.
      - segments 2, 3 and 6 resent once each, in order, at 15, 258 and 503
        cycles after the ACK (seed 1, session 0)
    * - ``life_commit_una``, ``life_open_after_fail``
-     - pass at seed 1, apart from the status read of the second (above)
+     - pass at seeds 1 and 2, apart from the status read of the second and
+       its pcap check at seed 2 (above)
    * - ``sack_rtx_race``
      - a resend is judged against the SACK blocks that arrived before its
        first beat, and none resent SACKed bytes
