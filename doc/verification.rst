@@ -1108,6 +1108,12 @@ same way on their listed seeds, not from a run of ``make test-top``.
    * - ``dr22_holes``
      - segments 2, 3 and 6 resent once each, in order, at 15, 258 and 503
        cycles after the ACK (seed 1, session 0)
+   * - ``rel_rst``, ``rel_rto_limit``
+     - in the first release at both seeds the pending order ended with
+       status 4 and another session's order was accepted into the freed
+       slot in the cycle after that outcome (DR-23). Both tests then fail on
+       the queued SEND (above), and the checks after the failed reopen
+       (the stale count, the second release of ``rel_rst``) say nothing
    * - ``life_commit_una``, ``life_open_after_fail``
      - pass at seeds 1 and 2, apart from the status read of the second and
        its pcap check at seed 2 (above)
