@@ -1487,7 +1487,10 @@ each time up to ``RTO_MAX``. A session with keepalives on (``KEEP_TICKS``
 not zero) sends a probe after ``KEEP_TICKS`` ticks without an acceptable
 segment and again every ``KEEP_TICKS`` ticks, and is reset (RST sent, event 2)
 when ``KEEP_PROBES`` probes in a row got no acceptable segment. Any acceptable
-segment clears the count. Zero-window probing never gives up, as RFC 9293
+segment clears the count. The deadline is armed from ``KEEP_TICKS`` when an
+acceptable segment arrives or a probe is sent, so a new ``KEEP_TICKS`` applies
+to a session from its next such event, and a session that has received nothing
+since the write keeps its old deadline. Zero-window probing never gives up, as RFC 9293
 requires.
 
 Timer latency. Every timer (RTO, delayed ACK, persist, keepalive and the
