@@ -777,13 +777,6 @@ tests fail on today's design and are on it:
   of the Interface specification names the third duplicate ACK and partial
   ACKs only, so the bound for a hole that waits for an earlier resend's
   outcome is an open question (below).
-* ``loss_1pct`` at seed 2: one resend of session 7 starts 17 cycles after
-  the third duplicate ACK against 16, with no frame ahead of it. This was
-  measured with the displacement of prepared frames but before the builder
-  took a loss report in the cycle that it sets its frame aside, which saves
-  the cycle that the pick waited for the builder. The resends that waited
-  behind builder frames picked before the loss report are within their
-  budgets.
 
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI runs the seeds that showed them:
@@ -815,7 +808,10 @@ the builder had picked before the loss report arrived (281 cycles after the
 ACK against a budget of 65 for session 5, and 213 against 36 for session 7).
 A retransmission now displaces a prepared frame that the output stage has not
 taken, as the Architecture document (Transmit scheduler and builder)
-describes. ``outcome_hold`` at seed 3 found a pure ACK that a
+describes. With the displacement alone, one resend of session 7 then started
+17 cycles after its ACK against 16, because the pick waited a cycle for the
+builder to become free, so the builder now takes a loss report in the cycle
+that it sets its frame aside. ``outcome_hold`` at seed 3 found a pure ACK that a
 64-byte fast-path frame of its session had passed in the output stage. It
 carried the ACK number of that frame, and tshark counted it as a duplicate
 ACK. Such an ACK is now dropped.

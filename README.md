@@ -128,7 +128,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | SACK retransmission, ACK that reveals the hole to first beat | first hole within the rule; a second hole revealed by the same ACK 14 cycles over (`dr15_sack`, `wrap_ws14`, known issue) | 16 cycles | `make test` |
 | Beat fill with 16 sessions sending | 99.3% with 64-byte messages, 100.0% with 64 to 1,448 bytes and with 1,460 bytes | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`) |
 | Back-to-back 64-byte frames received | 10,294 frames at 10.5 cycles a frame, none dropped | no drop | `make test` (`rx_linerate`) |
-| 1% loss both ways, 8 sessions | every stream exact at both seeds; two resends at seed 2 over the budget at SACK recovery entries (known issue) | exact streams | `make test` (`loss_1pct`) |
+| 1% loss both ways, 8 sessions | every stream exact and every resend within its budget at both seeds | exact streams | `make test` (`loss_1pct`) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
 | Top-level tests (45 tests, each on two or three seeds, each run with a tshark check) | every run passes except the known issues of `doc/verification.rst` | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
@@ -142,11 +142,11 @@ as it was changed and before the units were merged:
 
 | Unit | Cells | Flops | Worst path before placement |
 |---|---|---|---|
-| `otoe_fast_path` | 52,376 | 7,938 | 1.81 ns |
+| `otoe_fast_path` | 56,847 | 8,433 | 1.86 ns |
 | `otoe_sess_exec` | 42,497 | 7,530 | 2.41 ns (SACK slice, E3) |
 | `otoe_rx_parse` | 38,763 | 5,525 | 1.54 ns |
 | `otoe_rtx_buf` | 38,397 | 4,726 | 1.76 ns |
-| `otoe_tx_sched` | 36,163 | 6,336 | 1.64 ns |
+| `otoe_tx_sched` | 37,022 | 6,384 | 1.68 ns |
 | `otoe_host_dma` | 29,897 | 5,816 | 1.60 ns |
 | `otoe_rx_deliver` | 24,893 | 3,935 | 1.61 ns |
 | `otoe_regs` | 17,082 | 3,446 | 0.99 ns |
