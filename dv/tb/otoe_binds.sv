@@ -206,7 +206,12 @@ bind otoe_sess_exec otoe_sess_exec_chk #(
     .ex_out_rec_wr (ex_out_rec_wr),
     .ex_out_rec    (ex_out_rec),
     .ex_out_fx     (ex_out_fx),
-    .rtq_valid     (rtq_valid)
+    .rtq_valid     (rtq_valid),
+    .rtq_hold      (rtq_hold),
+    .cc_rtq_valid  (cc_rtq_valid || sk1_rtq_valid),
+    .sk_rtq_valid  (sk_rtq_valid),
+    .valid3_reg    (valid3_reg),
+    .exq_count_reg (exq_count_reg)
 );
 
 bind otoe_sess_table otoe_sess_table_chk #(.SESSIONS(SESSIONS)) u_chk (.*);
