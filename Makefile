@@ -18,6 +18,17 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 endif
 
+# Coverage builds: make COVERAGE=1 <test target> instruments every Verilator
+# build of the tests and writes one data file a run into COV_DATA
+COVERAGE  ?=
+COV_DATA  := $(abspath $(BUILD))/coverage/data
+COV_VLT   := $(abspath dv/coverage/otoe_cov.vlt)
+COV_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user $(COV_VLT))
+cov_file   = $(if $(COVERAGE),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
+ifneq ($(COVERAGE),)
+$(shell mkdir -p $(COV_DATA))
+endif
+
 # Units whose mutant rows run in CI
 MUTANT_UNITS := host_dma rx_path tx_sched fast_path rtx_buf sess_exec regs
 
@@ -27,7 +38,7 @@ BUILD_PARAMS := full:SESSIONS=64,CELLS=2048,TEMPLATES=256 pnr:SESSIONS=8,CELLS=2
 UNIT_MK := $(sort $(wildcard dv/unit/*/unit.mk))
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(UNIT_MK))
 
-.PHONY: all ci lint elab test test-unit mutants mutants-ci model clean
+.PHONY: all ci lint elab test test-unit mutants mutants-ci model clean coverage coverage-report
 
 all: ci
 
@@ -53,6 +64,7 @@ elab:
 include $(UNIT_MK)
 -include dv/top.mk
 -include syn/synth.mk
+-include dv/formal/formal.mk
 
 test-unit:
 	@TEST_LOGS=$(BUILD)/logs/unit bash dv/scripts/run_tests.sh $(UNIT_TARGETS)
@@ -68,6 +80,18 @@ mutants-ci:
 
 model:
 	@bash dv/scripts/run_model.sh
+
+# The unit and top-level tests on instrumented builds, then the report. CI runs
+# its test phases instrumented and calls coverage-report alone.
+coverage:
+	@rm -rf $(COV_DATA); mkdir -p $(COV_DATA); status=0; \
+	TEST_LOGS=$(BUILD)/logs/coverage $(MAKE) --no-print-directory COVERAGE=1 test || \
+	  { echo "FAIL coverage_tests: the instrumented test run failed"; status=1; }; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	exit $$status
+
+coverage-report:
+	@python3 dv/scripts/coverage.py $(COV_DATA) $(BUILD)/coverage
 
 clean:
 	rm -rf $(BUILD)

@@ -6,7 +6,7 @@ its expectations are written from the Interface specification and the
 requirements, not from the RTL. Every test runs from random initial state
 (Verilator ``--x-assign unique --x-initial unique`` and
 ``+verilator+rand+reset+2``) with assertions on, and the design's own bound
-checkers are compiled in when the bind file ``dv/tb/otoe_binds.sv`` exists.
+checkers are compiled in from the bind files of ``dv/binds/``.
 
 Testbench
 ---------
@@ -295,9 +295,10 @@ Bound checkers
 --------------
 
 Every unit with handshakes, FIFOs or invariants carries its assertions in a
-checker that is bound into it (``rtl/otoe_<unit>_chk.sv``). The top-level
-testbench binds all of them in ``dv/tb/otoe_binds.sv``, and a unit testbench
-binds those of the modules it instantiates. The checkers below cover
+checker that is bound into it (``rtl/otoe_<unit>_chk.sv``). Each unit has
+one bind file, ``dv/binds/otoe_<unit>_binds.sv``, which binds its checkers
+and cover modules. The top-level testbench compiles every bind file, and a
+unit testbench compiles the bind file of its unit. The checkers below cover
 submodules that no other checker reached. Two of them also read signals
 inside their module, so they must follow changes to it.
 
@@ -709,44 +710,128 @@ files are named the same way in ``build/top/run/``. A single test runs as
 Cover points
 ------------
 
-These are the cases the tests must reach. They are counted by the tests' own
-checks, not by a coverage database yet.
+These are the cases the tests must reach. Each one is a cover property or a
+covergroup in a cover module of ``dv/cover/``, bound into its unit from the
+unit's bind file in ``dv/binds/`` next to the unit's checkers, so the unit
+tests and the top-level tests both count it. Only ``otoe_top_cover`` is bound
+in the top-level testbench alone. ``make coverage`` reads the hits from the
+coverage data and fails on a cover point that no run hit unless it is listed
+as a known issue (``cover_<name>``). A covergroup is reported bin by bin.
 
-* Trigger at every cycle offset from 8 before to 5 after the last beat of a
-  host frame, and from 5 before to 5 after the last beat of an ACK frame.
-* Trigger into each slot, second slot queued behind the first.
-* Abort in the cycle before the first beat, at the first beat, at an inner
-  beat, at the last beat, and at a beat waiting for ``tready``.
-* Late field two cycles before its beat (on time), one cycle later (missed),
-  and in the cycle of an abort.
-* Decision after the last beat (stale), tag of an aborted frame (stale), tag
-  reused after eight accepts into one slot.
-* Every refusal reason.
-* Submission ring and receive ring wrap, PAD record.
-* Completion statuses 0, 1, 2, 3, 4 and 5.
-* Receive: message across segments, several messages in one segment,
-  out-of-order segment, overlapping segment, back-to-back 64-byte frames.
-* Reset in mid-frame on both MAC ports and with AXI4 bursts outstanding.
-* Strategy abort ending a 128-byte frame at every beat, and aborts, late
-  misses and missing decisions on every session under random traffic.
-* 64-byte frames from the peer at line rate, runs of ACKs on one session.
-* Interrupt raised by the record count, by the moderation timer, and held
-  low by the mask.
-* Third duplicate ACK on an idle port, ending at every offset from 8 before
-  to 5 after the last beat of a host frame, and with fast-path frames queued
-  ahead of the resend.
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cover point
+   * - Trigger at every cycle offset from 8 before to 5 after the last beat
+       of a host frame, and from 5 before to 5 after the last beat of a pure
+       ACK (offset 0 is a trigger in the cycle of the last beat)
+     - ``cg_trig_before_host_end``, ``cg_trig_after_host_end``,
+       ``cg_trig_before_ack_end``, ``cg_trig_after_ack_end``
+   * - Trigger into each slot, and into one slot while the other holds a frame
+     - ``c_trig_slot0``, ``c_trig_slot1``, ``c_trig_behind_slot0``,
+       ``c_trig_behind_slot1``
+   * - Abort while queued, in the cycle before the first beat, at the first,
+       an inner and the last beat, and at a beat waiting for ``tready``
+     - ``c_abort_queued``, ``c_abort_before_first_beat``,
+       ``c_abort_first_beat``, ``c_abort_inner_beat``, ``c_abort_last_beat``,
+       ``c_abort_waiting_beat``
+   * - Late field taken while its frame streams, missed, in the cycle of an
+       abort, and the last enabled late field in the cycle of an abort
+     - ``c_late_taken_streaming``, ``c_late_missed``, ``c_late_with_abort``,
+       ``c_last_late_with_abort``
+   * - Late field and decision with a stale tag, decision for a closed frame,
+       tag reused after eight accepts into one slot
+     - ``c_late_stale``, ``c_decide_stale``, ``c_decide_closed``,
+       ``c_tag_reuse``
+   * - Every refusal reason (1 to 9)
+     - ``cg_trig_refusal``
+   * - Strategy abort at every beat of a 128-byte order, and aborts, late
+       misses and missing decisions on every session
+     - ``cg_abort_beat_128``, ``cg_outcome_abort_session``,
+       ``cg_outcome_late_session``, ``cg_outcome_nodec_session``
+   * - Submission ring and receive ring wrap, PAD record
+     - ``c_sq_wrap``, ``c_rq_wrap``, ``c_rq_pad``
+   * - Completion statuses 0 to 5
+     - ``cg_completion_status``
+   * - Interrupt raised by the record count and by the moderation timer, and
+       a record whose interrupt is masked
+     - ``c_irq_count``, ``c_irq_timer``, ``c_irq_masked``
+   * - Received data out of order and overlapping ``rcv_nxt``, back-to-back
+       frames of at most 64 bytes, a run of eight ACKs of one session
+     - ``c_rx_out_of_order``, ``c_rx_overlap``, ``c_rx_short_back_to_back``,
+       ``c_rx_ack_run``
+   * - Reset while frames are on both MAC ports and AXI4 bursts are
+       outstanding
+     - ``c_reset_in_traffic``
+   * - Every transition of the lifecycle table, by the states before and
+       after, and the peer's FIN again in TIME_WAIT
+     - ``cg_lifecycle``, ``c_time_wait_fin_again``
+   * - RST below, at, inside and above the window in ESTABLISHED, FIN_WAIT_2
+       and TIME_WAIT, and in SYN_SENT with and without the ACK of the SYN
+     - ``cg_rst_window``, ``c_rst_syn_sent_acked``, ``c_rst_syn_sent_unacked``
+   * - Sequence space in flight across 2^32 with window scale 14
+     - ``c_seq_wrap_ws14``
+   * - A peer TSval newer than TS.Recent across the wrap of the peer's clock,
+       an older one across it (PAWS drop), and the wrap of the engine's clock
+     - ``c_paws_newer_across_wrap``, ``c_paws_older_across_wrap``,
+       ``c_ts_clock_wrap``
+   * - An ACK and an RST of the session whose fast-path frame is on the wire
+       as they enter the execute stages
+     - ``c_ack_during_fast_path_frame``, ``c_rst_during_fast_path_frame``
+   * - A SACK block over bytes of the retransmission on the wire
+     - ``c_sack_over_retransmission``
+
+These cases of the test plan have no cover point yet. The tests named for
+them check them, but no coverage data shows that they are reached:
+
+* Third duplicate ACK ending at every offset from 8 before to 5 after the
+  last beat of a host frame, and with fast-path frames queued ahead of the
+  resend (``rtx_latency``).
 * Transmit outcome and status read of the same session in the 8 cycles before
-  the third duplicate ACK's last beat.
+  the third duplicate ACK's last beat (``rtx_hold``).
 * Covering ACK while a resend waits behind fast-path frames, and a host abort
-  while a resend waits.
-* Every transition of the lifecycle table of the Interface specification,
-  including CLOSING, the FIN that also acknowledges ours, and TIME_WAIT
-  restarted by a repeat of the peer's FIN.
-* RST below, inside and above the window and at ``rcv_nxt`` in SYN_SENT,
-  ESTABLISHED, FIN_WAIT_2 and TIME_WAIT, and each case of the RST generation
-  table.
+  while a resend waits (``rtx_stale``).
+* Each case of the RST generation table, apart from the states it is
+  reached in (``life_rst_states``).
+* A message across segments and several messages in one segment
+  (``rx_stream``, ``unit-rx_parse``).
 * More reopens of one session than its generation counter counts, each after
-  an abort with cells in use.
+  an abort with cells in use (``life_rst_states``).
+
+Coverage
+--------
+
+``make coverage`` runs every unit test and the top-level tests on builds
+instrumented with Verilator's line and user coverage (``--coverage-line
+--coverage-user``), with assertions on, and each run writes its own data file
+to ``build/coverage/data/``. The configuration file
+``dv/coverage/otoe_cov.vlt`` switches coverage off for the testbenches, the
+cover modules and the checkers, so the figures count the RTL of ``rtl/*.v``
+alone. ``dv/scripts/coverage.py`` merges the files by source position, over
+every build and parameter set, and writes ``build/coverage/report.txt`` and
+the list of missed lines and branches, ``build/coverage/missed.txt``.
+
+A line counts as run when a block or branch arm that holds it ran. A branch
+is one arm of an ``if``, ``else``, ``case`` item or ``?:``. Code that no
+build elaborates, such as a generate branch for a parameter value that no
+test uses or the ASAP7 macro side of the RAM wrappers outside ``unit-ram_map``,
+has no coverage point and counts in neither figure. Toggle coverage is not
+measured, because it would grow the top-level build most and has no target.
+
+The targets are 90% of the lines and 90% of the branches of the RTL, and
+every cover point hit at least once. A line or branch may be left out only
+through ``dv/coverage/exclusions.txt``, one range a line with its kind and
+reason: unreachable by design, a defensive branch that a named assertion
+shows is never taken, or a parameter value that the shipped builds do not
+use. An entry that matches nothing fails the report. A missed target fails
+``make coverage`` unless it is listed in ``dv/tests/known_issues.txt`` as
+``coverage_lines``, ``coverage_branches`` or ``cover_<name>``.
+
+In CI the unit and top-level test phases run on the instrumented builds, and
+the coverage phase only reads their data, so the tests run once. Their
+results and checks are the same as on the plain builds of ``make test``. The
+mutants keep their plain builds.
 
 Known issues
 ------------

@@ -1,12 +1,12 @@
 # Top-level testbench: make test-top
 
-TOP_BUILD := $(BUILD)/top
+TOP_BUILD := $(BUILD)/top$(if $(COVERAGE),_cov)
 TOP_OBJ   := $(TOP_BUILD)/obj
 TOP_BIN   := $(TOP_OBJ)/otoe_tb
 TOP_TB    := dv/tb/otoe_tb_if.sv dv/tb/otoe_tb_pkg.sv dv/tb/otoe_tb.sv
-TOP_BINDS := $(wildcard dv/tb/otoe_binds.sv)
-TOP_CHK   := $(if $(TOP_BINDS),$(wildcard rtl/*_chk.sv) $(TOP_BINDS))
-TOP_DEPS  := $(wildcard rtl/*.v rtl/*.vh rtl/*.sv dv/tb/*.sv dv/tb/*.svh) $(RTL_F)
+TOP_BINDS := $(wildcard dv/binds/*.sv)
+TOP_CHK   := $(if $(TOP_BINDS),$(wildcard rtl/*_chk.sv dv/cover/*.sv) $(TOP_BINDS))
+TOP_DEPS  := $(wildcard rtl/*.v rtl/*.vh rtl/*.sv dv/tb/*.sv dv/tb/*.svh dv/binds/*.sv dv/cover/*.sv) $(RTL_F) $(if $(COVERAGE),$(COV_VLT))
 TOP_JOBS  ?= $(shell nproc)
 
 # Small C++ files, so that the compile spreads over every core
@@ -25,7 +25,7 @@ top-build: $(TOP_BIN)
 $(TOP_BIN): $(TOP_DEPS)
 	@mkdir -p $(TOP_BUILD)
 	@( $(VERILATOR) --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
-	    -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb -f $(RTL_F) $(TOP_CHK) $(TOP_TB) \
+	    -Wno-fatal -Wno-lint -Wno-style $(COV_FLAGS) -Irtl -Idv/tb -f $(RTL_F) $(TOP_CHK) $(TOP_TB) \
 	    --top-module otoe_tb -Mdir $(TOP_OBJ) -o otoe_tb $(TOP_SPLIT) -j $(TOP_JOBS) || exit; \
 	  unsplit=(); \
 	  for file in $$(find $(TOP_OBJ) -maxdepth 1 -name '*.cpp' -size +2M -printf '%f\n'); do \
@@ -38,4 +38,4 @@ $(TOP_BIN): $(TOP_DEPS)
 	  || { tail -30 $(TOP_BUILD)/build.log; echo "FAIL test-top: testbench build failed"; exit 1; }
 
 test-top: $(TOP_BIN)
-	@bash dv/scripts/run_top $(TOP_BIN) $(TOP_BUILD)/run
+	@$(if $(COVERAGE),TOP_COV_DIR=$(COV_DATA)) bash dv/scripts/run_top $(TOP_BIN) $(TOP_BUILD)/run

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# make ci: lint, elab, unit tests, mutants and the top-level tests side by side, with the time of each phase
+# make ci: every check side by side, with the wall-clock time of each phase
 set -uo pipefail
 log=build/ci
 mkdir -p "$log"
@@ -16,16 +16,42 @@ phase() {
   return $rc
 }
 
+# The formal phase needs its make target, and a missing target fails
+formal() {
+  local out rc=0 result
+  if ! make --no-print-directory -n formal >/dev/null 2>&1; then
+    echo "FAIL formal: no formal target in the Makefile"
+    return 1
+  fi
+  out=$(nice -n 10 make --no-print-directory formal 2>&1) || rc=$?
+  echo "$out"
+  result=$(grep -E '^formal: [0-9]+ passed, [0-9]+ failed' <<<"$out" | tail -1)
+  if [ -z "$result" ]; then
+    echo "FAIL formal: no result line"
+    return 1
+  fi
+  [[ $result == *" 0 failed"* ]] || rc=1
+  return $rc
+}
+
+# The tests run once, on builds instrumented for coverage with assertions on,
+# and the coverage report reads the data of that run. Mutants keep their own
+# plain builds.
+export COVERAGE=1
+rm -rf build/coverage
+
 # Every phase starts at once, the top-level testbench build at a higher
 # priority than the rest. The top-level mutant row sits late in the mutant
-# order, so it normally finds the testbench objects in the compiler cache.
+# order.
 phase lint nice -n 10 make --no-print-directory lint >"$log/lint.log" 2>&1 &
 lint=$!
 phase elab nice -n 10 make --no-print-directory elab >"$log/elab.log" 2>&1 &
 elab=$!
+phase formal formal >"$log/formal.log" 2>&1 &
+formal=$!
 phase "unit tests" nice -n 10 make --no-print-directory test-unit >"$log/unit.log" 2>&1 &
 unit=$!
-phase mutants nice -n 10 make --no-print-directory mutants-ci >"$log/mutants.log" 2>&1 &
+phase mutants nice -n 10 env -u COVERAGE make --no-print-directory mutants-ci >"$log/mutants.log" 2>&1 &
 mutants=$!
 
 status=0
@@ -33,10 +59,13 @@ phase "top-level build" make --no-print-directory top-build || status=1
 phase "top-level tests" env TEST_LOGS=build/logs/top bash dv/scripts/run_tests.sh test-top \
   >"$log/top.log" 2>&1 || status=1
 
-for job in lint elab unit mutants; do
+wait "$unit" || status=1
+phase coverage make --no-print-directory coverage-report >"$log/coverage.log" 2>&1 || status=1
+
+for job in lint elab formal mutants; do
   wait "${!job}" || status=1
 done
-for job in lint elab unit top mutants; do
+for job in lint elab unit top mutants formal coverage; do
   echo "== $job"
   cat "$log/$job.log"
 done
@@ -46,7 +75,7 @@ failed=$(cat build/logs/unit/results.txt build/logs/top/results.txt 2>/dev/null 
 printf '%s\t%s\n' total $(($(date +%s) - start)) >>"$log/phases.tsv"
 
 echo "== wall-clock time of each phase"
-for name in lint elab mutants "unit tests" "top-level build" "top-level tests" total; do
+for name in lint elab formal mutants "unit tests" "top-level build" "top-level tests" coverage total; do
   awk -F'\t' -v name="$name" '$1 == name { printf "%-16s %5d s\n", name, $2; found = 1 }
     END { if (!found) printf "%-16s not run\n", name }' "$log/phases.tsv"
 done

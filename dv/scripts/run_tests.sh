@@ -4,7 +4,7 @@ set -u
 logs=${TEST_LOGS:-build/logs}
 rm -rf "$logs"
 mkdir -p "$logs"
-known=dv/tests/known_issues.txt
+. dv/scripts/known_issues.sh
 jobs=${TEST_JOBS:-$(nproc)}
 
 run_target() {
@@ -26,9 +26,7 @@ for target in "$@"; do
   while read -r line; do
     name=${line#* }
     name=${name%%:*}
-    base=$(sed -E 's/_seed[0-9]+$//' <<<"$name")
-    if [[ $line == FAIL* ]] && [ -f "$known" ] &&
-      { grep -qE "^${name}([: ]|$)" "$known" || grep -qE "^${base}([: ]|$)" "$known"; }; then
+    if [[ $line == FAIL* ]] && known_line "$name" >/dev/null; then
       line="KNOWN ${line#FAIL }"
     fi
     echo "$line" | tee -a "$logs/results.txt"

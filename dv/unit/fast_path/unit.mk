@@ -3,9 +3,10 @@
 FAST_PATH_DIR   := $(BUILD)/unit/fast_path
 FAST_PATH_RTL   := rtl/otoe_fast_path.v rtl/otoe_fp_decide.v rtl/otoe_fp_reader.v rtl/otoe_fp_beat.v rtl/otoe_tpl_store.v rtl/otoe_tx_out.v \
                    rtl/otoe_ram_sp.v rtl/otoe_ram_1r1w.v \
-                   rtl/otoe_fast_path_chk.sv rtl/otoe_fp_reader_chk.sv rtl/otoe_tx_out_chk.sv
+                   rtl/otoe_fast_path_chk.sv rtl/otoe_fp_reader_chk.sv rtl/otoe_tx_out_chk.sv \
+                   dv/cover/otoe_fast_path_cover.sv dv/cover/otoe_tx_out_cover.sv dv/binds/otoe_fast_path_binds.sv
 FAST_PATH_TB    := dv/unit/fast_path/otoe_fast_path_tb.sv
-FAST_PATH_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
+FAST_PATH_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl $(COV_FLAGS) \
                    --x-assign unique --x-initial unique -j 2 --top-module otoe_fast_path_tb
 # Sizes: name, sessions, cells, templates
 FAST_PATH_SIZES := s8:8:256:8 s4:4:16:4 full:64:2048:256
@@ -34,7 +35,7 @@ unit-fast_path:
 	    echo "FAIL $$label: no simulator"; status=1; continue; \
 	  fi; \
 	  timeout 600 $(FAST_PATH_DIR)/$$name/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
-	      +seed=$$seed +cycles=$$cycles $$extra >$$log 2>&1; rc=$$?; \
+	      +seed=$$seed +cycles=$$cycles $$extra $(call cov_file,$$label) >$$log 2>&1; rc=$$?; \
 	  line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -n 1); \
 	  if [ $$rc -eq 0 ] && [[ $$line == PASS* ]]; then \
 	    echo "PASS $$label"; \

@@ -3,13 +3,14 @@ HOST_DMA_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 HOST_DMA_BUILD := $(HOST_DMA_ROOT)/build/unit/host_dma
 HOST_DMA_TB := $(HOST_DMA_ROOT)/dv/unit/host_dma
 HOST_DMA_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j 2 -CFLAGS -O1 \
-	--x-assign unique --x-initial unique -I$(HOST_DMA_ROOT)/rtl
+	--x-assign unique --x-initial unique -I$(HOST_DMA_ROOT)/rtl $(COV_FLAGS)
 HOST_DMA_RUN := +verilator+rand+reset+2
 HOST_DMA_RTL := $(HOST_DMA_ROOT)/rtl/otoe_ram_sp.v $(HOST_DMA_ROOT)/rtl/otoe_ram_1r1w.v \
 	$(HOST_DMA_ROOT)/rtl/otoe_dma_fifo.v $(HOST_DMA_ROOT)/rtl/otoe_dma_sq.v \
 	$(HOST_DMA_ROOT)/rtl/otoe_dma_desc.v $(HOST_DMA_ROOT)/rtl/otoe_dma_send.v \
 	$(HOST_DMA_ROOT)/rtl/otoe_dma_rq.v $(HOST_DMA_ROOT)/rtl/otoe_host_dma.v \
-	$(HOST_DMA_ROOT)/rtl/otoe_host_dma_chk.sv $(HOST_DMA_ROOT)/rtl/otoe_dma_fifo_chk.sv
+	$(HOST_DMA_ROOT)/rtl/otoe_host_dma_chk.sv $(HOST_DMA_ROOT)/rtl/otoe_dma_fifo_chk.sv \
+	$(HOST_DMA_ROOT)/dv/cover/otoe_host_dma_cover.sv $(HOST_DMA_ROOT)/dv/binds/otoe_host_dma_binds.sv
 # Seed and ring sizes of each run
 HOST_DMA_RUNS := 1:4:12 2:4:12 3:4:12 4:8:16 5:0:8 6:1:6 7:2:20 8:3:10
 
@@ -23,7 +24,7 @@ unit-host_dma:
 	  seed=$${run%%:*}; sizes=$${run#*:}; sq=$${sizes%%:*}; rq=$${sizes#*:}; \
 	  log=$(HOST_DMA_BUILD)/run_$$seed.log; \
 	  $(HOST_DMA_BUILD)/obj/tb $(HOST_DMA_RUN) +verilator+seed+$$seed +verilator+quiet +seed=$$seed \
-	    +sq_log2=$$sq +rq_log2=$$rq > $$log 2>&1; rc=$$?; \
+	    +sq_log2=$$sq +rq_log2=$$rq $(call cov_file,host_dma_seed$$seed) > $$log 2>&1; rc=$$?; \
 	  result=$$(grep -E '^(PASS|FAIL) host_dma' $$log | tail -n 1); \
 	  if [ $$rc -ne 0 ] || [ "$${result%% *}" != PASS ]; then \
 	    echo "FAIL host_dma: seed $$seed sq $$sq rq $$rq: $${result:-no result line}"; status=1; \

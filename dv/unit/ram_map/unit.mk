@@ -2,7 +2,7 @@
 
 RAM_MAP_DIR   := $(BUILD)/unit/ram_map
 RAM_MAP_SRC   := rtl/otoe_ram_sp.v rtl/otoe_ram_1r1w.v dv/unit/ram_map/otoe_ram_map_tb.sv
-RAM_MAP_FLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style -j 2 -y syn/asap7 \
+RAM_MAP_FLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style -j 2 -y syn/asap7 $(COV_FLAGS) \
                  --x-assign unique --x-initial unique --top-module otoe_ram_map_tb
 
 .PHONY: unit-ram_map
@@ -17,7 +17,7 @@ unit-ram_map:
 	    echo "FAIL ram_map_$$variant: verilator failed (see $(RAM_MAP_DIR)/$$variant.build.log)"; \
 	    status=1; continue; \
 	  fi; \
-	  timeout 600 $(RAM_MAP_DIR)/$$variant/sim +verilator+rand+reset+2 >$$log 2>&1; rc=$$?; \
+	  timeout 600 $(RAM_MAP_DIR)/$$variant/sim +verilator+rand+reset+2 $(call cov_file,ram_map_$$variant) >$$log 2>&1; rc=$$?; \
 	  line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -n 1); \
 	  if [ $$rc -eq 0 ] && [[ $$line == PASS* ]]; then echo "$$line"; \
 	  else echo "FAIL ram_map_$$variant: exit $$rc, $${line:-no result line}"; status=1; fi; \

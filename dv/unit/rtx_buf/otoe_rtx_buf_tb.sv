@@ -385,25 +385,6 @@ module otoe_rtx_buf_tb;
       .rr_abort        (rr_abort)
   );
 
-  bind otoe_rtx_buf otoe_rtx_buf_chk #(
-      .SESSIONS(SESSIONS),
-      .CELLS   (CELLS),
-      .SID_W   (SID_W),
-      .CID_W   (CID_W),
-      .CCNT_W  (CCNT_W),
-      .FC_W    (FC_W),
-      .ACC_W   (ACC_W)
-  ) u_chk (.*);
-
-  bind otoe_rtx_writer otoe_rtx_writer_chk #(.FC_W(FC_W)) u_writer_chk (.*);
-
-  bind otoe_rtx_room otoe_rtx_room_chk #(
-      .SESSIONS(SESSIONS),
-      .SID_W   (SID_W),
-      .CCNT_W  (CCNT_W),
-      .FC_W    (FC_W)
-  ) u_room_chk (.*);
-
   rtx_model #(SESSIONS, CELLS) model = new;
 
   string test_name;

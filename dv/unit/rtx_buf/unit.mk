@@ -4,10 +4,10 @@ RTX_BUF_DIR   := $(BUILD)/unit/rtx_buf
 RTX_BUF_RTL   := rtl/otoe_rtx_buf.v rtl/otoe_rtx_fifo.v rtl/otoe_rtx_index.v rtl/otoe_rtx_reader.v \
                  rtl/otoe_rtx_walker.v rtl/otoe_rtx_room.v rtl/otoe_rtx_writer.v \
                  rtl/otoe_ram_sp.v rtl/otoe_ram_1r1w.v rtl/otoe_rtx_buf_chk.sv \
-                 rtl/otoe_rtx_writer_chk.sv rtl/otoe_rtx_room_chk.sv
+                 rtl/otoe_rtx_writer_chk.sv rtl/otoe_rtx_room_chk.sv dv/binds/otoe_rtx_buf_binds.sv
 RTX_BUF_TB    := dv/unit/rtx_buf/otoe_rtx_buf_tb.sv
 # The testbench dominates the C++ build, and the runs are short, so it is compiled without optimization
-RTX_BUF_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
+RTX_BUF_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl $(COV_FLAGS) \
                  --x-assign unique --x-initial unique -j 2 --top-module otoe_rtx_buf_tb \
                  --output-split 3000 -MAKEFLAGS OPT_FAST=-O0
 # Sizes: formal, layout and full
@@ -26,7 +26,7 @@ RTX_BUF_RUNS  := s4_c16:random:1:200000 s4_c16:random:2:200000 s4_c16:dr2:1:0 s4
 .PHONY: unit-rtx_buf
 
 unit-rtx_buf:
-	@set -u; mkdir -p $(RTX_BUF_DIR); status=0; \
+	@set -u; mkdir -p $(RTX_BUF_DIR); status=0; . dv/scripts/known_issues.sh; \
 	for size in $(RTX_BUF_SIZES); do \
 	  name=$${size%%:*}; rest=$${size#*:}; sessions=$${rest%%:*}; cells=$${rest#*:}; \
 	  rm -f $(RTX_BUF_DIR)/$$name/sim; \
@@ -45,14 +45,14 @@ unit-rtx_buf:
 	    echo "FAIL $$label: no simulator"; status=1; continue; \
 	  fi; \
 	  timeout 600 $(RTX_BUF_DIR)/$$name/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
-	      +test=$$test +seed=$$seed +cycles=$$cycles >$$log 2>&1; rc=$$?; \
+	      +test=$$test +seed=$$seed +cycles=$$cycles $(call cov_file,$$label) >$$log 2>&1; rc=$$?; \
 	  line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -n 1); \
 	  if [ $$rc -eq 0 ] && [[ $$line == PASS* ]]; then \
 	    echo "PASS $$label"; \
 	  else \
 	    reason=$$(grep -m1 -E 'Assertion failed|ERROR|FAIL|%Error' $$log); \
 	    echo "FAIL $$label: exit $$rc, $${reason:-no result line}"; \
-	    grep -qE "^$$label([: ]|$$)" dv/tests/known_issues.txt 2>/dev/null || status=1; \
+	    known_line "$$label" >/dev/null || status=1; \
 	  fi; \
 	done; \
 	exit $$status

@@ -5,10 +5,11 @@ RX_PARSE_RTL   := rtl/otoe_rx_parse.v rtl/otoe_rx_hdr.v rtl/otoe_rx_match.v rtl/
                   rtl/otoe_rx_opt.v rtl/otoe_rx_cam.v rtl/otoe_rx_evq.v \
                   rtl/otoe_rx_cut.v rtl/otoe_rx_deliver.v rtl/otoe_ram_sp.v rtl/otoe_ram_1r1w.v \
                   rtl/otoe_rx_payload.v rtl/otoe_rx_framing.v rtl/otoe_rx_records.v \
-                  rtl/otoe_rx_parse_chk.sv rtl/otoe_rx_deliver_chk.sv rtl/otoe_rx_evq_chk.sv
+                  rtl/otoe_rx_parse_chk.sv rtl/otoe_rx_deliver_chk.sv rtl/otoe_rx_evq_chk.sv \
+                  dv/binds/otoe_rx_parse_binds.sv
 RX_PARSE_TB    := dv/unit/rx_parse/tb_rx_parse.sv
 RX_PARSE_CASES := dv/tests/cases/rx_parse
-RX_PARSE_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
+RX_PARSE_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl $(COV_FLAGS) \
                   --x-assign unique --x-initial unique -j 2 --top-module tb_rx_parse
 # Runs: case and seed
 RX_PARSE_RUNS  := basic:1 options:1 malformed:1 host:1 vlan:1 ipopt:1 trim:1 framing:1 \
@@ -31,7 +32,7 @@ unit-rx_parse:
 	  name=$${run%%:*}; seed=$${run#*:}; label="rx_parse_$${name}_seed$$seed"; \
 	  log=$(RX_PARSE_DIR)/$$label.log; \
 	  timeout 600 $(RX_PARSE_DIR)/obj/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
-	      +case=$(RX_PARSE_CASES)/$$name >$$log 2>&1; rc=$$?; \
+	      +case=$(RX_PARSE_CASES)/$$name $(call cov_file,$$label) >$$log 2>&1; rc=$$?; \
 	  line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -n 1); \
 	  if [ $$rc -eq 0 ] && [[ $$line == PASS* ]]; then \
 	    echo "PASS $$label"; \
@@ -44,7 +45,7 @@ unit-rx_parse:
 	  name=$${run%%:*}; seed=$${run#*:}; label="rx_parse_$${name}_pipe_seed$$seed"; \
 	  log=$(RX_PARSE_DIR)/$$label.log; \
 	  timeout 600 $(RX_PARSE_DIR)/obj/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
-	      +case=$(RX_PARSE_CASES)/$$name +pipe_ready >$$log 2>&1; rc=$$?; \
+	      +case=$(RX_PARSE_CASES)/$$name +pipe_ready $(call cov_file,$$label) >$$log 2>&1; rc=$$?; \
 	  line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -n 1); \
 	  if [ $$rc -eq 0 ] && [[ $$line == PASS* ]]; then \
 	    echo "PASS $$label"; \

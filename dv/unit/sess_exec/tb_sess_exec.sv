@@ -78,22 +78,6 @@ module tb_sess_exec;
       .cfg_rto_limit (cfg_rto_limit)
   );
 
-  bind otoe_sess_exec otoe_sess_exec_chk #(
-      .SESSIONS(SESSIONS)
-  ) u_chk (
-      .clk           (clk),
-      .rst           (rst),
-      .ex_in_valid   (ex_in_valid),
-      .ex_in_session (ex_in_session),
-      .ex_in_event   (ex_in_event),
-      .ex_out_valid  (ex_out_valid),
-      .ex_out_session(ex_out_session),
-      .ex_out_rec_wr (ex_out_rec_wr),
-      .ex_out_rec    (ex_out_rec),
-      .ex_out_fx     (ex_out_fx),
-      .rtq_valid     (rtq_valid)
-  );
-
   // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------

@@ -72,17 +72,6 @@ module tb_sess_life;
       .cfg_keep_probes(cfg_keep_probes)
   );
 
-  bind otoe_sess_exec otoe_sess_exec_chk #(
-      .SESSIONS(SESSIONS)
-  ) u_chk (
-      .ex_in_event   (ex_in_event),
-      .ex_out_valid  (ex_out_valid),
-      .ex_out_session(ex_out_session),
-      .ex_out_rec_wr (ex_out_rec_wr),
-      .ex_out_fx     (ex_out_fx),
-      .rtq_valid     (rtq_valid)
-  );
-
   // Event builders
   function automatic ev_t ev_host(logic [2:0] op, logic [15:0] tag, logic [31:0] iss);
     ev_t e = '0;

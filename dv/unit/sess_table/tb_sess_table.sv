@@ -184,8 +184,6 @@ module tb_sess_table;
       .nsw_seq       (nsw_seq)
   );
 
-  bind otoe_sess_table otoe_sess_table_chk #(.SESSIONS(SESSIONS)) u_chk (.*);
-
   // Widths of each requester's bundle
   function automatic int src_width(input int src);
     case (src)

@@ -62,8 +62,6 @@ module tb_timer_wheel;
       .tme_data       (tme_data)
   );
 
-  bind otoe_timer_wheel otoe_timer_wheel_chk #(.SESSIONS(SESSIONS)) u_chk (.*);
-
   // Model state
   version_t versions[SESSIONS][$];
   service_t services[$];

@@ -1,0 +1,83 @@
+// Checker binds of the receive parse and delivery
+
+bind otoe_rx_parse otoe_rx_parse_chk #(
+    .SESSIONS     (SESSIONS),
+    .ORDER_CHECKS (1'b1),
+    .HEADER_CHECKS(1'b1)
+) u_parse_chk (
+    .clk             (clk),
+    .rst             (rst),
+    .init_done       (init_done),
+    .s_axis_rx_tready(s_axis_rx_tready),
+    .rxe_valid       (rxe_valid),
+    .rxe_ready       (rxe_ready),
+    .rxe_session     (rxe_session),
+    .rxe_data        (rxe_data),
+    .pb_frame_start  (pb_frame_start),
+    .pbw_valid       (pbw_valid),
+    .pbw_keep        (pbw_keep),
+    .pfd_valid       (pfd_valid),
+    .evq_count       (evq_count),
+    .eval            (eval),
+    .decide          (l4_valid_reg && (l4_idx_reg == 8'd1)),
+    .decide_tag      (l4_tag_reg),
+    .decide_poff     (pay_off),
+    .rd_valid        (u_cut.rd_valid),
+    .rd_tag          (u_cut.rd_tag),
+    .rd_beat         (u_cut.rd_beat),
+    .pv_fresh        (u_cut.pv_fresh_reg),
+    .pv_tag          (u_cut.pv_tag_reg),
+    .pv_beat         (u_cut.pv_beat_reg),
+    .opt_done        (opt_done),
+    .tcp_here        (ev_tcp_here),
+    .cand            (ev_cand),
+    .order_en        (1'b1),
+    .in_last         (in_fire && s_axis_rx_tlast),
+    .early_push      (early_fire),
+    .late_push       (ev_push),
+    .late_here       (push_here),
+    .rxd_valid       (rxd_valid),
+    .rxd_session     (rxd_session)
+);
+
+bind otoe_rx_evq otoe_rx_evq_chk #(.SESSIONS(SESSIONS)) u_evq_chk (.*);
+
+bind otoe_rx_deliver otoe_rx_deliver_chk #(
+    .BUF_ROWS      (BUF_ROWS),
+    .VERDICT_CHECKS(1'b1)
+) u_deliver_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .rxr_valid (rxr_valid),
+    .rxr_ready (rxr_ready),
+    .rxr_data  (rxr_data),
+    .rxr_last  (rxr_last),
+    .rxv_valid (rxv_valid),
+    .oq_count  (oq_count_reg),
+    .fq_count  (fq_count_reg),
+    .vq_count  (vq_count_reg),
+    .used_rows (wp_reg - free_reg),
+    .pbw_valid (pbw_valid),
+    .pbw_keep  (pbw_keep),
+    .pfd_valid (pfd_valid),
+    .ram_en    (ram_en),
+    .wr_en     (wr_en),
+    .data_issue(data_issue),
+    .peek_issue(peek_issue),
+    .state     (state_reg),
+    .rows_init (rows_init_reg),
+    .pref      (pref_reg),
+    .skip      (skip_reg),
+    .rec_len   (rec_len_reg),
+    .verdict_en (1'b1),
+    .pfd_kind   (pfd_kind),
+    .pfd_tag    (rx_tag_reg),
+    .rxv_tag    (rxv_data[RXV_TAG+:RX_TAG_W]),
+    .vq_set     (vq_set),
+    .vq_set_slot(vq_set_slot),
+    .vq_put     (vq_put),
+    .vq_put_slot(fq_tail_reg),
+    .vq_pop     (vq_pop),
+    .vq_pop_slot(fq_head_reg),
+    .vq_valid   (vq_valid_reg)
+);

@@ -1,0 +1,3 @@
+// Checker binds of the session table
+
+bind otoe_sess_table otoe_sess_table_chk #(.SESSIONS(SESSIONS)) u_chk (.*);

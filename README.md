@@ -75,7 +75,7 @@ that walks a submission ring and a receive ring.
 
 A SEND whose payload read fails hands its bytes, token and cells back.
 
-Not built yet: the formal proofs, the coverage target and the layout flow. The full
+Not built yet: the formal proofs and the layout flow. The full
 list, with every failing or missing test, is in the known-issues and
 not-built sections of `doc/verification.rst`.
 
@@ -100,13 +100,14 @@ the models.
 
 | Command | What it does |
 |---|---|
-| `make ci` | the CI run: `lint`, `elab`, the unit tests, `mutants-ci` and the top-level tests side by side, ending with the wall-clock time of each phase |
+| `make ci` | the CI run: `lint`, `elab`, `formal`, the unit tests, `mutants-ci` and the top-level tests side by side, then the coverage report, ending with the wall-clock time of each phase. The tests run once, on builds instrumented for coverage |
 | `make lint` | Verilator `-Wall` and slang on the full-size and the reduced build |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make top-build` | the top-level testbench, compiled on every core |
 | `make test` | every unit test and the top-level tests, ending with a pass and fail count |
 | `make test-unit` | the unit tests alone |
 | `make mutants` | every row of the mutant table |
+| `make coverage` | the unit and top-level tests on instrumented builds, then line and branch coverage of the RTL per unit and the hits of every cover point (`make coverage-report` reads the data of the last run) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | ASAP7 synthesis and a pre-layout timing check (outside CI) |
 
