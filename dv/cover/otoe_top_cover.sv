@@ -65,6 +65,7 @@ module otoe_top_cover #(
   logic [3:0] rx_beats_reg;
   logic [3:0] rx_gap_reg;
   logic short_prev_reg;
+  logic b2b_reg;
   logic [SID_W-1:0] ack_session_reg;
   logic [4:0] ack_run_reg;
 
@@ -84,6 +85,7 @@ module otoe_top_cover #(
       rx_beats_reg   <= 4'd0;
       rx_gap_reg     <= 4'hf;
       short_prev_reg <= 1'b0;
+      b2b_reg        <= 1'b0;
       ack_run_reg    <= 5'd0;
     end else begin
       if (tx_valid && tx_ready) tx_mid_reg <= !tx_last;
@@ -91,8 +93,9 @@ module otoe_top_cover #(
       reads_reg  <= reads_reg + {7'd0, ar_fire} - {7'd0, r_last_fire};
       writes_reg <= writes_reg + {7'd0, aw_fire} - {7'd0, b_fire};
 
-      // Length of each received frame and the gap before the next
+      // Length of each received frame, and whether it follows a short one within 4 cycles
       if (rx_valid && rx_ready) rx_beats_reg <= rx_last ? 4'd0 : (rx_beats_reg == 4'hf ? 4'hf : rx_beats_reg + 4'd1);
+      if (rx_valid && rx_ready && !rx_mid_reg) b2b_reg <= short_prev_reg && rx_gap_reg <= 4'd4;
       if (rx_end) begin
         short_prev_reg <= rx_beats_reg <= 4'd7;
         rx_gap_reg <= 4'd0;
@@ -118,7 +121,7 @@ module otoe_top_cover #(
   // Back-to-back frames of at most 64 bytes, and runs of 8 ACKs of one session
   c_rx_short_back_to_back:
   cover property (@(posedge clk) disable iff (rst)
-    rx_end && rx_beats_reg <= 4'd7 && short_prev_reg && rx_gap_reg <= 4'd3);
+    rx_end && rx_beats_reg <= 4'd7 && b2b_reg);
   c_rx_ack_run: cover property (@(posedge clk) disable iff (rst) pure_ack && ack_run_reg >= 5'd7);
 
   // An ACK or an RST of the session whose fast-path frame is on the wire
