@@ -833,6 +833,169 @@ the coverage phase only reads their data, so the tests run once. Their
 results and checks are the same as on the plain builds of ``make test``. The
 mutants keep their plain builds.
 
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from the instrumented runs of every unit test and
+every top-level test of the lists (185 runs), merged by
+``make coverage-report``. Every test not listed as a known issue passed in
+those runs, and the known issues failed with the same figures as on the plain
+builds. The two entries of the exclusions file leave out the constant
+functions that choose an ASAP7 macro in the RAM wrappers, which run at
+elaboration only (93 lines and 43 branches). A unit groups the RTL files by
+name: ``rx`` holds the receive parse and delivery files, ``sess_table`` the
+session table and timer wheel, and ``top`` the top level and the RAM
+wrappers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``fast_path``
+     - 98.7% of 1,078
+     - 97.3% of 339
+   * - ``host_dma``
+     - 99.3% of 803
+     - 98.2% of 337
+   * - ``regs``
+     - 96.8% of 524
+     - 93.4% of 197
+   * - ``rtx_buf``
+     - 99.8% of 996
+     - 98.3% of 288
+   * - ``rx``
+     - 99.4% of 1,412
+     - 98.7% of 459
+   * - ``sess_exec``
+     - 100.0% of 1,139
+     - 99.3% of 550
+   * - ``sess_table``
+     - 100.0% of 208
+     - 100.0% of 31
+   * - ``top``
+     - 100.0% of 38
+     - 100.0% of 20
+   * - ``tx_sched``
+     - 100.0% of 791
+     - 100.0% of 281
+   * - All RTL
+     - 99.3% of 6,989
+     - 98.3% of 2,502
+
+A covergroup is shown by its bins. Four bins were not hit and are listed as
+known issues (below).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hits
+   * - ``c_trig_slot0``
+     - 22,844
+   * - ``c_trig_slot1``
+     - 11,593
+   * - ``c_trig_behind_slot0``
+     - 11,593
+   * - ``c_trig_behind_slot1``
+     - 4,399
+   * - ``c_tag_reuse``
+     - 4,268
+   * - ``c_abort_queued``
+     - 1,750
+   * - ``c_abort_before_first_beat``
+     - 237
+   * - ``c_abort_first_beat``
+     - 215
+   * - ``c_abort_inner_beat``
+     - 2,272
+   * - ``c_abort_last_beat``
+     - 68
+   * - ``c_abort_waiting_beat``
+     - 201
+   * - ``c_late_taken_streaming``
+     - 6,008
+   * - ``c_late_missed``
+     - 570
+   * - ``c_late_with_abort``
+     - 363
+   * - ``c_last_late_with_abort``
+     - 158
+   * - ``c_late_stale``
+     - 2,253
+   * - ``c_decide_stale``
+     - 2,529
+   * - ``c_decide_closed``
+     - 411
+   * - ``c_sq_wrap``
+     - 1,094
+   * - ``c_rq_wrap``
+     - 503
+   * - ``c_rq_pad``
+     - 325
+   * - ``c_irq_count``
+     - 41,582
+   * - ``c_irq_timer``
+     - 557
+   * - ``c_time_wait_fin_again``
+     - 140
+   * - ``c_rst_syn_sent_acked``
+     - 229
+   * - ``c_rst_syn_sent_unacked``
+     - 1,144
+   * - ``c_rx_out_of_order``
+     - 17,674
+   * - ``c_rx_overlap``
+     - 3,555
+   * - ``c_seq_wrap_ws14``
+     - 12
+   * - ``c_paws_newer_across_wrap``
+     - 597
+   * - ``c_paws_older_across_wrap``
+     - 689
+   * - ``c_ts_clock_wrap``
+     - 216
+   * - ``c_reset_in_traffic``
+     - 45
+   * - ``c_rx_short_back_to_back``
+     - 20,595
+   * - ``c_rx_ack_run``
+     - 8,805
+   * - ``c_ack_during_fast_path_frame``
+     - 6,340
+   * - ``c_rst_during_fast_path_frame``
+     - 2
+   * - ``c_sack_over_retransmission``
+     - 2
+   * - ``c_irq_masked``
+     - 39,752
+   * - ``cg_abort_beat_128``
+     - 24 of 25 bins hit, fewest hits 0, missed ``cp_beat.beat[4]``
+   * - ``cg_completion_status``
+     - 6 of 6 bins hit, fewest hits 20
+   * - ``cg_lifecycle``
+     - 16 of 18 bins hit, fewest hits 0, missed ``cp_transition.fin_wait_1_time_wait``, ``cp_transition.fin_wait_2_time_wait``
+   * - ``cg_outcome_abort_session``
+     - 64 of 64 bins hit, fewest hits 49
+   * - ``cg_outcome_late_session``
+     - 63 of 64 bins hit, fewest hits 0, missed ``cp_session.session[31]``
+   * - ``cg_outcome_nodec_session``
+     - 64 of 64 bins hit, fewest hits 6
+   * - ``cg_rst_window``
+     - 19 of 19 bins hit, fewest hits 1
+   * - ``cg_trig_after_ack_end``
+     - 5 of 5 bins hit, fewest hits 289
+   * - ``cg_trig_after_host_end``
+     - 5 of 5 bins hit, fewest hits 92
+   * - ``cg_trig_before_ack_end``
+     - 6 of 6 bins hit, fewest hits 187
+   * - ``cg_trig_before_host_end``
+     - 9 of 9 bins hit, fewest hits 83
+   * - ``cg_trig_refusal``
+     - 8 of 8 bins hit, fewest hits 238
+
+
 Known issues
 ------------
 
@@ -857,6 +1020,18 @@ tests fail on today's design and are on it:
   before the request arrived, and the scheduler's retransmission priority
   applies only when the builder picks, so the fix belongs to the scheduler
   and builder. Every stream at the peer is exact.
+* Four cover bins were never hit, so they are listed as ``cover_<name>``. The
+  bins ``fin_wait_1_time_wait`` and ``fin_wait_2_time_wait`` of
+  ``cg_lifecycle`` are missed although ``life_simul_close`` and
+  ``life_active_close`` check those transitions at the ports and pass. The
+  cover module pairs the state an event meets at E1 with the state written
+  three cycles later, and why it sees no such pair has not been found yet.
+  Bin 4 of ``cg_abort_beat_128`` is missed although ``abort_streams`` checks
+  that every beat of a 128-byte order ended an abort. The cover counts an
+  abort only at a beat shown for the first time, and whether the test's abort
+  at beat 4 came while the beat waited for ``tready`` has not been checked.
+  No late miss fell on session 31 (``cg_outcome_late_session``), because no
+  test aims a late miss at each session.
 * ``outcome_hold`` at seed 3: the pcap check flags one pure ACK of session
   1 as a duplicate ACK. The builder made it before a 64-byte fast-path frame
   of the session passed it in the output stage, so it carries the ACK number
@@ -882,6 +1057,17 @@ and are fixed, and CI runs the seeds that showed them:
 * With ``tready`` backpressure on, ``regs_rw`` at seed 1 found the peer not
   yet established after the ESTABLISHED record, whose write can overtake the
   handshake's last ACK held by ``tready``. The open now waits for both.
+
+The instrumented build of ``unit-host_dma`` found two faults of its
+testbench, now fixed. The receive-record source popped its word queue at the
+clock edge and drove ``rxr_data`` from the queue head, so whether the design
+sampled the word before or after the pop depended on the simulator's order of
+evaluation. The instrumented build took the other order and every seed failed.
+The head word is now driven through non-blocking assignments. Then seed 8
+counted an oversize record that the reset in mid-traffic flushed before the
+design saw it, so the drop count was one short. The testbench now leaves out
+the oversize records that a reset flushes unseen and allows one fewer drop
+when such a record was at the head of the queue.
 
 ``life_idle_ack`` found a fault of the peer model. It took TS.Recent only from
 segments with data or a FIN, where RFC 7323 (section 4.3) takes it from every

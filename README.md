@@ -135,7 +135,9 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
-| CI wall-clock time on this machine | 922 s (lint 159 s, elab 136 s, unit tests 735 s, mutants 922 s, top-level build 382 s and tests 109 s, side by side), with one synthesis run sharing the machine | 10 minutes | `bash .ci/run` |
+| RTL line and branch coverage over the unit and top-level tests | 99.3% of lines and 98.3% of branches, every unit above 93%, over 185 instrumented runs with two elaboration-only ranges excluded (figures per unit in `doc/verification.rst`) | 90% each | `make coverage` |
+| Cover points of the test plan | every cover property hit; 4 of the covergroup bins missed (two lifecycle transitions, one abort beat, late misses on one session), listed as known issues | every point hit | `make coverage` |
+| CI wall-clock time on this machine | 922 s before the formal and coverage phases joined (lint 159 s, elab 136 s, unit tests 735 s, mutants 922 s, top-level build 382 s and tests 109 s, side by side), with one synthesis run sharing the machine. Not measured since | 10 minutes | `bash .ci/run` |
 
 Synthesis figures, unit by unit at 8 sessions, 256 cells and 256 templates
 with RAMs excluded, from `make build/synth/<unit>/timing.txt` run on each unit
