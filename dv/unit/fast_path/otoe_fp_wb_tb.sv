@@ -154,49 +154,6 @@ module otoe_fp_wb_tb;
       .*
   );
 
-  bind otoe_fast_path otoe_fast_path_chk #(
-      .SESSIONS(SESSIONS)
-  ) u_fast_path_chk (
-      .clk            (clk),
-      .rst            (rst),
-      .s_trig_valid   (s_trig_valid),
-      .s_trig_accept  (s_trig_accept),
-      .s_trig_reason  (s_trig_reason),
-      .hr_valid       (hr_valid),
-      .hr_grant       (hr_grant),
-      .hr_reason      (hr_reason),
-      .m_outcome_valid(m_outcome_valid),
-      .m_outcome_tag  (m_outcome_tag),
-      .occ_reg        (occ_reg),
-      .rsv_rel_valid  (rsv_rel_valid),
-      .done_emit      (done_emit),
-      .fp_end         (fp_end),
-      .rel_valid      (rel_valid),
-      .rel_session    (rel_session),
-      .rel_len        (rel_len),
-      .reserved_reg   (u_decide.reserved_reg),
-      .add_valid      (u_decide.add_valid_reg),
-      .add_session    (u_decide.add_session_reg),
-      .drop_valid     (done_emit),
-      .drop_session   (sess_reg[done_slot]),
-      .hrel_valid     (hrel_valid),
-      .hrel_session   (hrel_session),
-      .srel_valid     (srel_valid),
-      .srel_session   (srel_session),
-      .open_reg       (open_reg),
-      .slot0_session  (sess_reg[0]),
-      .slot1_session  (sess_reg[1]),
-      .tw_valid       (tw_valid),
-      .tw_pending     (u_tpl_store.pend_valid_reg),
-      .tw_write       (u_tpl_store.ram_we),
-      .td_valid       (td_valid),
-      .td_set_valid   (td_data[0]),
-      .tpl_busy       (tpl_busy),
-      .act_valid_reg  (act_valid_reg),
-      .act_slot_reg   (act_slot_reg),
-      .occ_act_check  (occ_reg)
-  );
-
   always #1 clk = ~clk;
 
   // Run state

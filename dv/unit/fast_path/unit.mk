@@ -4,11 +4,15 @@ FAST_PATH_DIR   := $(BUILD)/unit/fast_path
 FAST_PATH_RTL   := rtl/otoe_fast_path.v rtl/otoe_fp_decide.v rtl/otoe_fp_reader.v rtl/otoe_fp_beat.v rtl/otoe_tpl_store.v rtl/otoe_tx_out.v \
                    rtl/otoe_ram_sp.v rtl/otoe_ram_1r1w.v \
                    rtl/otoe_fast_path_chk.sv rtl/otoe_fp_reader_chk.sv rtl/otoe_tx_out_chk.sv \
-                   rtl/otoe_fp_decide_chk.sv
+                   rtl/otoe_fp_decide_chk.sv \
+                   dv/cover/otoe_fast_path_cover.sv dv/cover/otoe_tx_out_cover.sv dv/binds/otoe_fast_path_binds.sv
 FAST_PATH_TB    := dv/unit/fast_path/otoe_fast_path_tb.sv
 # Directed cases: credit around a write-back, and session release (sizes s8 and full)
 FAST_PATH_WB_TB := dv/unit/fast_path/otoe_fp_wb_tb.sv
-FAST_PATH_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
+# The unit testbench draws builder sequence numbers at random, so the output
+# stage's checker does not compare them with the next-sequence table here
+FAST_PATH_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl $(COV_FLAGS) \
+                   +define+OTOE_BIND_TX_OUT_SEQ_FROM_TABLE=0 \
                    --x-assign unique --x-initial unique -j 2 --top-module otoe_fast_path_tb
 FAST_PATH_WB_FLAGS := $(subst otoe_fast_path_tb,otoe_fp_wb_tb,$(FAST_PATH_FLAGS))
 # Sizes: name, sessions, cells, templates
@@ -61,7 +65,7 @@ unit-fast_path:
 	    echo "FAIL $$label: no simulator"; status=1; continue; \
 	  fi; \
 	  timeout 600 $(FAST_PATH_DIR)/$$name/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
-	      +seed=$$seed +cycles=$$cycles $$extra >$$log 2>&1; rc=$$?; \
+	      +seed=$$seed +cycles=$$cycles $$extra $(call cov_file,$$label) >$$log 2>&1; rc=$$?; \
 	  line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -n 1); \
 	  if [ $$rc -eq 0 ] && [[ $$line == PASS* ]]; then \
 	    echo "PASS $$label"; \

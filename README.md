@@ -76,9 +76,8 @@ that walks a submission ring and a receive ring.
 
 A SEND whose payload read fails hands its bytes, token and cells back.
 
-Not built yet: the formal proofs of the retransmission buffer and the
-coverage target. The layout flow runs unit by unit, and no unit has finished
-detailed routing yet. The full
+Not built yet: the formal proofs of the retransmission buffer. The layout flow
+runs unit by unit, and no unit has finished detailed routing yet. The full
 list, with every failing or missing test, is in the known-issues and
 not-built sections of `doc/verification.rst`.
 
@@ -103,7 +102,7 @@ the models.
 
 | Command | What it does |
 |---|---|
-| `make ci` | the CI run: `lint`, `elab`, the unit tests, `mutants-ci` and the top-level tests side by side, ending with the wall-clock time of each phase |
+| `make ci` | the CI run: `lint`, `elab`, `formal`, the unit tests, `mutants-ci` and the top-level tests side by side, then the coverage report, ending with the wall-clock time of each phase. The tests run once, on builds instrumented for coverage |
 | `make lint` | Verilator `-Wall` and slang on the full-size and the reduced build |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make top-build` | the top-level testbench, compiled on every core |
@@ -111,6 +110,7 @@ the models.
 | `make test-unit` | the unit tests alone |
 | `make formal` | SymbiYosys proofs at 4 sessions and 16 cells, two at a time: same-session forwarding, the bounded wait of receive events and transmit outcomes, and the send credit through the execute stages, the mirror write-back and the trigger and host decision (about a minute) |
 | `make mutants` | every row of the mutant table |
+| `make coverage` | the unit and top-level tests on instrumented builds, then line and branch coverage of the RTL per unit and the hits of every cover point (`make coverage-report` reads the data of the last run) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | ASAP7 synthesis and a pre-layout timing check (outside CI) |
 | `make pnr` | layout of each unit in the OpenROAD flow, one after another (outside CI) |
@@ -142,7 +142,9 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
-| CI wall-clock time on this machine | 922 s (lint 159 s, elab 136 s, unit tests 735 s, mutants 922 s, top-level build 382 s and tests 109 s, side by side), with one synthesis run sharing the machine | 10 minutes | `bash .ci/run` |
+| RTL line and branch coverage over the unit and top-level tests | 99.3% of lines and 98.3% of branches, every unit above 93%, over 185 instrumented runs with two elaboration-only ranges excluded (figures per unit in `doc/verification.rst`) | 90% each | `make coverage` |
+| Cover points of the test plan | every cover property hit; 4 of the covergroup bins missed (two lifecycle transitions, one abort beat, late misses on one session), listed as known issues | every point hit | `make coverage` |
+| CI wall-clock time on this machine | 922 s before the formal and coverage phases joined (lint 159 s, elab 136 s, unit tests 735 s, mutants 922 s, top-level build 382 s and tests 109 s, side by side), with one synthesis run sharing the machine. Not measured since | 10 minutes | `bash .ci/run` |
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
