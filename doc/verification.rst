@@ -828,14 +828,13 @@ noted.
   update (``ex_out_fx``) is 3.00 ns, over the 2.56 ns period, and 910
   endpoints fail. At 8 sessions the same top has no failing endpoint.
 * Timing, from ``make build/synth/otoe_sess_exec/timing.txt`` before layout
-  at 8 sessions: the execute stages have a 3.86 ns path, over the 2.56 ns
-  period and the 1.9 ns aim, with 51,429 cells against the aim of 40,000
-  (2.41 ns and 42,497 cells before the retransmission ranges). The path runs
-  in E3 from the range sizes through IsLost, cwnd less pipe, the compares that
-  size the requested ranges and the requested bytes into the credit mirror.
-  The figure was taken before the SACK third duplicate ACK's request moved to
-  E1, which adds one term to that path. The re-pipelining of the SACK decision
-  was not attempted, so this is one measurement, not two attempts.
+  at 8 sessions: the execute stages have a 3.85 ns path, over the 2.56 ns
+  period and the 1.9 ns aim, with 128 failing endpoints and 51,921 cells
+  against the aim of 40,000 (2.41 ns and 42,497 cells before the
+  retransmission ranges). The path runs in E3 from the range sizes through
+  IsLost, cwnd less pipe, the compares that size the requested ranges and the
+  requested bytes into the credit mirror. The re-pipelining of the SACK
+  decision was not attempted, so this is a measurement, not two attempts.
 * The scheduler's outcome handshake counts outcomes owed per session from
   the frame end at the MAC. It relies on a session's outcomes being written
   back in wire order, which the checker asserts.

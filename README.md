@@ -143,7 +143,7 @@ as it was changed and before the units were merged:
 | Unit | Cells | Flops | Worst path before placement |
 |---|---|---|---|
 | `otoe_fast_path` | 52,376 | 7,938 | 1.81 ns |
-| `otoe_sess_exec` | 51,429 | 8,238 | 3.86 ns (SACK slice, E3, over the 2.56 ns period; taken before the SACK third duplicate ACK's request moved to E1) |
+| `otoe_sess_exec` | 51,921 | 8,276 | 3.85 ns (SACK slice, E3 to the credit mirror, over the 2.56 ns period, 128 failing endpoints) |
 | `otoe_rx_parse` | 38,763 | 5,525 | 1.54 ns |
 | `otoe_rtx_buf` | 38,397 | 4,726 | 1.76 ns |
 | `otoe_tx_sched` | 36,163 | 6,336 | 1.64 ns (before the retransmission request queue) |
