@@ -941,6 +941,16 @@ failure is on the list with its figures:
   status 0, against 21). Its status read then finds ``TX_SEGMENTS`` 8
   against 16, because the engine does not count the orders sent whole after
   the RST.
+* ``loss_scale`` (outside CI): the pcap check flags 299 frames of the peer,
+  its own resends, its segments after one the channel dropped (tshark's
+  lost segment) and duplicate ACKs. The peer's data crosses the lossy
+  channel only in this test, and the testbench does not mark those frames.
+  The test itself passes at seed 1 but measured no resend against the
+  latency rule (Results), because with 64 sessions sharing the traffic a
+  session rarely has enough data in flight behind a loss for duplicate ACKs
+  or SACK blocks, and nearly every loss was recovered by the RTO. The
+  traffic must come in bursts per session, and the test must require a
+  number of measured resends.
 * At seed 2 the pcap check of ``life_open_after_fail`` flags the
   reopen's second SYN as a retransmission. This is a race of the test,
   which lets the peer listen again only once the ABORT's completion record
@@ -1108,6 +1118,18 @@ same way on their listed seeds, not from a run of ``make test-top``.
    * - ``dr22_holes``
      - segments 2, 3 and 6 resent once each, in order, at 15, 258 and 503
        cycles after the ACK (seed 1, session 0)
+   * - ``loss_scale``
+     - seed 1 only, outside CI: 1,162,352 cycles of traffic, 314 frames
+       dropped towards the peer and 300 towards the engine, 8,574 host
+       messages, 11,153 orders and 11,411 peer messages. Every stream at the
+       peer exact, every one of the engine's 298 resends explained by the
+       channel, 7 of the 8 window-scale 14 sessions past 2^32, status reads
+       of all 64 sessions as the model. But 290 of the resends followed an
+       RTO and the sender model saw only 5 recovery entries, all ACKed or
+       after an RTO before a resend, so no resend was measured against the
+       latency rule, and the test does not yet fail on that. Its pcap check
+       fails on 299 frames from the peer (below). 1,582 seconds of wall
+       clock on the loaded machine
    * - ``rel_rst``, ``rel_rto_limit``
      - in the first release at both seeds the pending order ended with
        status 4 and another session's order was accepted into the freed
