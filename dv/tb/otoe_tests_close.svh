@@ -172,12 +172,13 @@ task automatic t_life_keep_latency();
   localparam int K = 20;
   life_port();
   config_session(0);
+  // The keepalive is armed by a received segment, so KEEP_TICKS is set first.
+  reg_wr(R_KEEP_TICKS, K);
   life_open(0, 32'hBCBC_0606);
   l = life.get(0);
   host_send(0, random_bytes(rng, 300));
   life_quiet();
   ts_phase();
-  reg_wr(R_KEEP_TICKS, K);
   `OTOE_WAIT(l.probes >= 8, 10 * K * 64 + 10000, "eight answered keepalives")
   reg_wr(R_KEEP_TICKS, 0);
   foreach (env.tx_hist[i]) begin
@@ -231,7 +232,9 @@ task automatic t_life_rst_commit();
     otoe_rx_item   it = null;
     longint        rst_end;
     longint        rl;
-    int            off = 2 + 2 * k;
+    // The rule leaves the frame no room to end normally: 25 beats from its
+    // first, against the RST's last beat 1 or 2 cycles after that plus 21.
+    int            off = 1 + k % 2;
     string         what = $sformatf("round %0d", k);
     ps = env.peer.by_index(0);
     host_send(0, random_bytes(rng, 200));
@@ -329,6 +332,17 @@ task automatic t_life_open_after_fail();
   wait_cycles(300);
   port_hold(0);
   `OTOE_WAIT(ab.completions != 0 && ps.state == PEER_CLOSED, 10000, "ABORT and its RST")
+  begin
+    longint rst_at = -1;
+    foreach (env.tx_hist[i])
+      if (env.tx_hist[i].session == 0 && (env.tx_hist[i].flags & TCP_RST) && rst_at < 0)
+        rst_at = env.tx_hist[i].f.present[0];
+    foreach (env.tx_hist[i])
+      if (env.tx_hist[i].session == 0 && rst_at >= 0 && env.tx_hist[i].f.present[0] > rst_at &&
+          !(env.tx_hist[i].flags & TCP_SYN) && seq_lt(env.tx_hist[i].seq, iss))
+        fail_now($sformatf("frame of the old connection (seq %0d len %0d) started %0d cycles after the ABORT's RST",
+                           env.tx_hist[i].seq, env.tx_hist[i].len, env.tx_hist[i].f.present[0] - rst_at));
+  end
   retire_connection(0, 1);
   env.aborted.delete(0);
   ps = env.peer.by_index(0);

@@ -153,10 +153,14 @@ task automatic release_round(otoe_rng rng, otoe_rel_e kind, int stale_off, bit o
   env.trig.decide(keep_t, keep_t.cycle + 1, 1);
   `OTOE_WAIT(held_session() == (own_wire ? REL_S : REL_O), 3000, {what, ": order held on the wire"})
   if (own_wire) rel_wire_own++;
+  // The SEND goes first: a builder frame of the session is prepared only
+  // when no undecided order of the session is ahead of it, and an ABORT
+  // waits until the builder has taken the session's earlier SENDs.
   send_e = env.host.submit(OP_SEND, REL_S, random_bytes(rng, 200 + rng.range(0, 200)));
+  wait_cycles(400);
   old_t = env.trig.trigger(env.cycle + 2, REL_S, 0);
   old_t.expect_reason = 0;
-  wait_cycles(400);
+  wait_cycles(20);
   if (send_e.completions != 0 && send_e.status != 0)
     fail_now($sformatf("%s: SEND completed with status %0d before the release", what, send_e.status));
 

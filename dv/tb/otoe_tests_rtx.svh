@@ -450,10 +450,12 @@ endtask
 function automatic bit keep_bracket(int s, output int lo, output int hi);
   int last_none = -1000;
   bit found = 0;
+  int seen[int];
   lo = 0;
   hi = 0;
-  foreach (keep_probe[s][o]) begin
-    if (!keep_probe[s][o]) last_none = o;
+  if (keep_probe.exists(s)) seen = keep_probe[s];
+  foreach (seen[o]) begin
+    if (!seen[o]) last_none = o;
     else if (o - last_none <= 4 && (!found || o - last_none < hi - lo)) begin
       lo    = last_none;
       hi    = o;
@@ -512,7 +514,9 @@ task automatic t_rtx_hold();
     int    lo;
     int    hi;
     string seen = "";
-    foreach (keep_probe[s][o]) seen = {seen, keep_probe[s][o] ? "+" : "."};
+    int    probes[int];
+    if (keep_probe.exists(s)) probes = keep_probe[s];
+    foreach (probes[o]) seen = {seen, probes[o] ? "+" : "."};
     if (keep_bracket(s, lo, hi)) begin
       reached++;
       $display("rtx_hold: session %0d keepalive expiry reached the pipeline between third duplicate ACKs %0d and %0d cycles after its tick (timer case of DR-19)",
