@@ -322,7 +322,8 @@ Review of the preemption and release changes
 A fourth review covered three changes to the plan: one ACK that reveals
 several holes requests them all, a retransmission goes ahead of a builder
 frame that has not started, and no frame of a closed connection starts after
-its release.
+its release. The rows below are those of the retransmission buffer and the
+output stage.
 
 .. list-table::
    :header-rows: 1
@@ -356,26 +357,6 @@ its release.
      - unit test passes. No builder frame is ended early on the wire yet,
        because the release rule is not built, and there is no top-level test
        of the four endings
-   * - DR-22
-     - S2, S3 and S6 are lost, and one ACK SACKs S4 to S5 and S7 to S10. With
-       one request per hole, S2 and S6 are sent. If HighRxt moves past S6,
-       NextSeg never returns S3 and the peer waits for the RTO. If it does
-       not, S6 is sent twice.
-     - major
-     - A request names a sequence range, and the scheduler resends every
-       stored segment that holds a byte of it. E3 asks for up to two holes
-       per ACK in NextSeg order, each whole when it fits in cwnd less pipe and
-       otherwise cut at whole SMSS (at most four), and moves HighRxt to the
-       end of the last range at the request. pipe counts the requested bytes
-       at once, and no request waits for a transmit outcome.
-     - execute stage unit test (``sess_exec_dr22_two_holes``,
-       ``sess_exec_cwnd_cut``, ``sess_exec_rtq_afull``), scheduler unit test
-       (request order case, ranges in the random traffic), top-level test
-       with two adjacent lost segments and a second hole (not written yet)
-     - unit tests pass, and ``dr15_sack`` and ``wrap_ws14`` (two holes
-       shown by one duplicate ACK) pass at both seeds. A cut that falls
-       inside a segment shorter than SMSS resends that segment again
-       (Verification plan, Weaknesses)
    * - DR-24
      - A host ABORT enters CLOSED and asks for its RST in the same write-back.
        Under the release rule the RST is a frame of the old connection that
@@ -387,19 +368,3 @@ its release.
        the wire, checked by the peer model and the pcap check)
      - the release rule is not built, so no frame is dropped at a release
        and the RST always goes out. Both tests pass
-   * - DR-25
-     - ACKs on sessions 3 and 9 arrive a few cycles apart and each reveals two
-       holes. Round robin sends 3a, 9a, 3b, 9b, and 3b starts after 9a's last
-       beat, up to 191 cycles past a bound that counts only its own ACK's
-       holes. RTO resends and probes of other sessions do the same.
-     - major
-     - Requests wait in a queue of 32 in the order they were made and are
-       served in that order across sessions, ahead of probes and keepalives.
-       The bound of a segment counts every resend requested before it as a
-       frame ahead (Interface specification, Retransmission timing). The
-       queue raises ``rtq_afull`` early enough that no request is lost, and
-       the checker asserts that none is dropped, overwritten or overtaken.
-     - scheduler unit test (request order case, queue full case),
-       ``loss_1pct`` at 64 sessions (bound on every resend, not written yet)
-     - scheduler unit test passes. ``loss_1pct`` (8 sessions) passes at
-       seed 1 and fails at seed 2 on the known builder-frame issue

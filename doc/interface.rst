@@ -252,19 +252,14 @@ presented no later than 3 cycles after the cycle in which the last beat of that
 frame transfers. A queued fast-path frame always goes before any other frame.
 The second slot's frame follows the first slot's frame.
 
-Retransmission timing. The rule covers every lost segment that one ACK
-reveals: the third duplicate ACK, a NewReno partial ACK, or an ACK whose SACK
-blocks make one or more holes lost. Such a segment starts no later than 16
-cycles after the cycle in which the last beat of that ACK transfers on
-``s_axis_rx``, plus the cycles during which the frames ahead of it hold the
-port. The frames ahead are the frame already on the wire at that cycle, queued
-fast-path frames, and every resend requested before this segment, whether by
-the same ACK or by another session. Resends go out in the order in which they
-were requested, across sessions, and each starts no later than 3 cycles after
-the last beat of the frame before it. No resend waits for the transmit outcome
-of an earlier one. A frame is on the wire at that
-cycle when its first beat was presented in that cycle or earlier, so a frame
-that starts while the engine parses the ACK counts against the 16 cycles.
+Retransmission timing. A fast retransmission starts no later than 16 cycles
+after the cycle in which the last beat of the third duplicate ACK (or of a
+NewReno partial ACK) transfers on ``s_axis_rx``. A frame already on the wire
+at that cycle is finished first, and the retransmission then starts no later
+than 3 cycles after its last beat. A frame is on the wire at that cycle when
+its first beat was presented in that cycle or earlier, so a frame that starts
+while the engine parses the ACK counts against the 16 cycles. Queued fast-path
+frames go first, and the cycles they occupy the port are added to the bound.
 
 Late fields. Each template has up to four late fields (index 0 to 3). Byte
 ``i`` of a late field is ``s_late_data[8*i+7:8*i]``, and the field's width (1
@@ -439,49 +434,28 @@ and by one SMSS per further duplicate ACK. Recovery ends with the first ACK at
 or above the recovery point, with cwnd at ssthresh. A new recovery does not
 start until snd_una has reached the last recovery point.
 
-A retransmission request names a range of sequence numbers, and every stored
-segment that holds a byte of the range is resent whole, in sequence order. An
-ACK asks for up to two ranges, hole by hole in NextSeg order, starting at the
+During SACK recovery the engine asks for a retransmission whenever
+``cwnd - pipe >= SMSS`` and no earlier retransmission of the session is still
+waiting for its transmit outcome. It resends the stored segment that holds the
 first unSACKed byte at or above HighRxt, provided some range lies above that
-byte (NextSeg rule 1 for a lost hole, rule 3 otherwise). On entry to recovery
-the first range starts at snd_una. A range runs to the end of its hole (the
-next SACKed range above it) when the hole fits in ``cwnd - pipe``. Otherwise it
-is cut after the largest whole number of SMSS, at most four, that
-``cwnd - pipe`` holds, and the rest of the hole waits for a later ACK. The
-second hole is asked for only when the first went whole and both fit in
-``cwnd - pipe``. An entry range is sent even when ``cwnd - pipe`` is below one
-SMSS, and then covers one SMSS. The third duplicate ACK asks for one range
-only, from snd_una to the first range of the scoreboard as that ACK found it,
-at most one SMSS, and the rest follows on the session's next events. During
-recovery a range is asked for only when ``cwnd - pipe >= SMSS``. New data
-(rule 2) goes out through the send credit, as at any other time, and the
-rescue retransmission of rule 4 is not sent.
+byte (NextSeg rule 1 for a lost hole, rule 3 otherwise). New data (rule 2) goes
+out through the send credit, as at any other time, and the rescue
+retransmission of rule 4 is not sent. HighRxt is set one byte past the
+requested sequence number when the request is made and moves to the end of the
+segment when its outcome comes back. pipe counts the unSACKed bytes that are
+not lost and the unSACKed bytes below HighRxt. A partial ACK that leaves the
+scoreboard empty resends the segment at the ACK number, as NewReno does,
+because NextSeg finds nothing without a SACKed range above. A NewReno session
+resends the segment at the ACK number for every partial ACK.
 
-HighRxt moves to the end of the last range requested, at the request, and pipe
-counts the requested bytes at once. pipe counts the unSACKed bytes that are
-not lost and the unSACKed bytes below HighRxt. For example, with segments S1
-to S10 of 1000 bytes in flight, an ACK of S1 that SACKs S4 to S5 and S7 to S10
-enters recovery with cwnd 5000 and pipe 0, and asks for S2 to S3 and for S6
-on that ACK. HighRxt moves past S6 and pipe becomes 3000. A partial ACK that
-leaves the scoreboard empty resends from the ACK number, one SMSS, as NewReno
-does, because NextSeg finds nothing without a SACKed range above. A NewReno
-session resends the segment at the ACK number for every partial ACK.
-
-A request that cannot be queued is not made. While the retransmission queue
-is nearly full, an ACK that would ask for a range changes the congestion state
-as usual but makes no request and leaves HighRxt where it was (at snd_una on
-entry), so a later ACK asks again. A NewReno third duplicate ACK or partial ACK
-met by a full queue is recovered by the next partial ACK or the RTO.
-
-An RTO resends from snd_una up to the first SACKed range or the end of the
-flight, at most one SMSS. It sets cwnd to one SMSS, cuts ssthresh on the first
-expiry of a loss only, doubles the RTO up to RTO_MAX, clears the scoreboard
-and sets the recovery point to snd_nxt. The engine then resends the rest of the flight in order (go-back-N).
-Each ACK asks for ranges from HighRxt by the rules above, with the recovery
-point in place of the highest SACKed range, while HighRxt is below the
-recovery point. In this phase pipe counts the retransmitted bytes and the bytes
-sent after the recovery point. SACK information that arrives meanwhile is kept
-and skipped over.
+An RTO resends the segment at snd_una, sets cwnd to one SMSS, cuts ssthresh on
+the first expiry of a loss only, doubles the RTO up to RTO_MAX, clears the
+scoreboard and sets the recovery point to snd_nxt. The engine then resends the
+rest of the flight in order (go-back-N). Each ACK and each retransmission
+outcome asks for the next segment from HighRxt, one at a time, while
+``cwnd - pipe >= SMSS`` and HighRxt is below the recovery point. In this phase
+pipe counts the retransmitted bytes and the bytes sent after the recovery point.
+SACK information that arrives meanwhile is kept and skipped over.
 
 An expiry that finds RTO_LIMIT expiries in a row already behind it, with no ACK
 of new data between them, resets the session instead. The session goes to
