@@ -322,8 +322,7 @@ Review of the preemption and release changes
 A fourth review covered three changes to the plan: one ACK that reveals
 several holes requests them all, a retransmission goes ahead of a builder
 frame that has not started, and no frame of a closed connection starts after
-its release. The rows below are those of the retransmission buffer and the
-output stage.
+its release.
 
 .. list-table::
    :header-rows: 1
@@ -357,6 +356,34 @@ output stage.
      - unit test passes. No builder frame is ended early on the wire yet,
        because the release rule is not built, and there is no top-level test
        of the four endings
+   * - DR-22
+     - S2, S3 and S6 are lost, and one ACK SACKs S4 to S5 and S7 to S10. With
+       one request per hole, S2 and S6 are sent. If HighRxt moves past S6,
+       NextSeg never returns S3 and the peer waits for the RTO. If it does
+       not, S6 is sent twice.
+     - major
+     - Requests are made hole by hole in NextSeg order, as much as cwnd less
+       pipe allows, with HighRxt moved at each request.
+     - top-level test ``dr22_holes`` (no segment resent twice, each resend
+       within its bound)
+     - not met. The engine still makes one request at a time and waits for
+       its outcome, so each segment is resent once and in order but late
+       (known issue). A batch request with a request queue was built and
+       passed ``dr15_sack`` and ``wrap_ws14``, but its execute stage has a
+       3.48 ns path at 8 sessions, over the period, so it is not in this
+       release
+   * - DR-23
+     - A trigger of session 5 is ended by a release and its slot is reused by
+       a trigger of session 9 in the next cycle. The first trigger's late
+       fields and decision, already on their way, would be applied to the
+       second.
+     - critical
+     - The tag carries a per-slot generation, and a late field or decision
+       whose tag names an ended trigger is ignored and counted.
+     - fast-path unit test (release case of ``fast_path_wb``, releases in the
+       random runs), top-level tests ``dr23_top``, ``rel_rst`` and
+       ``rel_rto_limit``
+     - unit test passes. The top-level results are in the Verification plan
    * - DR-24
      - A host ABORT enters CLOSED and asks for its RST in the same write-back.
        Under the release rule the RST is a frame of the old connection that
@@ -368,3 +395,15 @@ output stage.
        the wire, checked by the peer model and the pcap check)
      - the release rule is not built, so no frame is dropped at a release
        and the RST always goes out. Both tests pass
+   * - DR-25
+     - ACKs on sessions 3 and 9 arrive a few cycles apart and each reveals two
+       holes. Round robin sends 3a, 9a, 3b, 9b, and 3b starts after 9a's last
+       beat, up to 191 cycles past a bound that counts only its own ACK's
+       holes.
+     - major
+     - Retransmissions go in request order across sessions, and the bound of
+       a segment counts every resend requested before it as a frame ahead
+       (Interface specification, Retransmission timing).
+     - ``loss_scale`` (64 sessions, outside CI), ``dr22_holes``
+     - not met. The scheduler keeps one loss report per session, and
+       ``loss_scale`` has not yet measured a resend against the rule

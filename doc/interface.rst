@@ -252,14 +252,19 @@ presented no later than 3 cycles after the cycle in which the last beat of that
 frame transfers. A queued fast-path frame always goes before any other frame.
 The second slot's frame follows the first slot's frame.
 
-Retransmission timing. A fast retransmission starts no later than 16 cycles
-after the cycle in which the last beat of the third duplicate ACK (or of a
-NewReno partial ACK) transfers on ``s_axis_rx``. A frame already on the wire
-at that cycle is finished first, and the retransmission then starts no later
-than 3 cycles after its last beat. A frame is on the wire at that cycle when
+Retransmission timing. The rule covers every lost segment that one ACK
+reveals: the third duplicate ACK, a NewReno partial ACK, or an ACK whose SACK
+blocks make one or more holes lost. Such a segment starts no later than 16
+cycles after the cycle in which the last beat of that ACK transfers on
+``s_axis_rx``, plus the cycles during which the frames ahead of it hold the
+port. The frames ahead are the frame already on the wire at that cycle, queued
+fast-path frames, and every resend requested before this segment, whether by
+the same ACK or by another session. A frame is on the wire at that cycle when
 its first beat was presented in that cycle or earlier, so a frame that starts
-while the engine parses the ACK counts against the 16 cycles. Queued fast-path
-frames go first, and the cycles they occupy the port are added to the bound.
+while the engine parses the ACK counts against the 16 cycles. Resends go out
+in the order in which they were requested, across sessions, and each starts no
+later than 3 cycles after the last beat of the frame before it. No resend
+waits for the transmit outcome of an earlier one.
 
 Late fields. Each template has up to four late fields (index 0 to 3). Byte
 ``i`` of a late field is ``s_late_data[8*i+7:8*i]``, and the field's width (1
@@ -436,7 +441,9 @@ start until snd_una has reached the last recovery point.
 
 During SACK recovery the engine asks for a retransmission whenever
 ``cwnd - pipe >= SMSS`` and no earlier retransmission of the session is still
-waiting for its transmit outcome. It resends the stored segment that holds the
+waiting for its transmit outcome. This wait does not meet the Retransmission
+timing rule for a second lost hole that the same ACK reveals, which is resent
+only after the first resend's outcome (Verification plan, Known issues). It resends the stored segment that holds the
 first unSACKed byte at or above HighRxt, provided some range lies above that
 byte (NextSeg rule 1 for a lost hole, rule 3 otherwise). New data (rule 2) goes
 out through the send credit, as at any other time, and the rescue

@@ -1283,11 +1283,12 @@ tests fail on today's design and are on it:
   reveals is resent within the budget, but a second hole found by the same
   ACK (segment 25 of case 2 in ``dr15_sack``, segment 9 in ``wrap_ws14``) is
   resent 14 cycles over it. The engine keeps one SACK retransmission
-  outstanding until its transmit outcome comes back, and the outcome returns
-  through the pipeline after the first resend's last beat. The 16-cycle rule
-  of the Interface specification names the third duplicate ACK and partial
-  ACKs only, so the bound for a hole that waits for an earlier resend's
-  outcome is an open question (below).
+  outstanding until its transmit outcome comes back, which the Interface
+  specification (Retransmission timing) does not allow. A batch request of
+  every lost hole with a request queue in the scheduler made both tests pass,
+  but its execute stage had a 3.48 ns path at 8 sessions
+  (``make build/synth/otoe_sess_exec/timing.txt``), over the 2.56 ns period,
+  so it was taken out again and is kept in the repository history.
 * ``gate_reset`` (``make gate-reset``, outside CI): in the synthesized top at
   8 sessions, simulated from unknown flops in Icarus, ``m_axi_wlast`` stays
   unknown on all 2,000 cycles after reset. Its register in the receive-ring
