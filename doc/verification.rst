@@ -1729,9 +1729,10 @@ old reading, that is said.
 #. A timer expiry is taken within ``SESSIONS`` + 1 cycles of falling due plus
    the cycles in which the pipeline passed over a waiting expiry (Timer
    latency). The timer wheel's checker asserts it.
-#. The bound for a lost hole that waits for the outcome of an earlier SACK
-   retransmission belongs to Loss recovery and is settled there by its owner,
-   not in this list.
+#. A lost hole never waits for the outcome of an earlier retransmission. Every
+   lost segment that one ACK reveals has a bound of 16 cycles plus the frames
+   ahead of it, resends requested before it included (Retransmission timing).
+   The design does not meet this for a second hole yet (Known issues).
 #. ``RX_PAYLOAD_FULL`` counts segments whose payload found no room, in order
    or not, and ``RX_RING_DROP`` only frames for the host that found no room
    (counter table). ``RX_RING_DROP`` is still printed rather than checked in
