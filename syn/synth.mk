@@ -66,8 +66,12 @@ synth-units:
 SYNTH_FULL_DIR  := $(BUILD)/synth-full
 SYNTH_FULL_SIZE := SESSIONS=64 CELLS=2048 TEMPLATES=256
 
+# The full-size top took 71 minutes alone on this machine, so its limit is
+# two hours instead of the one hour of the unit runs
+SYNTH_FULL_TIMEOUT ?= 7200
+
 synth-full:
-	@$(MAKE) --no-print-directory SYNTH_DIR=$(SYNTH_FULL_DIR) \
+	@$(MAKE) --no-print-directory SYNTH_DIR=$(SYNTH_FULL_DIR) SYNTH_TIMEOUT=$(SYNTH_FULL_TIMEOUT) \
 	  SYNTH_PARAMS_otoe_top="$(SYNTH_FULL_SIZE)" $(SYNTH_FULL_DIR)/otoe_top/timing.txt; \
 	SYNTH_SIZE="$(SYNTH_FULL_SIZE)" $(TCLSH) syn/summary.tcl $(SYNTH_FULL_DIR) otoe_top
 
