@@ -401,11 +401,12 @@ module otoe_sess_table_chk #(
   assert property (@(posedge clk) disable iff (rst) order_count <= 6)
   else fail("more events in flight than the pipeline holds");
 
-  // A release leaves in the cycle its write-back's credit reaches the session's mirror
+  // A release leaves one cycle before its write-back's credit reaches the session's mirror,
+  // because the fast path takes the released bytes off its count a cycle after the pulse
   a_rel_credit :
   assert property (@(posedge clk) disable iff (rst)
-      rel_valid && $past(ex_out_rec_wr) |->
-      mir_credit[rel_session*CREDIT_W+:CREDIT_W] == $past(ex_out_fx[FX_MIR_CREDIT+:CREDIT_W]))
+      rel_valid && $past(ex_out_rec_wr) |=>
+      mir_credit[$past(rel_session)*CREDIT_W+:CREDIT_W] == $past(ex_out_fx[FX_MIR_CREDIT+:CREDIT_W], 2))
   else fail("release without its credit in the mirror");
   a_rel_len :
   assert property (@(posedge clk) disable iff (rst)

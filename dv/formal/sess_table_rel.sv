@@ -110,12 +110,18 @@ module sess_table_rel (
 
   // Released bytes and the credit that accounts for them
   logic [CREDIT_W-1:0] wb_credit_reg;
+  logic [CREDIT_W-1:0] wb_credit_late_reg;
   logic [LEN_W-1:0] wb_len_reg;
+  logic rel_late_reg;
+  logic [SID_W-1:0] rel_session_late_reg;
 
   always_ff @(posedge clk) begin
-    first_cycle   <= 1'b0;
-    wb_credit_reg <= ex_out_fx[FX_MIR_CREDIT+:CREDIT_W];
-    wb_len_reg    <= ex_out_fx[FX_REL_LEN+:LEN_W];
+    first_cycle          <= 1'b0;
+    wb_credit_reg        <= ex_out_fx[FX_MIR_CREDIT+:CREDIT_W];
+    wb_credit_late_reg   <= wb_credit_reg;
+    wb_len_reg           <= ex_out_fx[FX_REL_LEN+:LEN_W];
+    rel_late_reg         <= !rst && rel_valid;
+    rel_session_late_reg <= rel_session;
   end
 
   always_comb begin
@@ -128,11 +134,13 @@ module sess_table_rel (
     if (!first_cycle && !rst) assert (!(dut.init_busy_reg && dut.init_done_reg));
   end
 
-  // A release leaves in the cycle its write-back's credit reaches the mirror of its session
+  // A release leaves one cycle before its write-back's credit reaches the mirror of its session
   always_comb begin
     if (!first_cycle && !rst && rel_valid) begin
-      assert (mir_credit[rel_session*CREDIT_W+:CREDIT_W] == wb_credit_reg);
       assert (rel_len == wb_len_reg);
+    end
+    if (!first_cycle && !rst && rel_late_reg) begin
+      assert (mir_credit[rel_session_late_reg*CREDIT_W+:CREDIT_W] == wb_credit_late_reg);
     end
   end
 
