@@ -80,9 +80,9 @@ Results
 -------
 
 The figures below come from ``make pnr`` on the RTL of commit ``12af482`` with
-the flow of commit ``1c82fe5``, three cores a run. No unit has finished
-detailed routing yet, so ``make pnr-report`` has no row that passes and no
-unit is signed off.
+the flow of commit ``1c82fe5``, three cores a run. One unit, ``otoe_regs``,
+has finished, and it fails on hold at the BC corner, so no unit is signed off
+yet.
 
 ``otoe_regs`` (8 sessions, 256 templates) was the first run. Its figures after
 each stage, from the flow's own reports, which give the worse of the two
@@ -108,10 +108,16 @@ corners:
      - 23,108 cells, 43.4% utilisation, setup slack 211 ps, hold slack 0.1 ps,
        no antenna violation
    * - Detailed routing
-     - 6,059 violations after the first iteration, still running
+     - 6,059 violations after the first iteration, none at the end, after 80
+       minutes and 7.4 GB
+   * - Signoff (``make pnr-report``)
+     - 22,003 cells, 3,115 um2 at 43.0%, no DRC violation, no unrouted net,
+       setup slack +220 ps at WC and +610 ps at BC, hold slack +43 ps at WC
+       and -22 ps at BC, so the unit fails on hold at BC
 
-Detailed routing of ``otoe_regs`` takes about half an hour an iteration on
-three cores of a busy machine, and its router had used 6.5 GB. The units after
+The flow repairs hold at the WC corner only, which leaves the BC corner 22 ps
+short. A second attempt would repair hold against both corners. The whole
+run took 106 minutes on three cores of a busy machine. The units after
 it in ``make pnr`` are, in this order, ``otoe_sess_table`` (20% utilisation
 for its 6,537 port bits), ``otoe_timer_wheel``, ``otoe_rx_deliver``,
 ``otoe_host_dma``, ``otoe_tx_sched``, ``otoe_rtx_buf``, ``otoe_rx_parse``,

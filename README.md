@@ -38,7 +38,10 @@ that walks a submission ring and a receive ring.
   tagged frame slots with a per-slot generation, first beat 3 cycles after the
   trigger on an idle port, late fields with RFC 1624 compensation, commit and
   abort up to the last beat, one outcome per trigger, sequence space reused
-  after an abort.
+  after an abort. A release of the session (ABORT, RST, RTO or keepalive
+  limit) aborts every fast-path frame of the session that has not ended,
+  committed or not, with status 4, and a late field or decision for an ended
+  trigger is ignored and counted, so its slot takes a new trigger at once.
 - Host messages and raw frames from the submission ring, with a per-session
   descriptor queue, payload fetched only after a credit, token and cell
   reservation, and completions in the receive ring.
@@ -70,14 +73,27 @@ that walks a submission ring and a receive ring.
   and a builder that fetches the next host message while the current frame
   streams, so host frames go back to back. A builder frame that is waiting
   gives way to a queued fast-path frame, and one passed by a frame of its own
-  session leaves with the current sequence number and TSval.
+  session leaves with the current sequence number and TSval. A pure ACK
+  passed by a committed frame of its session that carried the same ACK
+  number and window is dropped. A retransmission displaces a frame that the
+  builder has prepared but the output stage has not taken, and a displaced
+  host message keeps its payload and reservation and goes after it.
+- Bounds that the checkers assert in every test: a timer expiry reaches the
+  pipeline within SESSIONS + 1 cycles of falling due (plus the cycles it was
+  passed over), and an OPEN, CLOSE or ABORT is completed within
+  SESSIONS + 18 cycles once nothing holds it back.
 - Abort of a session (RST), registers, per-session and global counters,
   interrupts with count and time moderation.
 
 A SEND whose payload read fails hands its bytes, token and cells back.
 
-Not built yet: the formal proofs of the retransmission buffer. The layout flow
-runs unit by unit, and no unit has finished detailed routing yet. The full
+Not built yet: the release rule for builder frames (a queued SEND of a
+released session can still start after the release), a batch retransmission
+request that sends every hole one ACK reveals without waiting for the
+previous resend's outcome, and the formal proofs of the retransmission
+buffer. The layout flow runs unit by unit, and no unit has finished detailed
+routing yet. The full
+
 list, with every failing or missing test, is in the known-issues and
 not-built sections of `doc/verification.rst`.
 
@@ -212,12 +228,17 @@ after the change are not measured.
 ### Layout
 
 `make pnr` lays out each unit at 8 sessions, 256 cells and 256 templates in
-the OpenROAD flow (ASAP7, corners WC and BC), on the RTL of commit `12af482`.
-No unit has finished detailed routing yet, so there is no signed-off figure.
-The first unit, `otoe_regs`, had 23,108 cells at 43.4% utilisation after
-global routing, with 211 ps of setup slack and 0.1 ps of hold slack in the
-flow's estimate, and was in detailed routing with 6,059 violations left after
-its first iteration. The method, the constraints and the stage figures are in
+the OpenROAD flow (ASAP7, corners WC and BC), on the RTL of commit `12af482`,
+one unit after the other. The first unit has finished (`make pnr-report`):
+
+| Unit | Cells | Area | Utilisation | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted | Result |
+|---|---|---|---|---|---|---|---|---|
+| `otoe_regs` | 22,003 | 3,115 um2 | 43.0% | +220 ps / +610 ps | +43 ps / -22 ps | 0 | 0 | fails hold at BC |
+
+It took 106 minutes on 3 cores of a shared machine, 80 of them in detailed
+routing, with the router at 7.4 GB. The hold repair of the flow works at the
+WC corner, which leaves 22 ps of hold violation at BC. No other unit has
+finished. The method, the constraints and the stage figures are in
 `doc/layout.rst`.
 
 `make gate-reset` runs the top from `make synth` (299,034 cells) in Icarus
