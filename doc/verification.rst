@@ -1299,49 +1299,32 @@ tests fail on today's design and are on it:
   has not been run again on a netlist with it.
 
 The tests of the rules for loss recovery, release and the lifecycle timers
-(``dr22_holes`` to ``life_commit_una`` in the table above) check behaviour
-that today's design does not have yet, and most of them fail on it. Each
-failure is on the list with its figures:
+(``dr22_holes`` to ``life_commit_una`` in the table above) were written from
+the specification. On this release ``life_fin_limit``, ``life_fw2``,
+``life_rst_commit``, ``life_commit_una`` and ``rx_stall`` with its
+``RX_RING_DROP`` check pass. These fail, each on the list with its figures:
 
 * ``dr22_holes``: one ACK reveals segments 2, 3 and 6 as lost and each is
   resent once and in order, but the resends of 3 and 6 each wait for the
   transmit outcome of the resend ahead of them, so they start 15 to 31
   cycles after their bound (at seed 1, segment 3 of session 0 starts 258
-  cycles after the ACK against 243 and segment 6 503 against 472).
-* ``rtx_hold``: in 9 keepalive trials at seed 1 and 7 at seed 2 the resend
-  starts 17 to 41 cycles after the third duplicate ACK, with a frame that
-  is neither a fast-path frame nor a resend started between the ACK and the
-  resend. The 80 earlier trials pass at both seeds.
-* ``rel_rst`` and ``rel_rto_limit``: the session's queued SEND starts 102
-  (RST) and 136 (RTO limit) cycles after the abort outcome of its pending
-  order, where a frame not started at the release must be dropped. After
-  the RTO limit the release's RST then follows that segment with the
-  sequence number after it. The old segment reaches the peer's new
-  connection and the reopen fails.
+  cycles after the ACK against 243).
+* ``rtx_hold``: in the keepalive trials, where a keepalive falls due just
+  before the third duplicate ACK (DR-19), the resend starts 17 cycles after
+  the ACK against 16 (4 trials at seed 1, 3 at seed 2). The 80 earlier
+  trials pass at both seeds.
+* ``rel_rst``, ``rel_rto_limit``, ``rel_abort`` and ``dr23_top``: a SEND of
+  the session queued before the release still starts after it, and the
+  release's RST then carries the sequence after that segment. The release
+  rule is built for fast-path frames only (Not built yet). ``dr23_top`` then
+  runs into its cycle watchdog.
 * ``rel_rounds`` fails in its first round for a fault of the test. Its
   other session's host frames keep the port busy, so ``tready`` is held
   while one of them is part-way through, and the test recognises the held
   frame only by a first beat that waits.
-* ``rel_abort`` and ``dr23_top`` fail in their first ABORT release for a
-  fault of the test, which ``rel_rounds`` would meet next. It triggers the undecided order two
-  cycles after the session's SEND, before the builder has taken the SEND.
-  The SEND's frame is then prepared only behind that order, the ABORT waits
-  until the builder has taken the SEND (Interface specification, Connection
-  lifecycle), and nothing is released while ``tready`` is held. The SEND
-  must be taken before the order is triggered.
-* ``life_fin_limit``: 16 FINs and no reset with ``RTO_LIMIT`` 3, because FIN
-  resends do not count towards the limit.
-* ``life_fw2``: ``FW2_TICKS`` reads 0 after a write and no session leaves
-  FIN_WAIT_2 by a timeout.
-* ``life_keep_latency``: no keepalive at all, because the test writes
-  ``KEEP_TICKS`` after the session's last received segment and the engine
-  arms the keepalive only when a segment arrives (open question below). The
-  test is to write ``KEEP_TICKS`` before its traffic.
-* ``life_rst_commit``: no committed order on the wire is aborted by the RST
-  (at seed 1 the first frame runs 22 cycles past the RST's last beat with
-  status 0, against 21). Its status read then finds ``TX_SEGMENTS`` 8
-  against 16, because the engine does not count the orders sent whole after
-  the RST.
+* ``life_keep_latency`` sees the keepalive 8 cycles before ``KEEP_TICKS``
+  ticks have passed by its own count. Whether the test's count or the
+  engine's deadline is off has not been traced.
 * ``loss_scale`` (outside CI): the pcap check flags 299 frames of the peer,
   its own resends, its segments after one the channel dropped (tshark's
   lost segment) and duplicate ACKs. The peer's data crosses the lossy
