@@ -1318,6 +1318,15 @@ the specification. On this release ``life_fin_limit``, ``life_fw2``,
   release's RST then carries the sequence after that segment. The release
   rule is built for fast-path frames only (Not built yet). ``dr23_top`` then
   runs into its cycle watchdog.
+* ``outcome_hold`` at seed 1: the pcap check flags one pure ACK of session
+  1 as a duplicate ACK, sent right after the session's 64-byte fast-path frame
+  with the same ACK number and window. The session-table mirrors now change a
+  cycle after the write-back, while the scheduler frees a session in the
+  write-back cycle and registers its requests from the mirrors, so for one
+  cycle it can pick the ACK request that the frame's write-back is clearing.
+  Freeing the session a cycle later closes the window, but the scheduler's
+  unit test then measures a FIN 10 cycles after its write-back against 8, so
+  that change is not in this release. It passed before the mirror change.
 * ``rel_rounds`` fails in its first round for a fault of the test. Its
   other session's host frames keep the port busy, so ``tready`` is held
   while one of them is part-way through, and the test recognises the held

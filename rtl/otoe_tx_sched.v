@@ -550,13 +550,7 @@ module otoe_tx_sched #(
   // so fp_mark counts down to the write-back of its last fast-path outcome.
   wire tail_end = tx_end && tail_reg;
   wire fp_end = tx_end && !tail_reg;
-
-  // The mirrors change a cycle after W and the scheduler registers its requests
-  // from them, so a transmit write-back frees its session a cycle after W. Freed
-  // in W itself, the session could be picked from its old ACK request.
-  reg tx_wb_reg;
-  reg [SID_W-1:0] wb_session_reg;
-  wire tx_wb = tx_wb_reg;
+  wire tx_wb = wb_valid && wb_src == EVS_TX;
 
   always @* begin
     tail_next         = tail_reg;
@@ -583,7 +577,7 @@ module otoe_tx_sched #(
           (fp_end && fo_session == s[SID_W-1:0])) begin
         owed_next[s] = owed_next[s] + 1'b1;
       end
-      if (tx_wb && wb_session_reg == s[SID_W-1:0]) begin
+      if (tx_wb && wb_session == s[SID_W-1:0]) begin
         owed_next[s] = owed_next[s] - 1'b1;
         if (fp_wait[s]) begin
           fp_mark_next[s] = fp_mark_reg[s] - 1'b1;
@@ -619,7 +613,6 @@ module otoe_tx_sched #(
       last_ack_reg   <= {SID_W{1'b0}};
       pick_valid_reg <= 1'b0;
       tail_reg       <= 1'b0;
-      tx_wb_reg      <= 1'b0;
       for (s = 0; s < SESSIONS; s = s + 1) begin
         nsq_reg[s]     <= {SEQ_W{1'b0}};
         proj_reg[s]    <= {SEQ_W{1'b0}};
@@ -641,7 +634,6 @@ module otoe_tx_sched #(
       last_ack_reg   <= last_ack_next;
       pick_valid_reg <= pick_valid_next;
       tail_reg       <= tail_next;
-      tx_wb_reg      <= wb_valid && wb_src == EVS_TX;
       for (s = 0; s < SESSIONS; s = s + 1) begin
         nsq_reg[s]     <= nsq_next[s];
         proj_reg[s]    <= proj_next[s];
@@ -658,7 +650,6 @@ module otoe_tx_sched #(
     pick_seq_reg     <= pick_seq_next;
     tail_count_reg   <= tail_count_next;
     tail_session_reg <= tail_session_next;
-    wb_session_reg   <= wb_session;
     for (s = 0; s < SESSIONS; s = s + 1) begin
       rtx_seq_reg[s] <= rtx_seq_next[s];
     end
