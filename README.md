@@ -154,7 +154,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Back-to-back 64-byte frames received | 10,294 frames at 10.5 cycles a frame, none dropped | no drop | `make test` (`rx_linerate`) |
 | 1% loss both ways, 8 sessions | every stream exact and every resend within its budget at both seeds | exact streams | `make test` (`loss_1pct`) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
-| Top-level tests (45 tests, each on two or three seeds, each run with a tshark check) | every run passes except the known issues of `doc/verification.rst` | all pass | `make test` |
+| Top-level tests (57 tests on 116 seed lines, each run with a tshark check and most with a session-counter check) | 316 result lines pass; every failing line is a known issue of `doc/verification.rst` | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
