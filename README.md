@@ -214,16 +214,20 @@ has 292,393 cells, 49,313 flops and 24 RAM wrappers. Its worst path is
 have less than 512 ps of slack.
 
 The top at full size, from `make synth-full` on the previous release before
-its last output-stage change, has 495,212 cells, 72,848 flops and 24 RAM
-wrappers and does not meet the period before placement. Its worst path is
-3.00 ns, from the execute stage's final record to the credit mirror field
-(`ex_out_fx`), 910 endpoints fail and 9,052 have less than 512 ps of slack.
-Yosys peaked at 6.5 GB. The run on commit 733461c, which takes the mirror
-write and the credit compare off that path, did not complete: Yosys was
-stopped by the 3,600 s limit of the synthesis rule (`SYNTH_TIMEOUT`) in its
-ABC step, after 60 minutes on a shared machine with 5.8 GiB resident. Timing closure of
-the top at full size is therefore not shown, and the five worst path families
-after the change are not measured.
+its last output-stage change, had 495,212 cells, 72,848 flops and 24 RAM
+wrappers and did not meet the period before placement: worst path 3.00 ns,
+from the execute stage's final record to the credit mirror field
+(`ex_out_fx`), 910 failing endpoints and 9,052 under 512 ps of slack.
+
+`make synth-full` on commit e83cd05, which has the mirror change but not the
+output-stage, retransmission-buffer and lifecycle changes of this release,
+has 502,137 cells, 73,202 flops and 24 RAM wrappers and still does not meet
+the period. Its worst path is 2.88 ns (-339 ps), now from the execute stage's
+final record (`u_sess_exec.final_rec`) to its record output (`ex_out_rec`,
+depth 76), and 1,003 endpoints fail, with 10,076 under 512 ps. The report
+names only the three worst paths, all of that one family, so the five worst
+families are not listed. Yosys took 81 minutes and peaked at 6.1 GB on a
+shared machine.
 
 ### Layout
 
@@ -246,4 +250,4 @@ from unknown flops. 17 of its 18 control outputs are known after reset;
 `m_axi_wlast` is not, because its register has no reset (known issue).
 `e2e_basic` has not been run on the netlist.
 
-Not measured yet: the latency of an RTO resend and timing after layout.
+Not measured yet: timing after layout of any unit other than `otoe_regs`, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
