@@ -1447,8 +1447,9 @@ noted.
   registered rooms in the execute output cycle. The execute stage alone at
   full size went from 2.49 ns (the same synthesis rule at 64 sessions on the
   previous release) to 2.35 ns (``make synth-full-otoe_sess_exec``).
-  ``make synth-full`` after the change was stopped by its 3,600 s limit on a
-  shared machine, so the top at full size has not been measured since.
+  ``make synth-full`` after the change (commit e83cd05) gives 2.88 ns, now
+  from the execute stage's final record to its record output, with 1,003
+  failing endpoints.
 * Timing of single units at full size (``make synth-full-<unit>``): the
   retransmission buffer fails by 78 ps on 64 endpoints (commit session to the
   walker's work set, depth 59) and the host DMA by 153 ps on 34 endpoints
