@@ -23,7 +23,10 @@ formal() {
     echo "FAIL formal: no formal target in the Makefile"
     return 1
   fi
-  out=$(nice -n 10 make --no-print-directory formal 2>&1) || rc=$?
+  # The proofs run at the priority of the top-level build and with a longer
+  # limit, because behind the niced compiles of the other phases a proof that
+  # takes a minute alone ran past 600 s
+  out=$(FORMAL_TIMEOUT=1500 make --no-print-directory formal 2>&1) || rc=$?
   echo "$out"
   result=$(grep -E '^formal: [0-9]+ passed, [0-9]+ failed' <<<"$out" | tail -1)
   if [ -z "$result" ]; then
