@@ -1362,8 +1362,9 @@ the specification. On this release ``life_fin_limit``, ``life_fw2``,
   that every beat of a 128-byte order ended an abort. The cover counts an
   abort only at a beat shown for the first time, and whether the test's abort
   at beat 4 came while the beat waited for ``tready`` has not been checked.
-  No late miss fell on session 31 (``cg_outcome_late_session``), because no
-  test aims a late miss at each session.
+  In the clean-clone CI run of this release bins 13, 15, 16, 17 and 19 of
+  ``cg_abort_beat_128`` were missed as well (hit in earlier runs), because
+  no test aims an abort at each beat as it is first shown.
 
 Three testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI runs the seeds that showed them:
