@@ -158,8 +158,8 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
-| RTL line and branch coverage over the unit and top-level tests | 99.3% of lines and 98.3% of branches, every unit above 93%, over 185 instrumented runs with two elaboration-only ranges excluded (figures per unit in `doc/verification.rst`) | 90% each | `make coverage` |
-| Cover points of the test plan | every cover property hit; 4 of the covergroup bins missed (two lifecycle transitions, one abort beat, late misses on one session), listed as known issues | every point hit | `make coverage` |
+| RTL line and branch coverage over the unit and top-level tests | 99.4% of lines and 98.5% of branches over 197 instrumented runs of this release, with two elaboration-only ranges excluded (figures per unit, from the runs before the merge, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
+| Cover points of the test plan | every cover property hit; 8 covergroup bins missed in the clean-clone run (two lifecycle transitions, six abort beats of a 128-byte order), listed as known issues | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
 | CI wall-clock time on this machine | 922 s before the formal and coverage phases joined (lint 159 s, elab 136 s, unit tests 735 s, mutants 922 s, top-level build 382 s and tests 109 s, side by side), with one synthesis run sharing the machine. Not measured since | 10 minutes | `bash .ci/run` |
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
