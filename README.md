@@ -160,7 +160,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
 | RTL line and branch coverage over the unit and top-level tests | 99.4% of lines and 98.5% of branches over 197 instrumented runs of this release, with two elaboration-only ranges excluded (figures per unit, from the runs before the merge, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
 | Cover points of the test plan | every cover property hit; 8 covergroup bins missed in the clean-clone run (two lifecycle transitions, six abort beats of a 128-byte order), listed as known issues | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
-| CI wall-clock time on this machine | 2,160 s in a clean-clone run of this release (lint 267 s, elab 246 s, formal 611 s, unit tests 1,683 s, mutants 2,160 s, top-level build 859 s and tests 439 s, coverage report 3 s, side by side), with a full-size synthesis and a layout sharing the machine for its first six minutes. That run failed on a proof that ran past its 600 s limit under the load of the other phases and on five cover bins, which the two commits after it address (proofs at the build's priority with a 1,500 s limit, bins listed) | 30 minutes | `bash .ci/run` |
+| CI wall-clock time on this machine | 1,866 s in a clean-clone run of this release with the machine otherwise idle (lint 166 s, elab 159 s, formal 27 s, unit tests 1,416 s, mutants 1,866 s, top-level build 596 s and tests 442 s, coverage report 4 s, side by side), 450 passed, 0 failed | 30 minutes | `bash .ci/run` |
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
