@@ -43,6 +43,11 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold repair: the flow repairs hold with the slow corner's delays, and
+# routing and the fast corner take some of it back (the first otoe_regs run
+# ended 22 ps short at BC), so hold is repaired to a 60 ps margin.
+export HOLD_SLACK_MARGIN ?= 60
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
