@@ -844,6 +844,8 @@ module otoe_fast_path #(
       late_sum_next[lp_slot_reg][lp_index_reg*16+:16] = late_word;
       up_valid_next = 1'b1;
     end
+    // Old and new are swapped on purpose: the compensation field takes the
+    // late bytes' difference back out of the sum
     if (up_valid_reg && occ_reg[up_slot_reg] && gen_reg[up_slot_reg] == up_gen_reg) begin
       delta_next[up_slot_reg] = csum_patch(delta_reg[up_slot_reg], up_new_reg, up_old_reg);
     end
