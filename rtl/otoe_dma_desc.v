@@ -312,16 +312,26 @@ module otoe_dma_desc #(
     end
   end
 
-  // Pick
+  // Pick, the lowest eligible queue at or above the round-robin pointer first
+  // The winner is found as a one-hot vector and its fields are gathered with AND-OR trees, because
+  // a priority chain over every queue does not fit the cycle at full size.
   wire    [ JOB_W-1:0] job_data;
   wire                 job_valid;
   wire                 job_take;
   wire    [       2:0] job_count;
   wire                 job_room = job_count <= JOB_DEPTH - 2;
   reg     [ LISTS-1:0] eligible;
+  reg     [ LISTS-1:0] pick_upper;
+  reg     [ LISTS-1:0] pick_from;
+  reg     [ LISTS-1:0] pick_below;
+  reg     [ LISTS-1:0] pick_grant;
   reg                  pick_valid;
   reg     [LIST_W-1:0] pick_list;
+  reg     [SLOT_W-1:0] pick_slot;
+  reg     [       1:0] pick_kind;
+  reg     [      15:0] pick_len;
   integer              l;
+  integer              span;
   always @* begin
     for (l = 0; l < LISTS; l = l + 1) begin
       eligible[l] = (count_reg[l*CNT_W+:CNT_W] != {CNT_W{1'b0}}) && !refill_reg[l]
@@ -332,20 +342,30 @@ module otoe_dma_desc #(
           && ((kind_reg[l*2+:2] != KIND_CMD) || (l >= SESSIONS) || !len_reg[l*16+CMD_OPEN_BIT]
               || sess_drained[l%SESSIONS])
           && ((l >= SESSIONS) || !cmd_wait_reg[l%SESSIONS]);
+      pick_upper[l] = eligible[l] && (l[LIST_W-1:0] >= rr_reg);
     end
-    pick_valid = 1'b0;
-    pick_list  = {LIST_W{1'b0}};
-    for (l = LISTS - 1; l >= 0; l = l - 1) begin
-      if (eligible[l]) begin
-        pick_valid = 1'b1;
-        pick_list  = l[LIST_W-1:0];
-      end
+    pick_valid = |eligible;
+    pick_from  = (|pick_upper) ? pick_upper : eligible;
+
+    // Lowest set bit, from a prefix OR of the bits below it
+    pick_below = pick_from << 1;
+    for (span = 1; span < LISTS; span = span * 2) begin
+      pick_below = pick_below | (pick_below << span);
     end
-    for (l = LISTS - 1; l >= 0; l = l - 1) begin
-      if (eligible[l] && (l[LIST_W-1:0] >= rr_reg)) begin
-        pick_list = l[LIST_W-1:0];
-      end
+    pick_grant = pick_from & ~pick_below;
+
+    // Winner's fields
+    pick_list = {LIST_W{1'b0}};
+    pick_slot = {SLOT_W{1'b0}};
+    pick_kind = 2'd0;
+    pick_len  = 16'd0;
+    for (l = 0; l < LISTS; l = l + 1) begin
+      pick_list = pick_list | ({LIST_W{pick_grant[l]}} & l[LIST_W-1:0]);
+      pick_slot = pick_slot | ({SLOT_W{pick_grant[l]}} & head_reg[l*SLOT_W+:SLOT_W]);
+      pick_kind = pick_kind | ({2{pick_grant[l]}} & kind_reg[l*2+:2]);
+      pick_len  = pick_len | ({16{pick_grant[l]}} & len_reg[l*16+:16]);
     end
+
     rr_next = rr_reg;
     if (pick_valid) begin
       rr_next = (pick_list == LISTS[LIST_W-1:0] - 1'b1) ? {LIST_W{1'b0}} : pick_list + 1'b1;
@@ -398,9 +418,9 @@ module otoe_dma_desc #(
     kind_reg    <= kind_next;
     len_reg     <= len_next;
     q_list_reg  <= pick_list;
-    q_slot_reg  <= head_reg[pick_list*SLOT_W+:SLOT_W];
-    q_kind_reg  <= kind_reg[pick_list*2+:2];
-    q_len_reg   <= len_reg[pick_list*16+:16];
+    q_slot_reg  <= pick_slot;
+    q_kind_reg  <= pick_kind;
+    q_len_reg   <= pick_len;
     r1_list_reg <= q_list_reg;
     r2_list_reg <= r1_list_reg;
     r2_slot_reg <= link_rdata;

@@ -93,7 +93,6 @@ module otoe_dma_rq #(
   wire                   hev_fifo_valid;
   wire                   hev_fifo_pop;
   wire [HEV_ENTRY_W-1:0] hev_fifo_data;
-  wire [  HEV_CNT_W-1:0] hev_count;
   wire                   hev_room;
   wire                   hev_keep = hev_valid && (hev_data[HEVB_TYPE+:HEV_W] != HEV_NONE);
 
@@ -109,6 +108,8 @@ module otoe_dma_rq #(
   reg hev_out_next;
 
   wire hev_push = hev_keep && hev_room;
+  wire [HEV_CNT_W-1:0] hev_count_next = hev_count_reg + {{(HEV_CNT_W - 1) {1'b0}}, hev_push}
+      - {{(HEV_CNT_W - 1) {1'b0}}, hev_fifo_pop};
   wire hev_read = (hev_stored_reg != {HEV_CNT_W{1'b0}}) && !hev_pending_reg
       && (!hev_out_reg || hev_fifo_pop);
 
@@ -135,8 +136,7 @@ module otoe_dma_rq #(
       hev_rd_reg <= hev_rd_reg + {{(HEV_PTR_W - 1) {1'b0}}, hev_read};
       hev_stored_reg  <= hev_stored_reg + {{(HEV_CNT_W - 1) {1'b0}}, hev_push}
           - {{(HEV_CNT_W - 1) {1'b0}}, hev_read};
-      hev_count_reg   <= hev_count_reg + {{(HEV_CNT_W - 1) {1'b0}}, hev_push}
-          - {{(HEV_CNT_W - 1) {1'b0}}, hev_fifo_pop};
+      hev_count_reg   <= hev_count_next;
       hev_pending_reg <= hev_read;
       hev_out_reg <= hev_out_next;
     end
@@ -157,7 +157,6 @@ module otoe_dma_rq #(
 
   assign hev_room       = hev_count_reg != HEV_DEPTH[HEV_CNT_W-1:0];
   assign hev_fifo_valid = hev_out_reg;
-  assign hev_count      = hev_count_reg;
 
   // Commands wait while events queue, so that at most CMD_SLACK completions and
   // the sessions' own state events can arrive while the ring is stalled
@@ -172,16 +171,23 @@ module otoe_dma_rq #(
     end
   end
 
+  // The allowance is registered from the next counts, so it equals the sum of the current ones.
+  // It feeds the dispatch pick in the descriptor store, which has no time left for the add.
+  reg cmd_allow_reg;
+  wire cmd_allow_next = ({{(HEV_CNT_W > 5 ? HEV_CNT_W - 5 : 0) {1'b0}}, cmd_inflight_next}
+      + hev_count_next) < CMD_SLACK;
+
   always @(posedge clk) begin
     if (rst) begin
       cmd_inflight_reg <= 5'd0;
+      cmd_allow_reg    <= 1'b1;
     end else begin
       cmd_inflight_reg <= cmd_inflight_next;
+      cmd_allow_reg    <= cmd_allow_next;
     end
   end
 
-  assign cmd_allow = ({{(HEV_CNT_W > 5 ? HEV_CNT_W - 5 : 0) {1'b0}}, cmd_inflight_reg} + hev_count)
-      < CMD_SLACK;
+  assign cmd_allow = cmd_allow_reg;
 
   wire [HEV_W-1:0] ev_type = hev_fifo_data[HEVB_TYPE+:HEV_W];
   wire [STATUS_W-1:0] ev_status = hev_fifo_data[HEVB_STATUS+:STATUS_W];

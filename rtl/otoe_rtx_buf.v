@@ -525,10 +525,15 @@ module otoe_rtx_buf #(
     end
   end
 
-  // The segment entered by a commit already lies wholly below snd_una
+  // Commit already freeable, judged a cycle ahead
+  // The index holds the commit's session and the writer its sequence for at least one cycle before
+  // commit_done, so the check is registered. An ACK or release that lands in the cycle between sets
+  // the session's work bit itself.
+  reg cm_free_reg;
   wire [SEQ_W-1:0] cm_gap = ack_reg[commit_session*SEQ_W+:SEQ_W] - cm_seq_reg;
   wire cm_below = acked_reg[commit_session] && !cm_gap[SEQ_W-1] &&
       cm_gap >= {{(SEQ_W - LEN_W) {1'b0}}, cm_len_reg};
+  wire cm_free = commit_gen != gen_reg[commit_session*GEN_W+:GEN_W] || cm_below;
 
   // Updates from the pipeline, and work for the walker
   always @* begin
@@ -552,7 +557,7 @@ module otoe_rtx_buf #(
     // A commit that lands after its session's release leaves an old-generation segment behind.
     // One that lands after an ACK covering it does too, because the walker may have found the
     // session empty and cleared its work before the entry was in the index.
-    if (commit_done && (commit_gen != gen_reg[commit_session*GEN_W+:GEN_W] || cm_below)) begin
+    if (commit_done && cm_free_reg) begin
       work_set[commit_session] = 1'b1;
     end
   end
@@ -753,6 +758,7 @@ module otoe_rtx_buf #(
   // State
   always @(posedge clk) begin
     ack_reg        <= ack_next;
+    cm_free_reg    <= cm_free;
     free_head_reg  <= free_head_next;
     spare_reg      <= spare_next;
     link_from_reg  <= link_from_next;

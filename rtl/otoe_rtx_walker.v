@@ -230,28 +230,37 @@ module otoe_rtx_walker #(
     endcase
   end
 
-  // Sessions with work in turn
+  // Sessions with work in turn, the lowest above the last one picked first
+  // The choice is a one-hot vector from a prefix OR, which keeps the logic depth logarithmic in the
+  // session count.
   reg [SESSIONS-1:0] pick_upper;
+  reg [SESSIONS-1:0] pick_from;
+  reg [SESSIONS-1:0] pick_below;
+  reg [SESSIONS-1:0] pick_grant;
+  reg [SID_W-1:0] pick_found;
   integer pick_index;
+  integer pick_span;
 
   always @* begin
-    pick_next       = pick_reg;
-    pick_valid_next = 1'b0;
-    pick_last_next  = pick_last_reg;
     for (pick_index = 0; pick_index < SESSIONS; pick_index = pick_index + 1) begin
       pick_upper[pick_index] = work[pick_index] && pick_index[SID_W-1:0] > pick_last_reg;
     end
-    for (pick_index = SESSIONS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (work[pick_index]) begin
-        pick_next       = pick_index[SID_W-1:0];
-        pick_valid_next = 1'b1;
-      end
+    pick_from = (|pick_upper) ? pick_upper : work;
+
+    pick_below = pick_from << 1;
+    for (pick_span = 1; pick_span < SESSIONS; pick_span = pick_span * 2) begin
+      pick_below = pick_below | (pick_below << pick_span);
     end
-    for (pick_index = SESSIONS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (pick_upper[pick_index]) begin
-        pick_next = pick_index[SID_W-1:0];
-      end
+    pick_grant = pick_from & ~pick_below;
+
+    pick_found = {SID_W{1'b0}};
+    for (pick_index = 0; pick_index < SESSIONS; pick_index = pick_index + 1) begin
+      pick_found = pick_found | ({SID_W{pick_grant[pick_index]}} & pick_index[SID_W-1:0]);
     end
+
+    pick_valid_next = |work;
+    pick_next       = pick_valid_next ? pick_found : pick_reg;
+    pick_last_next  = pick_last_reg;
     if (state_reg == W_PICK && pick_valid_reg && work[pick_reg]) begin
       pick_last_next = pick_reg;
     end
