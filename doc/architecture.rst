@@ -1440,10 +1440,13 @@ segments. An update from W (``rbu_*``) marks its session as having work, and
 so does a commit that lands in an old generation or wholly below snd_una. The
 walker may have found the session empty before such an entry landed, for
 example when an ACK follows the frame's end while lookups hold the index and
-metadata ports.
+metadata ports. The commit's check against snd_una and the generation is made
+one cycle before the commit lands, because the index holds the commit's session
+for at least that long. An ACK or release arriving in between marks the session
+itself, so the early check loses nothing.
 ``RBU_ACK`` records the new snd_una, and ``RBU_RELEASE`` (the session entered
 CLOSED) advances the session's generation. The walker serves sessions with work
-in turn. It takes the session's oldest live segment, frees it when it lies
+in turn, taking the lowest session above the last one it served. It takes the session's oldest live segment, frees it when it lies
 wholly below snd_una or belongs to an old generation, splicing its chain onto
 the free list with one metadata write, and returns a group row to the pool once
 every segment entered in it has been freed, clearing its summary entry in the
@@ -1547,7 +1550,8 @@ The descriptor store (``otoe_dma_desc``) puts every entry into one of 256 slots
 and links it onto a queue, one per session, one for raw frames and one for
 entries that complete at once (NOP, bad opcode, bad session or length). The
 head of every queue is kept in flops, a round-robin pick sends one head a cycle
-to a dispatch stage, and only that stage pops, so one refill pipeline (link
+to a dispatch stage (the lowest eligible queue at or above the pointer, else the
+lowest eligible queue, found as a one-hot vector), and only that stage pops, so one refill pipeline (link
 RAM, then slot metadata) serves every queue. A command goes to the pipeline on
 ``hce_*``. A SEND asks the fast path for a reservation, completes with an error
 if it is too long or the session is not established, and otherwise stays at
@@ -1597,6 +1601,9 @@ length.
 
 Host events from W cannot be held back, so they wait in their own queue, and
 commands are dispatched only while few events and completions are pending.
+The receive ring writer registers this allowance from its next counts, so the
+pick sees the same value as it would from a sum of the current ones, without the
+adder in front of it.
 This keeps the event queue from overflowing while the ring is stalled, and an
 event that still finds it full is dropped and counted in RQ_DROP, as is a record
 larger than the ring. A SEND whose payload read fails completes with status 4
@@ -1660,3 +1667,48 @@ write). Both have a read latency of one cycle and no initial contents.
    * - host event queue
      - 1R1W
      - 128 entries
+
+Some per-session state stays in flop arrays because more than one session is
+read in a cycle, or because the session is known only in the cycle of the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Unit
+     - Bits at full size
+     - Why it stays in flops
+   * - snd_una copy
+     - ``otoe_rtx_buf``
+     - 2,048
+     - the reader, the walker and the commit check each read one session in
+       the same cycle, so a RAM would need three copies
+   * - generation
+     - ``otoe_rtx_buf``
+     - 256
+     - the reader, the writer, the index, the walker and the commit check read
+       it for different sessions in the same cycle, and a frame start names
+       its session only in that cycle
+   * - cell quota
+     - ``otoe_rtx_room``
+     - 768
+     - the room of every session is worked out each cycle
+   * - open SEND count
+     - ``otoe_dma_desc``
+     - 320
+     - the dispatch pick tests every session's count each cycle, and two
+       sessions can change in one cycle
+   * - token count
+     - ``otoe_tx_tbucket``
+     - 512
+     - a take from the fast path can hit any session in its own cycle, and
+       every session's state is an output each cycle
+   * - framing template number
+     - ``otoe_rx_framing``
+     - 512
+     - it is the template RAM's read address in the cycle the session leaves
+       its queue
+
+Note that each of these is under 4,096 bits, which the RAM wrappers build from
+flops under ``OTOE_ASAP7`` anyway, so moving one into a wrapper would not save
+area in the layout.
