@@ -168,25 +168,26 @@ slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
 before the units were merged, except the fast path, the execute stage, the
 session table and the timer wheel, which were run on commit 58ca6e3. The full size is 64 sessions, 2,048 cells
 and 256 templates, from `make synth-full-<unit>` on commit 58ca6e3, one unit
-after the other:
+after the other. The rows of the retransmission buffer and the host DMA come
+from both targets run on the tree of commit da74dc3:
 
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
 | `otoe_fast_path` | 55,052 | 8,198 | 1.80 ns | 88,294 | 9,192 | 1.97 ns |
 | `otoe_sess_exec` | 44,837 | 7,716 | 2.28 ns (E3 to the final record) | 44,768 | 7,731 | 2.35 ns (SACK slice to the final record) |
 | `otoe_rx_parse` | 38,763 | 5,525 | 1.54 ns | 57,675 | 9,311 | 1.52 ns |
-| `otoe_rtx_buf` | 38,397 | 4,726 | 1.76 ns | 107,516 | 10,605 | 2.63 ns, 64 endpoints fail |
+| `otoe_rtx_buf` | 38,734 | 4,727 | 1.75 ns | 109,589 | 10,606 | 1.87 ns |
 | `otoe_tx_sched` | 36,163 | 6,336 | 1.64 ns | 89,766 | 13,262 | 1.74 ns |
-| `otoe_host_dma` | 29,897 | 5,816 | 1.60 ns | 48,716 | 8,726 | 2.69 ns, 34 endpoints fail |
+| `otoe_host_dma` | 29,825 | 5,885 | 1.54 ns | 47,509 | 8,727 | 2.02 ns |
 | `otoe_rx_deliver` | 24,893 | 3,935 | 1.61 ns | 29,782 | 4,638 | 1.75 ns |
 | `otoe_regs` | 17,082 | 3,446 | 0.99 ns | 37,027 | 7,204 | 1.00 ns |
 | `otoe_sess_table` | 15,431 | 4,403 | 0.65 ns | 23,904 | 6,770 | 0.64 ns |
 | `otoe_timer_wheel` | 940 | 81 | 0.97 ns | 984 | 90 | 0.97 ns |
 
-From 8 to 64 sessions the retransmission buffer grows by 69,119 cells (its
+From 8 to 64 sessions the retransmission buffer grows by 70,855 cells (its
 cells grow eightfold as well), the scheduler by 53,603, the fast path by
 33,242, the registers by 19,945, rx parse by 18,912 and the host DMA by
-18,819, while the execute stage and the timer wheel barely change (the
+17,684, while the execute stage and the timer wheel barely change (the
 8-session figures of most units are older, so the differences also hold their
 later changes). By reading the RTL, the growth is per-session state kept in
 flops because a session named in the request's
@@ -194,12 +195,24 @@ own cycle, or every session, is read in one cycle: the fast path's
 reserved-byte counters and the session table's mirrors (read by the one-cycle
 decision and by the scheduler's request scan), the scheduler's per-session
 request, outcome and sequence arrays, the four-tuple match and the
-retransmission buffer's per-session room, generation and snd_una copies. Two
-units that meet the period at 8 sessions fail alone at full size: the
-retransmission buffer from the commit's session to the walker's 64-bit work
-set (depth 59, -78 ps), and the host DMA from the receive ring's event count
-to the host reservation request `hr_len` (depth 76, -153 ps), which at the top
-continues into the fast path's host decision.
+retransmission buffer's per-session room, generation and snd_una copies.
+
+On commit 58ca6e3 two units that met the period at 8 sessions failed alone at
+full size. The retransmission buffer took 2.63 ns (64 endpoints failing) from
+the commit's session to the walker's 64-bit work set, through the snd_una copy
+and a 32-bit subtract, and the host DMA took 2.69 ns (34 endpoints failing)
+from the receive ring's event count through the command allowance and the
+dispatch pick to the host reservation request `hr_len`. We now check a commit
+against snd_una one cycle before it lands, register the command allowance from
+the next counts, and pick the walker's session and the dispatch queue from a
+one-hot vector, with logarithmic depth, instead of a priority chain. Both units
+now meet the period at full size with no endpoint under 512 ps of slack. The
+worst paths are the index's group count to the room's last-entry flags in the
+retransmission buffer (1.87 ns, depth 39) and the dispatch stage's queue to the
+round-robin pointer in the host DMA (2.02 ns, depth 36). Against the
+full-size figures of commit 58ca6e3, the retransmission buffer gained 2,073
+cells and the host DMA lost 1,207. The per-session arrays that stay in flops,
+and why, are listed in the Memories section of the Architecture.
 
 The execute stage alone at full size had a worst path of 2.49 ns from the SACK
 slice to the credit mirror field of `ex_out_fx` before the credit was split
