@@ -355,10 +355,10 @@ module otoe_dma_desc #(
     pick_grant = pick_from & ~pick_below;
 
     // Winner's fields
-    pick_list = {LIST_W{1'b0}};
-    pick_slot = {SLOT_W{1'b0}};
-    pick_kind = 2'd0;
-    pick_len  = 16'd0;
+    pick_list  = {LIST_W{1'b0}};
+    pick_slot  = {SLOT_W{1'b0}};
+    pick_kind  = 2'd0;
+    pick_len   = 16'd0;
     for (l = 0; l < LISTS; l = l + 1) begin
       pick_list = pick_list | ({LIST_W{pick_grant[l]}} & l[LIST_W-1:0]);
       pick_slot = pick_slot | ({SLOT_W{pick_grant[l]}} & head_reg[l*SLOT_W+:SLOT_W]);

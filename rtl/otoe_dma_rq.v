@@ -136,7 +136,7 @@ module otoe_dma_rq #(
       hev_rd_reg <= hev_rd_reg + {{(HEV_PTR_W - 1) {1'b0}}, hev_read};
       hev_stored_reg  <= hev_stored_reg + {{(HEV_CNT_W - 1) {1'b0}}, hev_push}
           - {{(HEV_CNT_W - 1) {1'b0}}, hev_read};
-      hev_count_reg   <= hev_count_next;
+      hev_count_reg <= hev_count_next;
       hev_pending_reg <= hev_read;
       hev_out_reg <= hev_out_next;
     end

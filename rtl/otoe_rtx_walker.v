@@ -245,7 +245,7 @@ module otoe_rtx_walker #(
     for (pick_index = 0; pick_index < SESSIONS; pick_index = pick_index + 1) begin
       pick_upper[pick_index] = work[pick_index] && pick_index[SID_W-1:0] > pick_last_reg;
     end
-    pick_from = (|pick_upper) ? pick_upper : work;
+    pick_from  = (|pick_upper) ? pick_upper : work;
 
     pick_below = pick_from << 1;
     for (pick_span = 1; pick_span < SESSIONS; pick_span = pick_span * 2) begin
