@@ -10,7 +10,13 @@ bind otoe_rtx_buf otoe_rtx_buf_chk #(
     .ACC_W   (ACC_W)
 ) u_chk (.*);
 
-bind otoe_rtx_writer otoe_rtx_writer_chk #(.FC_W(FC_W)) u_writer_chk (.*);
+bind otoe_rtx_writer otoe_rtx_writer_chk #(
+    .FC_W    (FC_W),
+    .SESSIONS(SESSIONS),
+    .SID_W   (SID_W),
+    .CID_W   (CID_W),
+    .META_W  (META_W)
+) u_writer_chk (.*);
 
 bind otoe_rtx_room otoe_rtx_room_chk #(
     .SESSIONS(SESSIONS),
@@ -18,3 +24,11 @@ bind otoe_rtx_room otoe_rtx_room_chk #(
     .CCNT_W  (CCNT_W),
     .FC_W    (FC_W)
 ) u_room_chk (.*);
+
+bind otoe_rtx_index otoe_rtx_index_chk #(
+    .SESSIONS(SESSIONS),
+    .GROUPS  (GROUPS),
+    .SID_W   (SID_W),
+    .GID_W   (GID_W),
+    .GCNT_W  (GCNT_W)
+) u_index_chk (.*);

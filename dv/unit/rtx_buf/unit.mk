@@ -4,7 +4,8 @@ RTX_BUF_DIR   := $(BUILD)/unit/rtx_buf
 RTX_BUF_RTL   := rtl/otoe_rtx_buf.v rtl/otoe_rtx_fifo.v rtl/otoe_rtx_index.v rtl/otoe_rtx_reader.v \
                  rtl/otoe_rtx_walker.v rtl/otoe_rtx_room.v rtl/otoe_rtx_writer.v \
                  rtl/otoe_ram_sp.v rtl/otoe_ram_1r1w.v rtl/otoe_rtx_buf_chk.sv \
-                 rtl/otoe_rtx_writer_chk.sv rtl/otoe_rtx_room_chk.sv dv/binds/otoe_rtx_buf_binds.sv
+                 rtl/otoe_rtx_writer_chk.sv rtl/otoe_rtx_room_chk.sv rtl/otoe_rtx_index_chk.sv \
+                 dv/binds/otoe_rtx_buf_binds.sv
 RTX_BUF_TB    := dv/unit/rtx_buf/otoe_rtx_buf_tb.sv
 # The testbench dominates the C++ build, and the runs are short, so it is compiled without optimization
 RTX_BUF_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl $(COV_FLAGS) \
