@@ -314,7 +314,7 @@ checker that is bound into it (``rtl/otoe_<unit>_chk.sv``). Each unit has
 one bind file, ``dv/binds/otoe_<unit>_binds.sv``, which binds its checkers
 and cover modules. The top-level testbench compiles every bind file, and a
 unit testbench compiles the bind file of its unit. The checkers below cover
-submodules that no other checker reached. Three of them also read signals
+submodules that no other checker reached. Four of them also read signals
 inside their module, so they must follow changes to it.
 
 .. list-table::
@@ -353,8 +353,19 @@ inside their module, so they must follow changes to it.
        for every two words, within the reservation of its length, and
        ``end_rem`` returns the rest. Each chain is handed on once and whole,
        an aborted frame is never committed, a commit follows its descriptor
-       write, and cells handed on never exceed cells taken.
+       write, and cells handed on never exceed cells taken. A kept frame's
+       descriptor and index entry carry its own session, start sequence,
+       generation, first and last cell, in the order the frames started, and
+       only a frame that was aborted or whose generation moved on goes back
+       on the drop path.
      - none
+   * - ``otoe_rtx_index_chk``
+     - A retire never meets an empty ring. A group row is taken only as the
+       spare and only while no ring holds it, and is returned only by the
+       session that took it. Rows owned, in the free list and spare always
+       add up to the rows taken from the never-used range.
+     - ``q_state_reg``, ``q_kind_reg``, ``q_count``, ``q_session_reg``,
+       ``gspare_valid_reg``, ``gnever_reg``, ``gfl_count_reg``
    * - ``otoe_rtx_room_chk``
      - No session's load, index slots or frame entries go below zero.
        ``cells_avail`` is the free count less the registered reservation, and
@@ -1183,7 +1194,11 @@ harness states every property as an immediate assertion in a combinational
 block. The same properties are also written as concurrent assertions in the
 unit's bound checker, so that they run in the unit tests and the top-level
 tests as well. A harness that follows one session picks it as an input that
-the solver chooses and then holds, so the proof covers every session.
+the solver chooses and then holds, so the proof covers every session. The
+retransmission buffer proofs follow one frame or one group row in the same
+way, with a small state machine in the harness that tracks where it is, and
+lemmas that tie that state to the queue entries and RAM rows that hold it.
+Those lemmas are what lets induction close after one to four steps.
 
 .. list-table::
    :header-rows: 1
@@ -1251,6 +1266,65 @@ the solver chooses and then holds, so the proof covers every session.
        an event's record may hold any values
      - ``smtbmc`` with yices, k-induction of depth 5
      - proved
+   * - ``rtx_writer_commit``
+     - ``otoe_rtx_writer``
+     - For any frame the solver picks at its ``cw_start_*``, the descriptor
+       written at its first cell carries its start sequence, length, sum,
+       session, generation, second cell and last cell, and is written only
+       when the frame ended with commit and its generation is still the
+       session's. Its index entry is offered once, with the low 18 bits of
+       its start sequence, its session, generation and first cell, and only
+       after every frame that started before it has left the commit queue.
+       An aborted frame is never entered, and an aborted or stale frame's
+       whole chain goes back on the drop path. ``end_rem`` is the
+       reservation less the cells taken and never negative
+     - The output stage keeps its frame protocol (start, words, end, at most
+       ``ceil(len/32)`` words) and never pushes into a full queue, which
+       ``a_ctl_room`` and ``a_word_room`` assert in simulation. The spare
+       cell, the generations, the metadata port grants and the index's ready
+       are free
+     - ``smtbmc`` with yices, k-induction of depth 4
+     - proved
+   * - ``rtx_writer_reach``
+     - ``otoe_rtx_writer``
+     - Cover points of the same harness: the picked frame enters the index
+       with two cells while another frame was ahead of it, an aborted picked
+       frame goes back on the drop path, and so does a committed one whose
+       generation moved on
+     - as ``rtx_writer_commit``
+     - ``smtbmc`` with yices, cover to depth 16
+     - all three reached (steps 12, 5 and 5)
+   * - ``rtx_index_rows``
+     - ``otoe_rtx_index``
+     - For any group row the solver picks, the row is handed out only while
+       it is the spare and returned only by the session whose ring holds it
+       in a live entry, so each row is taken and returned exactly once. The
+       rows taken from the never-used range always equal the live entries of
+       all rings, plus the free list, plus the spare, and a commit takes a
+       row only when there is a spare
+     - Lookups and index operations are free. A retire is taken only for a
+       session whose ring is not empty, because the walker retires only what
+       its peek found and nothing else retires (``a_retire_nonempty`` asserts
+       it in simulation). The RAMs are a behavioural model with the
+       wrapper's timing whose rows the harness can read
+       (``dv/formal/ram_1r1w_flat.sv``)
+     - ``smtbmc`` with bitwuzla, 1-induction. yices gave no answer in 10
+       minutes on the same problem
+     - proved
+
+The writer proof shows that index entries leave in the order their frames
+started, each with its own start sequence. That each entry lies above the
+earlier ones of its session then follows from the scheduler's next-sequence
+table, which the proof does not include. The proof does not follow the payload
+words into the cell RAM either, and the cell free list that hands out the
+spare is outside it.
+
+The cover points of ``rtx_index_rows`` were checked once with
+``bash dv/formal/run_formal.sh rtx_index_reach`` (bitwuzla, cover to depth
+44): once every row has been used, another row is taken while the picked row
+waits in the free list (step 34), and the picked row is taken again from the
+free list (step 37). That run took
+621 seconds, so it is not in ``make formal``.
 
 The three credit proofs together cover the send limit from the record to the
 grant. The execute stages never publish a credit beyond the window or the
@@ -1266,10 +1340,16 @@ flight (``fp_decide_credit``), the credit taking the larger of the window and
 cwnd room or ignoring pipe (``sess_exec_credit``), and a mirror that skips the
 write-back of a release (``sess_table_rel``). ``sess_table_wait`` fails when
 its outcome bound is set to 6 cycles. The forwarding proof was not tried on a
-planted fault.
+planted fault. ``rtx_writer_commit`` was run on a copy of the writer that
+drops only stale frames, so that an aborted frame reaches the index. Its
+induction failed, and bounded checking to depth 14 gave a trace in which the
+descriptor of an aborted frame is written at step 5. ``rtx_index_rows`` was
+run on a copy of the index that frees the newest row of a ring instead of the
+oldest, and its induction failed. Bounded checking was not run on that copy.
 
-The latest ``make formal`` took 85 seconds of wall clock on two cores, and all
-five proofs passed.
+The latest ``make formal`` took 170 seconds of wall clock on two cores, and all
+eight passed. The longest proof, ``rtx_writer_commit``, took 112 seconds when
+run alone.
 
 Proofs not built yet are listed under Not built yet below.
 
@@ -1669,15 +1749,20 @@ Not built yet
   reachable and kept.
 * Top-level tests of the four ways a resend ends (DR-21). The retransmission
   buffer's unit test covers them at the buffer's ports.
-* Formal proofs of the retransmission buffer: a committed frame entered once
-  in the index at its outcome's sequence and above every earlier commit of its
-  session, no aborted frame entered, and every cell, group row and cell
-  reservation released exactly once (``otoe_rtx_writer``, ``otoe_rtx_index``,
-  ``otoe_rtx_room``). A harness of the room's counts against a model of
-  reservations, frames and stored chains did not close: k-induction and
-  ``abc pdr`` gave no answer in 5 minutes, and bounded checking stalled at
-  depth 6. A harness of the writer's commit order did not get past depth 10
-  of bounded checking in 5 minutes. Neither is in ``make formal``.
+* Formal proofs of the retransmission buffer's cell free list (a tracked cell
+  taken from the spare, held by its frame's chain, and spliced back once on
+  abort or by the walker) and of the room's reservation counts
+  (``otoe_rtx_buf``, ``otoe_rtx_room``). The bound checkers assert both in
+  every test that binds them (``a_alloc_free_cell``, ``a_splice_head``,
+  ``a_splice_whole``, ``a_reserve_once``, ``a_load_no_underflow``). A harness
+  of the room's counts against a model of every session's reserved and stored
+  cells, frames and slots passed its base case, but 1-induction gave no answer
+  in 11 minutes with bitwuzla or in 4 minutes with yices. We think the sums
+  over all sessions are the hard part, since the model adds them in another
+  order than the room. Without them the per-session counts are not bounded,
+  and induction fails. The earlier harnesses of the room's counts and of the
+  writer's commit order gave no answer in 5 minutes either. None of these is
+  in ``make formal``.
 * Formal proofs of exclusive frame-slot ownership in the fast path, of the
   bound from an accepted trigger to its one outcome (only the outcome's wait
   at the session table is proved, by ``sess_table_wait``) and of the lookup

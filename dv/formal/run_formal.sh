@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs the SymbiYosys proofs given as names of dv/formal/<name>.sby and prints one line each
+# Runs the SymbiYosys proofs given as names of dv/formal/<name>.sby and prints one line each,
+# with the proof's wall-clock time
 set -u
 export TMPDIR=/tmp
 dir=dv/formal
@@ -12,10 +13,12 @@ known=dv/tests/known_issues.txt
 
 # One proof: a task that ends other than in PASS, or runs out of time, fails
 run_proof() {
-  local name=$1 log=$out/$1.log rc=0
+  local name=$1 log=$out/$1.log rc=0 begin
   rm -rf "$out/$name"
+  begin=$(date +%s)
   (cd "$dir" && timeout "$limit" sby -f -d "$out/$name" "$name.sby") >"$log" 2>&1 || rc=$?
   echo "$rc" >"$out/$name.rc"
+  echo $(($(date +%s) - begin)) >"$out/$name.time"
 }
 export -f run_proof
 export out dir limit
@@ -28,8 +31,9 @@ for name in "$@"; do
   log=$out/$name.log
   rc=$(cat "$out/$name.rc" 2>/dev/null || echo 1)
   done_line=$(grep -E 'DONE \(' "$log" | tail -n 1)
+  took=$(cat "$out/$name.time" 2>/dev/null || echo '?')
   if [ "$rc" -eq 0 ] && [[ $done_line == *"DONE (PASS, rc=0)"* ]]; then
-    echo "PASS formal_$name"
+    echo "PASS formal_$name ($took s)"
     passed=$((passed + 1))
     continue
   fi
@@ -46,7 +50,7 @@ for name in "$@"; do
     echo "KNOWN formal_$name: $reason (log $shown/$name.log)"
     listed=$((listed + 1))
   else
-    echo "FAIL formal_$name: $reason (log $shown/$name.log)"
+    echo "FAIL formal_$name: $reason after $took s (log $shown/$name.log)"
     failed=$((failed + 1))
   fi
 done

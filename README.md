@@ -55,7 +55,7 @@ that walks a submission ring and a receive ring.
   for sessions without SACK, RFC 6298 RTO with backoff and a limit of
   consecutive RTOs, persist and keepalive probes.
 - Connection lifecycle: active, passive and simultaneous close through
-  FIN_WAIT, CLOSING, TIME_WAIT, CLOSE_WAIT and LAST_ACK, FIN resend under the
+  FIN_WAIT, CLOSING, 2 s, CLOSE_WAIT and LAST_ACK, FIN resend under the
   RTO limit, an optional FIN_WAIT_2 timeout (FW2_TICKS), the RST of
   RFC 9293 for segments of a session in CLOSED and for a bad ACK in SYN_SENT,
   SYN and keepalive limits with their events, the idle ACK of a long-idle
@@ -90,8 +90,8 @@ A SEND whose payload read fails hands its bytes, token and cells back.
 Not built yet: the release rule for builder frames (a queued SEND of a
 released session can still start after the release), a batch retransmission
 request that sends every hole one ACK reveals without waiting for the
-previous resend's outcome, and the formal proofs of the retransmission
-buffer. The layout flow runs unit by unit, and no unit has finished detailed
+previous resend's outcome, and formal proofs of the retransmission buffer's
+cell free list and room counts. The layout flow runs unit by unit, and no unit has finished detailed
 routing yet. The full
 
 list, with every failing or missing test, is in the known-issues and
@@ -124,7 +124,7 @@ the models.
 | `make top-build` | the top-level testbench, compiled on every core |
 | `make test` | every unit test and the top-level tests, ending with a pass and fail count |
 | `make test-unit` | the unit tests alone |
-| `make formal` | SymbiYosys proofs at 4 sessions and 16 cells, two at a time: same-session forwarding, the bounded wait of receive events and transmit outcomes, and the send credit through the execute stages, the mirror write-back and the trigger and host decision (about a minute) |
+| `make formal` | SymbiYosys proofs at 4 sessions and 16 cells, two at a time: same-session forwarding, the bounded wait of receive events and transmit outcomes, the send credit through the execute stages, the mirror write-back and the trigger and host decision, the commit order of the retransmission buffer's writer and the ownership of its group rows (about three minutes, see Formal proofs) |
 | `make mutants` | every row of the mutant table |
 | `make coverage` | the unit and top-level tests on instrumented builds, then line and branch coverage of the RTL per unit and the hits of every cover point (`make coverage-report` reads the data of the last run) |
 | `make model` | the Murphi models (outside CI) |
@@ -161,6 +161,26 @@ The top-level testbench build runs at a higher priority than the other phases.
 | RTL line and branch coverage over the unit and top-level tests | 99.4% of lines and 98.5% of branches over 197 instrumented runs of this release, with two elaboration-only ranges excluded (figures per unit, from the runs before the merge, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
 | Cover points of the test plan | every cover property hit; 8 covergroup bins missed in the clean-clone run (two lifecycle transitions, six abort beats of a 128-byte order), listed as known issues | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
 | CI wall-clock time on this machine | 1,866 s in a clean-clone run of this release with the machine otherwise idle (lint 166 s, elab 159 s, formal 27 s, unit tests 1,416 s, mutants 1,866 s, top-level build 596 s and tests 442 s, coverage report 4 s, side by side), 450 passed, 0 failed | 30 minutes | `bash .ci/run` |
+
+## Formal proofs
+
+Each proof runs at 4 sessions and 16 cells and is one `dv/formal/<proof>.sby`,
+run by `make formal` unless the table says otherwise. Time is the wall clock of
+each proof from one `FORMAL_JOBS=1 make formal` run, one proof at a time. The
+same run with two at a time took 170 s. The harnesses, assumptions
+and planted-fault runs are described in Top-level verification, Formal proofs.
+
+| Proof | Property | Method | Result | Time |
+|---|---|---|---|---|
+| `sess_table_fwd` | an event enters the execute stages with every earlier write-back of its session | `abc pdr` | proved | 15 s |
+| `sess_table_rel` | a release of reserved bytes leaves with the write-back that moves its credit mirror | k-induction, depth 8 | proved | 3 s |
+| `sess_table_wait` | a receive event waits at most 3 cycles and a transmit outcome at most 7 | k-induction, depth 8 | proved | 2 s |
+| `fp_decide_credit` | a trigger or host grant fits the credit mirror after every byte already reserved | 1-induction | proved | 44 s |
+| `sess_exec_credit` | no credit beyond `snd_una + snd_wnd` or cwnd, none outside ESTABLISHED and CLOSE_WAIT | k-induction, depth 5 | proved | 15 s |
+| `rtx_writer_commit` | a picked frame is entered in the index once, in start order, at its start sequence and first cell, with its descriptor written first, and an aborted frame never | k-induction, depth 4 | proved | 112 s |
+| `rtx_writer_reach` | the writer proof's cover points: a commit behind another frame, an aborted and a stale frame dropped | cover, depth 16 | all reached | 8 s |
+| `rtx_index_rows` | a picked group row is taken only as the spare and returned only by the ring that holds it, and rows are conserved | 1-induction (bitwuzla) | proved | 26 s |
+| `rtx_index_reach` (not in `make formal`) | the row proof's cover points: another row taken while the picked one waits in the free list, and the picked one taken again from it | cover, depth 44 | both reached | 621 s |
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
