@@ -1323,8 +1323,8 @@ The cover points of ``rtx_index_rows`` were checked once with
 ``bash dv/formal/run_formal.sh rtx_index_reach`` (bitwuzla, cover to depth
 44): once every row has been used, another row is taken while the picked row
 waits in the free list (step 34), and the picked row is taken again from the
-free list (step 37). That run took
-621 seconds, so it is not in ``make formal``.
+free list (step 37). That run took 621 seconds, so it is not in
+``make formal``.
 
 The three credit proofs together cover the send limit from the record to the
 grant. The execute stages never publish a credit beyond the window or the
@@ -1343,7 +1343,7 @@ its outcome bound is set to 6 cycles. The forwarding proof was not tried on a
 planted fault. ``rtx_writer_commit`` was run on a copy of the writer that
 drops only stale frames, so that an aborted frame reaches the index. Its
 induction failed, and bounded checking to depth 14 gave a trace in which the
-descriptor of an aborted frame is written at step 5. ``rtx_index_rows`` was
+writer asks to write the descriptor of an aborted frame at step 5. ``rtx_index_rows`` was
 run on a copy of the index that frees the newest row of a ring instead of the
 oldest, and its induction failed. Bounded checking was not run on that copy.
 
