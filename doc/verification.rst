@@ -1346,6 +1346,11 @@ induction failed, and bounded checking to depth 14 gave a trace in which the
 writer asks to write the descriptor of an aborted frame at step 5. ``rtx_index_rows`` was
 run on a copy of the index that frees the newest row of a ring instead of the
 oldest, and its induction failed. Bounded checking was not run on that copy.
+The checker properties of the same faults were run once in the buffer's unit
+test (random, seed 1, 4 sessions and 16 cells) on copies of the RTL. A
+descriptor that names the first cell as the last stopped the test on
+``a_desc_fields`` at 188,000, and the index that frees the newest row stopped
+it on ``a_grp_free_owned``, which fires before ``a_row_free_owner``.
 
 The latest ``make formal`` took 170 seconds of wall clock on two cores, and all
 eight passed. The longest proof, ``rtx_writer_commit``, took 112 seconds when
