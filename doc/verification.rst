@@ -1350,7 +1350,8 @@ The checker properties of the same faults were run once in the buffer's unit
 test (random, seed 1, 4 sessions and 16 cells) on copies of the RTL. A
 descriptor that names the first cell as the last stopped the test on
 ``a_desc_fields`` at 188,000, and the index that frees the newest row stopped
-it on ``a_grp_free_owned``, which fires before ``a_row_free_owner``.
+it on ``a_grp_free_owned``. The test stops at the first failed assertion, so
+that run does not show whether ``a_row_free_owner`` fires as well.
 
 The latest ``make formal`` took 170 seconds of wall clock on two cores, and all
 eight passed. The longest proof, ``rtx_writer_commit``, took 112 seconds when
