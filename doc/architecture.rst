@@ -143,12 +143,18 @@ Execute stages
 ``ex_out_*`` returns the new record, a write enable and the side-effect bundle
 ``FX_*``. The execute stages never stall and hold no per-session state.
 ``rtq_*`` leaves the execute stages from the stage that detects a loss and
-asks the scheduler to retransmit the segment that holds ``rtq_seq``. A third
-duplicate ACK, a NewReno partial ACK or an RTO is found in E1 and its request
-leaves one cycle after the event enters. A loss found from SACK blocks, and the
-next segment of SACK recovery or go-back-N, is found in E3 and leaves three
-cycles after. The same pulse goes to the retransmission buffer as a lookup hint
-(``lk_*``), so that the index reads run while the scheduler and the builder act
+asks the scheduler to resend every stored segment of the session that holds a
+byte of ``[rtq_seq, rtq_end)``, in sequence order. A third duplicate ACK or
+a NewReno partial ACK is found in E1, and its request leaves one cycle after
+the event enters. A NewReno request covers one segment
+(``rtq_end = rtq_seq + 1``), and a SACK session's runs from snd_una to the
+first stored SACK range, at most one SMSS. SACK recovery, its entry on SACK
+information alone, an RTO and go-back-N are decided in E3, and their requests
+leave three cycles after. The scheduler keeps
+every request in a queue and raises ``rtq_afull`` while that queue could not
+take everything the execute stages may still send. The scheduler hands the
+retransmission buffer a lookup hint (``lk_*``) for the lookup the builder will
+make next, so that the index reads run while the scheduler and the builder act
 on it.
 
 Write-back side effects
@@ -526,7 +532,7 @@ picked from them and saturated in the output cycle.
      - SRTT, RTTVAR, RTO, backoff, probe count, every deadline and armed bit
    * - ``otoe_exec_sack``
      - every event
-     - SACK scoreboard, HighRxt, pipe, the go-back-N and waiting flags, and
+     - SACK scoreboard, HighRxt, pipe, the go-back-N flag, and
        cwnd, ssthresh and recover when SACK information starts recovery
    * - ``otoe_exec_conn``
      - register requests, host commands, transmit outcomes, timer requests,
@@ -620,14 +626,30 @@ holes can fail the first test, so one addition of the top two sizes decides
 every hole, and the lost holes are always the lowest ones. pipe is the unSACKed
 flight, less the gaps of the lost holes, plus the unSACKed bytes below HighRxt.
 NextSeg is HighRxt, or the end of the range that holds it, when some range
-still lies above. The slice raises its request when cwnd less pipe is at least
-one SMSS, no earlier request of the session waits for its transmit outcome
-(``REC_LR_WAIT``), and E1 did not already raise one for the event. A partial
-ACK that leaves no range asks for snd_una without these checks. The slice then
-sets HighRxt one byte past the requested sequence and the waiting flag. The
-``TXK_RTX`` outcome moves HighRxt to the segment's end and clears the flag, and
-so does an ACK that reaches HighRxt, because the buffer drops a retransmission
-that has become stale and no outcome would come.
+still lies above.
+
+E3 then forms the requests. The first range starts at NextSeg, or at snd_una
+on entry by SACK information, after an RTO (one SMSS at most) and on a partial
+ACK that leaves no range (one SMSS). It runs to the left edge of the first stored range
+above its start, which is the end of its hole. Four parallel compares of
+cwnd less pipe against one to four SMSS give the bytes the range may cover, and
+a hole longer than that is cut there. The second range is the next hole, from
+the right edge of that stored range to the next left edge (or to the recovery
+point in go-back-N), and it is asked for only when the first hole went whole
+and both holes fit in cwnd less pipe. No request is made while ``rtq_hold`` is
+high, and then HighRxt stays where it was, or moves to snd_una for a request
+from snd_una, so that a later ACK asks again. Otherwise HighRxt moves to the
+end of the last range and pipe and the credit take the requested bytes at once.
+On the third duplicate ACK the slice's E1 request has already gone, so E3
+only moves HighRxt to its end and adds its bytes to pipe. A retransmission's
+transmit outcome changes nothing here but the counter, so no request waits for
+an earlier one.
+
+A range cut by cwnd less pipe ends a whole number of SMSS after its start, and
+that is a segment boundary when the segments of the hole are SMSS long. When
+they are shorter, the cut can fall inside a segment, which the range resends
+whole, and the next range, which starts at the cut, resends it again. A
+duplicate costs a frame but never skips a byte.
 
 After an RTO the slice clears the scoreboard and runs go-back-N
 (``REC_LR_GBN``) until snd_una reaches the recovery point. It treats every
@@ -640,11 +662,16 @@ E3 forms pipe, and cwnd less pipe, once for every possible number of lost holes
 one at the end. The sizes, the gaps and the SACKed bytes of each range below
 HighRxt come registered from E2, so each candidate is one multi-operand sum.
 
-Requests from E1 and from E3 share ``rtq_*``. An E1 request of one event and an
-E3 request of an event two cycles older can meet. They always belong to
-different sessions, because events of one session enter at least four cycles
-apart. The E1 request goes first and the other waits in a two-entry queue, which
-is enough because each event makes at most one request.
+Requests from E1 (the congestion slice for NewReno, the SACK slice for the
+SACK third duplicate ACK) and from E3 share ``rtq_*`` through a queue of
+``RTQ_EXQ_DEPTH`` (8) entries. In one cycle an E1 request of one event and up to
+two E3 requests of an event two cycles older can arrive (``RTQ_PUSH_MAX``),
+and one leaves each cycle, E1 first. A request that finds the queue empty
+leaves at once. The decisions see ``rtq_hold``, which is high while
+``rtq_afull`` is or while the queue holds more than
+``RTQ_EXQ_DEPTH - 2 * RTQ_PUSH_MAX + 2`` entries, because two cycles of
+decisions can be on their way into it. The checker asserts that the queue never
+overflows and that no request is decided while the hold is high.
 
 The RTO limit lives in the timer slice. An RTO expiry with data in flight
 whose backoff count has reached RTO_LIMIT does not resend. E2 then closes the
@@ -1182,14 +1209,34 @@ Transmit scheduler and builder
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``otoe_tx_sched`` builds every frame that is not a template frame. Each cycle it
-registers every session's requests from the mirrors and its own retransmission
-flags, and picks one session by round robin within the highest class that has
-one. The round robin is a two-level priority encoder over groups of eight
-sessions, which keeps the chain short at 64 sessions. A loss report that
-arrives with no other retransmission waiting and the builder idle goes to the
-builder in its own cycle, so the shadow read and the buffer read start in that
-cycle. The
+registers every session's requests from the mirrors, and picks the head of its
+retransmission queue if there is one, or else one session by round robin within
+the highest class that has one. The round robin is a two-level priority encoder
+over groups of eight sessions, which keeps the chain short at 64 sessions. The
 pick goes to the builder.
+
+Retransmission requests from the execute stages (``rtq_*``) enter a queue of
+``RTQ_DEPTH`` (32) entries, each a session and a sequence range, and are served
+strictly in the order they arrived, across sessions. The head is handed to the
+builder as one retransmission at its current sequence, and the queue waits for
+the buffer's answer (``rr_rsp_*``). If the segment found ends at
+``rr_rsp_seq + rr_rsp_len`` below ``rtq_end``, the head's sequence moves there
+and the next segment of the range is picked as soon as the builder is free.
+Otherwise, and when the segment is not found, the request leaves the queue. A
+request that finds the queue empty and the builder idle goes to the builder in
+its own cycle, so the shadow read and the buffer read start in that cycle.
+``rtq_afull`` is high while fewer than ``RTQ_AHEAD`` (15) entries are free,
+which covers the execute stages' own queue and two cycles of decisions. The
+checker keeps a shadow of the queue and asserts that no request is dropped,
+overwritten or overtaken, and that the queue never overflows.
+
+The scheduler also drives the buffer's lookup hint (``lk_*``). It names the
+lookup the builder will make next: a request that finds the queue empty, in
+its own cycle, and a new head or the next segment of the head's range, in the
+cycle after it is known. The hint's reads are then done by the time the
+current frame has been taken and the builder asks, and the answer comes in
+about 3 cycles instead of 8. A later hint (or an ACK hint from rx parse)
+replaces it, and the lookup then runs in full.
 
 .. list-table::
    :header-rows: 1
@@ -1197,7 +1244,8 @@ pick goes to the builder.
    * - Class, highest first
      - Frames
    * - retransmission
-     - stored segment from ``rtq_seq``, persist probe, keepalive
+     - stored segments of the queue head's range, then persist probes and
+       keepalives
    * - control
      - RST, SYN, FIN
    * - acknowledgement
@@ -1422,8 +1470,9 @@ ahead of the reader's next-cell reads, the walker and commits. A lookup answers
 from the index as it stood at its first read, so a segment that commits in that
 cycle or later is not seen. A duplicate or partial ACK resends from its own ACK number, so rx parse
 offers that number as a hint (``ah_*``) for every segment without payload, about
-three cycles before the execute stages can report the loss. A hint on ``lk_*``
-or ``ah_*`` starts the three reads at once,
+three cycles before the execute stages can report the loss. The scheduler's
+hint on ``lk_*`` names its next lookup (see Transmit scheduler and builder). A
+hint on ``lk_*`` or ``ah_*`` starts the three reads at once,
 and a request for the same session and sequence that arrives while the hint's
 reads run, or just after, takes their result, after checking it again against
 the generation and snd_una. A hint is ignored while an earlier one is still

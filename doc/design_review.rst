@@ -362,16 +362,20 @@ its release.
        NextSeg never returns S3 and the peer waits for the RTO. If it does
        not, S6 is sent twice.
      - major
-     - Requests are made hole by hole in NextSeg order, as much as cwnd less
-       pipe allows, with HighRxt moved at each request.
-     - top-level test ``dr22_holes`` (no segment resent twice, each resend
-       within its bound)
-     - not met. The engine still makes one request at a time and waits for
-       its outcome, so each segment is resent once and in order but late
-       (known issue). A batch request with a request queue was built and
-       passed ``dr15_sack`` and ``wrap_ws14``, but its execute stage has a
-       3.48 ns path at 8 sessions, over the period, so it is not in this
-       release
+     - A request names a sequence range, and the scheduler resends every
+       stored segment that holds a byte of it. E3 asks for up to two holes
+       per ACK in NextSeg order, each whole when it fits in cwnd less pipe and
+       otherwise cut at whole SMSS (at most four), and moves HighRxt to the
+       end of the last range at the request. pipe counts the requested bytes
+       at once, and no request waits for a transmit outcome.
+     - execute stage unit test (``sess_exec_dr22_two_holes``,
+       ``sess_exec_cwnd_cut``, ``sess_exec_rtq_afull``), scheduler unit test
+       (request order case, ranges in the random traffic), top-level test
+       with two adjacent lost segments and a second hole (not written yet)
+     - unit tests pass, and ``dr15_sack`` and ``wrap_ws14`` (two holes
+       shown by one duplicate ACK) pass at both seeds. A cut that falls
+       inside a segment shorter than SMSS resends that segment again
+       (Verification plan, Weaknesses)
    * - DR-23
      - A trigger of session 5 is ended by a release and its slot is reused by
        a trigger of session 9 in the next cycle. The first trigger's late
@@ -399,11 +403,15 @@ its release.
      - ACKs on sessions 3 and 9 arrive a few cycles apart and each reveals two
        holes. Round robin sends 3a, 9a, 3b, 9b, and 3b starts after 9a's last
        beat, up to 191 cycles past a bound that counts only its own ACK's
-       holes.
+       holes. RTO resends and probes of other sessions do the same.
      - major
-     - Retransmissions go in request order across sessions, and the bound of
-       a segment counts every resend requested before it as a frame ahead
-       (Interface specification, Retransmission timing).
-     - ``loss_scale`` (64 sessions, outside CI), ``dr22_holes``
-     - not met. The scheduler keeps one loss report per session, and
-       ``loss_scale`` has not yet measured a resend against the rule
+     - Requests wait in a queue of 32 in the order they were made and are
+       served in that order across sessions, ahead of probes and keepalives.
+       The bound of a segment counts every resend requested before it as a
+       frame ahead (Interface specification, Retransmission timing). The
+       queue raises ``rtq_afull`` early enough that no request is lost, and
+       the checker asserts that none is dropped, overwritten or overtaken.
+     - scheduler unit test (request order case, queue full case),
+       ``loss_1pct`` at 64 sessions (bound on every resend, not written yet)
+     - scheduler unit test passes. ``loss_1pct`` (8 sessions) passes at
+       seed 1 and fails at seed 2 on the known builder-frame issue

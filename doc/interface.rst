@@ -439,30 +439,49 @@ and by one SMSS per further duplicate ACK. Recovery ends with the first ACK at
 or above the recovery point, with cwnd at ssthresh. A new recovery does not
 start until snd_una has reached the last recovery point.
 
-During SACK recovery the engine asks for a retransmission whenever
-``cwnd - pipe >= SMSS`` and no earlier retransmission of the session is still
-waiting for its transmit outcome. This wait does not meet the Retransmission
-timing rule for a second lost hole that the same ACK reveals, which is resent
-only after the first resend's outcome (Verification plan, Known issues). It resends the stored segment that holds the
+A retransmission request names a range of sequence numbers, and every stored
+segment that holds a byte of the range is resent whole, in sequence order. An
+ACK asks for up to two ranges, hole by hole in NextSeg order, starting at the
 first unSACKed byte at or above HighRxt, provided some range lies above that
-byte (NextSeg rule 1 for a lost hole, rule 3 otherwise). New data (rule 2) goes
-out through the send credit, as at any other time, and the rescue
-retransmission of rule 4 is not sent. HighRxt is set one byte past the
-requested sequence number when the request is made and moves to the end of the
-segment when its outcome comes back. pipe counts the unSACKed bytes that are
-not lost and the unSACKed bytes below HighRxt. A partial ACK that leaves the
-scoreboard empty resends the segment at the ACK number, as NewReno does,
-because NextSeg finds nothing without a SACKed range above. A NewReno session
-resends the segment at the ACK number for every partial ACK.
+byte (NextSeg rule 1 for a lost hole, rule 3 otherwise). On entry to recovery
+the first range starts at snd_una. A range runs to the end of its hole (the
+next SACKed range above it) when the hole fits in ``cwnd - pipe``. Otherwise it
+is cut after the largest whole number of SMSS, at most four, that
+``cwnd - pipe`` holds, and the rest of the hole waits for a later ACK. The
+second hole is asked for only when the first went whole and both fit in
+``cwnd - pipe``. An entry range is sent even when ``cwnd - pipe`` is below one
+SMSS, and then covers one SMSS. The third duplicate ACK asks for one range
+only, from snd_una to the first range of the scoreboard as that ACK found it,
+at most one SMSS, and the rest follows on the session's next events. During
+recovery a range is asked for only when ``cwnd - pipe >= SMSS``. New data
+(rule 2) goes out through the send credit, as at any other time, and the
+rescue retransmission of rule 4 is not sent.
 
-An RTO resends the segment at snd_una, sets cwnd to one SMSS, cuts ssthresh on
-the first expiry of a loss only, doubles the RTO up to RTO_MAX, clears the
-scoreboard and sets the recovery point to snd_nxt. The engine then resends the
-rest of the flight in order (go-back-N). Each ACK and each retransmission
-outcome asks for the next segment from HighRxt, one at a time, while
-``cwnd - pipe >= SMSS`` and HighRxt is below the recovery point. In this phase
-pipe counts the retransmitted bytes and the bytes sent after the recovery point.
-SACK information that arrives meanwhile is kept and skipped over.
+HighRxt moves to the end of the last range requested, at the request, and pipe
+counts the requested bytes at once. pipe counts the unSACKed bytes that are
+not lost and the unSACKed bytes below HighRxt. For example, with segments S1
+to S10 of 1000 bytes in flight, an ACK of S1 that SACKs S4 to S5 and S7 to S10
+enters recovery with cwnd 5000 and pipe 0, and asks for S2 to S3 and for S6
+on that ACK. HighRxt moves past S6 and pipe becomes 3000. A partial ACK that
+leaves the scoreboard empty resends from the ACK number, one SMSS, as NewReno
+does, because NextSeg finds nothing without a SACKed range above. A NewReno
+session resends the segment at the ACK number for every partial ACK.
+
+A request that cannot be queued is not made. While the retransmission queue
+is nearly full, an ACK that would ask for a range changes the congestion state
+as usual but makes no request and leaves HighRxt where it was (at snd_una on
+entry), so a later ACK asks again. A NewReno third duplicate ACK or partial ACK
+met by a full queue is recovered by the next partial ACK or the RTO.
+
+An RTO resends from snd_una up to the first SACKed range or the end of the
+flight, at most one SMSS. It sets cwnd to one SMSS, cuts ssthresh on the first
+expiry of a loss only, doubles the RTO up to RTO_MAX, clears the scoreboard
+and sets the recovery point to snd_nxt. The engine then resends the rest of the flight in order (go-back-N).
+Each ACK asks for ranges from HighRxt by the rules above, with the recovery
+point in place of the highest SACKed range, while HighRxt is below the
+recovery point. In this phase pipe counts the retransmitted bytes and the bytes
+sent after the recovery point. SACK information that arrives meanwhile is kept
+and skipped over.
 
 An expiry that finds RTO_LIMIT expiries in a row already behind it, with no ACK
 of new data between them, resets the session instead. The session goes to

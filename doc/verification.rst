@@ -1457,6 +1457,15 @@ noted.
   (receive-ring event count to ``hr_len``, depth 76). The host DMA path ends
   in the host reservation request, which the fast path answers
   combinationally in the same cycle, so at the top it is longer still.
+* Timing, from ``make build/synth/otoe_sess_exec/timing.txt`` before layout
+  at 8 sessions: the execute stages have a 3.86 ns path, over the 2.56 ns
+  period and the 1.9 ns aim, with 51,429 cells against the aim of 40,000
+  (2.41 ns and 42,497 cells before the retransmission ranges). The path runs
+  in E3 from the range sizes through IsLost, cwnd less pipe, the compares that
+  size the requested ranges and the requested bytes into the credit mirror.
+  The figure was taken before the SACK third duplicate ACK's request moved to
+  E1, which adds one term to that path. The re-pipelining of the SACK decision
+  was not attempted, so this is one measurement, not two attempts.
 * Timing, from ``make synth`` before layout at 8 sessions: the SACK slice of
   the execute stages has a 2.41 ns path (IsLost to the credit mirror in E3),
   inside the 2.56 ns period but above the 1.9 ns aim. The timer slice has a
@@ -1468,9 +1477,23 @@ noted.
 * The scheduler's outcome handshake counts outcomes owed per session from
   the frame end at the MAC. It relies on a session's outcomes being written
   back in wire order, which the checker asserts.
-* A SACK retransmission waits for the outcome of the previous one of its
-  session, and one that is dropped without an outcome holds the session's
-  SACK recovery until an ACK reaches HighRxt or an RTO.
+* A retransmission range that cwnd less pipe cuts ends a whole number of
+  SMSS after its start. When the hole's segments are shorter than SMSS the
+  cut can fall inside a segment, which that range resends whole and the next
+  range, starting at the cut, resends again. The unit testbench's model
+  follows the same rule, so only the top-level channel checks can notice
+  such a duplicate.
+* A range whose next segment is not found (acknowledged and freed while the
+  request waited) ends there, and the rest of that range waits for the RTO,
+  because HighRxt has already passed it.
+* The scheduler's lookup hint for its next lookup is replaced by any later
+  ACK hint from rx parse, and the lookup then takes its full 8 cycles. The
+  unit testbench counts the hints used but does not measure the gap between
+  back-to-back resends of a range with short segments.
+* The execute stages' own request queue reaches its hold level only in the
+  directed cases with ``rtq_afull``. The random events of the unit test
+  rarely make more than two requests in one cycle, and no test fills that
+  queue by itself.
 * A commit that finds its session's ring of 16 group rows full of an old
   generation is parked while the walker frees a row, and commits of every
   session wait behind it. The writer's queues hold about two frames, so a

@@ -369,6 +369,18 @@ localparam CNT_LR_EPISODE = 2;
 localparam CNT_LR_RTX     = 3;
 localparam CNT_LR_W       = 4;
 
+// Retransmission requests. One ACK requests at most LR_HOLES ranges, and a range
+// that cwnd less pipe cuts covers at most LR_SEGS times SMSS. A cycle can decide
+// RTQ_PUSH_MAX requests (one in E1, two in E3), and the scheduler raises
+// rtq_afull while it has fewer than RTQ_AHEAD free entries, which covers the
+// execute stages' own queue and two cycles of decisions in flight.
+localparam LR_HOLES      = 2;
+localparam LR_SEGS       = 4;
+localparam RTQ_PUSH_MAX  = 3;
+localparam RTQ_EXQ_DEPTH = 8;
+localparam RTQ_AHEAD     = RTQ_EXQ_DEPTH + 2 * RTQ_PUSH_MAX + 1;
+localparam RTQ_DEPTH     = 32;
+
 // Interrupt causes
 localparam IRQ_W         = 4;
 localparam IRQ_RQ        = 0;

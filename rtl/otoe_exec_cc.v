@@ -2,9 +2,10 @@
 // Slow start, congestion avoidance by byte counting, fast retransmit, NewReno
 // recovery for sessions without SACK, and the cut after a retransmission timeout.
 // E1 takes the ACK class from the receive slice, makes every compare and raises the
-// retransmission request at once. E2 writes cwnd, ssthresh, bytes_acked, dupacks,
-// recover and the recovery flag. A SACK session keeps cwnd at ssthresh through
-// recovery, and the SACK slice sends its further retransmissions.
+// retransmission request of a session without SACK at once. E2 writes cwnd,
+// ssthresh, bytes_acked, dupacks, recover and the recovery flag. A SACK session
+// keeps cwnd at ssthresh through recovery, and the SACK slice makes its requests,
+// as it does after an RTO for every session.
 module otoe_exec_cc #(
     parameter SESSIONS = 64
 ) (
@@ -23,9 +24,11 @@ module otoe_exec_cc #(
     e1_rto_giveup,
     e1_fr_enter,
     e1_partial,
+    e1_hold,
     rtq_valid,
     rtq_session,
     rtq_seq,
+    rtq_end,
     e2_rec,
     e2_rec_out
 );
@@ -58,9 +61,11 @@ module otoe_exec_cc #(
   input wire e1_rto_giveup;
   output wire e1_fr_enter;
   output wire e1_partial;
+  input wire e1_hold;
   output wire rtq_valid;
   output wire [SID_W-1:0] rtq_session;
   output wire [SEQ_W-1:0] rtq_seq;
+  output wire [SEQ_W-1:0] rtq_end;
   /* verilator lint_off UNUSEDSIGNAL */
   // Slices share the whole event and record and read only their own fields
   input wire [REC_W-1:0] e2_rec;
@@ -102,7 +107,7 @@ module otoe_exec_cc #(
   wire rto_loss = e1_rto_fire && synced && (flight != 32'd0) && !e1_rto_giveup;
   wire cwnd_gt_acked = (cwnd > acked);
 
-  // Retransmission request, straight from E1
+  // NewReno retransmission request, straight from E1, one segment
   reg rtq_valid_reg;
   reg rtq_valid_next;
   reg [SID_W-1:0] rtq_session_reg;
@@ -111,7 +116,7 @@ module otoe_exec_cc #(
   reg [SEQ_W-1:0] rtq_seq_next;
 
   always @* begin
-    rtq_valid_next = e1_valid && (fr_enter || partial || rto_loss);
+    rtq_valid_next = e1_valid && (fr_enter || partial) && !sack_on && !e1_hold;
     rtq_session_next = e1_session;
     rtq_seq_next = partial ? seg_ack : snd_una;
   end
@@ -210,6 +215,7 @@ module otoe_exec_cc #(
   assign rtq_valid = rtq_valid_reg;
   assign rtq_session = rtq_session_reg;
   assign rtq_seq = rtq_seq_reg;
+  assign rtq_end = rtq_seq_reg + 32'd1;
 
   // E2 update
   wire [SEQ_W-1:0] cwnd2 = e2_rec[REC_CWND+:SEQ_W];

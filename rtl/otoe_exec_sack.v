@@ -2,7 +2,8 @@
 // E1 checks the incoming SACK blocks, turns them and the stored ranges into offsets
 // from snd_una and compares every pair of edges. E2 finds the edges of the union by
 // flags and ranks and keeps the lowest four ranges. E3 finds the lost holes, forms
-// pipe and NextSeg and raises the retransmission request of SACK and RTO recovery.
+// pipe and requests up to two holes from NextSeg as sequence ranges, as far as cwnd
+// less pipe allows, for SACK recovery and after an RTO.
 module otoe_exec_sack #(
     parameter SESSIONS = 64
 ) (
@@ -20,7 +21,12 @@ module otoe_exec_sack #(
     e1_rto_giveup,
     e1_fr_enter,
     e1_partial,
+    e1_hold,
+    e2_rtq_valid,
+    e2_rtq_seq,
+    e2_rtq_end,
     e3_wr,
+    e3_hold,
     e3_rec,
     e3_flight,
     e3_rec_out,
@@ -29,6 +35,7 @@ module otoe_exec_sack #(
     e3_rtq_valid,
     e3_rtq_session,
     e3_rtq_seq,
+    e3_rtq_end,
     e3_count
 );
 
@@ -60,7 +67,12 @@ module otoe_exec_sack #(
   input wire e1_rto_giveup;
   input wire e1_fr_enter;
   input wire e1_partial;
+  input wire e1_hold;
+  output wire e2_rtq_valid;
+  output wire [SEQ_W-1:0] e2_rtq_seq;
+  output wire [SEQ_W-1:0] e2_rtq_end;
   input wire e3_wr;
+  input wire e3_hold;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [REC_W-1:0] e3_rec;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -71,9 +83,10 @@ module otoe_exec_sack #(
   output reg [REC_W-1:0] e3_rec_out;
   output wire e3_pipe_on;
   output wire [SEQ_W+1:0] e3_cwnd_room;
-  output wire e3_rtq_valid;
+  output wire [LR_HOLES-1:0] e3_rtq_valid;
   output wire [SID_W-1:0] e3_rtq_session;
-  output wire [SEQ_W-1:0] e3_rtq_seq;
+  output wire [LR_HOLES*SEQ_W-1:0] e3_rtq_seq;
+  output wire [LR_HOLES*SEQ_W-1:0] e3_rtq_end;
   output wire [CNT_LR_W-1:0] e3_count;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -103,22 +116,13 @@ module otoe_exec_sack #(
   wire flight_fits = (flight[SEQ_W-1:OFF_W-1] == {(SEQ_W - OFF_W + 1) {1'b0}});
   wire blk_take = sb_ack && sack_on && flight_fits;
 
-  // Transmit outcome of a retransmission
+  // Transmit outcome of a retransmission, only counted
   wire is_rtx = e1_valid && (src == EVS_TX) && (body[TXE_KIND+:TXK_W] == TXK_RTX);
-  wire [SEQ_W-1:0] rtx_seq = body[TXE_SEQ+:SEQ_W];
-  wire [SEQ_W-1:0] rtx_len = {16'd0, body[TXE_LEN+:LEN_W]};
-  wire [SEQ_W-1:0] rtx_end_ahead = rtx_seq + rtx_len - high_rxt;
-  wire rtx_end_higher = !rtx_end_ahead[SEQ_W-1] && (rtx_end_ahead != 32'd0);
 
-  // HighRxt as an offset, from the record or from the outcome, each clamped to
-  // the flight before the choice
+  // HighRxt as an offset, clamped to the flight
   wire [SEQ_W-1:0] hr_rec32 = high_rxt - snd_una;
-  wire [SEQ_W-1:0] hr_end32 = rtx_seq + rtx_len - snd_una;
-  wire [OFF_W-1:0] hr_rec = (hr_rec32[SEQ_W-1] || !flight_fits) ? {OFF_W{1'b0}} :
+  wire [OFF_W-1:0] hr_off = (hr_rec32[SEQ_W-1] || !flight_fits) ? {OFF_W{1'b0}} :
       (hr_rec32 > flight) ? flight[OFF_W-1:0] : hr_rec32[OFF_W-1:0];
-  wire [OFF_W-1:0] hr_end = (hr_end32[SEQ_W-1] || !flight_fits) ? {OFF_W{1'b0}} :
-      (hr_end32 > flight) ? flight[OFF_W-1:0] : hr_end32[OFF_W-1:0];
-  wire [OFF_W-1:0] hr_off = (is_rtx && rtx_end_higher) ? hr_end : hr_rec;
   wire [OFF_W-1:0] acked_off = acked[OFF_W-1:0];
 
   // Recovery point as the event found it, for go-back-N
@@ -162,6 +166,13 @@ module otoe_exec_sack #(
       end
     end
   end
+
+  // The third duplicate ACK resends from snd_una at once, up to the first
+  // stored range and at most one SMSS, so that the request leaves from E1
+  wire [SEQ_W-1:0] hole0 = edge_in[0] ? dl32[0] : flight;
+  wire [SEQ_W-1:0] smss32 = {16'd0, smss};
+  wire [OFF_W-1:0] fr_len = ((hole0 != 32'd0) && (hole0 < smss32)) ? hole0[OFF_W-1:0] : {2'b00, smss};
+  wire fr_req = e1_valid && e1_fr_enter && sack_on && !e1_hold;
 
   // D-SACK (RFC 2883): a first block below the ACK or inside the second block
   wire [SEQ_W-1:0] first_below = body[RXE_SACK+:SEQ_W] - seg_ack;
@@ -229,6 +240,9 @@ module otoe_exec_sack #(
   reg [OFF_W-1:0] acked2_reg;
   reg [SEQ_W-1:0] cut2_reg;
   reg [OFF_W-1:0] rp2_reg;
+  reg frq2_reg;
+  reg [SEQ_W-1:0] frq_seq2_reg;
+  reg [OFF_W-1:0] frq_len2_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -241,7 +255,9 @@ module otoe_exec_sack #(
       giveup2_reg <= 1'b0;
       fr2_reg <= 1'b0;
       partial2_reg <= 1'b0;
+      frq2_reg <= 1'b0;
     end else begin
+      frq2_reg <= fr_req;
       valid2_reg <= e1_valid;
       adv2_reg <= e1_adv;
       sb_ack2_reg <= sb_ack && sack_on;
@@ -268,7 +284,13 @@ module otoe_exec_sack #(
     acked2_reg <= acked_off;
     cut2_reg <= cut;
     rp2_reg <= rp_off;
+    frq_seq2_reg <= snd_una;
+    frq_len2_reg <= fr_len;
   end
+
+  assign e2_rtq_valid = frq2_reg;
+  assign e2_rtq_seq = frq_seq2_reg;
+  assign e2_rtq_end = frq_seq2_reg + {{(SEQ_W - OFF_W) {1'b0}}, frq_len2_reg};
 
   // E2: edges of the union, their ranks and the lowest four ranges
   reg [EDGES-1:0] live;
@@ -372,7 +394,6 @@ module otoe_exec_sack #(
   reg giveup3_reg;
   reg fr3_reg;
   reg partial3_reg;
-  reg hr_clear3_reg;
   reg adv3_reg;
   reg [2:0] n3_reg;
   reg [OFF_W-1:0] l3_reg[0:RANGES-1];
@@ -385,6 +406,8 @@ module otoe_exec_sack #(
   reg [OFF_W-1:0] next3_reg;
   reg [OFF_W-1:0] top3_reg;
   reg [OFF_W-1:0] rp3_reg;
+  reg frq3_reg;
+  reg [OFF_W-1:0] frq_len3_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -396,7 +419,9 @@ module otoe_exec_sack #(
       giveup3_reg <= 1'b0;
       fr3_reg <= 1'b0;
       partial3_reg <= 1'b0;
+      frq3_reg <= 1'b0;
     end else begin
+      frq3_reg <= frq2_reg;
       valid3_reg <= valid2_reg;
       sb_ack3_reg <= sb_ack2_reg;
       rtx3_reg <= rtx2_reg;
@@ -407,7 +432,6 @@ module otoe_exec_sack #(
       partial3_reg <= partial2_reg;
     end
     session3_reg <= session2_reg;
-    hr_clear3_reg <= adv2_reg && hr_passed;
     adv3_reg <= adv2_reg;
     n3_reg <= n_next;
     for (k = 0; k < RANGES; k = k + 1) begin
@@ -424,6 +448,7 @@ module otoe_exec_sack #(
     next3_reg <= next_sel;
     top3_reg <= top_next;
     rp3_reg <= !adv2_reg ? rp2_reg : rp_passed ? {OFF_W{1'b0}} : rp2_reg - acked2_reg;
+    frq_len3_reg <= frq_len2_reg;
   end
 
   // E3: lost holes, pipe and NextSeg on the merged scoreboard
@@ -433,7 +458,6 @@ module otoe_exec_sack #(
   wire [15:0] smss3 = e3_rec[REC_MSS+:16];
   wire sack_on3 = e3_rec[REC_SACK_OK];
   wire in_rec3 = e3_rec[REC_IN_RECOVERY];
-  wire wait_in3 = e3_rec[REC_LR_WAIT];
   wire gbn_in3 = e3_rec[REC_LR_GBN];
   wire [ST_W-1:0] state3 = e3_rec[REC_STATE+:ST_W];
   wire synced3 = (state3 >= ST_ESTABLISHED) && (state3 <= ST_LAST_ACK);
@@ -521,17 +545,91 @@ module otoe_exec_sack #(
   wire [OFF_W-1:0] next_off = next3_reg;
   wire [OFF_W-1:0] next_limit = gbn_in3 ? rp3_reg : top3_reg;
   wire room_ok = !room_cwnd[ROOM_W-1] && (room_cwnd[ROOM_W-2:0] >= {17'd0, smss3});
-  wire clear_wait = rtx3_reg || hr_clear3_reg || open3_reg || rto3_reg;
-  wire wait3 = wait_in3 && !clear_wait;
-  wire next_go = valid3_reg && e3_wr && recovering && !wait3 && !fr3_reg && !rto3_reg && !giveup3_reg &&
+  wire next_go = valid3_reg && e3_wr && recovering && !fr3_reg && !rto3_reg && !giveup3_reg &&
       (next_off < next_limit) && room_ok;
-  // A partial ACK that leaves no SACK information resends from snd_una, as NewReno
-  // does, because NextSeg finds nothing without a range above
+
+  // Requests from snd_una: entry by SACK, an RTO, and a partial ACK that leaves
+  // no SACK information, which resends from snd_una as NewReno does because
+  // NextSeg finds nothing without a range above. The third duplicate ACK made
+  // its request in E1.
+  wire fr_sack = valid3_reg && e3_wr && fr3_reg && sack_on3 && synced3 && !giveup3_reg;
+  wire rto_go = valid3_reg && rto3_reg;
   wire partial_bare = valid3_reg && e3_wr && adv3_reg && sack_on3 && in_rec3 && synced3 &&
       !rec_done && (n3_reg == 3'd0) && !giveup3_reg;
-  wire rtq3 = entry || next_go || partial_bare;
-  wire [OFF_W-1:0] rtq_off = (entry || partial_bare) ? {OFF_W{1'b0}} : next_off;
-  wire [SEQ_W-1:0] rtq_seq3 = una3 + {{(SEQ_W - OFF_W) {1'b0}}, rtq_off};
+  wire from_una = entry || rto_go || partial_bare;
+  wire one_seg = rto_go || partial_bare;
+  wire req_any = from_una || next_go;
+  wire req_first = req_any && !e3_hold;
+
+  // First hole: from its start up to the next range above it, or to the
+  // limit. The recovery point and snd_nxt bound it when no range lies above.
+  reg [RANGES-1:0] above;
+  reg [OFF_W-1:0] hole_end;
+  reg [OFF_W-1:0] next_left;
+  reg [OFF_W-1:0] next_right;
+  reg next_any;
+  reg found;
+  wire [OFF_W-1:0] start1 = from_una ? {OFF_W{1'b0}} : next_off;
+  wire [OFF_W-1:0] open_end = gbn_in3 ? rp3_reg : flight3;
+
+  always @* begin
+    for (k = 0; k < RANGES; k = k + 1) begin
+      above[k] = (k < n3_reg) && (l3_reg[k] > start1);
+    end
+    hole_end = open_end;
+    next_right = {OFF_W{1'b0}};
+    next_left = next_limit;
+    next_any = 1'b0;
+    found = 1'b0;
+    for (k = 0; k < RANGES; k = k + 1) begin
+      if (above[k] && !found) begin
+        found = 1'b1;
+        hole_end = (gbn_in3 && (l3_reg[k] > rp3_reg)) ? rp3_reg : l3_reg[k];
+        next_right = r3_reg[k];
+        next_any = 1'b1;
+        if (k + 1 < RANGES) begin
+          if (k + 1 < n3_reg) next_left = l3_reg[k+1];
+          else if (gbn_in3) next_left = rp3_reg;
+        end else if (gbn_in3) begin
+          next_left = rp3_reg;
+        end
+      end
+    end
+  end
+
+  // Bytes a range may cover: whole multiples of SMSS that cwnd less pipe
+  // holds, up to LR_SEGS, and one SMSS for a request that must go regardless
+  wire [OFF_W-1:0] smss_off = {2'b00, smss3};
+  wire [OFF_W-1:0] smss_2 = {1'b0, smss3, 1'b0};
+  wire [OFF_W-1:0] smss_3 = smss_2 + smss_off;
+  wire [OFF_W-1:0] smss_4 = {smss3, 2'b00};
+  wire [ROOM_W-1:0] room_abs = entry ? room_cut : room_cwnd;
+  wire room_pos = !room_abs[ROOM_W-1];
+  wire fit2 = room_pos && (room_abs >= {{(ROOM_W - OFF_W) {1'b0}}, smss_2});
+  wire fit3 = room_pos && (room_abs >= {{(ROOM_W - OFF_W) {1'b0}}, smss_3});
+  wire fit4 = room_pos && (room_abs >= {{(ROOM_W - OFF_W) {1'b0}}, smss_4});
+  wire [OFF_W-1:0] allow = one_seg ? smss_off : fit4 ? smss_4 : fit3 ? smss_3 : fit2 ? smss_2 :
+      smss_off;
+  wire [OFF_W-1:0] len1 = hole_end - start1;
+  wire hole1_ok = hole_end > start1;
+  wire whole1 = hole1_ok && (len1 <= allow);
+  wire [OFF_W-1:0] end1 = whole1 ? hole_end : start1 + allow;
+  wire [OFF_W-1:0] take1 = whole1 ? len1 : allow;
+
+  // Second hole, only when the first goes whole and both fit in cwnd less pipe
+  wire [OFF_W-1:0] len2 = next_left - next_right;
+  wire [OFF_W:0] both = {1'b0, len1} + {1'b0, len2};
+  wire second_ok = next_any && whole1 && !one_seg && (next_right < next_left) && (next_left <= next_limit) &&
+      room_pos && (room_abs >= {{(ROOM_W - OFF_W - 1) {1'b0}}, both});
+  wire req_second = req_first && second_ok;
+  wire [OFF_W-1:0] end_last = req_second ? next_left : end1;
+  wire [OFF_W:0] req_bytes = frq3_reg ? {1'b0, frq_len3_reg} : !req_first ? {(OFF_W + 1) {1'b0}} :
+      req_second ? both : {1'b0, take1};
+  wire rtq3 = req_first;
+  wire [SEQ_W-1:0] rtq_seq3 = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1};
+  wire [SEQ_W-1:0] rtq_end3 = una3 + {{(SEQ_W - OFF_W) {1'b0}}, end1};
+  wire [SEQ_W-1:0] rtq_seq3b = una3 + {{(SEQ_W - OFF_W) {1'b0}}, next_right};
+  wire [SEQ_W-1:0] rtq_end3b = una3 + {{(SEQ_W - OFF_W) {1'b0}}, next_left};
 
   // A range above snd_nxt can only follow a move of snd_nxt back (a resent FIN
   // or SYN), and the scoreboard is dropped then
@@ -559,8 +657,8 @@ module otoe_exec_sack #(
     end
     e3_rec_out[REC_SACK_N+:3] = n3_reg;
     e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3 + {{(SEQ_W - OFF_W) {1'b0}}, hr3_reg};
-    e3_rec_out[REC_PIPE+:SEQ_W] = e3_pipe_on ? {{(SEQ_W - OFF_W) {1'b0}}, pipe} : 32'd0;
-    e3_rec_out[REC_LR_WAIT] = wait3 && recovering;
+    e3_rec_out[REC_PIPE+:SEQ_W] = e3_pipe_on ?
+        {{(SEQ_W - OFF_W - 1) {1'b0}}, {1'b0, pipe} + req_bytes} : 32'd0;
     e3_rec_out[REC_LR_GBN] = gbn_in3 && !rec_done;
 
     if (entry) begin
@@ -571,14 +669,14 @@ module otoe_exec_sack #(
       e3_rec_out[REC_RECOVER+:SEQ_W] = e3_rec[REC_SND_NXT+:SEQ_W];
     end
 
-    // A request from E1 or from here marks its first byte as retransmitted
+    // HighRxt moves to the end of the last range requested. A request from
+    // snd_una that the full scheduler queue holds back starts NextSeg there.
     if (rtq3) begin
-      e3_rec_out[REC_HIGH_RXT+:SEQ_W] = rtq_seq3 + 32'd1;
-      e3_rec_out[REC_LR_WAIT] = 1'b1;
-    end
-    if (fr3_reg && sack_on3) begin
-      e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3 + 32'd1;
-      e3_rec_out[REC_LR_WAIT] = 1'b1;
+      e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3 + {{(SEQ_W - OFF_W) {1'b0}}, end_last};
+    end else if (frq3_reg) begin
+      e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3 + {{(SEQ_W - OFF_W) {1'b0}}, frq_len3_reg};
+    end else if (from_una || fr_sack) begin
+      e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3;
     end
 
     if (beyond3) begin
@@ -590,8 +688,6 @@ module otoe_exec_sack #(
     if (rto3_reg) begin
       e3_rec_out[REC_SACK_N+:3] = 3'd0;
       e3_rec_out[REC_SACK+:4*2*SEQ_W] = {4 * 2 * SEQ_W{1'b0}};
-      e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3 + 32'd1;
-      e3_rec_out[REC_LR_WAIT] = 1'b1;
       e3_rec_out[REC_LR_GBN] = 1'b1;
     end
 
@@ -600,18 +696,18 @@ module otoe_exec_sack #(
       e3_rec_out[REC_SACK+:4*2*SEQ_W] = {4 * 2 * SEQ_W{1'b0}};
       e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3;
       e3_rec_out[REC_PIPE+:SEQ_W] = 32'd0;
-      e3_rec_out[REC_LR_WAIT] = 1'b0;
       e3_rec_out[REC_LR_GBN] = 1'b0;
     end
   end
 
   assign e3_pipe_on = synced3 && !open3_reg && !giveup3_reg && !rto3_reg &&
       ((sack_on3 && (in_rec3 || entry)) || (gbn_in3 && !rec_done));
-  assign e3_cwnd_room = entry ? room_cut : room_cwnd;
-  assign e3_rtq_valid = rtq3;
+  assign e3_cwnd_room = (entry ? room_cut : room_cwnd) - {{(ROOM_W - OFF_W - 1) {1'b0}}, req_bytes};
+  assign e3_rtq_valid = {req_second, rtq3};
   assign e3_rtq_session = session3_reg;
-  assign e3_rtq_seq = rtq_seq3;
-  assign e3_count[CNT_LR_FAST] = fr3_reg || partial3_reg || rtq3;
+  assign e3_rtq_seq = {rtq_seq3b, rtq_seq3};
+  assign e3_rtq_end = {rtq_end3b, rtq_end3};
+  assign e3_count[CNT_LR_FAST] = fr3_reg || partial3_reg || (rtq3 && !rto_go);
   assign e3_count[CNT_LR_RTO] = rto3_reg || giveup3_reg;
   assign e3_count[CNT_LR_EPISODE] = fr3_reg || entry;
   assign e3_count[CNT_LR_RTX] = rtx3_reg;

@@ -56,9 +56,8 @@ localparam REC_CNT_DUPACK  = REC_CNT_DROP + 32;
 localparam REC_CTL_AGAIN   = REC_CNT_DUPACK + 32;
 localparam REC_KEEP_SENT   = REC_CTL_AGAIN + 1;
 localparam REC_FIN_TRIES   = REC_KEEP_SENT + 4;
-// Loss recovery: a retransmission is outstanding, go-back-N after an RTO
-localparam REC_LR_WAIT     = REC_FIN_TRIES + 4;
-localparam REC_LR_GBN      = REC_LR_WAIT + 1;
+// Loss recovery: go-back-N after an RTO
+localparam REC_LR_GBN      = REC_FIN_TRIES + 4;
 localparam REC_W           = REC_LR_GBN + 1;
 
 // Bits of REC_CFG_OPT

@@ -4,7 +4,8 @@
 // connection manager (everything else) is merged with the congestion fields, in E3
 // the timer slice settles RTO and deadlines and the SACK slice its scoreboard, and
 // the mirrors, header shadow and the other side effects are formed from the final
-// record. Retransmission requests of E1 and E3 share one port through a short queue.
+// record. Retransmission requests of E1 and E3 share one port through a short queue,
+// and none is made while that queue or the scheduler's is nearly full.
 module otoe_sess_exec #(
     parameter SESSIONS = 64
 ) (
@@ -22,6 +23,8 @@ module otoe_sess_exec #(
     rtq_valid,
     rtq_session,
     rtq_seq,
+    rtq_end,
+    rtq_afull,
     cnt_lr,
     ts_now,
     cfg_rcv_wnd,
@@ -58,6 +61,8 @@ module otoe_sess_exec #(
   output wire rtq_valid;
   output wire [SID_W-1:0] rtq_session;
   output wire [SEQ_W-1:0] rtq_seq;
+  output wire [SEQ_W-1:0] rtq_end;
+  input wire rtq_afull;
   output wire [CNT_LR_W-1:0] cnt_lr;
   input wire [TS_W-1:0] ts_now;
   input wire [31:0] cfg_rcv_wnd;
@@ -94,13 +99,20 @@ module otoe_sess_exec #(
   wire cc_rtq_valid;
   wire [SID_W-1:0] cc_rtq_session;
   wire [SEQ_W-1:0] cc_rtq_seq;
+  wire [SEQ_W-1:0] cc_rtq_end;
+  wire sk1_rtq_valid;
+  wire [SEQ_W-1:0] sk1_rtq_seq;
+  wire [SEQ_W-1:0] sk1_rtq_end;
+  reg [SID_W-1:0] rtq_session2_reg;
+  wire rtq_hold;
   wire [REC_W-1:0] sk_rec_in;
   wire [REC_W-1:0] sk_rec;
   wire sk_pipe_on;
   wire [SEQ_W+1:0] sk_cwnd_room;
-  wire sk_rtq_valid;
+  wire [LR_HOLES-1:0] sk_rtq_valid;
   wire [SID_W-1:0] sk_rtq_session;
-  wire [SEQ_W-1:0] sk_rtq_seq;
+  wire [LR_HOLES*SEQ_W-1:0] sk_rtq_seq;
+  wire [LR_HOLES*SEQ_W-1:0] sk_rtq_end;
   wire [CNT_LR_W-1:0] sk_count;
 
   wire [REC_W-1:0] rec2;
@@ -210,9 +222,11 @@ module otoe_sess_exec #(
       .e1_rto_giveup(tm_giveup),
       .e1_fr_enter(cc_fr_enter),
       .e1_partial (cc_partial),
+      .e1_hold    (rtq_hold),
       .rtq_valid  (cc_rtq_valid),
       .rtq_session(cc_rtq_session),
       .rtq_seq    (cc_rtq_seq),
+      .rtq_end    (cc_rtq_end),
       .e2_rec     (rec2),
       .e2_rec_out (cc_rec)
   );
@@ -451,7 +465,12 @@ module otoe_sess_exec #(
       .e1_rto_giveup (tm_giveup),
       .e1_fr_enter   (cc_fr_enter),
       .e1_partial    (cc_partial),
+      .e1_hold       (rtq_hold),
+      .e2_rtq_valid  (sk1_rtq_valid),
+      .e2_rtq_seq    (sk1_rtq_seq),
+      .e2_rtq_end    (sk1_rtq_end),
       .e3_wr         (wr3_reg),
+      .e3_hold       (rtq_hold),
       .e3_rec        (sk_rec_in),
       .e3_flight     (flight3_reg),
       .e3_rec_out    (sk_rec),
@@ -460,6 +479,7 @@ module otoe_sess_exec #(
       .e3_rtq_valid  (sk_rtq_valid),
       .e3_rtq_session(sk_rtq_session),
       .e3_rtq_seq    (sk_rtq_seq),
+      .e3_rtq_end    (sk_rtq_end),
       .e3_count      (sk_count)
   );
 
@@ -604,66 +624,113 @@ module otoe_sess_exec #(
   assign ex_out_fx = out_fx;
   assign cnt_lr = cnt_lr_reg;
 
-  // Retransmission requests. A request from E1 (duplicate ACK, partial ACK, RTO)
-  // leaves in the E2 cycle and one from E3 (SACK and go-back-N) in the write-back
-  // cycle. Events of one session enter four cycles apart, so two requests that meet
-  // are of different sessions. The E1 request goes first and the other waits.
-  localparam RTQ_W = SID_W + SEQ_W;
-  reg [1:0] rq_count_reg;
-  reg [1:0] rq_count_next;
-  reg [RTQ_W-1:0] rq_slot_reg[0:1];
-  reg [RTQ_W-1:0] rq_slot_next[0:1];
-  reg [RTQ_W-1:0] rq_list[0:3];
-  reg [2:0] rq_total;
-  reg rq_out_valid;
-  reg [RTQ_W-1:0] rq_out;
-  reg sk_rtq_pend_reg;
-  reg [RTQ_W-1:0] sk_rtq_pend_reg_data;
+  // Retransmission requests. A request from E1 (NewReno duplicate or partial
+  // ACK) leaves in the E2 cycle and those from E3 (SACK recovery, RTO and
+  // go-back-N) in the write-back cycle, one a cycle in the order they were made.
+  // A request that finds the queue empty leaves at once. Decisions stop while
+  // the queue could not take two more cycles of them, or the scheduler's queue
+  // is nearly full, and a later event retries.
+  localparam RTQ_W = SID_W + 2 * SEQ_W;
+  localparam EXQ_AW = $clog2(RTQ_EXQ_DEPTH);
+  localparam [EXQ_AW:0] EXQ_HOLD = RTQ_EXQ_DEPTH - 2 * RTQ_PUSH_MAX + 2;
+  localparam IN_N = 1 + LR_HOLES;
+
+  reg [RTQ_W-1:0] exq_mem[0:RTQ_EXQ_DEPTH-1];
+  reg [EXQ_AW-1:0] exq_head_reg;
+  reg [EXQ_AW-1:0] exq_head_next;
+  reg [EXQ_AW-1:0] exq_tail_reg;
+  reg [EXQ_AW-1:0] exq_tail_next;
+  reg [EXQ_AW:0] exq_count_reg;
+  reg [EXQ_AW:0] exq_count_next;
+  reg [LR_HOLES-1:0] sk_pend_reg;
+  reg [RTQ_W-1:0] sk_pend_data_reg[0:LR_HOLES-1];
+  reg [IN_N-1:0] in_valid;
+  reg [RTQ_W-1:0] in_data[0:IN_N-1];
+  reg [IN_N-1:0] in_push;
+  reg [EXQ_AW-1:0] in_slot[0:IN_N-1];
+  reg out_valid;
+  reg [RTQ_W-1:0] out_data;
+  reg bypassed;
+  reg [EXQ_AW:0] pushes;
   integer slot;
+
+  assign rtq_hold = rtq_afull || (exq_count_reg > EXQ_HOLD);
 
   always @(posedge clk) begin
     if (rst) begin
-      sk_rtq_pend_reg <= 1'b0;
+      sk_pend_reg <= {LR_HOLES{1'b0}};
     end else begin
-      sk_rtq_pend_reg <= valid3_reg && sk_rtq_valid;
+      sk_pend_reg <= valid3_reg ? sk_rtq_valid : {LR_HOLES{1'b0}};
     end
-    sk_rtq_pend_reg_data <= {sk_rtq_session, sk_rtq_seq};
+    for (slot = 0; slot < LR_HOLES; slot = slot + 1) begin
+      sk_pend_data_reg[slot] <= {sk_rtq_session, sk_rtq_end[slot*SEQ_W+:SEQ_W],
+                                 sk_rtq_seq[slot*SEQ_W+:SEQ_W]};
+    end
+  end
+
+  // Incoming requests in order, the E1 one first. NewReno requests come from
+  // the congestion slice and the SACK third duplicate ACK from the SACK slice.
+  always @(posedge clk) begin
+    rtq_session2_reg <= ex_in_session;
   end
 
   always @* begin
-    for (slot = 0; slot < 4; slot = slot + 1) begin
-      rq_list[slot] = {RTQ_W{1'b0}};
+    in_valid[0] = cc_rtq_valid || sk1_rtq_valid;
+    in_data[0]  = sk1_rtq_valid ? {rtq_session2_reg, sk1_rtq_end, sk1_rtq_seq} :
+        {cc_rtq_session, cc_rtq_end, cc_rtq_seq};
+    for (slot = 0; slot < LR_HOLES; slot = slot + 1) begin
+      in_valid[slot+1] = sk_pend_reg[slot];
+      in_data[slot+1]  = sk_pend_data_reg[slot];
     end
-    rq_total = {1'b0, rq_count_reg};
-    rq_list[0] = rq_slot_reg[0];
-    rq_list[1] = rq_slot_reg[1];
-    if (cc_rtq_valid) begin
-      rq_list[rq_total[1:0]] = {cc_rtq_session, cc_rtq_seq};
-      rq_total = rq_total + 3'd1;
+
+    out_valid = exq_count_reg != {(EXQ_AW + 1) {1'b0}};
+    out_data = exq_mem[exq_head_reg];
+    bypassed = 1'b0;
+    pushes = {(EXQ_AW + 1) {1'b0}};
+    for (slot = 0; slot < IN_N; slot = slot + 1) begin
+      in_push[slot] = 1'b0;
+      in_slot[slot] = exq_tail_reg + pushes[EXQ_AW-1:0];
+      if (in_valid[slot]) begin
+        if (!out_valid && !bypassed) begin
+          bypassed = 1'b1;
+          out_data = in_data[slot];
+        end else begin
+          in_push[slot] = 1'b1;
+          pushes = pushes + 1'b1;
+        end
+      end
     end
-    if (sk_rtq_pend_reg) begin
-      rq_list[rq_total[1:0]] = sk_rtq_pend_reg_data;
-      rq_total = rq_total + 3'd1;
+    out_valid = out_valid || bypassed;
+
+    exq_head_next  = exq_head_reg;
+    exq_tail_next  = exq_tail_reg + pushes[EXQ_AW-1:0];
+    exq_count_next = exq_count_reg + pushes;
+    if (out_valid && !bypassed) begin
+      exq_head_next  = exq_head_reg + 1'b1;
+      exq_count_next = exq_count_next - 1'b1;
     end
-    rq_out_valid = (rq_total != 3'd0);
-    rq_out = rq_list[0];
-    rq_slot_next[0] = rq_list[1];
-    rq_slot_next[1] = rq_list[2];
-    rq_count_next = rq_out_valid ? rq_total[1:0] - 2'd1 : 2'd0;
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      rq_count_reg <= 2'd0;
+      exq_head_reg  <= {EXQ_AW{1'b0}};
+      exq_tail_reg  <= {EXQ_AW{1'b0}};
+      exq_count_reg <= {(EXQ_AW + 1) {1'b0}};
     end else begin
-      rq_count_reg <= rq_count_next;
+      exq_head_reg  <= exq_head_next;
+      exq_tail_reg  <= exq_tail_next;
+      exq_count_reg <= exq_count_next;
     end
-    rq_slot_reg[0] <= rq_slot_next[0];
-    rq_slot_reg[1] <= rq_slot_next[1];
+    for (slot = 0; slot < IN_N; slot = slot + 1) begin
+      if (in_push[slot]) begin
+        exq_mem[in_slot[slot]] <= in_data[slot];
+      end
+    end
   end
 
-  assign rtq_valid = rq_out_valid;
-  assign rtq_session = rq_out[SEQ_W+:SID_W];
-  assign rtq_seq = rq_out[SEQ_W-1:0];
+  assign rtq_valid = out_valid;
+  assign rtq_session = out_data[2*SEQ_W+:SID_W];
+  assign rtq_end = out_data[SEQ_W+:SEQ_W];
+  assign rtq_seq = out_data[SEQ_W-1:0];
 
 endmodule

@@ -13,7 +13,12 @@ module otoe_sess_exec_chk #(
     ex_out_rec,
     ex_out_fx,
     rtq_valid,
-    sk_pipe_on
+    sk_pipe_on,
+    rtq_hold,
+    cc_rtq_valid,
+    sk_rtq_valid,
+    valid3_reg,
+    exq_count_reg
 );
 
 `include "otoe_defs.vh"
@@ -33,6 +38,11 @@ module otoe_sess_exec_chk #(
   input logic [FX_W-1:0] ex_out_fx;
   input logic rtq_valid;
   input logic sk_pipe_on;
+  input logic rtq_hold;
+  input logic cc_rtq_valid;
+  input logic [LR_HOLES-1:0] sk_rtq_valid;
+  input logic valid3_reg;
+  input logic [$clog2(RTQ_EXQ_DEPTH):0] exq_count_reg;
 
   int errors = 0;
 
@@ -147,13 +157,44 @@ module otoe_sess_exec_chk #(
   end
 
   // A retransmission request leaves one cycle (E1) or three cycles (E3) after its
-  // event enters, or waits at most two cycles behind other requests
-  logic [4:0] in_history;
+  // event enters, or waits behind the requests in the queue, one a cycle
+  localparam HIST = 4 + RTQ_EXQ_DEPTH;
+  logic [HIST-1:0] in_history;
   always_ff @(posedge clk) begin
     if (rst) in_history <= '0;
-    else in_history <= {in_history[3:0], ex_in_valid};
+    else in_history <= {in_history[HIST-2:0], ex_in_valid};
   end
   wire recent_event = (in_history != '0);
+
+  // The request queue never overflows, and no request is decided while it or
+  // the scheduler's queue is nearly full
+  a_rtq_queue :
+  assert property (@(posedge clk) disable iff (rst) exq_count_reg <= RTQ_EXQ_DEPTH)
+  else begin
+    errors++;
+    $display("ERROR otoe_sess_exec_chk: retransmission request queue overflow");
+  end
+
+  a_rtq_hold_e1 :
+  assert property (@(posedge clk) disable iff (rst) rtq_hold |=> !cc_rtq_valid)
+  else begin
+    errors++;
+    $display("ERROR otoe_sess_exec_chk: E1 request made while requests are held");
+  end
+
+  a_rtq_hold_e3 :
+  assert property (@(posedge clk) disable iff (rst) rtq_hold && valid3_reg |-> sk_rtq_valid == '0)
+  else begin
+    errors++;
+    $display("ERROR otoe_sess_exec_chk: E3 request made while requests are held");
+  end
+
+  a_rtq_order :
+  assert property (@(posedge clk) disable iff (rst) sk_rtq_valid[1] |-> sk_rtq_valid[0])
+  else begin
+    errors++;
+    $display("ERROR otoe_sess_exec_chk: second range requested without the first");
+  end
 
   a_rtq_src :
   assert property (@(posedge clk) disable iff (rst) ready && rtq_valid |-> recent_event)

@@ -215,6 +215,11 @@ module otoe_top #(
   wire                           rtq_valid;
   wire [              SID_W-1:0] rtq_session;
   wire [              SEQ_W-1:0] rtq_seq;
+  wire [              SEQ_W-1:0] rtq_end;
+  wire                           rtq_afull;
+  wire                           lk_valid;
+  wire [              SID_W-1:0] lk_session;
+  wire [              SEQ_W-1:0] lk_seq;
 
   // Write-back side effects
   wire [           SESSIONS-1:0] mir_est;
@@ -566,6 +571,8 @@ module otoe_top #(
       .rtq_valid     (rtq_valid),
       .rtq_session   (rtq_session),
       .rtq_seq       (rtq_seq),
+      .rtq_end       (rtq_end),
+      .rtq_afull     (rtq_afull),
       .cnt_lr        (cnt_lr),
       .ts_now        (ts_now),
       .cfg_rcv_wnd   (cfg_rcv_wnd),
@@ -838,6 +845,11 @@ module otoe_top #(
       .rtq_valid      (rtq_valid),
       .rtq_session    (rtq_session),
       .rtq_seq        (rtq_seq),
+      .rtq_end        (rtq_end),
+      .rtq_afull      (rtq_afull),
+      .lk_valid       (lk_valid),
+      .lk_session     (lk_session),
+      .lk_seq         (lk_seq),
       .sess_busy      (sess_busy),
       .tb_ok          (tb_ok),
       .tb_take_valid  (tb_take_valid),
@@ -940,9 +952,9 @@ module otoe_top #(
       .rbu_session     (rbu_session),
       .rbu_op          (rbu_op),
       .rbu_seq         (rbu_seq),
-      .lk_valid        (rtq_valid),
-      .lk_session      (rtq_session),
-      .lk_seq          (rtq_seq),
+      .lk_valid        (lk_valid),
+      .lk_session      (lk_session),
+      .lk_seq          (lk_seq),
       .ah_valid        (rxh_valid),
       .ah_session      (rxh_session),
       .ah_seq          (rxh_seq),

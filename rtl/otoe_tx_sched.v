@@ -1,7 +1,8 @@
 // Transmit scheduler for every frame that is not a template frame.
-// Requests are registered per class each cycle and one session is picked by
-// round robin within the highest class that has one: retransmission (with
-// probes and keepalives), control frames, pure ACKs and host messages. The
+// Retransmission ranges are queued and served in request order, segment by
+// segment. Other requests are registered per class each cycle and one session
+// is picked by round robin within the highest class that has one: probes and
+// keepalives, control frames, pure ACKs and host messages. The
 // pick goes to the builder, and the session's request stays masked until the
 // pipeline has written back the outcome of the frame that served it. Outcomes
 // are counted per session from the frame's end on the wire to its write-back,
@@ -38,6 +39,11 @@ module otoe_tx_sched #(
     rtq_valid,
     rtq_session,
     rtq_seq,
+    rtq_end,
+    rtq_afull,
+    lk_valid,
+    lk_session,
+    lk_seq,
     sess_busy,
     tb_ok,
     tb_take_valid,
@@ -171,6 +177,11 @@ module otoe_tx_sched #(
   input wire rtq_valid;
   input wire [SID_W-1:0] rtq_session;
   input wire [SEQ_W-1:0] rtq_seq;
+  input wire [SEQ_W-1:0] rtq_end;
+  output wire rtq_afull;
+  output wire lk_valid;
+  output wire [SID_W-1:0] lk_session;
+  output wire [SEQ_W-1:0] lk_seq;
 
   // Fast path
   input wire [SESSIONS-1:0] sess_busy;
@@ -300,18 +311,36 @@ module otoe_tx_sched #(
   endfunction
 
   // Next-sequence table
-  reg [SEQ_W-1:0] nsq_reg[0:SESSIONS-1];
-  reg [SEQ_W-1:0] nsq_next[0:SESSIONS-1];
+  reg [SEQ_W-1:0] nsq_reg  [0:SESSIONS-1];
+  reg [SEQ_W-1:0] nsq_next [0:SESSIONS-1];
 
   // Sequence after the builder frame in flight, which a trigger must follow
-  reg [SEQ_W-1:0] proj_reg[0:SESSIONS-1];
+  reg [SEQ_W-1:0] proj_reg [0:SESSIONS-1];
   reg [SEQ_W-1:0] proj_next[0:SESSIONS-1];
 
-  // Retransmission requests
-  reg [SESSIONS-1:0] rtx_pend_reg;
-  reg [SESSIONS-1:0] rtx_pend_next;
-  reg [SEQ_W-1:0] rtx_seq_reg[0:SESSIONS-1];
-  reg [SEQ_W-1:0] rtx_seq_next[0:SESSIONS-1];
+  // Retransmission request queue, served in request order across sessions.
+  // The head's sequence moves on segment by segment through its range.
+  localparam RTXQ_AW = $clog2(RTQ_DEPTH);
+  localparam [RTXQ_AW:0] RTXQ_SIZE = RTQ_DEPTH;
+  localparam [RTXQ_AW:0] RTXQ_AHEAD = RTQ_AHEAD;
+  reg [SID_W-1:0] rtxq_session_mem[0:RTQ_DEPTH-1];
+  reg [SEQ_W-1:0] rtxq_seq_mem[0:RTQ_DEPTH-1];
+  reg [SEQ_W-1:0] rtxq_end_mem[0:RTQ_DEPTH-1];
+  reg [RTXQ_AW-1:0] rtxq_head_reg;
+  reg [RTXQ_AW-1:0] rtxq_head_next;
+  reg [RTXQ_AW-1:0] rtxq_tail_reg;
+  reg [RTXQ_AW-1:0] rtxq_tail_next;
+  reg [RTXQ_AW:0] rtxq_count_reg;
+  reg [RTXQ_AW:0] rtxq_count_next;
+  reg rtxq_busy_reg;
+  reg rtxq_busy_next;
+  reg rtxq_hint_reg;
+  reg rtxq_hint_next;
+  reg rtxq_afull_reg;
+  reg rtxq_afull_next;
+  reg rtxq_pop;
+  reg rtxq_more;
+  reg [SEQ_W-1:0] rtxq_more_seq;
 
   // Outcome tracking
   reg [OWED_W-1:0] owed_reg[0:SESSIONS-1];
@@ -331,8 +360,6 @@ module otoe_tx_sched #(
   reg [SID_W-1:0] tail_session_next;
 
   // Registered requests
-  reg [SESSIONS-1:0] rq_rtx_reg;
-  reg [SESSIONS-1:0] rq_rtx_next;
   reg [SESSIONS-1:0] rq_probe_reg;
   reg [SESSIONS-1:0] rq_probe_next;
   reg [SESSIONS-1:0] rq_keep_reg;
@@ -452,7 +479,7 @@ module otoe_tx_sched #(
   end
 
   // Class and session pick
-  wire [SESSIONS-1:0] class_rtx = rq_rtx_reg | rq_probe_reg | rq_keep_reg;
+  wire [SESSIONS-1:0] class_rtx = rq_probe_reg | rq_keep_reg;
   wire [SESSIONS-1:0] class_ctl = rq_rst_reg | rq_syn_reg | rq_fin_reg;
   wire [SID_W:0] pick_rtx = rr_pick(class_rtx, last_rtx_reg);
   wire [SID_W:0] pick_ctl = rr_pick(class_ctl, last_ctl_reg);
@@ -465,16 +492,48 @@ module otoe_tx_sched #(
                                          host_owed < HOST_CNT_LIMIT));
   wire pick_free = init_done && !pick_valid_reg && (!slot_valid || slot_yield);
 
-  // A loss report with no other retransmission waiting is picked as it
+  // Queue head
+  wire rtxq_empty = rtxq_count_reg == {(RTXQ_AW + 1) {1'b0}};
+  wire [SID_W-1:0] head_session = rtxq_session_mem[rtxq_head_reg];
+  wire [SEQ_W-1:0] head_seq = rtxq_seq_mem[rtxq_head_reg];
+  wire [SEQ_W-1:0] head_end = rtxq_end_mem[rtxq_head_reg];
+  wire rtxq_ready = !rtxq_empty && !rtxq_busy_reg;
+
+  // A request that finds the queue empty and no probe waiting is picked as it
   // arrives. With the builder free it goes straight in, which starts the
-  // shadow read and the buffer read in the report's own cycle.
-  wire rtq_direct = rtq_valid && (class_rtx == {SESSIONS{1'b0}});
-  assign rtx_wait = (|rq_rtx_reg) || rtq_valid;
+  // shadow read and the buffer read in the request's own cycle.
+  wire rtq_direct = rtq_valid && rtxq_empty && (class_rtx == {SESSIONS{1'b0}});
+  assign rtx_wait = !rtxq_empty || rtq_valid;
   wire direct_now = pick_free && rtq_direct;
   wire bpick_valid = pick_valid_reg || direct_now;
   wire [2:0] bpick_type = pick_valid_reg ? pick_type_reg : FT_RTX;
   wire [SID_W-1:0] bpick_session = pick_valid_reg ? pick_session_reg : rtq_session;
   wire [SEQ_W-1:0] bpick_seq = pick_valid_reg ? pick_seq_reg : rtq_seq;
+
+  // The head's read answers while the builder holds its frame. The next
+  // segment of the range starts where the found one ends. A head whose frame
+  // the builder dropped before the answer is served as well.
+  wire rtxq_rsp = rtxq_busy_reg && rr_rsp_valid && slot_valid;
+  wire rtxq_lost = rtxq_busy_reg && !rr_rsp_valid && !slot_valid && !pick_valid_reg;
+  wire [SEQ_W-1:0] rsp_next = rr_rsp_seq + {{(SEQ_W - LEN_W) {1'b0}}, rr_rsp_len};
+  wire [SEQ_W-1:0] rsp_left = head_end - rsp_next;
+  wire rsp_more = rr_rsp_found && (rr_rsp_len != {LEN_W{1'b0}}) && !rsp_left[SEQ_W-1] &&
+      (rsp_left != {SEQ_W{1'b0}});
+
+  always @* begin
+    rtxq_pop = (rtxq_rsp && !rsp_more) || rtxq_lost;
+    rtxq_more = rtxq_rsp && rsp_more;
+    rtxq_more_seq = rsp_next;
+  end
+
+  // Index hints go to the request the builder will make next: a request that
+  // finds the queue empty, in its own cycle, and a new head or the next
+  // segment of the head's range, one cycle after it is known
+  wire lk_from_rtq = rtq_valid && rtxq_empty;
+  assign lk_valid = lk_from_rtq || (rtxq_hint_reg && rtxq_ready);
+  assign lk_session = lk_from_rtq ? rtq_session : head_session;
+  assign lk_seq = lk_from_rtq ? rtq_seq : head_seq;
+  assign rtq_afull = rtxq_afull_reg;
 
   always @* begin
     pick_valid_next   = pick_valid_reg;
@@ -484,31 +543,30 @@ module otoe_tx_sched #(
     last_rtx_next     = last_rtx_reg;
     last_ctl_next     = last_ctl_reg;
     last_ack_next     = last_ack_reg;
-    rtx_pend_next     = rtx_pend_reg;
-    for (s = 0; s < SESSIONS; s = s + 1) begin
-      rtx_seq_next[s] = rtx_seq_reg[s];
-    end
+    rtxq_busy_next    = rtxq_busy_reg;
 
     if (pick_accept) begin
       pick_valid_next = 1'b0;
     end
 
     if (pick_free) begin
-      if (pick_rtx[SID_W]) begin
+      if (rtxq_ready) begin
+        pick_valid_next   = 1'b1;
+        pick_session_next = head_session;
+        pick_seq_next     = head_seq;
+        pick_type_next    = FT_RTX;
+        rtxq_busy_next    = 1'b1;
+      end else if (pick_rtx[SID_W]) begin
         pick_valid_next   = 1'b1;
         pick_session_next = sel_rtx;
-        pick_seq_next     = rtx_seq_reg[sel_rtx];
         last_rtx_next     = sel_rtx;
-        if (rq_rtx_reg[sel_rtx]) begin
-          pick_type_next = FT_RTX;
-          rtx_pend_next[sel_rtx] = 1'b0;
-        end else if (rq_probe_reg[sel_rtx]) begin
+        if (rq_probe_reg[sel_rtx]) begin
           pick_type_next = FT_PROBE;
         end else begin
           pick_type_next = FT_KEEP;
         end
       end else if (rtq_direct) begin
-        last_rtx_next = rtq_session;
+        rtxq_busy_next = 1'b1;
       end else if (park_valid) begin
         // The builder's displaced host message goes next
       end else if (pick_ctl[SID_W]) begin
@@ -534,13 +592,40 @@ module otoe_tx_sched #(
       end
     end
 
-    // A new loss report for the session wins over the pick that clears it
-    if (rtq_valid && !(pick_free && rtq_direct)) begin
-      rtx_pend_next[rtq_session] = 1'b1;
-      rtx_seq_next[rtq_session]  = rtq_seq;
+    if (rtxq_pop || rtxq_more) begin
+      rtxq_busy_next = 1'b0;
     end
+  end
 
-    rq_rtx_next = rtx_pend_next;
+  // Queue pointers
+  always @* begin
+    rtxq_head_next  = rtxq_head_reg;
+    rtxq_tail_next  = rtxq_tail_reg;
+    rtxq_count_next = rtxq_count_reg;
+    rtxq_hint_next  = rtxq_hint_reg && !lk_valid;
+    if (rtq_valid) begin
+      rtxq_tail_next  = rtxq_tail_reg + 1'b1;
+      rtxq_count_next = rtxq_count_next + 1'b1;
+    end
+    if (rtxq_pop) begin
+      rtxq_head_next  = rtxq_head_reg + 1'b1;
+      rtxq_count_next = rtxq_count_next - 1'b1;
+    end
+    if ((rtxq_pop && rtxq_count_next != {(RTXQ_AW + 1) {1'b0}}) || rtxq_more) begin
+      rtxq_hint_next = 1'b1;
+    end
+    rtxq_afull_next = (RTXQ_SIZE - rtxq_count_next) < RTXQ_AHEAD;
+  end
+
+  always @(posedge clk) begin
+    if (rtq_valid) begin
+      rtxq_session_mem[rtxq_tail_reg] <= rtq_session;
+      rtxq_seq_mem[rtxq_tail_reg]     <= rtq_seq;
+      rtxq_end_mem[rtxq_tail_reg]     <= rtq_end;
+    end
+    if (rtxq_more) begin
+      rtxq_seq_mem[rtxq_head_reg] <= rtxq_more_seq;
+    end
   end
 
   // Outcome tracking
@@ -599,9 +684,13 @@ module otoe_tx_sched #(
 
   always @(posedge clk) begin
     if (rst) begin
-      rtx_pend_reg   <= {SESSIONS{1'b0}};
+      rtxq_head_reg  <= {RTXQ_AW{1'b0}};
+      rtxq_tail_reg  <= {RTXQ_AW{1'b0}};
+      rtxq_count_reg <= {(RTXQ_AW + 1) {1'b0}};
+      rtxq_busy_reg  <= 1'b0;
+      rtxq_hint_reg  <= 1'b0;
+      rtxq_afull_reg <= 1'b0;
       adv_wait_reg   <= {SESSIONS{1'b0}};
-      rq_rtx_reg     <= {SESSIONS{1'b0}};
       rq_probe_reg   <= {SESSIONS{1'b0}};
       rq_keep_reg    <= {SESSIONS{1'b0}};
       rq_rst_reg     <= {SESSIONS{1'b0}};
@@ -620,9 +709,13 @@ module otoe_tx_sched #(
         fp_mark_reg[s] <= {OWED_W{1'b0}};
       end
     end else begin
-      rtx_pend_reg   <= rtx_pend_next;
+      rtxq_head_reg  <= rtxq_head_next;
+      rtxq_tail_reg  <= rtxq_tail_next;
+      rtxq_count_reg <= rtxq_count_next;
+      rtxq_busy_reg  <= rtxq_busy_next;
+      rtxq_hint_reg  <= rtxq_hint_next;
+      rtxq_afull_reg <= rtxq_afull_next;
       adv_wait_reg   <= adv_wait_next;
-      rq_rtx_reg     <= rq_rtx_next;
       rq_probe_reg   <= rq_probe_next;
       rq_keep_reg    <= rq_keep_next;
       rq_rst_reg     <= rq_rst_next;
@@ -650,9 +743,6 @@ module otoe_tx_sched #(
     pick_seq_reg     <= pick_seq_next;
     tail_count_reg   <= tail_count_next;
     tail_session_reg <= tail_session_next;
-    for (s = 0; s < SESSIONS; s = s + 1) begin
-      rtx_seq_reg[s] <= rtx_seq_next[s];
-    end
   end
 
   otoe_tx_tbucket #(

@@ -56,12 +56,31 @@ module otoe_tx_sched_chk #(
     input logic [$clog2(SESSIONS)-1:0] proj_adj_session,
     input logic                        rtx_wait,
     input logic                        park_valid,
+    input logic                        rtq_valid,
+    input logic [$clog2(SESSIONS)-1:0] rtq_session,
+    input logic [                31:0] rtq_seq,
+    input logic [                31:0] rtq_end,
+    input logic                        rtq_afull,
+    input logic [$clog2(RTQ_DEPTH):0]  rtxq_count_reg,
+    input logic                        rtxq_busy_reg,
+    input logic                        rtxq_pop,
+    input logic                        rtxq_more,
+    input logic [                31:0] rtxq_more_seq,
+    input logic [$clog2(SESSIONS)-1:0] head_session,
+    input logic [                31:0] head_seq,
+    input logic [                31:0] head_end,
     input logic                        pick_accept,
-    input logic [                 2:0] bpick_type
+    input logic                        bpick_valid,
+    input logic [                 2:0] bpick_type,
+    input logic [$clog2(SESSIONS)-1:0] bpick_session,
+    input logic [                31:0] bpick_seq
 );
 
-  localparam logic [2:0] TXK_RTX = 3'd6;
-  localparam logic [2:0] EVS_TX = 3'd0;
+  /* verilator lint_off UNUSEDPARAM */
+`include "otoe_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam logic [2:0] FT_RTX_PICK = 3'd0;
   localparam int OWED_MAX = 15;
 
   localparam int DESC_W = 3 + 1 + $clog2(SESSIONS) + 32 + 16 + 16 + 32 + 1 + 1 + 7;
@@ -264,6 +283,66 @@ module otoe_tx_sched_chk #(
   a_take_after_outcome :
   assert property (bf_valid && bf_take && !bf_raw && bf_kind != TXK_RTX |-> fp_left[bf_session] == 0)
   else $error("frame of s%0d taken before its fast-path outcome was written back", bf_session);
+
+  // Retransmission requests: a shadow of the queue in request order. Every
+  // request is kept until its last segment has been looked up, the head's
+  // sequence only moves forward inside its range, and every retransmission the
+  // builder takes on is the head's next lookup.
+  typedef struct {
+    logic [$clog2(SESSIONS)-1:0] session;
+    logic [31:0] seq;
+    logic [31:0] fin;
+  } rtq_entry_t;
+  rtq_entry_t shadow[$];
+
+  a_rtq_room :
+  assert property (rtq_valid |-> rtxq_count_reg < RTQ_DEPTH || rtxq_pop)
+  else $error("retransmission request with the queue full");
+
+  a_rtq_afull :
+  assert property (rtxq_count_reg > RTQ_DEPTH - RTQ_AHEAD |-> rtq_afull)
+  else $error("queue nearly full without rtq_afull");
+
+  a_rtq_pop_served :
+  assert property (rtxq_pop || rtxq_more |-> rtxq_busy_reg)
+  else $error("request left the queue head without being served");
+
+  always @(posedge clk) begin
+    if (rst) begin
+      shadow.delete();
+    end else begin
+      if (shadow.size() != 0) begin
+        if (head_session != shadow[0].session || head_end != shadow[0].fin || head_seq != shadow[0].seq)
+          $error("queue head s%0d %08x-%08x, request s%0d %08x-%08x was overwritten or overtaken", head_session,
+                 head_seq, head_end, shadow[0].session, shadow[0].seq, shadow[0].fin);
+      end
+      if (int'(rtxq_count_reg) != shadow.size())
+        $error("queue holds %0d requests, %0d were made and not served", rtxq_count_reg, shadow.size());
+      if (pick_accept && bpick_valid && bpick_type == FT_RTX_PICK) begin
+        if (shadow.size() == 0) begin
+          if (!rtq_valid || bpick_session != rtq_session || bpick_seq != rtq_seq)
+            $error("retransmission s%0d %08x picked with no request", bpick_session, bpick_seq);
+        end else if (bpick_session != shadow[0].session || bpick_seq != shadow[0].seq) begin
+          $error("retransmission s%0d %08x picked ahead of request s%0d %08x", bpick_session, bpick_seq,
+                 shadow[0].session, shadow[0].seq);
+        end
+      end
+      if (rtxq_more) begin
+        if (shadow.size() == 0) $error("range moved on with no request");
+        else begin
+          if (rtxq_more_seq - shadow[0].seq >= 32'h8000_0000 || rtxq_more_seq == shadow[0].seq ||
+              shadow[0].fin - rtxq_more_seq >= 32'h8000_0000 || rtxq_more_seq == shadow[0].fin)
+            $error("range moved outside itself: %08x in %08x-%08x", rtxq_more_seq, shadow[0].seq, shadow[0].fin);
+          shadow[0].seq = rtxq_more_seq;
+        end
+      end
+      if (rtxq_pop) begin
+        if (shadow.size() == 0) $error("request queue popped while empty");
+        else void'(shadow.pop_front());
+      end
+      if (rtq_valid) shadow.push_back('{rtq_session, rtq_seq, rtq_end});
+    end
+  end
 
   // A held frame's projection change never meets a take of its session
   a_proj_adj_alone :

@@ -14,7 +14,12 @@ bind otoe_sess_exec otoe_sess_exec_chk #(
     .ex_out_rec    (ex_out_rec),
     .ex_out_fx     (ex_out_fx),
     .rtq_valid     (rtq_valid),
-    .sk_pipe_on    (sk_pipe_on)
+    .sk_pipe_on    (sk_pipe_on),
+    .rtq_hold      (rtq_hold),
+    .cc_rtq_valid  (cc_rtq_valid || sk1_rtq_valid),
+    .sk_rtq_valid  (sk_rtq_valid),
+    .valid3_reg    (valid3_reg),
+    .exq_count_reg (exq_count_reg)
 );
 
 bind otoe_sess_exec otoe_sess_exec_cover u_cover (

@@ -32,6 +32,8 @@ module tb_sess_exec;
   logic rtq_valid;
   logic [SID_W-1:0] rtq_session;
   logic [31:0] rtq_seq;
+  logic [31:0] rtq_end;
+  logic rtq_afull = 1'b0;
   logic [31:0] ts_now = 32'd0;
   logic [31:0] cfg_rcv_wnd = 32'd262144;
   logic [3:0] cfg_rcv_wscale = 4'd7;
@@ -63,6 +65,8 @@ module tb_sess_exec;
       .rtq_valid     (rtq_valid),
       .rtq_session   (rtq_session),
       .rtq_seq       (rtq_seq),
+      .rtq_end       (rtq_end),
+      .rtq_afull     (rtq_afull),
       .cnt_lr        (cnt_lr),
       .ts_now        (ts_now),
       .cfg_rcv_wnd   (cfg_rcv_wnd),
@@ -111,7 +115,7 @@ module tb_sess_exec;
     logic [2:0]  sack_n;
     logic [31:0] sl[4], sr[4];
     logic [31:0] hrxt, pipe;
-    logic        lr_wait, lr_gbn;
+    logic        lr_gbn;
   } sess_t;
 
   function automatic sess_t unpack_rec(rec_t r);
@@ -175,7 +179,6 @@ module tb_sess_exec;
     end
     s.hrxt = r[REC_HIGH_RXT+:32];
     s.pipe = r[REC_PIPE+:32];
-    s.lr_wait = r[REC_LR_WAIT];
     s.lr_gbn = r[REC_LR_GBN];
     return s;
   endfunction
@@ -242,7 +245,6 @@ module tb_sess_exec;
     end
     r[REC_HIGH_RXT+:32] = s.hrxt;
     r[REC_PIPE+:32] = s.pipe;
-    r[REC_LR_WAIT] = s.lr_wait;
     r[REC_LR_GBN] = s.lr_gbn;
     return r;
   endfunction
@@ -343,6 +345,8 @@ module tb_sess_exec;
     bit          giveup;
     bit          fr;
     bit          partial;
+    bit          fr_req;
+    logic [31:0] fr_len;
   } lr_in_t;
 
   typedef struct {
@@ -398,39 +402,52 @@ module tb_sess_exec;
     while (u.size() > 4) void'(u.pop_back());
   endfunction
 
-  // Scoreboard, pipe, NextSeg and the recovery moves on the final record
+  // Requests of one event: up to two ranges, absolute sequence and end
+  typedef struct {
+    int          n;
+    logic [31:0] seq[2];
+    logic [31:0] fin[2];
+  } req_t;
+
+  // Scoreboard, pipe, NextSeg and the requests on the final record. A request
+  // covers whole holes while cwnd less pipe holds them, the first hole cut to
+  // whole SMSS (at most four) otherwise, and nothing is asked while held.
   function automatic void loss_recovery(inout sess_t s, input sess_t s0,
                                         input logic [EV_BODY_W-1:0] b, input lr_in_t f,
-                                        input bit wr, output bit pipe_on,
-                                        output logic [31:0] pipe, output bit rtq3,
-                                        output logic [31:0] seq3, output bit entry);
+                                        input bit wr, input bit hold, output bit pipe_on,
+                                        output logic [31:0] pipe, output longint req_bytes,
+                                        output req_t rq, output bit entry);
     span_t u[$];
     logic [31:0] una0 = s0.una;
     logic [31:0] flight0 = s0.nxt - s0.una;
     bit fits = flight0 < FLIGHT_LIMIT;
     logic [31:0] acked = f.adv ? f.ack - una0 : 32'd0;
-    logic [31:0] hr_in, hoff, h, cut;
-    bit hr_clear;
+    logic [31:0] hoff, h, cut;
     logic [31:0] una3 = s.una;
     logic [31:0] flight3 = s.nxt - s.una;
-    logic [31:0] smss2 = 2 * 32'(s.mss);
+    logic [31:0] smss = 32'(s.mss);
+    logic [31:0] smss2 = 2 * smss;
     bit synced3 = synced_state(s.st);
     bit rec_ahead = seq_gt(s.recover, una3);
     logic [31:0] rec_off = 0;
     logic [31:0] sacked = 0, lost_bytes = 0, below_h = 0, above_loss, next_off, limit;
+    logic [31:0] start, hole_end, open_end, allow, len1, len2, end1, take1, end_last;
+    logic [31:0] right2, left2;
     int n;
-    bit recovering, wait3, room_ok, next_go, bare;
-    longint room;
+    int k1;
+    bit recovering, next_go, bare, fr_sack, from_una, one_seg, whole1, second;
+    longint room, room_req;
 
     sb_union(s0, b, f, u);
     n = u.size();
+    rq.n = 0;
+    rq.seq = '{0, 0};
+    rq.fin = '{0, 0};
+    req_bytes = 0;
 
-    // HighRxt moves up to the end of a retransmission reported back
-    hr_in = (f.rtx_out && seq_gt(f.rtx_end, s0.hrxt)) ? f.rtx_end : s0.hrxt;
-    hoff = hr_in - una0;
+    hoff = s0.hrxt - una0;
     if (hoff[31] || !fits) hoff = 0;
     else if (hoff > flight0) hoff = flight0;
-    hr_clear = f.adv && (hoff <= acked);
     h = !f.adv ? hoff : (hoff <= acked) ? 32'd0 : hoff - acked;
     cut = umax32(flight0 / 2, 2 * 32'(s0.mss));
 
@@ -459,17 +476,57 @@ module tb_sess_exec;
     entry = wr && f.sb_ack && s.sack_ok && synced3 && !s.in_rec && !rec_ahead && n > 0 &&
         (n >= 3 || sacked > smss2) && u[0].l != 0 && !f.giveup;
     recovering = ((s.sack_ok && s.in_rec) || s.lr_gbn) && synced3 && rec_ahead;
-    wait3 = s0.lr_wait && !(f.rtx_out || hr_clear || f.clr || f.rto);
     room = longint'(s.cwnd) - longint'(pipe);
-    room_ok = room >= longint'(s.mss);
+    room_req = entry ? longint'(cut) - longint'(pipe) : room;
     limit = s.lr_gbn ? rec_off : (n > 0) ? u[n-1].l : 32'd0;
-    next_go = wr && recovering && !wait3 && !f.fr && !f.rto && !f.giveup && next_off < limit && room_ok;
+    next_go = wr && recovering && !f.fr && !f.rto && !f.giveup && next_off < limit &&
+        room >= longint'(smss);
+    fr_sack = wr && f.fr && s.sack_ok && synced3 && !f.giveup;
     // A partial ACK with an empty scoreboard resends from snd_una (NewReno)
     bare = wr && f.adv && s.sack_ok && s.in_rec && synced3 && rec_ahead && n == 0 && !f.giveup;
-    rtq3 = entry || next_go || bare;
-    seq3 = una3 + ((entry || bare) ? 32'd0 : next_off);
+    from_una = entry || f.rto || bare;
+    one_seg = f.rto || bare;
     pipe_on = synced3 && !f.clr && !f.giveup && !f.rto &&
         ((s.sack_ok && (s.in_rec || entry)) || (s.lr_gbn && rec_ahead));
+
+    // The hole from the start up to the next range above it
+    start = from_una ? 32'd0 : next_off;
+    open_end = s.lr_gbn ? rec_off : flight3;
+    hole_end = open_end;
+    k1 = -1;
+    for (int k = 0; k < n; k++) if (k1 < 0 && u[k].l > start) k1 = k;
+    if (k1 >= 0) begin
+      hole_end = (s.lr_gbn && u[k1].l > rec_off) ? rec_off : u[k1].l;
+      right2 = u[k1].r;
+      left2 = (k1 + 1 < n) ? u[k1+1].l : s.lr_gbn ? rec_off : limit;
+    end
+    if (one_seg) allow = smss;
+    else if (room_req >= 4 * longint'(smss)) allow = 4 * smss;
+    else if (room_req >= 3 * longint'(smss)) allow = 3 * smss;
+    else if (room_req >= 2 * longint'(smss)) allow = 2 * smss;
+    else allow = smss;
+    allow &= OFF_MASK;
+    len1 = (hole_end - start) & OFF_MASK;
+    whole1 = hole_end > start && len1 <= allow;
+    end1 = whole1 ? hole_end : (start + allow) & OFF_MASK;
+    take1 = whole1 ? len1 : allow;
+    len2 = (k1 >= 0) ? (left2 - right2) & OFF_MASK : 0;
+    second = k1 >= 0 && whole1 && !one_seg && right2 < left2 && left2 <= limit &&
+        room_req >= longint'(len1) + longint'(len2);
+    if (from_una || next_go) begin
+      if (!hold) begin
+        rq.n = second ? 2 : 1;
+        rq.seq[0] = una3 + start;
+        rq.fin[0] = una3 + end1;
+        if (second) begin
+          rq.seq[1] = una3 + right2;
+          rq.fin[1] = una3 + left2;
+        end
+        req_bytes = second ? longint'(len1) + longint'(len2) : longint'(take1);
+      end
+    end
+    end_last = (rq.n == 2) ? left2 : end1;
+    if (f.fr_req) req_bytes = longint'(f.fr_len & OFF_MASK);
     if (!wr) return;
 
     for (int k = 0; k < 4; k++) begin
@@ -478,8 +535,7 @@ module tb_sess_exec;
     end
     s.sack_n = 3'(n);
     s.hrxt = una3 + h;
-    s.pipe = pipe_on ? pipe : 32'd0;
-    s.lr_wait = wait3 && recovering;
+    s.pipe = pipe_on ? ((pipe + 32'(req_bytes)) & 32'h0007_FFFF) : 32'd0;
     s.lr_gbn = s.lr_gbn && rec_ahead;
     if (entry) begin
       s.in_rec = 1;
@@ -488,14 +544,9 @@ module tb_sess_exec;
       s.ba = 0;
       s.recover = s.nxt;
     end
-    if (rtq3) begin
-      s.hrxt = seq3 + 1;
-      s.lr_wait = 1;
-    end
-    if (f.fr && s.sack_ok) begin
-      s.hrxt = una3 + 1;
-      s.lr_wait = 1;
-    end
+    if (rq.n != 0) s.hrxt = una3 + end_last;
+    else if (f.fr_req) s.hrxt = una3 + (f.fr_len & OFF_MASK);
+    else if (from_una || fr_sack) s.hrxt = una3;
     // A range above snd_nxt drops the whole scoreboard
     begin
       bit beyond = 0;
@@ -514,8 +565,6 @@ module tb_sess_exec;
         s.sl[k] = 0;
         s.sr[k] = 0;
       end
-      s.hrxt = una3 + 1;
-      s.lr_wait = 1;
       s.lr_gbn = 1;
     end
     if (f.clr || f.giveup) begin
@@ -526,7 +575,6 @@ module tb_sess_exec;
       end
       s.hrxt = una3;
       s.pipe = 0;
-      s.lr_wait = 0;
       s.lr_gbn = 0;
     end
   endfunction
@@ -537,12 +585,12 @@ module tb_sess_exec;
     rec_t        rec;
     bit          rtq;
     logic [31:0] rtq_seq;
-    bit          rtq3;
-    logic [31:0] rtq3_seq;
+    logic [31:0] rtq_fin;
+    req_t        rtq3;
     logic [CNT_LR_W-1:0] cnt;
   } result_t;
 
-  function automatic result_t model(ev_t ev, rec_t rin, logic [31:0] now);
+  function automatic result_t model(ev_t ev, rec_t rin, logic [31:0] now, bit hold1, bit hold3);
     result_t res;
     sess_t s = unpack_rec(rin);
     logic [EV_BODY_W-1:0] b = ev[EV_BODY+:EV_BODY_W];
@@ -565,11 +613,11 @@ module tb_sess_exec;
     lr_in_t f = '{default: 0};
     bit pipe_on, entry;
     logic [31:0] pipe;
+    longint req_bytes;
     res.wr = 1;
     res.rtq = 0;
     res.rtq_seq = 0;
-    res.rtq3 = 0;
-    res.rtq3_seq = 0;
+    res.rtq_fin = 0;
 
     case (src)
       EVS_REG: begin
@@ -792,8 +840,6 @@ module tb_sess_exec;
             s.dupacks = 0;
             s.in_rec = 0;
             s.recover = s.nxt;
-            res.rtq = 1;
-            res.rtq_seq = s.una;
             s.rto = rto_doubled(s.rto);
             s.backoff = sat4(s.backoff);
             s.arm[TMK_RTO] = 1;
@@ -1021,8 +1067,9 @@ module tb_sess_exec;
                     end else if (!s.sack_ok) begin
                       s.cwnd = ((s.cwnd > acked) ? s.cwnd - acked : 0) +
                           ((acked >= 32'(s.mss)) ? 32'(s.mss) : 0);
-                      res.rtq = 1;
+                      res.rtq = !hold1;
                       res.rtq_seq = ack;
+                      res.rtq_fin = ack + 1;
                       f.partial = 1;
                     end
                   end else begin
@@ -1058,8 +1105,18 @@ module tb_sess_exec;
                     // RFC 6675 keeps cwnd at ssthresh, RFC 6582 inflates it
                     s.cwnd = s.sack_ok ? s.ssth : s.ssth + 3 * 32'(s.mss);
                     s.recover = s.nxt;
-                    res.rtq = 1;
+                    // With SACK the request runs up to the first stored range,
+                    // at most one SMSS
+                    res.rtq = !hold1;
                     res.rtq_seq = s.una;
+                    res.rtq_fin = s.una + 1;
+                    if (s.sack_ok) begin
+                      logic [31:0] hole0 = (s0.sack_n != 0 && (s0.nxt - s0.una) < FLIGHT_LIMIT) ?
+                          s0.sl[0] - s0.una : s0.nxt - s0.una;
+                      f.fr_len = (hole0 != 0 && hole0 < 32'(s0.mss)) ? hole0 : 32'(s0.mss);
+                      f.fr_req = !hold1;
+                      res.rtq_fin = s.una + f.fr_len;
+                    end
                     f.fr = 1;
                   end else if (s.in_rec && !s.sack_ok) s.cwnd = s.cwnd + 32'(s.mss);
                 end
@@ -1156,14 +1213,14 @@ module tb_sess_exec;
       end
       if (!keep_on) s.arm[TMK_KEEP] = 0;
       if (s.st == ST_CLOSED) s.arm = 0;
-      loss_recovery(s, s0, b, f, 1'b1, pipe_on, pipe, res.rtq3, res.rtq3_seq, entry);
+      loss_recovery(s, s0, b, f, 1'b1, hold3, pipe_on, pipe, req_bytes, res.rtq3, entry);
       res.rec = pack_rec(s, rin);
     end else begin
       res.rec = rin;
       s = unpack_rec(rin);
-      loss_recovery(s, s0, b, f, 1'b0, pipe_on, pipe, res.rtq3, res.rtq3_seq, entry);
+      loss_recovery(s, s0, b, f, 1'b0, hold3, pipe_on, pipe, req_bytes, res.rtq3, entry);
     end
-    res.cnt[CNT_LR_FAST] = f.fr || f.partial || res.rtq3;
+    res.cnt[CNT_LR_FAST] = f.fr || f.partial || (res.rtq3.n != 0 && !f.rto);
     res.cnt[CNT_LR_RTO] = f.rto || f.giveup;
     res.cnt[CNT_LR_EPISODE] = f.fr || entry;
     res.cnt[CNT_LR_RTX] = f.rtx_out;
@@ -1173,7 +1230,7 @@ module tb_sess_exec;
       bit est = sending_state(s.st);
       logic [31:0] flight = s.nxt - s.una;
       longint w = longint'(s.swnd) - longint'(flight);
-      longint c = longint'(s.cwnd) - longint'(pipe_on ? pipe : flight);
+      longint c = longint'(s.cwnd) - (pipe_on ? longint'(pipe) + req_bytes : longint'(flight));
       longint m = (c < w) ? c : w;
       logic [16:0] credit;
       logic [31:0] field = cfg_rcv_wnd >> s.rscale;
@@ -1231,6 +1288,7 @@ module tb_sess_exec;
   int errors = 0;
   int checked = 0;
   int rtq_seen = 0;
+  int two_ranges = 0;
   string test_name = "reset";
 
   // Field names for readable mismatches
@@ -1316,8 +1374,10 @@ module tb_sess_exec;
   typedef struct {
     logic [SID_W-1:0] session;
     logic [31:0]      seq;
+    logic [31:0]      fin;
   } rtq_t;
   rtq_t rtq_expect[$];
+  rtq_t rtq_log[$];
 
   always @(negedge clk) begin
     if (!rst) begin
@@ -1346,8 +1406,12 @@ module tb_sess_exec;
         errors++;
         $display("ERROR %s cycle %0d: counter pulse without a result", test_name, cycle);
       end
-      if (exp_valid[rslot] && exp_res[rslot].rtq) rtq_expect.push_back('{exp_session[rslot], exp_res[rslot].rtq_seq});
-      if (exp_valid[slot] && exp_res[slot].rtq3) rtq_expect.push_back('{exp_session[slot], exp_res[slot].rtq3_seq});
+      if (exp_valid[rslot] && exp_res[rslot].rtq)
+        rtq_expect.push_back('{exp_session[rslot], exp_res[rslot].rtq_seq, exp_res[rslot].rtq_fin});
+      if (exp_valid[slot]) begin
+        for (int i = 0; i < exp_res[slot].rtq3.n; i++)
+          rtq_expect.push_back('{exp_session[slot], exp_res[slot].rtq3.seq[i], exp_res[slot].rtq3.fin[i]});
+      end
       if (rtq_valid !== (rtq_expect.size() != 0)) begin
         errors++;
         if (errors < 20)
@@ -1357,11 +1421,12 @@ module tb_sess_exec;
       end else if (rtq_valid) begin
         rtq_seen++;
         want = rtq_expect.pop_front();
-        if (rtq_seq !== want.seq || rtq_session !== want.session) begin
+        rtq_log.push_back('{rtq_session, rtq_seq, rtq_end});
+        if (rtq_seq !== want.seq || rtq_end !== want.fin || rtq_session !== want.session) begin
           errors++;
           if (errors < 20)
-            $display("ERROR %s cycle %0d: rtq %0d/%h expected %0d/%h", test_name, cycle,
-                     rtq_session, rtq_seq, want.session, want.seq);
+            $display("ERROR %s cycle %0d: rtq %0d/%h-%h expected %0d/%h-%h", test_name, cycle,
+                     rtq_session, rtq_seq, rtq_end, want.session, want.seq, want.fin);
         end
       end
     end
@@ -1423,8 +1488,9 @@ module tb_sess_exec;
     if (r.fx[FX_RS_OK] && r.wr) hits[H_CONFIG]++;
     if (r.fx[FX_NSW_VALID]) hits[H_OPEN]++;
     if (r.wr && r.rec[REC_SACK_N+:3] < rin[REC_SACK_N+:3] && r.rec[REC_SACK_N+:3] != 0) hits[H_SACK_MERGE]++;
-    if (r.cnt[CNT_LR_EPISODE] && r.rtq3) hits[H_SACK_ENTRY]++;
-    if (r.rtq3 && !r.cnt[CNT_LR_EPISODE]) hits[H_NEXTSEG]++;
+    if (r.cnt[CNT_LR_EPISODE] && r.rtq3.n != 0) hits[H_SACK_ENTRY]++;
+    if (r.rtq3.n != 0 && !r.cnt[CNT_LR_EPISODE]) hits[H_NEXTSEG]++;
+    if (r.rtq3.n == 2) two_ranges++;
     if (r.cnt[CNT_LR_RTO] && r.fx[FX_HEV_TYPE+:4] == HEV_RESET) hits[H_GIVEUP]++;
     if (r.wr && r.rec[REC_PIPE+:32] != 0) hits[H_PIPE]++;
   endfunction
@@ -1437,9 +1503,45 @@ module tb_sess_exec;
   logic [31:0] model_now;
   bit          model_busy = 0;
 
+  // The execute stages' request queue, modelled per cycle: requests arriving in
+  // each cycle (E1 one cycle after its event, E3 three), one leaving a cycle, and
+  // the hold that a nearly full queue or rtq_afull raises
+  int q_in[int];
+  int q_count[int];
+  int q_known = 0;
+  bit afull_at[int];
+  localparam int EXQ_HOLD = RTQ_EXQ_DEPTH - 2 * RTQ_PUSH_MAX + 2;
+
+  function automatic int queue_at(int c);
+    if (c <= 0) return 0;
+    if (q_known == 0) q_count[0] = 0;
+    while (q_known < c) begin
+      int n = q_count[q_known] + (q_in.exists(q_known) ? q_in[q_known] : 0) - 1;
+      q_known++;
+      q_count[q_known] = (n < 0) ? 0 : n;
+    end
+    return q_count[c];
+  endfunction
+
+  function automatic bit hold_at(int c);
+    return (afull_at.exists(c) && afull_at[c]) || queue_at(c) > EXQ_HOLD;
+  endfunction
+
+  int model_cycle;
+  int queue_holds = 0;
+
   always begin
+    bit hold1;
+    bit hold3;
     wait (model_busy);
-    exp_res[model_slot] = model(model_ev, model_rec, model_now);
+    hold1 = hold_at(model_cycle);
+    exp_res[model_slot] = model(model_ev, model_rec, model_now, hold1, 1'b0);
+    if (exp_res[model_slot].rtq) q_in[model_cycle+1] = (q_in.exists(model_cycle + 1) ? q_in[model_cycle+1] : 0) + 1;
+    hold3 = hold_at(model_cycle + 2);
+    if (queue_at(model_cycle) > EXQ_HOLD || queue_at(model_cycle + 2) > EXQ_HOLD) queue_holds++;
+    exp_res[model_slot] = model(model_ev, model_rec, model_now, hold1, hold3);
+    if (exp_res[model_slot].rtq3.n != 0)
+      q_in[model_cycle+3] = (q_in.exists(model_cycle + 3) ? q_in[model_cycle+3] : 0) + exp_res[model_slot].rtq3.n;
     tally(exp_res[model_slot], model_rec);
     model_busy = 0;
   end
@@ -1451,6 +1553,7 @@ module tb_sess_exec;
     in_session = session;
     in_event = ev;
     in_rec = rec;
+    rtq_afull = afull_at.exists(cycle) && afull_at[cycle];
     exp_valid[slot] = valid;
     exp_session[slot] = session;
     if (valid) begin
@@ -1458,11 +1561,12 @@ module tb_sess_exec;
       model_ev   = ev;
       model_rec  = rec;
       model_now  = ts_now;
+      model_cycle = cycle;
       model_busy = 1;
       wait (!model_busy);
     end else begin
       exp_res[slot].rtq = 0;
-      exp_res[slot].rtq3 = 0;
+      exp_res[slot].rtq3.n = 0;
     end
     @(negedge clk);
   endtask
@@ -1772,8 +1876,11 @@ module tb_sess_exec;
     step(ev_tx(TXK_DATA, 32'd11, 16'd1000, 16'd1000, rec[REC_RCV_NXT+:32]), rec, fx);
     ts_now = 32'd5000;
     rtq_seen = 0;
+    rtq_log = {};
     step(ev_timer(5'b00001), rec, fx);
+    idle(2);
     expect_eq("RTO request", rtq_seen, 1);
+    expect_eq("RTO resends the flight up to one SMSS", {rtq_log[0].seq, rtq_log[0].fin}, {32'd11, 32'd1011});
     expect_eq("cwnd one MSS", rec[REC_CWND+:32], 32'd1460);
     expect_eq("RTO doubled", rec[REC_RTO+:24], 24'd2000);
     expect_eq("RTO rearmed", {rec[REC_TMW+TMW_ARM+TMK_RTO], rec[REC_TMW+TMW_RTO+:32]},
@@ -1781,6 +1888,7 @@ module tb_sess_exec;
     // A stale hint does nothing
     rtq_seen = 0;
     step(ev_timer(5'b00001), rec, fx);
+    idle(2);
     expect_eq("stale hint ignored", rtq_seen, 0);
     end_case();
   endtask
@@ -1877,19 +1985,20 @@ module tb_sess_exec;
     expect_eq("ssthresh half the flight", rec[REC_SSTHRESH+:32], 32'(15 * SEG));
     expect_eq("cwnd = ssthresh", rec[REC_CWND+:32], 32'(15 * SEG));
     expect_eq("recovery point", rec[REC_RECOVER+:32], una + 30 * SEG);
-    expect_eq("pipe (segments 25 to 30)", rec[REC_PIPE+:32], 32'(6 * SEG));
-    expect_eq("HighRxt at the request", rec[REC_HIGH_RXT+:32], una + 20 * SEG + 1);
+    // The hole is segment 21 alone, and 25 to 30 lie above the last range
+    expect_eq("pipe (25 to 30 and the resend)", rec[REC_PIPE+:32], 32'(7 * SEG));
+    expect_eq("HighRxt at the end of the hole", rec[REC_HIGH_RXT+:32], una + 21 * SEG);
     una = una + 20 * SEG;
-    // The retransmission goes out, HighRxt moves to its end
+    // The retransmission's outcome moves nothing
     step(ev_tx(TXK_RTX, una, 16'(SEG), 16'd0, rnxt), rec, fx);
-    expect_eq("HighRxt at the segment end", rec[REC_HIGH_RXT+:32], una + SEG);
+    expect_eq("HighRxt after the outcome", rec[REC_HIGH_RXT+:32], una + SEG);
     expect_eq("pipe with the retransmission", rec[REC_PIPE+:32], 32'(7 * SEG));
     // A far hole: 22 to 24 and 26 to 30 SACKed, 25 lost
     rtq_seen = 0;
     step(ev_sack(rnxt, una, una, 2, 5 * SEG, 10 * SEG, SEG, 4 * SEG), rec, fx);
     idle(2);
     expect_eq("far hole request", rtq_seen, 1);
-    expect_eq("HighRxt at the far hole", rec[REC_HIGH_RXT+:32], una + 4 * SEG + 1);
+    expect_eq("HighRxt past the far hole", rec[REC_HIGH_RXT+:32], una + 5 * SEG);
     step(ev_tx(TXK_RTX, una + 4 * SEG, 16'(SEG), 16'd0, rnxt), rec, fx);
     expect_eq("pipe, both retransmissions", rec[REC_PIPE+:32], 32'(2 * SEG));
     // Nothing more to resend
@@ -1915,15 +2024,19 @@ module tb_sess_exec;
     expect_eq("no entry on two ranges of 1000", rec[REC_IN_RECOVERY], 0);
     step(ev_sack(rnxt, una, una, 1, 4000, 9000), rec, fx);
     idle(2);
+    // The third duplicate ACK asks from E1 for snd_una up to the first stored
+    // range, and the next event of the session asks for the second hole
     expect_eq("third duplicate ACK enters", rec[REC_IN_RECOVERY], 1);
-    expect_eq("one request", rtq_seen, 1);
+    expect_eq("one request from E1", rtq_seen, 1);
     expect_eq("cwnd = ssthresh = flight/2", rec[REC_CWND+:32], 32'd5000);
-    expect_eq("pipe, the last segment", rec[REC_PIPE+:32], 32'd1000);
+    expect_eq("pipe, the last segment and the resend", rec[REC_PIPE+:32], 32'd2000);
+    expect_eq("HighRxt past the first hole", rec[REC_HIGH_RXT+:32], una + 1000);
     step(ev_tx(TXK_RTX, una, 16'd1000, 16'd0, rnxt), rec, fx);
     idle(2);
-    expect_eq("next lost hole after the outcome", rtq_seen, 2);
-    expect_eq("HighRxt in the second hole", rec[REC_HIGH_RXT+:32], una + 2001);
+    expect_eq("second hole on the next event", rtq_seen, 2);
+    expect_eq("HighRxt past the second hole", rec[REC_HIGH_RXT+:32], una + 3000);
     step(ev_tx(TXK_RTX, una + 2000, 16'd1000, 16'd0, rnxt), rec, fx);
+    step(ev_sack(rnxt, una, una, 1, 4000, 9000), rec, fx);
     idle(2);
     expect_eq("no request once the holes are resent", rtq_seen, 2);
     expect_eq("pipe", rec[REC_PIPE+:32], 32'd3000);
@@ -1985,11 +2098,156 @@ module tb_sess_exec;
     rtq_seen = 0;
     step(ev_sack(rnxt, una + 1000, una, 0, 0, 0), rec, fx);
     idle(2);
+    // HighRxt was one SMSS past snd_una after the RTO, and cwnd is now 2460
     expect_eq("go-back-N request", rtq_seen, 1);
-    expect_eq("HighRxt", rec[REC_HIGH_RXT+:32], una + 1001);
+    expect_eq("HighRxt", rec[REC_HIGH_RXT+:32], una + 1460 + 1460);
     step(ev_tx(TXK_RTX, una + 1000, 16'd1000, 16'd0, rnxt), rec, fx);
     step(ev_sack(rnxt, una + 4000, una, 0, 0, 0), rec, fx);
     expect_eq("go-back-N over", rec[REC_LR_GBN], 0);
+    end_case();
+
+    // DR-22: S2, S3 and S6 of ten lost, and one ACK of S1 SACKs S4 to S5 and S7
+    // to S10. Both holes go in one event, S2 and S3 as one range, and a repeat
+    // of the ACK asks for nothing.
+    begin_case("sess_exec_dr22_two_holes");
+    ts_now = 32'd700;
+    sack_session(rec, 1'b1, 10, 1000, una, rnxt);
+    rtq_seen = 0;
+    rtq_log = {};
+    step(ev_sack(rnxt, una + 1000, una, 2, 3000, 5000, 6000, 10000), rec, fx);
+    idle(2);
+    una = una + 1000;
+    expect_eq("entry", rec[REC_IN_RECOVERY], 1);
+    expect_eq("two ranges", rtq_seen, 2);
+    if (rtq_log.size() == 2) begin
+      expect_eq("first range S2 to S3", {rtq_log[0].seq, rtq_log[0].fin}, {una, una + 2000});
+      expect_eq("second range S6", {rtq_log[1].seq, rtq_log[1].fin}, {una + 4000, una + 5000});
+    end
+    expect_eq("HighRxt past S6", rec[REC_HIGH_RXT+:32], una + 5000);
+    expect_eq("pipe counts the resends at once", rec[REC_PIPE+:32], 32'd3000);
+    expect_eq("credit is cwnd less pipe", fx[FX_MIR_CREDIT+:CREDIT_W], 17'd2000);
+    step(ev_sack(rnxt, una, una, 2, 2000, 4000, 5000, 9000), rec, fx);
+    idle(2);
+    expect_eq("nothing asked twice", rtq_seen, 2);
+    end_case();
+
+    // cwnd less pipe cuts a long hole at whole SMSS: twelve segments of one
+    // SMSS, S1 to S8 lost and S9 to S12 SACKed. cwnd is 6 SMSS and pipe 0, so
+    // the entry asks for 4 SMSS (the most per range), the next ACK for 2, and
+    // the third for nothing.
+    begin_case("sess_exec_cwnd_cut");
+    ts_now = 32'd800;
+    sack_session(rec, 1'b1, 12, 1460, una, rnxt);
+    rtq_seen = 0;
+    rtq_log = {};
+    step(ev_sack(rnxt, una, una, 1, 8 * 1460, 12 * 1460), rec, fx);
+    idle(2);
+    expect_eq("entry range", rtq_seen, 1);
+    if (rtq_log.size() == 1) expect_eq("S1 to S4", {rtq_log[0].seq, rtq_log[0].fin}, {una, una + 4 * 1460});
+    expect_eq("cwnd", rec[REC_CWND+:32], 32'(6 * 1460));
+    expect_eq("pipe", rec[REC_PIPE+:32], 32'(4 * 1460));
+    step(ev_sack(rnxt, una, una, 1, 8 * 1460, 12 * 1460), rec, fx);
+    idle(2);
+    expect_eq("second range", rtq_seen, 2);
+    if (rtq_log.size() == 2)
+      expect_eq("S5 to S6", {rtq_log[1].seq, rtq_log[1].fin}, {una + 4 * 1460, una + 6 * 1460});
+    step(ev_sack(rnxt, una, una, 1, 8 * 1460, 12 * 1460), rec, fx);
+    idle(2);
+    expect_eq("no room left", rtq_seen, 2);
+    expect_eq("HighRxt", rec[REC_HIGH_RXT+:32], una + 6 * 1460);
+    end_case();
+
+    // rtq_afull holds the request back: recovery starts, HighRxt stays at
+    // snd_una, and the next ACK after the queue drains makes the request
+    begin_case("sess_exec_rtq_afull");
+    ts_now = 32'd900;
+    sack_session(rec, 1'b1, 12, 1460, una, rnxt);
+    rtq_seen = 0;
+    rtq_log = {};
+    for (int c = 0; c < 6; c++) afull_at[cycle+c] = 1'b1;
+    step(ev_sack(rnxt, una, una, 1, 8 * 1460, 12 * 1460), rec, fx);
+    idle(2);
+    expect_eq("no request while held", rtq_seen, 0);
+    expect_eq("recovery entered", rec[REC_IN_RECOVERY], 1);
+    expect_eq("HighRxt at snd_una", rec[REC_HIGH_RXT+:32], una);
+    expect_eq("pipe without resends", rec[REC_PIPE+:32], 32'd0);
+    step(ev_sack(rnxt, una, una, 1, 8 * 1460, 12 * 1460), rec, fx);
+    idle(2);
+    expect_eq("request after the hold", rtq_seen, 1);
+    if (rtq_log.size() == 1) expect_eq("S1 to S4", {rtq_log[0].seq, rtq_log[0].fin}, {una, una + 4 * 1460});
+    // A NewReno third duplicate ACK under the hold asks for nothing
+    sack_session(rec, 1'b0, 6, 1000, una, rnxt);
+    rtq_seen = 0;
+    step(ev_sack(rnxt, una, una, 0, 0, 0), rec, fx);
+    step(ev_sack(rnxt, una, una, 0, 0, 0), rec, fx);
+    for (int c = 0; c < 6; c++) afull_at[cycle+c] = 1'b1;
+    step(ev_sack(rnxt, una, una, 0, 0, 0), rec, fx);
+    idle(2);
+    expect_eq("NewReno held", rtq_seen, 0);
+    expect_eq("NewReno recovery entered", rec[REC_IN_RECOVERY], 1);
+    end_case();
+
+    // Requests of several sessions in consecutive cycles: three sessions each
+    // reveal two holes in one ACK, on back-to-back events. Every range leaves
+    // in order, one a cycle, and the queue holds the rest.
+    begin_case("sess_exec_rtq_burst");
+    begin
+      rec_t recs[3];
+      logic [31:0] unas[3];
+      logic [31:0] rnxts[3];
+      ts_now = 32'd1000;
+      for (int k = 0; k < 3; k++) sack_session(recs[k], 1'b1, 10, 1000, unas[k], rnxts[k]);
+      rtq_seen = 0;
+      rtq_log = {};
+      for (int k = 0; k < 3; k++)
+        drive(1, SID_W'(k + 1), ev_sack(rnxts[k], unas[k] + 1000, unas[k], 2, 3000, 5000, 6000, 10000),
+              recs[k]);
+      idle(12);
+      expect_eq("six ranges", rtq_seen, 6);
+      if (rtq_log.size() == 6) begin
+        for (int k = 0; k < 3; k++) begin
+          expect_eq("first range", {32'(rtq_log[2*k].session), rtq_log[2*k].seq}, {32'(k + 1), unas[k] + 1000});
+          expect_eq("second range", {32'(rtq_log[2*k+1].session), rtq_log[2*k+1].seq},
+                    {32'(k + 1), unas[k] + 5000});
+        end
+      end
+    end
+    end_case();
+
+    // The execute stages' own queue fills: pairs of two-hole SACK ACKs and
+    // pairs of NewReno third duplicate ACKs of twelve sessions on back-to-back
+    // events, so that three requests arrive in some cycles. The queue's hold
+    // must stop some of them, and the model says which.
+    begin_case("sess_exec_rtq_queue_hold");
+    begin
+      rec_t recs[12];
+      logic [31:0] unas[12];
+      logic [31:0] rnxts[12];
+      int holds_at_start;
+      ts_now = 32'd1100;
+      for (int k = 0; k < 12; k++) begin
+        sack_session(recs[k], (k % 4) < 2, 10, 1000, unas[k], rnxts[k]);
+        if ((k % 4) >= 2) begin
+          fx_t fx2;
+          step(ev_sack(rnxts[k], unas[k], unas[k], 0, 0, 0), recs[k], fx2);
+          step(ev_sack(rnxts[k], unas[k], unas[k], 0, 0, 0), recs[k], fx2);
+        end
+      end
+      rtq_seen = 0;
+      holds_at_start = queue_holds;
+      for (int k = 0; k < 12; k++) begin
+        if ((k % 4) < 2)
+          drive(1, SID_W'(k + 8), ev_sack(rnxts[k], unas[k] + 1000, unas[k], 2, 3000, 5000, 6000, 10000), recs[k]);
+        else drive(1, SID_W'(k + 8), ev_sack(rnxts[k], unas[k], unas[k], 0, 0, 0), recs[k]);
+      end
+      idle(24);
+      $display("  queue hold case: %0d requests, %0d events met the queue's hold", rtq_seen,
+               queue_holds - holds_at_start);
+      if (queue_holds == holds_at_start) begin
+        errors++;
+        $display("ERROR %s: the queue's hold was never reached", test_name);
+      end
+    end
     end_case();
   endtask
 
@@ -2061,7 +2319,6 @@ module tb_sess_exec;
         end else pos = flight + 1;
       end
       s.hrxt = ($urandom_range(0, 4) == 0) ? $urandom : s.una + 32'($urandom_range(0, 20000));
-      s.lr_wait = ($urandom_range(0, 2) == 0);
       s.lr_gbn = ($urandom_range(0, 3) == 0);
       s.pipe = $urandom;
       if ($urandom_range(0, 1)) s.in_rec = 1'b1;
@@ -2161,10 +2418,15 @@ module tb_sess_exec;
       if ($urandom_range(0, 4999) == 0) cfg_keep_ticks = $urandom_range(0, 1) ? 32'd0 : 32'd7200;
       if ($urandom_range(0, 999) == 0) cfg_rto_limit = 4'($urandom_range(0, 4));
       rec = random_rec(ts_now);
+      if ($urandom_range(0, 999) < 3) begin
+        int span = $urandom_range(1, 20);
+        for (int c = 3; c < 3 + span; c++) afull_at[cycle+c] = 1'b1;
+      end
       if ($urandom_range(0, 3) == 0) drive(0, '0, '0, '0);
       else drive(1, SID_W'($urandom), random_event(rec, ts_now), rec);
     end
     idle(4);
+    $display("  random events with two ranges: %0d", two_ranges);
     foreach (hits[i]) begin
       $display("  random path %s: %0d", hit_names[i], hits[i]);
       if (hits[i] < count / 10000) begin

@@ -99,6 +99,11 @@ module tb_tx_sched;
   logic rtq_valid;
   logic [SID_W-1:0] rtq_session;
   logic [SEQ_W-1:0] rtq_seq;
+  logic [SEQ_W-1:0] rtq_end;
+  logic rtq_afull;
+  logic lk_valid;
+  logic [SID_W-1:0] lk_session;
+  logic [SEQ_W-1:0] lk_seq;
   logic [SESSIONS-1:0] sess_busy;
   logic [SESSIONS-1:0] tb_ok;
   logic tb_take_valid;
@@ -191,6 +196,11 @@ module tb_tx_sched;
       .rtq_valid      (rtq_valid),
       .rtq_session    (rtq_session),
       .rtq_seq        (rtq_seq),
+      .rtq_end        (rtq_end),
+      .rtq_afull      (rtq_afull),
+      .lk_valid       (lk_valid),
+      .lk_session     (lk_session),
+      .lk_seq         (lk_seq),
       .sess_busy      (sess_busy),
       .tb_ok          (tb_ok),
       .tb_take_valid  (tb_take_valid),
@@ -338,7 +348,19 @@ module tb_tx_sched;
 
   // Retransmission buffer
   seg_c segs[SESSIONS][$];
-  logic [31:0] rtq_list[SESSIONS][$];
+  // Retransmission requests in the order they were made, and the sequence of
+  // the head's next lookup as it moves through the head's range
+  typedef struct {
+    int s;
+    logic [31:0] seq;
+    logic [31:0] fin;
+  } rtq_t;
+  rtq_t req_q[$];
+  logic [31:0] head_cur;
+  int rtq_issued = 0;
+  int rtq_lookups = 0;
+  int rtq_ranges = 0;
+  int rtq_max_depth = 0;
   seg_c rtx_exp[$];
   int rtx_exp_session[$];
   int rr_state = 0;
@@ -356,9 +378,12 @@ module tb_tx_sched;
 
   // Response time of a plain lookup, and lookup hints, one list per session
   localparam int RR_LOOKUP = 4;
-  localparam int HINT_SPAN = 6;
-  logic [31:0] hint_seq[SESSIONS][$];
-  longint hint_cyc[SESSIONS][$];
+  // The buffer keeps one hint, the last one given
+  bit hint_any = 0;
+  int hint_session;
+  logic [31:0] hint_at_seq;
+  longint hint_at_cyc;
+  int hints_used = 0;
   bit hint_fast = 1;
 
   // Stale reads: the segment of the current read acknowledged whole or its
@@ -451,6 +476,8 @@ module tb_tx_sched;
   int dir_arm_rq[$];
   int dir_rtq_session[$];
   logic [31:0] dir_rtq_seq[$];
+  logic [31:0] dir_rtq_fin[$];
+  bit rtq_gen_on = 1;
   bit cfg_phase = 1;
   bit [SESSIONS-1:0] tb_ack = '0;
   bit [SESSIONS*CTL_W-1:0] tb_ctl = '0;
@@ -463,6 +490,8 @@ module tb_tx_sched;
   longint trace_from = 0;
   longint trace_until = 0;
   int take_log_session[$];
+  int rtx_log_session[$];
+  logic [31:0] rtx_log_seq[$];
   int take_log_class[$];
   bit gen_on = 0;
 
@@ -528,26 +557,44 @@ module tb_tx_sched;
     return $urandom_range(601, 1460);
   endfunction
 
-  task automatic issue_rtq(int s, logic [31:0] forced, bit use_forced);
+  task automatic dir_request(int s, logic [31:0] seq, logic [31:0] fin);
+    dir_rtq_session.push_back(s);
+    dir_rtq_seq.push_back(seq);
+    dir_rtq_fin.push_back(fin);
+  endtask
+
+  // A single segment, a range over several stored segments, or a sequence
+  // below every stored segment
+  task automatic issue_rtq(int s, logic [31:0] forced, logic [31:0] forced_fin, bit use_forced);
     logic [31:0] seq;
+    logic [31:0] fin;
     if (use_forced) begin
       seq = forced;
+      fin = forced_fin;
     end else if ($urandom_range(0, 99) < 85) begin
-      seg_c g = segs[s][$urandom_range(0, segs[s].size() - 1)];
+      int i = $urandom_range(0, segs[s].size() - 1);
+      seg_c g = segs[s][i];
       seq = g.seq + 32'($urandom_range(0, g.len - 1));
+      fin = seq + 1;
+      if ($urandom_range(0, 99) < 40) begin
+        int j = $urandom_range(i, segs[s].size() - 1);
+        fin = segs[s][j].seq + 32'($urandom_range(1, segs[s][j].len + 200));
+        if (fin - seq > 32'h8000_0000 || fin == seq) fin = seq + 1;
+      end
     end else begin
       seq = segs[s][0].seq - 32'($urandom_range(100, 5000));
+      fin = seq + 1;
     end
-    // Outstanding reports of one session carry distinct sequences, so that the
-    // request that serves them can be told apart
-    foreach (rtq_list[s][i]) if (rtq_list[s][i] == seq) return;
     rtq_valid <= 1'b1;
     rtq_session <= SID_W'(s);
     rtq_seq <= seq;
-    rtq_list[s].push_back(seq);
+    rtq_end <= fin;
+    if (req_q.size() == 0) head_cur = seq;
+    req_q.push_back('{s, seq, fin});
+    if (req_q.size() > rtq_max_depth) rtq_max_depth = req_q.size();
+    rtq_issued++;
+    if (fin - seq > 1) rtq_ranges++;
     rtq_cyc[s] = cyc;
-    hint_seq[s].push_back(seq);
-    hint_cyc[s].push_back(cyc);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -882,6 +929,10 @@ module tb_tx_sched;
       end
       take_log_session.push_back(s);
       take_log_class.push_back(class_of(cur.rq));
+      if (cur.rq == RQ_RTX && cur.seg != null) begin
+        rtx_log_session.push_back(s);
+        rtx_log_seq.push_back(cur.seg.seq);
+      end
       if (bf_raw) frames_raw++;
       else frames_by_kind[bf_kind]++;
     end
@@ -1164,24 +1215,22 @@ module tb_tx_sched;
 
     if (req_fire) begin
       int s = int'(rr_req_session);
-      int hit = -1;
       int delay = RR_LOOKUP;
       seg_c found = null;
-      foreach (rtq_list[s][i]) if (hit < 0 && rtq_list[s][i] == rr_req_seq) hit = i;
-      if (hit < 0) fail($sformatf("rr request s%0d seq %08x was never asked for", s, rr_req_seq));
-      else for (int i = 0; i <= hit; i++) void'(rtq_list[s].pop_front());
+      if (req_q.size() == 0) fail($sformatf("rr request s%0d seq %08x was never asked for", s, rr_req_seq));
+      else if (req_q[0].s != s || head_cur != rr_req_seq)
+        fail($sformatf("rr request s%0d seq %08x out of order, expected s%0d seq %08x", s, rr_req_seq,
+                       req_q[0].s, head_cur));
+      rtq_lookups++;
       foreach (segs[s][i]) begin
         if (rr_req_seq - segs[s][i].seq < 32'(segs[s][i].len)) found = segs[s][i];
       end
 
-      // A hint for the same session and sequence, given while its reads may
-      // still run, lets the answer come sooner
-      while (hint_cyc[s].size() > 0 && now - hint_cyc[s][0] > HINT_SPAN) begin
-        void'(hint_seq[s].pop_front());
-        void'(hint_cyc[s].pop_front());
-      end
-      foreach (hint_seq[s][i]) begin
-        if (hint_fast && hint_seq[s][i] == rr_req_seq) delay = fast ? 2 : $urandom_range(1, 2);
+      // The last hint, if it is for this session and sequence, lets the
+      // answer come sooner
+      if (hint_fast && hint_any && hint_session == s && hint_at_seq == rr_req_seq) begin
+        delay = fast ? 2 : $urandom_range(1, 2);
+        hints_used++;
       end
       if (delay == RR_LOOKUP && !fast) delay += $urandom_range(0, 3);
 
@@ -1200,8 +1249,28 @@ module tb_tx_sched;
       end else rtx_not_found++;
     end
 
-    // Response, which may come in the cycle after the request
+    // Every hint names the next lookup of the head request
+    if (lk_valid) begin
+      if (req_q.size() == 0 || req_q[0].s != int'(lk_session) || head_cur != lk_seq)
+        fail($sformatf("hint s%0d seq %08x is not the next lookup", lk_session, lk_seq));
+      hint_any = 1;
+      hint_session = int'(lk_session);
+      hint_at_seq = lk_seq;
+      hint_at_cyc = now;
+    end
+
+    // Response, which may come in the cycle after the request. The head's
+    // range goes on from the end of the segment found, or the head is served.
     if (rr_state == 1 && rr_due <= cyc) begin
+      if (req_q.size() != 0) begin
+        logic [31:0] nxt = (rr_seg != null) ? rr_seg.seq + 32'(rr_seg.len) : 32'd0;
+        logic [31:0] left = req_q[0].fin - nxt;
+        if (rr_seg != null && rr_seg.len != 0 && !left[31] && left != 0) head_cur = nxt;
+        else begin
+          void'(req_q.pop_front());
+          if (req_q.size() != 0) head_cur = req_q[0].seq;
+        end
+      end
       rr_rsp_valid <= 1'b1;
       rr_rsp_found <= rr_seg != null;
       if (rr_seg != null) begin
@@ -1270,7 +1339,7 @@ module tb_tx_sched;
     rtq_valid <= 1'b0;
     while (dir_arm_session.size() > 0) arm(dir_arm_session.pop_front(), dir_arm_rq.pop_front());
     if (dir_rtq_session.size() > 0) begin
-      issue_rtq(dir_rtq_session.pop_front(), dir_rtq_seq.pop_front(), 1);
+      issue_rtq(dir_rtq_session.pop_front(), dir_rtq_seq.pop_front(), dir_rtq_fin.pop_front(), 1);
       rtq_at = cyc + 1;
     end
     if (!gen_on) return;
@@ -1295,7 +1364,8 @@ module tb_tx_sched;
       arm(s, rq);
     end
 
-    if ($urandom_range(0, 999) < 5) issue_rtq($urandom_range(0, SESSIONS - 1), 0, 0);
+    if (rtq_gen_on && !rtq_afull && dir_rtq_session.size() == 0 && $urandom_range(0, 999) < 5)
+      issue_rtq($urandom_range(0, SESSIONS - 1), 0, 0, 0);
   endtask
 
   task automatic token_buckets();
@@ -1350,7 +1420,8 @@ module tb_tx_sched;
                  u_dut.slot_session, bf_valid, bf_take, out_active, bf_beat_ready, bf_beat_valid, bf_beat_last,
                  rr_req_valid, rr_req_ready, rr_rsp_valid, rr_data_valid, rr_data_ready);
       if (trace_s >= 0 && cyc > trace_from && cyc < trace_until && trace)
-        $display("[%0d] pend %b rq %b pickv %0d pt %0d ps %0d free %0d direct %0d", cyc, u_dut.rtx_pend_reg, u_dut.rq_rtx_reg,
+        $display("[%0d] rtxq %0d busy %0d pickv %0d pt %0d ps %0d free %0d direct %0d", cyc, u_dut.rtxq_count_reg,
+                 u_dut.rtxq_busy_reg,
                  u_dut.pick_valid_reg, u_dut.pick_type_reg, u_dut.u_builder.ps_reg, u_dut.pick_free, u_dut.rtq_direct);
       if (trace_s >= 0 && cyc > trace_from && cyc < trace_until && rtq_valid && int'(rtq_session) == trace_s)
         $display("[%0d] rtq s%0d seq %08x", cyc, trace_s, rtq_seq);
@@ -1389,6 +1460,8 @@ module tb_tx_sched;
              rtx_lat_n > 0 ? rtx_lat_sum / rtx_lat_n : 0, max_wait);
     $display("stale reads: %0d dropped before the take, %0d aborted, %0d after the take", stale_drops, stale_aborts,
              stale_late);
+    $display("retransmission requests %0d (%0d ranges), lookups %0d, hints used %0d, deepest queue %0d", rtq_issued,
+             rtq_ranges, rtq_lookups, hints_used, rtq_max_depth);
     name = $sformatf("tx_sched_s%0d", SESSIONS);
     if (cfg_vlan_en) name = {name, "_vlan"};
     if (errors == 0) $display("PASS %s", name);
@@ -1399,9 +1472,10 @@ module tb_tx_sched;
   function automatic bit quiet_now();
     if (host_q.size() != 0 || taken_q.size() != 0 || host_exp.size() != 0) return 0;
     if (oc_q.size() != 0 || adv_q.size() != 0 || rtx_exp.size() != 0 || out_active || rr_state != 0) return 0;
+    if (req_q.size() != 0 || dir_rtq_session.size() != 0) return 0;
     if (bf_valid || sess_busy != 0 || bend_pending || fend_q.size() != 0 || busy_drop_q.size() != 0) return 0;
     for (int s = 0; s < SESSIONS; s++) begin
-      if (rtq_list[s].size() != 0 || fp_phase[s] != 0) return 0;
+      if (fp_phase[s] != 0) return 0;
       for (int r = 0; r < RQ_N; r++) if (armed[s][r] || served_wait[s][r]) return 0;
     end
     return 1;
@@ -1419,7 +1493,7 @@ module tb_tx_sched;
                host_q.size(), taken_q.size(), host_exp.size(), oc_q.size(), adv_q.size(), rtx_exp.size(), out_active,
                rr_state, bf_valid, sess_busy, u_dut.u_builder.ps_reg, rr_req_valid, u_dut.u_builder.rr_open_reg);
       for (int s = 0; s < SESSIONS; s++) begin
-        $display("s%0d rtq %0d fp %0d armed %0d%0d%0d%0d%0d%0d wait %0d%0d%0d%0d%0d%0d", s, rtq_list[s].size(),
+        $display("s%0d rtq %0d fp %0d armed %0d%0d%0d%0d%0d%0d wait %0d%0d%0d%0d%0d%0d", s, req_q.size(),
                  fp_phase[s], armed[s][0], armed[s][1], armed[s][2], armed[s][3], armed[s][4], armed[s][5],
                  served_wait[s][0], served_wait[s][1], served_wait[s][2], served_wait[s][3], served_wait[s][4],
                  served_wait[s][5]);
@@ -1506,13 +1580,13 @@ module tb_tx_sched;
     dir_arm_rq.delete();
     dir_rtq_session.delete();
     dir_rtq_seq.delete();
+    dir_rtq_fin.delete();
+    req_q.delete();
+    hint_any = 0;
     fp_reading = -1;
     offered_last = 0;
     wb_rq = -1;
     for (int s = 0; s < SESSIONS; s++) begin
-      rtq_list[s].delete();
-      hint_seq[s].delete();
-      hint_cyc[s].delete();
       hs_hist[s].delete();
       inflight_len[s] = 0;
       ends_done[s] = 0;
@@ -1564,8 +1638,7 @@ module tb_tx_sched;
 
     hold_take = 1;
     repeat (2) @(posedge clk);
-    dir_rtq_session.push_back(s);
-    dir_rtq_seq.push_back(segs[s][seg].seq);
+    dir_request(s, segs[s][seg].seq, segs[s][seg].seq + 1);
     do begin
       @(posedge clk);
       waited++;
@@ -1591,8 +1664,7 @@ module tb_tx_sched;
     hold_take = 0;
 
     // A later retransmission of the session plays its own words
-    dir_rtq_session.push_back(s);
-    dir_rtq_seq.push_back(segs[s][1].seq);
+    dir_request(s, segs[s][1].seq, segs[s][1].seq + 1);
     wait_quiet(what, 4000);
     if (frames_by_kind[TXK_RTX] != rtx_before + 1) fail({what, ": retransmission count after the stale frame"});
     if (frames_by_kind[TXK_ACK] != ack_before + 1) fail({what, ": ACK count after the stale frame"});
@@ -1643,6 +1715,87 @@ module tb_tx_sched;
     fast = 0;
   endtask
 
+  // Requests of two sessions on consecutive cycles: a range over three stored
+  // segments of a, a single segment of b, a single segment of a. They must be
+  // resent in that order, the range segment by segment.
+  task automatic order_case(int a, int b);
+    int from = rtx_log_session.size();
+    int want_s[$];
+    logic [31:0] want_seq[$];
+    dir_request(a, segs[a][1].seq + 32'(segs[a][1].len - 1), segs[a][3].seq + 1);
+    dir_request(b, segs[b][2].seq, segs[b][2].seq + 1);
+    dir_request(a, segs[a][0].seq, segs[a][0].seq + 1);
+    for (int k = 1; k <= 3; k++) begin
+      want_s.push_back(a);
+      want_seq.push_back(segs[a][k].seq);
+    end
+    want_s.push_back(b);
+    want_seq.push_back(segs[b][2].seq);
+    want_s.push_back(a);
+    want_seq.push_back(segs[a][0].seq);
+    wait_quiet("the request order case", 6000);
+    if (rtx_log_session.size() - from != want_s.size()) begin
+      fail($sformatf("request order case: %0d resends, expected %0d", rtx_log_session.size() - from, want_s.size()));
+      for (int i = from; i < rtx_log_session.size(); i++)
+        $display("  resend s%0d %08x", rtx_log_session[i], rtx_log_seq[i]);
+      foreach (want_s[i]) $display("  wanted s%0d %08x", want_s[i], want_seq[i]);
+    end else begin
+      foreach (want_s[i]) begin
+        if (rtx_log_session[from+i] != want_s[i] || rtx_log_seq[from+i] != want_seq[i])
+          fail($sformatf("request order case: resend %0d is s%0d %08x, expected s%0d %08x", i,
+                         rtx_log_session[from+i], rtx_log_seq[from+i], want_s[i], want_seq[i]));
+      end
+    end
+    $display("request order case: %0d resends", rtx_log_session.size() - from);
+  endtask
+
+  // The output stage holds, so the queue fills with single-segment requests of
+  // every session on consecutive cycles until rtq_afull rises. As many more
+  // follow as the execute stages can still have in flight. None may be lost,
+  // and all go out in request order once the output stage takes again.
+  task automatic afull_case();
+    int from = rtx_log_session.size();
+    int want_s[$];
+    logic [31:0] want_seq[$];
+    int n = 0;
+    int waited = 0;
+    hold_take = 1;
+    while (!rtq_afull && waited < 200) begin
+      int s = n % SESSIONS;
+      seg_c g = segs[s][n % 4];
+      dir_request(s, g.seq, g.seq + 1);
+      want_s.push_back(s);
+      want_seq.push_back(g.seq);
+      n++;
+      waited++;
+      @(posedge clk);
+    end
+    if (!rtq_afull) fail("rtq_afull never rose");
+    for (int k = 0; k < RTQ_AHEAD - 2; k++) begin
+      int s = n % SESSIONS;
+      seg_c g = segs[s][n % 4];
+      dir_request(s, g.seq, g.seq + 1);
+      want_s.push_back(s);
+      want_seq.push_back(g.seq);
+      n++;
+    end
+    repeat (RTQ_AHEAD + 4) @(posedge clk);
+    if (u_dut.rtxq_count_reg > RTQ_DEPTH) fail("request queue overflow");
+    $display("queue full case: rtq_afull after %0d requests, %0d in all, %0d queued", n - (RTQ_AHEAD - 2), n,
+             u_dut.rtxq_count_reg);
+    hold_take = 0;
+    wait_quiet("the queue full case", 20000);
+    if (rtx_log_session.size() - from != n)
+      fail($sformatf("queue full case: %0d resends, expected %0d", rtx_log_session.size() - from, n));
+    else begin
+      foreach (want_s[i]) begin
+        if (rtx_log_session[from+i] != want_s[i] || rtx_log_seq[from+i] != want_seq[i])
+          fail($sformatf("queue full case: resend %0d is s%0d %08x, expected s%0d %08x", i,
+                         rtx_log_session[from+i], rtx_log_seq[from+i], want_s[i], want_seq[i]));
+      end
+    end
+  endtask
+
   task automatic run_test();
     int vlan = 0;
     void'($value$plusargs("vlan=%d", vlan));
@@ -1676,6 +1829,7 @@ module tb_tx_sched;
     rtq_valid = 0;
     rtq_session = '0;
     rtq_seq = '0;
+    rtq_end = '0;
     sess_busy = '0;
     tb_take_valid = 0;
     tb_take_session = '0;
@@ -1757,8 +1911,7 @@ module tb_tx_sched;
     configure(0);
 
     // Directed: one request of each class at once, released by init_done
-    dir_rtq_session.push_back(0);
-    dir_rtq_seq.push_back(segs[0][1].seq + 1);
+    dir_request(0, segs[0][1].seq + 1, segs[0][1].seq + 1 + 1);
     for (int s = 1; s < 7; s++) begin
       dir_arm_session.push_back(s);
     end
@@ -1799,8 +1952,7 @@ module tb_tx_sched;
     fast = 1;
     hint_fast = 0;
     repeat (4) @(posedge clk);
-    dir_rtq_session.push_back(1 % SESSIONS);
-    dir_rtq_seq.push_back(segs[1%SESSIONS][2].seq);
+    dir_request(1 % SESSIONS, segs[1%SESSIONS][2].seq, segs[1%SESSIONS][2].seq + 1);
     wait_quiet("the latency check", 4000);
     $display("retransmission request to bf_take with the port idle: %0d cycles", idle_latency);
     $display("retransmission rtq_valid to bf_valid, %0d-cycle lookup: %0d cycles (bound %0d)", RR_LOOKUP,
@@ -1810,8 +1962,7 @@ module tb_tx_sched;
       fail($sformatf("rtq_valid to bf_valid took %0d cycles, bound %0d", valid_latency, RTX_LAT_BOUND));
     hint_fast = 1;
     valid_latency = -1;
-    dir_rtq_session.push_back(1 % SESSIONS);
-    dir_rtq_seq.push_back(segs[1%SESSIONS][3].seq + 40);
+    dir_request(1 % SESSIONS, segs[1%SESSIONS][3].seq + 40, segs[1%SESSIONS][3].seq + 40 + 1);
     wait_quiet("the latency check with the hint", 4000);
     fast = 0;
     $display("retransmission rtq_valid to bf_valid, 2-cycle hinted lookup: %0d cycles (bound %0d)", valid_latency,
@@ -1825,6 +1976,9 @@ module tb_tx_sched;
     // segment is released after its last word is in
     stale_case(2 % SESSIONS, 3, 1, "ACK behind fast-path frames");
     stale_case(3 % SESSIONS, 0, 0, "release after the last word");
+
+    order_case(4 % SESSIONS, 5 % SESSIONS);
+    afull_case();
 
     // Random traffic, then drain
     gen_on = 1;
