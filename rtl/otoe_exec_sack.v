@@ -1,9 +1,10 @@
 // SACK scoreboard and loss recovery slice of the execute stages
 // E1 checks the incoming SACK blocks, turns them and the stored ranges into offsets
 // from snd_una and compares every pair of edges. E2 finds the edges of the union by
-// flags and ranks and keeps the lowest four ranges. E3 finds the lost holes, forms
-// pipe and requests up to two holes from NextSeg as sequence ranges, as far as cwnd
-// less pipe allows, for SACK recovery and after an RTO.
+// flags and ranks, keeps the lowest four ranges and already decides which holes are
+// lost. E3 forms pipe and cwnd less pipe and requests up to two holes from NextSeg as
+// sequence ranges, for SACK recovery and after an RTO. pipe, HighRxt past a second
+// hole and the room left for new data are finished in the output cycle.
 module otoe_exec_sack #(
     parameter SESSIONS = 64
 ) (
@@ -31,12 +32,15 @@ module otoe_exec_sack #(
     e3_flight,
     e3_rec_out,
     e3_pipe_on,
-    e3_cwnd_room,
     e3_rtq_valid,
     e3_rtq_session,
     e3_rtq_seq,
     e3_rtq_end,
-    e3_count
+    e3_count,
+    o_pipe,
+    o_high_rxt_set,
+    o_high_rxt,
+    o_cwnd_room
 );
 
   `include "otoe_defs.vh"
@@ -82,12 +86,15 @@ module otoe_exec_sack #(
   /* verilator lint_on UNUSEDSIGNAL */
   output reg [REC_W-1:0] e3_rec_out;
   output wire e3_pipe_on;
-  output wire [SEQ_W+1:0] e3_cwnd_room;
   output wire [LR_HOLES-1:0] e3_rtq_valid;
   output wire [SID_W-1:0] e3_rtq_session;
   output wire [LR_HOLES*SEQ_W-1:0] e3_rtq_seq;
   output wire [LR_HOLES*SEQ_W-1:0] e3_rtq_end;
   output wire [CNT_LR_W-1:0] e3_count;
+  output wire [SEQ_W-1:0] o_pipe;
+  output wire o_high_rxt_set;
+  output wire [SEQ_W-1:0] o_high_rxt;
+  output wire [SEQ_W+1:0] o_cwnd_room;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Slices share the whole event and record and read only their own fields
@@ -239,6 +246,7 @@ module otoe_exec_sack #(
   reg [OFF_W-1:0] hr2_reg;
   reg [OFF_W-1:0] acked2_reg;
   reg [SEQ_W-1:0] cut2_reg;
+  reg [15:0] smss2_reg;
   reg [OFF_W-1:0] rp2_reg;
   reg frq2_reg;
   reg [SEQ_W-1:0] frq_seq2_reg;
@@ -283,6 +291,7 @@ module otoe_exec_sack #(
     hr2_reg <= hr_off;
     acked2_reg <= acked_off;
     cut2_reg <= cut;
+    smss2_reg <= smss;
     rp2_reg <= rp_off;
     frq_seq2_reg <= snd_una;
     frq_len2_reg <= fr_len;
@@ -304,7 +313,13 @@ module otoe_exec_sack #(
   reg [OFF_W-1:0] sel_r[0:RANGES-1];
   reg [RANGES-1:0] sel_v;
   reg [OFF_W-1:0] size_next[0:RANGES-1];
-  reg [OFF_W-1:0] gap_next[0:RANGES-1];
+  reg [OFF_W-1:0] right_v[0:RANGES-1];
+  reg [OFF_W+2:0] over1[0:RANGES-1];
+  reg [OFF_W+2:0] over2[0:RANGES-2];
+  reg [RANGES-1:0] big1;
+  reg [RANGES-2:0] big2;
+  reg [2:0] lost_next;
+  reg [OFF_W-1:0] held_next[0:RANGES];
   reg [2:0] n_next;
   reg [OFF_W-1:0] hr_sel;
   wire hr_passed = (hr2_reg <= acked2_reg);
@@ -364,10 +379,39 @@ module otoe_exec_sack #(
       if (sel_v[k]) n_next = k[2:0] + 3'd1;
       size_next[k] = sel_v[k] ? sel_r[k] - sel_l[k] : {OFF_W{1'b0}};
     end
-    gap_next[0] = sel_l[0];
-    for (k = 1; k < RANGES; k = k + 1) begin
-      gap_next[k] = sel_v[k] ? sel_l[k] - sel_r[k-1] : {OFF_W{1'b0}};
+
+    // Holes below a range count as lost when three ranges lie above them or more
+    // than two SMSS are SACKed above them (IsLost with DupThresh 3). Only the top
+    // two holes can fail the count, so the lost holes are always the lowest ones.
+    for (k = 0; k < RANGES; k = k + 1) begin
+      over1[k] = {4'd0, smss2_reg, 1'b0} - {3'd0, size_next[k]};
+      big1[k] = over1[k][OFF_W+2];
     end
+    for (k = 0; k < RANGES - 1; k = k + 1) begin
+      over2[k] = {4'd0, smss2_reg, 1'b0} - {3'd0, size_next[k]} - {3'd0, size_next[k+1]};
+      big2[k] = over2[k][OFF_W+2];
+    end
+    case (n_next)
+      3'd1: lost_next = big1[0] ? 3'd1 : 3'd0;
+      3'd2: lost_next = big1[1] ? 3'd2 : big2[0] ? 3'd1 : 3'd0;
+      3'd3: lost_next = big1[2] ? 3'd3 : big2[1] ? 3'd2 : 3'd1;
+      3'd4: lost_next = big1[3] ? 3'd4 : big2[2] ? 3'd3 : 3'd2;
+      default: lost_next = 3'd0;
+    endcase
+
+    // SACKed bytes plus the lost holes, for each count c of lost holes. The sum
+    // telescopes to the right edge of range c-1 plus the sizes of the ranges
+    // above it, so it is formed here from the edges, before the count is known.
+    for (k = 0; k < RANGES; k = k + 1) begin
+      right_v[k] = sel_v[k] ? sel_r[k] : {OFF_W{1'b0}};
+    end
+    held_next[0] = right_v[0] - sel_l[0] + right_v[1] - sel_l[1] + right_v[2] - sel_l[2] +
+        right_v[3] - sel_l[3];
+    held_next[1] = right_v[0] + right_v[1] - sel_l[1] + right_v[2] - sel_l[2] + right_v[3] -
+        sel_l[3];
+    held_next[2] = right_v[1] + right_v[2] - sel_l[2] + right_v[3] - sel_l[3];
+    held_next[3] = right_v[2] + right_v[3] - sel_l[3];
+    held_next[4] = right_v[3];
 
     // SACKed bytes of each range below HighRxt, and the first unsacked byte at or
     // above HighRxt
@@ -398,8 +442,8 @@ module otoe_exec_sack #(
   reg [2:0] n3_reg;
   reg [OFF_W-1:0] l3_reg[0:RANGES-1];
   reg [OFF_W-1:0] r3_reg[0:RANGES-1];
-  reg [OFF_W-1:0] size3_reg[0:RANGES-1];
-  reg [OFF_W-1:0] gap3_reg[0:RANGES-1];
+  reg [2:0] lost3_reg;
+  reg [OFF_W-1:0] held3_reg[0:RANGES];
   reg [OFF_W-1:0] hr3_reg;
   reg [SEQ_W-1:0] cut3_reg;
   reg [OFF_W-1:0] below3_reg[0:RANGES-1];
@@ -434,11 +478,13 @@ module otoe_exec_sack #(
     session3_reg <= session2_reg;
     adv3_reg <= adv2_reg;
     n3_reg <= n_next;
+    lost3_reg <= lost_next;
+    for (k = 0; k <= RANGES; k = k + 1) begin
+      held3_reg[k] <= held_next[k];
+    end
     for (k = 0; k < RANGES; k = k + 1) begin
       l3_reg[k] <= sel_l[k];
       r3_reg[k] <= sel_r[k];
-      size3_reg[k] <= size_next[k];
-      gap3_reg[k] <= gap_next[k];
     end
     hr3_reg <= hr_sel;
     cut3_reg <= cut2_reg;
@@ -451,7 +497,9 @@ module otoe_exec_sack #(
     frq_len3_reg <= frq_len2_reg;
   end
 
-  // E3: lost holes, pipe and NextSeg on the merged scoreboard
+  // E3: pipe, cwnd less pipe and NextSeg on the merged scoreboard
+  localparam ROOM_W = SEQ_W + 2;
+  localparam SUM_W = SEQ_W + 3;
   wire [SEQ_W-1:0] una3 = e3_rec[REC_SND_UNA+:SEQ_W];
   wire [SEQ_W-1:0] recover3 = e3_rec[REC_RECOVER+:SEQ_W];
   wire [SEQ_W-1:0] cwnd3 = e3_rec[REC_CWND+:SEQ_W];
@@ -464,170 +512,155 @@ module otoe_exec_sack #(
   wire [OFF_W-1:0] flight3 = e3_flight[OFF_W-1:0];
   wire [SEQ_W-1:0] rec_off32 = recover3 - una3;
   wire rec_ahead = !rec_off32[SEQ_W-1] && (rec_off32 != 32'd0);
-  wire [OFF_W+1:0] two_smss = {3'b000, smss3, 1'b0};
   wire [SEQ_W-1:0] cut3 = cut3_reg;
 
-  // Holes below a range count as lost when three ranges lie above them or more
-  // than two SMSS are SACKed above them (IsLost with DupThresh 3). Only the top
-  // two holes can fail the count, so the lost holes are always the lowest ones.
-  reg [RANGES-1:0] big1;
-  reg [RANGES-2:0] big2;
-  reg [OFF_W:0] pair;
-  reg [2:0] lost_n;
-
-  always @* begin
-    for (k = 0; k < RANGES; k = k + 1) begin
-      big1[k] = ({2'b00, size3_reg[k]} > two_smss);
-    end
-    for (k = 0; k < RANGES - 1; k = k + 1) begin
-      pair = {1'b0, size3_reg[k]} + {1'b0, size3_reg[k+1]};
-      big2[k] = ({1'b0, pair} > two_smss);
-    end
-    case (n3_reg)
-      3'd1: lost_n = big1[0] ? 3'd1 : 3'd0;
-      3'd2: lost_n = big1[1] ? 3'd2 : big2[0] ? 3'd1 : 3'd0;
-      3'd3: lost_n = big1[2] ? 3'd3 : big2[1] ? 3'd2 : 3'd1;
-      3'd4: lost_n = big1[3] ? 3'd4 : big2[2] ? 3'd3 : 3'd2;
-      default: lost_n = 3'd0;
-    endcase
-  end
-
-  // pipe of RFC 6675: unsacked bytes not lost, plus unsacked bytes below HighRxt.
-  // Each choice of lost holes has its own sum, formed in parallel with lost_n,
-  // and so has cwnd less pipe, so that the choice comes last.
-  localparam CAND = RANGES + 2;
-  localparam ROOM_W = SEQ_W + 2;
-  wire [OFF_W-1:0] gap_sum1 = gap3_reg[0];
-  wire [OFF_W-1:0] gap_sum2 = gap3_reg[0] + gap3_reg[1];
-  reg [OFF_W-1:0] lost_cand[0:CAND-1];
-  reg [OFF_W-1:0] pipe_cand[0:CAND-1];
-  reg [ROOM_W-1:0] room_cand[0:CAND-1];
-  reg [ROOM_W-1:0] cut_cand[0:CAND-1];
-  reg [OFF_W-1:0] pipe;
-  reg [ROOM_W-1:0] room_cwnd;
-  reg [ROOM_W-1:0] room_cut;
-  integer c;
-
-  always @* begin
-    lost_cand[0] = {OFF_W{1'b0}};
-    lost_cand[1] = gap_sum1;
-    lost_cand[2] = gap_sum2;
-    lost_cand[3] = gap_sum2 + gap3_reg[2];
-    lost_cand[4] = gap_sum2 + gap3_reg[2] + gap3_reg[3];
-    for (c = 0; c <= RANGES; c = c + 1) begin
-      pipe_cand[c] = flight3 + hr3_reg - size3_reg[0] - size3_reg[1] - size3_reg[2] -
-          size3_reg[3] - below3_reg[0] - below3_reg[1] - below3_reg[2] - below3_reg[3] -
-          lost_cand[c];
-    end
-    pipe_cand[CAND-1] = flight3 - rp3_reg + hr3_reg - below3_reg[0] - below3_reg[1] -
-        below3_reg[2] - below3_reg[3];
-    for (c = 0; c < CAND; c = c + 1) begin
-      room_cand[c] = {2'b00, cwnd3} - {{(ROOM_W - OFF_W) {1'b0}}, pipe_cand[c]};
-      cut_cand[c] = {2'b00, cut3} - {{(ROOM_W - OFF_W) {1'b0}}, pipe_cand[c]};
-    end
-    if (gbn_in3) begin
-      pipe = pipe_cand[CAND-1];
-      room_cwnd = room_cand[CAND-1];
-      room_cut = cut_cand[CAND-1];
-    end else begin
-      pipe = pipe_cand[lost_n];
-      room_cwnd = room_cand[lost_n];
-      room_cut = cut_cand[lost_n];
-    end
-  end
-
-  // Entry on SACK information alone, the first hole being lost
+  // Events that request from snd_una: entry by SACK, an RTO, and a partial ACK
+  // that leaves no SACK information, which resends from snd_una as NewReno does
+  // because NextSeg finds nothing without a range above. The third duplicate ACK
+  // made its request in E1.
   wire rec_done = !rec_ahead;
-  wire entry = valid3_reg && e3_wr && sb_ack3_reg && sack_on3 && synced3 && !in_rec3 && rec_done &&
-      (lost_n != 3'd0) && (l3_reg[0] != {OFF_W{1'b0}}) && !giveup3_reg;
+  wire entry = valid3_reg && e3_wr && sb_ack3_reg && sack_on3 && synced3 && !in_rec3 &&
+      rec_done && (lost3_reg != 3'd0) && (l3_reg[0] != {OFF_W{1'b0}}) && !giveup3_reg;
   wire active = sack_on3 ? in_rec3 : 1'b0;
   wire recovering = (active || gbn_in3) && synced3 && !rec_done;
-  wire [OFF_W-1:0] next_off = next3_reg;
-  wire [OFF_W-1:0] next_limit = gbn_in3 ? rp3_reg : top3_reg;
-  wire room_ok = !room_cwnd[ROOM_W-1] && (room_cwnd[ROOM_W-2:0] >= {17'd0, smss3});
-  wire next_go = valid3_reg && e3_wr && recovering && !fr3_reg && !rto3_reg && !giveup3_reg &&
-      (next_off < next_limit) && room_ok;
-
-  // Requests from snd_una: entry by SACK, an RTO, and a partial ACK that leaves
-  // no SACK information, which resends from snd_una as NewReno does because
-  // NextSeg finds nothing without a range above. The third duplicate ACK made
-  // its request in E1.
   wire fr_sack = valid3_reg && e3_wr && fr3_reg && sack_on3 && synced3 && !giveup3_reg;
   wire rto_go = valid3_reg && rto3_reg;
   wire partial_bare = valid3_reg && e3_wr && adv3_reg && sack_on3 && in_rec3 && synced3 &&
       !rec_done && (n3_reg == 3'd0) && !giveup3_reg;
   wire from_una = entry || rto_go || partial_bare;
   wire one_seg = rto_go || partial_bare;
+  wire [OFF_W-1:0] next_limit = gbn_in3 ? rp3_reg : top3_reg;
+
+  // pipe of RFC 6675: unsacked bytes not lost, plus unsacked bytes below HighRxt.
+  // After an RTO the bytes from the recovery point up count instead of the
+  // scoreboard.
+  wire [OFF_W-1:0] held3 = gbn_in3 ? rp3_reg : held3_reg[lost3_reg];
+  wire [OFF_W-1:0] pipe = flight3 + hr3_reg - below3_reg[0] - below3_reg[1] - below3_reg[2] -
+      below3_reg[3] - held3;
+
+  // cwnd less pipe against whole SMSS. Entry measures against the new ssthresh.
+  wire [SEQ_W-1:0] cwnd_use = entry ? cut3 : cwnd3;
+  wire [OFF_W-1:0] smss_off = {2'b00, smss3};
+  wire [OFF_W-1:0] smss_2 = {1'b0, smss3, 1'b0};
+  wire [OFF_W-1:0] smss_4 = {smss3, 2'b00};
+  wire [ROOM_W-1:0] room = {2'b00, cwnd_use} - {{(ROOM_W - OFF_W) {1'b0}}, pipe};
+  wire [SUM_W-1:0] fit1_sum = {3'b000, cwnd_use} - {{(SUM_W - OFF_W) {1'b0}}, pipe} -
+      {{(SUM_W - OFF_W) {1'b0}}, smss_off};
+  wire [SUM_W-1:0] fit2_sum = {3'b000, cwnd_use} - {{(SUM_W - OFF_W) {1'b0}}, pipe} -
+      {{(SUM_W - OFF_W) {1'b0}}, smss_2};
+  wire [SUM_W-1:0] fit3_sum = {3'b000, cwnd_use} - {{(SUM_W - OFF_W) {1'b0}}, pipe} -
+      {{(SUM_W - OFF_W) {1'b0}}, smss_2} - {{(SUM_W - OFF_W) {1'b0}}, smss_off};
+  wire [SUM_W-1:0] fit4_sum = {3'b000, cwnd_use} - {{(SUM_W - OFF_W) {1'b0}}, pipe} -
+      {{(SUM_W - OFF_W) {1'b0}}, smss_4};
+  wire fit1 = !fit1_sum[SUM_W-1];
+  wire fit2 = !fit2_sum[SUM_W-1];
+  wire fit3 = !fit3_sum[SUM_W-1];
+  wire fit4 = !fit4_sum[SUM_W-1];
+
+  wire next_go = valid3_reg && e3_wr && recovering && !fr3_reg && !rto3_reg && !giveup3_reg &&
+      (next3_reg < next_limit) && fit1;
   wire req_any = from_una || next_go;
   wire req_first = req_any && !e3_hold;
 
-  // First hole: from its start up to the next range above it, or to the
-  // limit. The recovery point and snd_nxt bound it when no range lies above.
-  reg [RANGES-1:0] above;
-  reg [OFF_W-1:0] hole_end;
-  reg [OFF_W-1:0] next_left;
-  reg [OFF_W-1:0] next_right;
-  reg next_any;
-  reg found;
-  wire [OFF_W-1:0] start1 = from_una ? {OFF_W{1'b0}} : next_off;
+  // Bytes a range may cover: whole multiples of SMSS that cwnd less pipe
+  // holds, up to LR_SEGS, and one SMSS for a request that must go regardless
+  wire allow4 = !one_seg && fit4;
+  wire allow3 = !one_seg && !fit4 && fit3;
+  wire allow2 = !one_seg && !fit4 && !fit3 && fit2;
+  wire allow1 = !allow4 && !allow3 && !allow2;
+
+  // Holes from both possible starts, snd_una (index 0) and NextSeg (index 1),
+  // so that the start is chosen after the search. A hole runs up to the next
+  // range above its start, or to the limit. The recovery point and snd_nxt
+  // bound it when no range lies above.
   wire [OFF_W-1:0] open_end = gbn_in3 ? rp3_reg : flight3;
+  reg [OFF_W-1:0] start_at[0:1];
+  reg [OFF_W-1:0] hole_end_at[0:1];
+  reg [OFF_W-1:0] next_left_at[0:1];
+  reg [OFF_W-1:0] next_right_at[0:1];
+  reg [1:0] next_any_at;
+  reg [1:0] hole_ok_at;
+  reg [1:0] pair_ok_at;
+  reg [OFF_W+2:0] short_sum[0:1][1:4];
+  reg [SUM_W-1:0] both_sum[0:1];
+  reg [RANGES-1:0] above;
+  reg found;
+  integer v;
 
   always @* begin
-    for (k = 0; k < RANGES; k = k + 1) begin
-      above[k] = (k < n3_reg) && (l3_reg[k] > start1);
-    end
-    hole_end = open_end;
-    next_right = {OFF_W{1'b0}};
-    next_left = next_limit;
-    next_any = 1'b0;
-    found = 1'b0;
-    for (k = 0; k < RANGES; k = k + 1) begin
-      if (above[k] && !found) begin
-        found = 1'b1;
-        hole_end = (gbn_in3 && (l3_reg[k] > rp3_reg)) ? rp3_reg : l3_reg[k];
-        next_right = r3_reg[k];
-        next_any = 1'b1;
-        if (k + 1 < RANGES) begin
-          if (k + 1 < n3_reg) next_left = l3_reg[k+1];
-          else if (gbn_in3) next_left = rp3_reg;
-        end else if (gbn_in3) begin
-          next_left = rp3_reg;
+    start_at[0] = {OFF_W{1'b0}};
+    start_at[1] = next3_reg;
+    for (v = 0; v < 2; v = v + 1) begin
+      for (k = 0; k < RANGES; k = k + 1) begin
+        above[k] = (k < n3_reg) && (l3_reg[k] > start_at[v]);
+      end
+      hole_end_at[v] = open_end;
+      next_right_at[v] = {OFF_W{1'b0}};
+      next_left_at[v] = next_limit;
+      next_any_at[v] = 1'b0;
+      found = 1'b0;
+      for (k = 0; k < RANGES; k = k + 1) begin
+        if (above[k] && !found) begin
+          found = 1'b1;
+          hole_end_at[v] = (gbn_in3 && (l3_reg[k] > rp3_reg)) ? rp3_reg : l3_reg[k];
+          next_right_at[v] = r3_reg[k];
+          next_any_at[v] = 1'b1;
+          if ((k + 1 < RANGES) && (k + 1 < n3_reg)) next_left_at[v] = l3_reg[(k+1)%RANGES];
         end
       end
+      hole_ok_at[v] = hole_end_at[v] > start_at[v];
+      pair_ok_at[v] = next_any_at[v] && (next_right_at[v] < next_left_at[v]) &&
+          (next_left_at[v] <= next_limit);
+
+      // The hole fits in k SMSS
+      short_sum[v][1] = {3'b000, smss_off} + {3'b000, start_at[v]} - {3'b000, hole_end_at[v]};
+      short_sum[v][2] = {3'b000, smss_2} + {3'b000, start_at[v]} - {3'b000, hole_end_at[v]};
+      short_sum[v][3] = {3'b000, smss_2} + {3'b000, smss_off} + {3'b000, start_at[v]} -
+          {3'b000, hole_end_at[v]};
+      short_sum[v][4] = {3'b000, smss_4} + {3'b000, start_at[v]} - {3'b000, hole_end_at[v]};
+
+      // Both holes fit in cwnd less pipe
+      both_sum[v] = {3'b000, cwnd_use} - {{(SUM_W - OFF_W) {1'b0}}, pipe} -
+          {{(SUM_W - OFF_W) {1'b0}}, hole_end_at[v]} + {{(SUM_W - OFF_W) {1'b0}}, start_at[v]} -
+          {{(SUM_W - OFF_W) {1'b0}}, next_left_at[v]} +
+          {{(SUM_W - OFF_W) {1'b0}}, next_right_at[v]};
     end
   end
 
-  // Bytes a range may cover: whole multiples of SMSS that cwnd less pipe
-  // holds, up to LR_SEGS, and one SMSS for a request that must go regardless
-  wire [OFF_W-1:0] smss_off = {2'b00, smss3};
-  wire [OFF_W-1:0] smss_2 = {1'b0, smss3, 1'b0};
-  wire [OFF_W-1:0] smss_3 = smss_2 + smss_off;
-  wire [OFF_W-1:0] smss_4 = {smss3, 2'b00};
-  wire [ROOM_W-1:0] room_abs = entry ? room_cut : room_cwnd;
-  wire room_pos = !room_abs[ROOM_W-1];
-  wire fit2 = room_pos && (room_abs >= {{(ROOM_W - OFF_W) {1'b0}}, smss_2});
-  wire fit3 = room_pos && (room_abs >= {{(ROOM_W - OFF_W) {1'b0}}, smss_3});
-  wire fit4 = room_pos && (room_abs >= {{(ROOM_W - OFF_W) {1'b0}}, smss_4});
-  wire [OFF_W-1:0] allow = one_seg ? smss_off : fit4 ? smss_4 : fit3 ? smss_3 : fit2 ? smss_2 :
-      smss_off;
+  wire pick = !from_una;
+  wire [OFF_W-1:0] start1 = start_at[pick];
+  wire [OFF_W-1:0] hole_end = hole_end_at[pick];
+  wire [OFF_W-1:0] next_right = next_right_at[pick];
+  wire [OFF_W-1:0] next_left = next_left_at[pick];
   wire [OFF_W-1:0] len1 = hole_end - start1;
-  wire hole1_ok = hole_end > start1;
-  wire whole1 = hole1_ok && (len1 <= allow);
-  wire [OFF_W-1:0] end1 = whole1 ? hole_end : start1 + allow;
+  wire [OFF_W-1:0] len2 = next_left - next_right;
+  wire [OFF_W:0] both = {1'b0, len1} + {1'b0, len2};
+  wire whole1 = hole_ok_at[pick] && ((allow1 && !short_sum[pick][1][OFF_W+2]) ||
+      (allow2 && !short_sum[pick][2][OFF_W+2]) || (allow3 && !short_sum[pick][3][OFF_W+2]) ||
+      (allow4 && !short_sum[pick][4][OFF_W+2]));
+  wire [OFF_W-1:0] allow = allow4 ? smss_4 : allow3 ? smss_2 + smss_off : allow2 ? smss_2 :
+      smss_off;
   wire [OFF_W-1:0] take1 = whole1 ? len1 : allow;
 
   // Second hole, only when the first goes whole and both fit in cwnd less pipe
-  wire [OFF_W-1:0] len2 = next_left - next_right;
-  wire [OFF_W:0] both = {1'b0, len1} + {1'b0, len2};
-  wire second_ok = next_any && whole1 && !one_seg && (next_right < next_left) && (next_left <= next_limit) &&
-      room_pos && (room_abs >= {{(ROOM_W - OFF_W - 1) {1'b0}}, both});
+  wire second_ok = whole1 && !one_seg && pair_ok_at[pick] && !both_sum[pick][SUM_W-1];
   wire req_second = req_first && second_ok;
-  wire [OFF_W-1:0] end_last = req_second ? next_left : end1;
-  wire [OFF_W:0] req_bytes = frq3_reg ? {1'b0, frq_len3_reg} : !req_first ? {(OFF_W + 1) {1'b0}} :
-      req_second ? both : {1'b0, take1};
   wire rtq3 = req_first;
-  wire [SEQ_W-1:0] rtq_seq3 = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1};
-  wire [SEQ_W-1:0] rtq_end3 = una3 + {{(SEQ_W - OFF_W) {1'b0}}, end1};
+
+  // Sequence numbers of the ranges. Each end the first range can take is
+  // summed beside the decision, which then only selects.
+  wire [SEQ_W-1:0] start_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1};
+  wire [SEQ_W-1:0] hole_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, hole_end};
+  wire [SEQ_W-1:0] cut1_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1} +
+      {{(SEQ_W - OFF_W) {1'b0}}, smss_off};
+  wire [SEQ_W-1:0] cut2_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1} +
+      {{(SEQ_W - OFF_W) {1'b0}}, smss_2};
+  wire [SEQ_W-1:0] cut3_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1} +
+      {{(SEQ_W - OFF_W) {1'b0}}, smss_2} + {{(SEQ_W - OFF_W) {1'b0}}, smss_off};
+  wire [SEQ_W-1:0] cut4_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1} +
+      {{(SEQ_W - OFF_W) {1'b0}}, smss_4};
+  wire [SEQ_W-1:0] end1_seq = whole1 ? hole_seq : allow4 ? cut4_seq : allow3 ? cut3_seq :
+      allow2 ? cut2_seq : cut1_seq;
   wire [SEQ_W-1:0] rtq_seq3b = una3 + {{(SEQ_W - OFF_W) {1'b0}}, next_right};
   wire [SEQ_W-1:0] rtq_end3b = una3 + {{(SEQ_W - OFF_W) {1'b0}}, next_left};
 
@@ -647,6 +680,7 @@ module otoe_exec_sack #(
     end
   end
 
+  // pipe is written in the output cycle
   always @* begin
     e3_rec_out = e3_rec;
     for (k = 0; k < RANGES; k = k + 1) begin
@@ -657,8 +691,7 @@ module otoe_exec_sack #(
     end
     e3_rec_out[REC_SACK_N+:3] = n3_reg;
     e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3 + {{(SEQ_W - OFF_W) {1'b0}}, hr3_reg};
-    e3_rec_out[REC_PIPE+:SEQ_W] = e3_pipe_on ?
-        {{(SEQ_W - OFF_W - 1) {1'b0}}, {1'b0, pipe} + req_bytes} : 32'd0;
+    e3_rec_out[REC_PIPE+:SEQ_W] = 32'd0;
     e3_rec_out[REC_LR_GBN] = gbn_in3 && !rec_done;
 
     if (entry) begin
@@ -669,10 +702,11 @@ module otoe_exec_sack #(
       e3_rec_out[REC_RECOVER+:SEQ_W] = e3_rec[REC_SND_NXT+:SEQ_W];
     end
 
-    // HighRxt moves to the end of the last range requested. A request from
-    // snd_una that the full scheduler queue holds back starts NextSeg there.
+    // HighRxt moves to the end of the last range requested, which for a second
+    // hole happens in the output cycle. A request from snd_una that the full
+    // scheduler queue holds back starts NextSeg there.
     if (rtq3) begin
-      e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3 + {{(SEQ_W - OFF_W) {1'b0}}, end_last};
+      e3_rec_out[REC_HIGH_RXT+:SEQ_W] = end1_seq;
     end else if (frq3_reg) begin
       e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3 + {{(SEQ_W - OFF_W) {1'b0}}, frq_len3_reg};
     end else if (from_una || fr_sack) begin
@@ -695,21 +729,53 @@ module otoe_exec_sack #(
       e3_rec_out[REC_SACK_N+:3] = 3'd0;
       e3_rec_out[REC_SACK+:4*2*SEQ_W] = {4 * 2 * SEQ_W{1'b0}};
       e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3;
-      e3_rec_out[REC_PIPE+:SEQ_W] = 32'd0;
       e3_rec_out[REC_LR_GBN] = 1'b0;
     end
   end
 
   assign e3_pipe_on = synced3 && !open3_reg && !giveup3_reg && !rto3_reg &&
       ((sack_on3 && (in_rec3 || entry)) || (gbn_in3 && !rec_done));
-  assign e3_cwnd_room = (entry ? room_cut : room_cwnd) - {{(ROOM_W - OFF_W - 1) {1'b0}}, req_bytes};
   assign e3_rtq_valid = {req_second, rtq3};
   assign e3_rtq_session = session3_reg;
-  assign e3_rtq_seq = {rtq_seq3b, rtq_seq3};
-  assign e3_rtq_end = {rtq_end3b, rtq_end3};
+  assign e3_rtq_seq = {rtq_seq3b, start_seq};
+  assign e3_rtq_end = {rtq_end3b, end1_seq};
   assign e3_count[CNT_LR_FAST] = fr3_reg || partial3_reg || (rtq3 && !rto_go);
   assign e3_count[CNT_LR_RTO] = rto3_reg || giveup3_reg;
   assign e3_count[CNT_LR_EPISODE] = fr3_reg || entry;
   assign e3_count[CNT_LR_RTX] = rtx3_reg;
+
+  // E3 to the output cycle. The bytes requested count in pipe at once.
+  reg pipe_on_o_reg;
+  reg [OFF_W-1:0] pipe_o_reg;
+  reg [ROOM_W-1:0] room_o_reg;
+  reg [OFF_W:0] first_bytes_o_reg;
+  reg [OFF_W:0] both_o_reg;
+  reg second_o_reg;
+  reg second_hr_o_reg;
+  reg [SEQ_W-1:0] second_end_o_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      second_o_reg <= 1'b0;
+      second_hr_o_reg <= 1'b0;
+    end else begin
+      second_o_reg <= req_second && !frq3_reg;
+      second_hr_o_reg <= req_second && !open3_reg && !giveup3_reg;
+    end
+    pipe_on_o_reg <= e3_pipe_on;
+    pipe_o_reg <= pipe;
+    room_o_reg <= room;
+    first_bytes_o_reg <= frq3_reg ? {1'b0, frq_len3_reg} : !req_first ? {(OFF_W + 1) {1'b0}} :
+        {1'b0, take1};
+    both_o_reg <= both;
+    second_end_o_reg <= rtq_end3b;
+  end
+
+  wire [OFF_W:0] req_bytes = second_o_reg ? both_o_reg : first_bytes_o_reg;
+  assign o_pipe = pipe_on_o_reg ?
+      {{(SEQ_W - OFF_W - 1) {1'b0}}, {1'b0, pipe_o_reg} + req_bytes} : {SEQ_W{1'b0}};
+  assign o_high_rxt_set = second_hr_o_reg;
+  assign o_high_rxt = second_end_o_reg;
+  assign o_cwnd_room = room_o_reg - {{(ROOM_W - OFF_W - 1) {1'b0}}, req_bytes};
 
 endmodule

@@ -108,6 +108,9 @@ module otoe_sess_exec #(
   wire [REC_W-1:0] sk_rec_in;
   wire [REC_W-1:0] sk_rec;
   wire sk_pipe_on;
+  wire [SEQ_W-1:0] sk_pipe;
+  wire sk_high_rxt_set;
+  wire [SEQ_W-1:0] sk_high_rxt;
   wire [SEQ_W+1:0] sk_cwnd_room;
   wire [LR_HOLES-1:0] sk_rtq_valid;
   wire [SID_W-1:0] sk_rtq_session;
@@ -475,12 +478,15 @@ module otoe_sess_exec #(
       .e3_flight     (flight3_reg),
       .e3_rec_out    (sk_rec),
       .e3_pipe_on    (sk_pipe_on),
-      .e3_cwnd_room  (sk_cwnd_room),
       .e3_rtq_valid  (sk_rtq_valid),
       .e3_rtq_session(sk_rtq_session),
       .e3_rtq_seq    (sk_rtq_seq),
       .e3_rtq_end    (sk_rtq_end),
-      .e3_count      (sk_count)
+      .e3_count      (sk_count),
+      .o_pipe        (sk_pipe),
+      .o_high_rxt_set(sk_high_rxt_set),
+      .o_high_rxt    (sk_high_rxt),
+      .o_cwnd_room   (sk_cwnd_room)
   );
 
   // E3: final record, credit and mirrors. The lifecycle timer (the TIME_WAIT slot)
@@ -504,7 +510,6 @@ module otoe_sess_exec #(
   // Window and cwnd room, signed with one spare bit
   wire [SEQ_W+1:0] wnd_room = {2'b00, rec3_reg[REC_SND_WND+:SEQ_W]} - {1'b0, flight_fit};
   wire [SEQ_W+1:0] cwnd_flight = {2'b00, rec3_reg[REC_CWND+:SEQ_W]} - {1'b0, flight_fit};
-  wire [SEQ_W+1:0] cwnd_room = sk_pipe_on ? sk_cwnd_room : cwnd_flight;
 
   // Window field to advertise
   wire [3:0] rcv_scale3 = final_rec[REC_RCV_SCALE+:4];
@@ -565,14 +570,18 @@ module otoe_sess_exec #(
   reg out_may_send_next;
   reg [SEQ_W+1:0] out_wnd_room_reg;
   reg [SEQ_W+1:0] out_wnd_room_next;
-  reg [SEQ_W+1:0] out_cwnd_room_reg;
-  reg [SEQ_W+1:0] out_cwnd_room_next;
+  reg [SEQ_W+1:0] out_cwnd_flight_reg;
+  reg [SEQ_W+1:0] out_cwnd_flight_next;
+  reg out_pipe_on_reg;
+  reg out_pipe_on_next;
+  reg [REC_W-1:0] out_rec;
   reg [FX_W-1:0] out_fx;
 
   always @* begin
     out_may_send_next = valid3_reg && may_send;
     out_wnd_room_next = wnd_room;
-    out_cwnd_room_next = cwnd_room;
+    out_cwnd_flight_next = cwnd_flight;
+    out_pipe_on_next = sk_pipe_on;
     out_valid_next = valid3_reg;
     out_session_next = session3_reg;
     out_wr_next = valid3_reg && wr3_reg;
@@ -598,14 +607,28 @@ module otoe_sess_exec #(
     out_session_reg <= out_session_next;
     out_rec_reg <= out_rec_next;
     out_wnd_room_reg <= out_wnd_room_next;
-    out_cwnd_room_reg <= out_cwnd_room_next;
+    out_cwnd_flight_reg <= out_cwnd_flight_next;
+    out_pipe_on_reg <= out_pipe_on_next;
+  end
+
+  // pipe and HighRxt past a second hole, finished in the output cycle
+  always @* begin
+    out_rec = out_rec_reg;
+    if (out_wr_reg) begin
+      out_rec[REC_PIPE+:SEQ_W] = sk_pipe;
+      if (sk_high_rxt_set) begin
+        out_rec[REC_HIGH_RXT+:SEQ_W] = sk_high_rxt;
+      end
+    end
   end
 
   // Credit mirror value
-  // The two rooms leave E3 in flops and the smaller one is picked and saturated in
-  // the output cycle, which is otherwise empty. The table registers the result in W.
-  wire cwnd_smaller = ($signed(out_cwnd_room_reg) < $signed(out_wnd_room_reg));
-  wire [SEQ_W+1:0] room = cwnd_smaller ? out_cwnd_room_reg : out_wnd_room_reg;
+  // The window room leaves E3 in flops, and so does cwnd less pipe before the
+  // bytes just requested come off it. The smaller room is picked and saturated in
+  // the output cycle, and the table registers the result in W.
+  wire [SEQ_W+1:0] out_cwnd_room = out_pipe_on_reg ? sk_cwnd_room : out_cwnd_flight_reg;
+  wire cwnd_smaller = ($signed(out_cwnd_room) < $signed(out_wnd_room_reg));
+  wire [SEQ_W+1:0] room = cwnd_smaller ? out_cwnd_room : out_wnd_room_reg;
   wire room_neg = room[SEQ_W+1];
   wire room_big = !room_neg && (room[SEQ_W:CREDIT_W] != {(SEQ_W + 1 - CREDIT_W) {1'b0}});
   wire [CREDIT_W-1:0] credit = !out_may_send_reg ? {CREDIT_W{1'b0}} :
@@ -620,7 +643,7 @@ module otoe_sess_exec #(
   assign ex_out_valid = out_valid_reg;
   assign ex_out_session = out_session_reg;
   assign ex_out_rec_wr = out_wr_reg;
-  assign ex_out_rec = out_rec_reg;
+  assign ex_out_rec = out_rec;
   assign ex_out_fx = out_fx;
   assign cnt_lr = cnt_lr_reg;
 
