@@ -1749,6 +1749,36 @@ module tb_tx_sched;
     $display("request order case: %0d resends", rtx_log_session.size() - from);
   endtask
 
+  // Requests on consecutive cycles, each from segment first[i] to segment
+  // last[i] of session req_s[i]. Every segment must be resent once, in the
+  // order of the requests.
+  task automatic burst_case(string what, int req_s[$], int first[$], int last[$]);
+    int from = rtx_log_session.size();
+    int want_s[$];
+    logic [31:0] want_seq[$];
+    foreach (req_s[i]) begin
+      int s = req_s[i];
+      dir_request(s, segs[s][first[i]].seq, segs[s][last[i]].seq + 1);
+      for (int k = first[i]; k <= last[i]; k++) begin
+        want_s.push_back(s);
+        want_seq.push_back(segs[s][k].seq);
+      end
+    end
+    wait_quiet(what, 8000);
+    if (rtx_log_session.size() - from != want_s.size()) begin
+      fail($sformatf("%s: %0d resends, expected %0d", what, rtx_log_session.size() - from, want_s.size()));
+      for (int i = from; i < rtx_log_session.size(); i++)
+        $display("  resend s%0d %08x", rtx_log_session[i], rtx_log_seq[i]);
+    end else begin
+      foreach (want_s[i]) begin
+        if (rtx_log_session[from+i] != want_s[i] || rtx_log_seq[from+i] != want_seq[i])
+          fail($sformatf("%s: resend %0d is s%0d %08x, expected s%0d %08x", what, i, rtx_log_session[from+i],
+                         rtx_log_seq[from+i], want_s[i], want_seq[i]));
+      end
+    end
+    $display("%s: %0d resends", what, rtx_log_session.size() - from);
+  endtask
+
   // The output stage holds, so the queue fills with single-segment requests of
   // every session on consecutive cycles until rtq_afull rises. As many more
   // follow as the execute stages can still have in flight. None may be lost,
@@ -1978,6 +2008,9 @@ module tb_tx_sched;
     stale_case(3 % SESSIONS, 0, 0, "release after the last word");
 
     order_case(4 % SESSIONS, 5 % SESSIONS);
+    burst_case("one-session burst", '{6 % SESSIONS, 6 % SESSIONS, 6 % SESSIONS}, '{2, 0, 1}, '{3, 0, 1});
+    burst_case("four-session burst", '{1 % SESSIONS, 6 % SESSIONS, 2 % SESSIONS, 7 % SESSIONS}, '{0, 1, 3, 2},
+               '{1, 1, 3, 2});
     afull_case();
 
     // Random traffic, then drain
