@@ -3,8 +3,8 @@
 // from snd_una and compares every pair of edges. E2 finds the edges of the union by
 // flags and ranks, keeps the lowest four ranges and already decides which holes are
 // lost. E3 forms pipe and cwnd less pipe and requests up to two holes from NextSeg as
-// sequence ranges, for SACK recovery and after an RTO. pipe, HighRxt past a second
-// hole and the room left for new data are finished in the output cycle.
+// sequence ranges, for SACK recovery and after an RTO. pipe, HighRxt after a
+// request and the room left for new data are finished in the output cycle.
 module otoe_exec_sack #(
     parameter SESSIONS = 64
 ) (
@@ -702,12 +702,10 @@ module otoe_exec_sack #(
       e3_rec_out[REC_RECOVER+:SEQ_W] = e3_rec[REC_SND_NXT+:SEQ_W];
     end
 
-    // HighRxt moves to the end of the last range requested, which for a second
-    // hole happens in the output cycle. A request from snd_una that the full
-    // scheduler queue holds back starts NextSeg there.
-    if (rtq3) begin
-      e3_rec_out[REC_HIGH_RXT+:SEQ_W] = end1_seq;
-    end else if (frq3_reg) begin
+    // HighRxt moves to the end of the last range requested, which is written in
+    // the output cycle. A request from snd_una that the full scheduler queue
+    // holds back starts NextSeg there.
+    if (frq3_reg) begin
       e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3 + {{(SEQ_W - OFF_W) {1'b0}}, frq_len3_reg};
     end else if (from_una || fr_sack) begin
       e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3;
@@ -751,16 +749,16 @@ module otoe_exec_sack #(
   reg [OFF_W:0] first_bytes_o_reg;
   reg [OFF_W:0] both_o_reg;
   reg second_o_reg;
-  reg second_hr_o_reg;
-  reg [SEQ_W-1:0] second_end_o_reg;
+  reg high_rxt_set_o_reg;
+  reg [SEQ_W-1:0] high_rxt_o_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       second_o_reg <= 1'b0;
-      second_hr_o_reg <= 1'b0;
+      high_rxt_set_o_reg <= 1'b0;
     end else begin
       second_o_reg <= req_second && !frq3_reg;
-      second_hr_o_reg <= req_second && !open3_reg && !giveup3_reg;
+      high_rxt_set_o_reg <= rtq3 && !open3_reg && !giveup3_reg;
     end
     pipe_on_o_reg <= e3_pipe_on;
     pipe_o_reg <= pipe;
@@ -768,14 +766,14 @@ module otoe_exec_sack #(
     first_bytes_o_reg <= frq3_reg ? {1'b0, frq_len3_reg} : !req_first ? {(OFF_W + 1) {1'b0}} :
         {1'b0, take1};
     both_o_reg <= both;
-    second_end_o_reg <= rtq_end3b;
+    high_rxt_o_reg <= req_second ? rtq_end3b : end1_seq;
   end
 
   wire [OFF_W:0] req_bytes = second_o_reg ? both_o_reg : first_bytes_o_reg;
   assign o_pipe = pipe_on_o_reg ?
       {{(SEQ_W - OFF_W - 1) {1'b0}}, {1'b0, pipe_o_reg} + req_bytes} : {SEQ_W{1'b0}};
-  assign o_high_rxt_set = second_hr_o_reg;
-  assign o_high_rxt = second_end_o_reg;
+  assign o_high_rxt_set = high_rxt_set_o_reg;
+  assign o_high_rxt = high_rxt_o_reg;
   assign o_cwnd_room = room_o_reg - {{(ROOM_W - OFF_W - 1) {1'b0}}, req_bytes};
 
 endmodule

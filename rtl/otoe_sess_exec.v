@@ -611,7 +611,7 @@ module otoe_sess_exec #(
     out_pipe_on_reg <= out_pipe_on_next;
   end
 
-  // pipe and HighRxt past a second hole, finished in the output cycle
+  // pipe and the HighRxt of a request, finished in the output cycle
   always @* begin
     out_rec = out_rec_reg;
     if (out_wr_reg) begin
