@@ -30,6 +30,7 @@ module otoe_exec_sack #(
     e3_hold,
     e3_rec,
     e3_flight,
+    e3_rec_ahead,
     e3_rec_out,
     e3_pipe_on,
     e3_rtq_valid,
@@ -80,10 +81,8 @@ module otoe_exec_sack #(
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [REC_W-1:0] e3_rec;
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The flight fits in the offset width whenever the scoreboard is in use
   input wire [SEQ_W-1:0] e3_flight;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input wire e3_rec_ahead;
   output reg [REC_W-1:0] e3_rec_out;
   output wire e3_pipe_on;
   output wire [LR_HOLES-1:0] e3_rtq_valid;
@@ -501,7 +500,6 @@ module otoe_exec_sack #(
   localparam ROOM_W = SEQ_W + 2;
   localparam SUM_W = SEQ_W + 3;
   wire [SEQ_W-1:0] una3 = e3_rec[REC_SND_UNA+:SEQ_W];
-  wire [SEQ_W-1:0] recover3 = e3_rec[REC_RECOVER+:SEQ_W];
   wire [SEQ_W-1:0] cwnd3 = e3_rec[REC_CWND+:SEQ_W];
   wire [15:0] smss3 = e3_rec[REC_MSS+:16];
   wire sack_on3 = e3_rec[REC_SACK_OK];
@@ -510,15 +508,13 @@ module otoe_exec_sack #(
   wire [ST_W-1:0] state3 = e3_rec[REC_STATE+:ST_W];
   wire synced3 = (state3 >= ST_ESTABLISHED) && (state3 <= ST_LAST_ACK);
   wire [OFF_W-1:0] flight3 = e3_flight[OFF_W-1:0];
-  wire [SEQ_W-1:0] rec_off32 = recover3 - una3;
-  wire rec_ahead = !rec_off32[SEQ_W-1] && (rec_off32 != 32'd0);
   wire [SEQ_W-1:0] cut3 = cut3_reg;
 
   // Events that request from snd_una: entry by SACK, an RTO, and a partial ACK
   // that leaves no SACK information, which resends from snd_una as NewReno does
   // because NextSeg finds nothing without a range above. The third duplicate ACK
   // made its request in E1.
-  wire rec_done = !rec_ahead;
+  wire rec_done = !e3_rec_ahead;
   wire entry = valid3_reg && e3_wr && sb_ack3_reg && sack_on3 && synced3 && !in_rec3 &&
       rec_done && (lost3_reg != 3'd0) && (l3_reg[0] != {OFF_W{1'b0}}) && !giveup3_reg;
   wire active = sack_on3 ? in_rec3 : 1'b0;
@@ -666,7 +662,6 @@ module otoe_exec_sack #(
 
   // A range above snd_nxt can only follow a move of snd_nxt back (a resent FIN
   // or SYN), and the scoreboard is dropped then
-  wire [SEQ_W-1:0] nxt_off3 = e3_rec[REC_SND_NXT+:SEQ_W] - una3;
   reg beyond3;
   integer range_index;
 
@@ -674,7 +669,7 @@ module otoe_exec_sack #(
     beyond3 = 1'b0;
     for (range_index = 0; range_index < RANGES; range_index = range_index + 1) begin
       if ((range_index < n3_reg) &&
-          ({{(SEQ_W - OFF_W) {1'b0}}, r3_reg[range_index]} > nxt_off3)) begin
+          ({{(SEQ_W - OFF_W) {1'b0}}, r3_reg[range_index]} > e3_flight)) begin
         beyond3 = 1'b1;
       end
     end

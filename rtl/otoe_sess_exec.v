@@ -379,6 +379,9 @@ module otoe_sess_exec #(
   reg rs_ok3_next;
   reg [SEQ_W-1:0] flight3_reg;
   reg [SEQ_W-1:0] flight3_next;
+  reg rec_ahead3_reg;
+  reg rec_ahead3_next;
+  reg [SEQ_W-1:0] rec_off;
 
   always @* begin
     valid3_next = valid2_reg;
@@ -403,6 +406,8 @@ module otoe_sess_exec #(
     rs_valid3_next = cn_rs_valid2;
     rs_ok3_next = cn_rs_valid2 && cn_rs_ok2;
     flight3_next = merged[REC_SND_NXT+:SEQ_W] - merged[REC_SND_UNA+:SEQ_W];
+    rec_off = merged[REC_RECOVER+:SEQ_W] - merged[REC_SND_UNA+:SEQ_W];
+    rec_ahead3_next = !rec_off[SEQ_W-1] && (rec_off != {SEQ_W{1'b0}});
     if (!valid2_reg) begin
       rbu_op3_next = {RBU_W{1'b0}};
       rxv_valid3_next = 1'b0;
@@ -447,6 +452,7 @@ module otoe_sess_exec #(
     nsw_seq3_reg <= nsw_seq3_next;
     rs_ok3_reg <= rs_ok3_next;
     flight3_reg <= flight3_next;
+    rec_ahead3_reg <= rec_ahead3_next;
   end
 
   assign rec3 = rec3_reg;
@@ -476,6 +482,7 @@ module otoe_sess_exec #(
       .e3_hold       (rtq_hold),
       .e3_rec        (sk_rec_in),
       .e3_flight     (flight3_reg),
+      .e3_rec_ahead  (rec_ahead3_reg),
       .e3_rec_out    (sk_rec),
       .e3_pipe_on    (sk_pipe_on),
       .e3_rtq_valid  (sk_rtq_valid),
