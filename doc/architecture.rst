@@ -512,7 +512,11 @@ connection manager (everything else) is taken and the congestion fields are
 merged in. In E3 the timer slice settles the RTO and the deadlines on the final
 record, and the mirrors, the header-shadow row and the side effects are formed
 from it. The window room and the cwnd room leave E3 in flops, and the credit is
-picked from them and saturated in the output cycle.
+picked from them and saturated in the output cycle. In SACK recovery the cwnd
+room leaves E3 before the bytes requested in E3 come off it, and the SACK slice
+subtracts them in the output cycle, where it also writes pipe and the HighRxt
+of a request into the record. The record that W writes, and that F forwards to
+the session's next event, is therefore complete as before.
 
 .. list-table::
    :header-rows: 1
@@ -595,10 +599,11 @@ Loss recovery
 
 The SACK slice (``otoe_exec_sack``) keeps the scoreboard, finds lost holes and
 picks the next segment to resend. Interface specification, Loss recovery,
-gives the rules. Here is how the three stages share the work. The edge
-compares run in E1 and the union in E2, so that neither waits on the other, and
-E3 is left with the IsLost decision, which picks one of several sums formed in
-parallel.
+gives the rules. Here is how the three stages and the output cycle share the
+work. The edge compares run in E1 and the union in E2, so that neither waits on
+the other. E2 also decides which holes are lost, E3 forms pipe and the
+requests, and the output cycle adds the requested bytes to pipe and to the
+credit.
 
 The scoreboard sits in the record as up to four ranges of absolute sequence
 numbers (``REC_SACK``, count in ``REC_SACK_N``), ordered, apart and at or above
@@ -617,16 +622,20 @@ snd_una. An interval's left edge is a left edge of the union when no other live
 interval starts below it and reaches it, and likewise for right edges, with
 equal edges kept once by index. The rank of an edge is the number of union edges
 below it, so the k-th range of the union is the left edge of rank k with the
-right edge of rank k. E2 keeps ranks 0 to 3 and registers the four ranges, their
-sizes and the gaps below them.
+right edge of rank k. E2 keeps ranks 0 to 3 and registers the four ranges.
 
-E3 works on those four ranges. A hole below range k is lost when three ranges
-lie above it or the SACKed bytes above it exceed two SMSS. Only the top two
-holes can fail the first test, so one addition of the top two sizes decides
-every hole, and the lost holes are always the lowest ones. pipe is the unSACKed
-flight, less the gaps of the lost holes, plus the unSACKed bytes below HighRxt.
-NextSeg is HighRxt, or the end of the range that holds it, when some range
-still lies above.
+A hole below range k is lost when three ranges lie above it or the SACKed
+bytes above it exceed two SMSS. Only the top two holes can fail the first
+test, so one addition of the top two sizes decides every hole, and the lost
+holes are always the lowest ones. E2 makes that decision as soon as it has the
+ranges and registers the number of lost holes. pipe is the flight, less the
+SACKed bytes and the lost holes, plus the unSACKed bytes below HighRxt. With c
+lost holes, the SACKed bytes and the lost holes together come to the right edge
+of range c-1 plus the sizes of the ranges above it, because the gaps and sizes
+below that edge add up to the edge itself. E2 forms this sum for every c from
+the edges alone, beside the IsLost compares, and E3 picks one by the registered
+count. NextSeg is HighRxt, or the end of the range that holds it, when some
+range still lies above.
 
 E3 then forms the requests. The first range starts at NextSeg, or at snd_una
 on entry by SACK information, after an RTO (one SMSS at most) and on a partial
@@ -645,6 +654,16 @@ only moves HighRxt to its end and adds its bytes to pipe. A retransmission's
 transmit outcome changes nothing here but the counter, so no request waits for
 an earlier one.
 
+To keep E3 within the period, the hole search runs from both possible starts
+(snd_una and NextSeg) at once and the start picks one result, and every
+sequence number the first range can end at is summed beside the compares, so
+the decision only selects. Each compare of cwnd less pipe (against one to four
+SMSS, and against both holes) is a sum of its own, so none waits for the
+subtraction. Whether the recovery point lies above snd_una, which decides
+entry and so the start, is compared in E2 from the merged record. pipe plus the requested bytes, cwnd less pipe after them for the
+credit, and HighRxt at the end of the last range are finished in the output
+cycle, where the credit is picked anyway. Both requests still leave E3 in the same cycle.
+
 A range cut by cwnd less pipe ends a whole number of SMSS after its start, and
 that is a segment boundary when the segments of the hole are SMSS long. When
 they are shorter, the cut can fall inside a segment, which the range resends
@@ -656,11 +675,6 @@ After an RTO the slice clears the scoreboard and runs go-back-N
 unSACKed byte below the recovery point as lost, so the same NextSeg and pipe
 logic resends the flight in order as the ACKs open cwnd. The recovery point is
 taken from the record as the event found it, so its offset is formed in E1.
-
-E3 forms pipe, and cwnd less pipe, once for every possible number of lost holes
-(none to four, and go-back-N) in parallel with the IsLost compares, and picks
-one at the end. The sizes, the gaps and the SACKed bytes of each range below
-HighRxt come registered from E2, so each candidate is one multi-operand sum.
 
 Requests from E1 (the congestion slice for NewReno, the SACK slice for the
 SACK third duplicate ACK) and from E3 share ``rtq_*`` through a queue of

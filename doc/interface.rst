@@ -458,7 +458,9 @@ recovery a range is asked for only when ``cwnd - pipe >= SMSS``. New data
 rescue retransmission of rule 4 is not sent.
 
 HighRxt moves to the end of the last range requested, at the request, and pipe
-counts the requested bytes at once. pipe counts the unSACKed bytes that are
+counts the requested bytes at once. The transmit outcome of a resend changes
+neither, so no request waits for the outcome of an earlier resend, and the
+second range of an ACK is requested together with the first. pipe counts the unSACKed bytes that are
 not lost and the unSACKed bytes below HighRxt. For example, with segments S1
 to S10 of 1000 bytes in flight, an ACK of S1 that SACKs S4 to S5 and S7 to S10
 enters recovery with cwnd 5000 and pipe 0, and asks for S2 to S3 and for S6

@@ -416,7 +416,13 @@ never goes ahead of a queued fast-path frame of its own session, and that the
 checksum difference is ready before beat 6 loads. The scheduler's checker
 asserts that an offered frame never stays ahead of a waiting retransmission
 and that the builder takes only retransmission-class picks while a host
-message is set aside.
+message is set aside. It also keeps a shadow of the retransmission request
+queue and asserts that no request is dropped, overwritten or overtaken, that
+no request arrives at a full queue and that ``rtq_afull`` is high whenever
+fewer than ``RTQ_AHEAD`` entries are free. The scheduler's unit testbench
+makes requests of one session and of several sessions on consecutive cycles
+(the request order case and the one-session and four-session bursts) and
+checks that every segment is resent once, in the order of the requests.
 
 ``otoe_fp_decide_chk`` keeps its own count of each session's reserved bytes
 (grants less returns) and asserts that every accepted trigger and host grant
@@ -1458,22 +1464,23 @@ noted.
   in the host reservation request, which the fast path answers
   combinationally in the same cycle, so at the top it is longer still.
 * Timing, from ``make build/synth/otoe_sess_exec/timing.txt`` before layout
-  at 8 sessions: the execute stages have a 3.86 ns path, over the 2.56 ns
-  period and the 1.9 ns aim, with 51,429 cells against the aim of 40,000
-  (2.41 ns and 42,497 cells before the retransmission ranges). The path runs
-  in E3 from the range sizes through IsLost, cwnd less pipe, the compares that
-  size the requested ranges and the requested bytes into the credit mirror.
-  The figure was taken before the SACK third duplicate ACK's request moved to
-  E1, which adds one term to that path. The re-pipelining of the SACK decision
-  was not attempted, so this is one measurement, not two attempts.
-* Timing, from ``make synth`` before layout at 8 sessions: the SACK slice of
-  the execute stages has a 2.41 ns path (IsLost to the credit mirror in E3),
-  inside the 2.56 ns period but above the 1.9 ns aim. The timer slice has a
-  1.96 ns path from the event body to the next RTO value in E1, the same
-  with and without the FIN resend limit. It was found by listing every path
-  slower than 1.9 ns with OpenSTA on the netlist of ``make
-  build/synth/otoe_sess_exec/timing.txt``, which reports only the three
-  slowest. The other units that were changed are below 1.9 ns.
+  at 8 sessions: the execute stages meet the 2.56 ns period with 2.17 ns but
+  not the 1.9 ns aim, and have 53,050 cells against the aim of 40,000
+  (2.41 ns and 42,497 cells before the retransmission ranges). The batch
+  request first gave 3.48 ns with 138 failing endpoints and 52,585 cells, on
+  a path in E3 from the range sizes through IsLost, cwnd less pipe and the
+  range sizing into the record and the credit room. With IsLost and the held
+  bytes decided in E2, the hole search run from both starts, a sum of its own
+  for each compare of cwnd less pipe, and pipe, HighRxt and the credit room
+  finished in the output cycle, the same target gave 2.36 ns and 52,699
+  cells, from the recovery-point compare in E3 to the request registers. With that
+  compare moved to E2 the slowest path runs in E2, from the ACK class through
+  the union to the count of lost holes. Listing the slowest path to every
+  endpoint with OpenSTA on that netlist, the E3 request registers follow at
+  2.11 to 2.15 ns, the credit mirror at 1.79 ns and the timer slice's next
+  RTO at 1.82 ns. The cell count did not fall. By reading the RTL, each
+  compare now has a sum of its own and every end the first range can take is
+  summed beside them, which costs about what the removed candidates saved.
 * The scheduler's outcome handshake counts outcomes owed per session from
   the frame end at the MAC. It relies on a session's outcomes being written
   back in wire order, which the checker asserts.
