@@ -4,7 +4,8 @@
 // connection manager (everything else) is merged with the congestion fields, in E3
 // the timer slice settles RTO and deadlines and the SACK slice its scoreboard, and
 // the mirrors, header shadow and the other side effects are formed from the final
-// record. Retransmission requests of E1 and E3 share one port through a short queue.
+// record. Retransmission requests of E1 and E3 share one port through a short queue,
+// and none is made while that queue or the scheduler's is nearly full.
 module otoe_sess_exec #(
     parameter SESSIONS = 64
 ) (
@@ -22,6 +23,8 @@ module otoe_sess_exec #(
     rtq_valid,
     rtq_session,
     rtq_seq,
+    rtq_end,
+    rtq_afull,
     cnt_lr,
     ts_now,
     cfg_rcv_wnd,
@@ -58,6 +61,8 @@ module otoe_sess_exec #(
   output wire rtq_valid;
   output wire [SID_W-1:0] rtq_session;
   output wire [SEQ_W-1:0] rtq_seq;
+  output wire [SEQ_W-1:0] rtq_end;
+  input wire rtq_afull;
   output wire [CNT_LR_W-1:0] cnt_lr;
   input wire [TS_W-1:0] ts_now;
   input wire [31:0] cfg_rcv_wnd;
@@ -94,13 +99,23 @@ module otoe_sess_exec #(
   wire cc_rtq_valid;
   wire [SID_W-1:0] cc_rtq_session;
   wire [SEQ_W-1:0] cc_rtq_seq;
+  wire [SEQ_W-1:0] cc_rtq_end;
+  wire sk1_rtq_valid;
+  wire [SEQ_W-1:0] sk1_rtq_seq;
+  wire [SEQ_W-1:0] sk1_rtq_end;
+  reg [SID_W-1:0] rtq_session2_reg;
+  wire rtq_hold;
   wire [REC_W-1:0] sk_rec_in;
   wire [REC_W-1:0] sk_rec;
   wire sk_pipe_on;
+  wire [SEQ_W-1:0] sk_pipe;
+  wire sk_high_rxt_set;
+  wire [SEQ_W-1:0] sk_high_rxt;
   wire [SEQ_W+1:0] sk_cwnd_room;
-  wire sk_rtq_valid;
+  wire [LR_HOLES-1:0] sk_rtq_valid;
   wire [SID_W-1:0] sk_rtq_session;
-  wire [SEQ_W-1:0] sk_rtq_seq;
+  wire [LR_HOLES*SEQ_W-1:0] sk_rtq_seq;
+  wire [LR_HOLES*SEQ_W-1:0] sk_rtq_end;
   wire [CNT_LR_W-1:0] sk_count;
 
   wire [REC_W-1:0] rec2;
@@ -210,9 +225,11 @@ module otoe_sess_exec #(
       .e1_rto_giveup(tm_giveup),
       .e1_fr_enter(cc_fr_enter),
       .e1_partial (cc_partial),
+      .e1_hold    (rtq_hold),
       .rtq_valid  (cc_rtq_valid),
       .rtq_session(cc_rtq_session),
       .rtq_seq    (cc_rtq_seq),
+      .rtq_end    (cc_rtq_end),
       .e2_rec     (rec2),
       .e2_rec_out (cc_rec)
   );
@@ -362,6 +379,9 @@ module otoe_sess_exec #(
   reg rs_ok3_next;
   reg [SEQ_W-1:0] flight3_reg;
   reg [SEQ_W-1:0] flight3_next;
+  reg rec_ahead3_reg;
+  reg rec_ahead3_next;
+  reg [SEQ_W-1:0] rec_off;
 
   always @* begin
     valid3_next = valid2_reg;
@@ -386,6 +406,8 @@ module otoe_sess_exec #(
     rs_valid3_next = cn_rs_valid2;
     rs_ok3_next = cn_rs_valid2 && cn_rs_ok2;
     flight3_next = merged[REC_SND_NXT+:SEQ_W] - merged[REC_SND_UNA+:SEQ_W];
+    rec_off = merged[REC_RECOVER+:SEQ_W] - merged[REC_SND_UNA+:SEQ_W];
+    rec_ahead3_next = !rec_off[SEQ_W-1] && (rec_off != {SEQ_W{1'b0}});
     if (!valid2_reg) begin
       rbu_op3_next = {RBU_W{1'b0}};
       rxv_valid3_next = 1'b0;
@@ -430,6 +452,7 @@ module otoe_sess_exec #(
     nsw_seq3_reg <= nsw_seq3_next;
     rs_ok3_reg <= rs_ok3_next;
     flight3_reg <= flight3_next;
+    rec_ahead3_reg <= rec_ahead3_next;
   end
 
   assign rec3 = rec3_reg;
@@ -451,16 +474,26 @@ module otoe_sess_exec #(
       .e1_rto_giveup (tm_giveup),
       .e1_fr_enter   (cc_fr_enter),
       .e1_partial    (cc_partial),
+      .e1_hold       (rtq_hold),
+      .e2_rtq_valid  (sk1_rtq_valid),
+      .e2_rtq_seq    (sk1_rtq_seq),
+      .e2_rtq_end    (sk1_rtq_end),
       .e3_wr         (wr3_reg),
+      .e3_hold       (rtq_hold),
       .e3_rec        (sk_rec_in),
       .e3_flight     (flight3_reg),
+      .e3_rec_ahead  (rec_ahead3_reg),
       .e3_rec_out    (sk_rec),
       .e3_pipe_on    (sk_pipe_on),
-      .e3_cwnd_room  (sk_cwnd_room),
       .e3_rtq_valid  (sk_rtq_valid),
       .e3_rtq_session(sk_rtq_session),
       .e3_rtq_seq    (sk_rtq_seq),
-      .e3_count      (sk_count)
+      .e3_rtq_end    (sk_rtq_end),
+      .e3_count      (sk_count),
+      .o_pipe        (sk_pipe),
+      .o_high_rxt_set(sk_high_rxt_set),
+      .o_high_rxt    (sk_high_rxt),
+      .o_cwnd_room   (sk_cwnd_room)
   );
 
   // E3: final record, credit and mirrors. The lifecycle timer (the TIME_WAIT slot)
@@ -484,7 +517,6 @@ module otoe_sess_exec #(
   // Window and cwnd room, signed with one spare bit
   wire [SEQ_W+1:0] wnd_room = {2'b00, rec3_reg[REC_SND_WND+:SEQ_W]} - {1'b0, flight_fit};
   wire [SEQ_W+1:0] cwnd_flight = {2'b00, rec3_reg[REC_CWND+:SEQ_W]} - {1'b0, flight_fit};
-  wire [SEQ_W+1:0] cwnd_room = sk_pipe_on ? sk_cwnd_room : cwnd_flight;
 
   // Window field to advertise
   wire [3:0] rcv_scale3 = final_rec[REC_RCV_SCALE+:4];
@@ -545,14 +577,18 @@ module otoe_sess_exec #(
   reg out_may_send_next;
   reg [SEQ_W+1:0] out_wnd_room_reg;
   reg [SEQ_W+1:0] out_wnd_room_next;
-  reg [SEQ_W+1:0] out_cwnd_room_reg;
-  reg [SEQ_W+1:0] out_cwnd_room_next;
+  reg [SEQ_W+1:0] out_cwnd_flight_reg;
+  reg [SEQ_W+1:0] out_cwnd_flight_next;
+  reg out_pipe_on_reg;
+  reg out_pipe_on_next;
+  reg [REC_W-1:0] out_rec;
   reg [FX_W-1:0] out_fx;
 
   always @* begin
     out_may_send_next = valid3_reg && may_send;
     out_wnd_room_next = wnd_room;
-    out_cwnd_room_next = cwnd_room;
+    out_cwnd_flight_next = cwnd_flight;
+    out_pipe_on_next = sk_pipe_on;
     out_valid_next = valid3_reg;
     out_session_next = session3_reg;
     out_wr_next = valid3_reg && wr3_reg;
@@ -578,14 +614,28 @@ module otoe_sess_exec #(
     out_session_reg <= out_session_next;
     out_rec_reg <= out_rec_next;
     out_wnd_room_reg <= out_wnd_room_next;
-    out_cwnd_room_reg <= out_cwnd_room_next;
+    out_cwnd_flight_reg <= out_cwnd_flight_next;
+    out_pipe_on_reg <= out_pipe_on_next;
+  end
+
+  // pipe and the HighRxt of a request, finished in the output cycle
+  always @* begin
+    out_rec = out_rec_reg;
+    if (out_wr_reg) begin
+      out_rec[REC_PIPE+:SEQ_W] = sk_pipe;
+      if (sk_high_rxt_set) begin
+        out_rec[REC_HIGH_RXT+:SEQ_W] = sk_high_rxt;
+      end
+    end
   end
 
   // Credit mirror value
-  // The two rooms leave E3 in flops and the smaller one is picked and saturated in
-  // the output cycle, which is otherwise empty. The table registers the result in W.
-  wire cwnd_smaller = ($signed(out_cwnd_room_reg) < $signed(out_wnd_room_reg));
-  wire [SEQ_W+1:0] room = cwnd_smaller ? out_cwnd_room_reg : out_wnd_room_reg;
+  // The window room leaves E3 in flops, and so does cwnd less pipe before the
+  // bytes just requested come off it. The smaller room is picked and saturated in
+  // the output cycle, and the table registers the result in W.
+  wire [SEQ_W+1:0] out_cwnd_room = out_pipe_on_reg ? sk_cwnd_room : out_cwnd_flight_reg;
+  wire cwnd_smaller = ($signed(out_cwnd_room) < $signed(out_wnd_room_reg));
+  wire [SEQ_W+1:0] room = cwnd_smaller ? out_cwnd_room : out_wnd_room_reg;
   wire room_neg = room[SEQ_W+1];
   wire room_big = !room_neg && (room[SEQ_W:CREDIT_W] != {(SEQ_W + 1 - CREDIT_W) {1'b0}});
   wire [CREDIT_W-1:0] credit = !out_may_send_reg ? {CREDIT_W{1'b0}} :
@@ -600,70 +650,117 @@ module otoe_sess_exec #(
   assign ex_out_valid = out_valid_reg;
   assign ex_out_session = out_session_reg;
   assign ex_out_rec_wr = out_wr_reg;
-  assign ex_out_rec = out_rec_reg;
+  assign ex_out_rec = out_rec;
   assign ex_out_fx = out_fx;
   assign cnt_lr = cnt_lr_reg;
 
-  // Retransmission requests. A request from E1 (duplicate ACK, partial ACK, RTO)
-  // leaves in the E2 cycle and one from E3 (SACK and go-back-N) in the write-back
-  // cycle. Events of one session enter four cycles apart, so two requests that meet
-  // are of different sessions. The E1 request goes first and the other waits.
-  localparam RTQ_W = SID_W + SEQ_W;
-  reg [1:0] rq_count_reg;
-  reg [1:0] rq_count_next;
-  reg [RTQ_W-1:0] rq_slot_reg[0:1];
-  reg [RTQ_W-1:0] rq_slot_next[0:1];
-  reg [RTQ_W-1:0] rq_list[0:3];
-  reg [2:0] rq_total;
-  reg rq_out_valid;
-  reg [RTQ_W-1:0] rq_out;
-  reg sk_rtq_pend_reg;
-  reg [RTQ_W-1:0] sk_rtq_pend_reg_data;
+  // Retransmission requests. A request from E1 (NewReno duplicate or partial
+  // ACK) leaves in the E2 cycle and those from E3 (SACK recovery, RTO and
+  // go-back-N) in the write-back cycle, one a cycle in the order they were made.
+  // A request that finds the queue empty leaves at once. Decisions stop while
+  // the queue could not take two more cycles of them, or the scheduler's queue
+  // is nearly full, and a later event retries.
+  localparam RTQ_W = SID_W + 2 * SEQ_W;
+  localparam EXQ_AW = $clog2(RTQ_EXQ_DEPTH);
+  localparam [EXQ_AW:0] EXQ_HOLD = RTQ_EXQ_DEPTH - 2 * RTQ_PUSH_MAX + 2;
+  localparam IN_N = 1 + LR_HOLES;
+
+  reg [RTQ_W-1:0] exq_mem[0:RTQ_EXQ_DEPTH-1];
+  reg [EXQ_AW-1:0] exq_head_reg;
+  reg [EXQ_AW-1:0] exq_head_next;
+  reg [EXQ_AW-1:0] exq_tail_reg;
+  reg [EXQ_AW-1:0] exq_tail_next;
+  reg [EXQ_AW:0] exq_count_reg;
+  reg [EXQ_AW:0] exq_count_next;
+  reg [LR_HOLES-1:0] sk_pend_reg;
+  reg [RTQ_W-1:0] sk_pend_data_reg[0:LR_HOLES-1];
+  reg [IN_N-1:0] in_valid;
+  reg [RTQ_W-1:0] in_data[0:IN_N-1];
+  reg [IN_N-1:0] in_push;
+  reg [EXQ_AW-1:0] in_slot[0:IN_N-1];
+  reg out_valid;
+  reg [RTQ_W-1:0] out_data;
+  reg bypassed;
+  reg [EXQ_AW:0] pushes;
   integer slot;
+
+  assign rtq_hold = rtq_afull || (exq_count_reg > EXQ_HOLD);
 
   always @(posedge clk) begin
     if (rst) begin
-      sk_rtq_pend_reg <= 1'b0;
+      sk_pend_reg <= {LR_HOLES{1'b0}};
     end else begin
-      sk_rtq_pend_reg <= valid3_reg && sk_rtq_valid;
+      sk_pend_reg <= valid3_reg ? sk_rtq_valid : {LR_HOLES{1'b0}};
     end
-    sk_rtq_pend_reg_data <= {sk_rtq_session, sk_rtq_seq};
+    for (slot = 0; slot < LR_HOLES; slot = slot + 1) begin
+      sk_pend_data_reg[slot] <= {sk_rtq_session, sk_rtq_end[slot*SEQ_W+:SEQ_W],
+                                 sk_rtq_seq[slot*SEQ_W+:SEQ_W]};
+    end
+  end
+
+  // Incoming requests in order, the E1 one first. NewReno requests come from
+  // the congestion slice and the SACK third duplicate ACK from the SACK slice.
+  always @(posedge clk) begin
+    rtq_session2_reg <= ex_in_session;
   end
 
   always @* begin
-    for (slot = 0; slot < 4; slot = slot + 1) begin
-      rq_list[slot] = {RTQ_W{1'b0}};
+    in_valid[0] = cc_rtq_valid || sk1_rtq_valid;
+    in_data[0]  = sk1_rtq_valid ? {rtq_session2_reg, sk1_rtq_end, sk1_rtq_seq} :
+        {cc_rtq_session, cc_rtq_end, cc_rtq_seq};
+    for (slot = 0; slot < LR_HOLES; slot = slot + 1) begin
+      in_valid[slot+1] = sk_pend_reg[slot];
+      in_data[slot+1]  = sk_pend_data_reg[slot];
     end
-    rq_total = {1'b0, rq_count_reg};
-    rq_list[0] = rq_slot_reg[0];
-    rq_list[1] = rq_slot_reg[1];
-    if (cc_rtq_valid) begin
-      rq_list[rq_total[1:0]] = {cc_rtq_session, cc_rtq_seq};
-      rq_total = rq_total + 3'd1;
+
+    out_valid = exq_count_reg != {(EXQ_AW + 1) {1'b0}};
+    out_data = exq_mem[exq_head_reg];
+    bypassed = 1'b0;
+    pushes = {(EXQ_AW + 1) {1'b0}};
+    for (slot = 0; slot < IN_N; slot = slot + 1) begin
+      in_push[slot] = 1'b0;
+      in_slot[slot] = exq_tail_reg + pushes[EXQ_AW-1:0];
+      if (in_valid[slot]) begin
+        if (!out_valid && !bypassed) begin
+          bypassed = 1'b1;
+          out_data = in_data[slot];
+        end else begin
+          in_push[slot] = 1'b1;
+          pushes = pushes + 1'b1;
+        end
+      end
     end
-    if (sk_rtq_pend_reg) begin
-      rq_list[rq_total[1:0]] = sk_rtq_pend_reg_data;
-      rq_total = rq_total + 3'd1;
+    out_valid = out_valid || bypassed;
+
+    exq_head_next  = exq_head_reg;
+    exq_tail_next  = exq_tail_reg + pushes[EXQ_AW-1:0];
+    exq_count_next = exq_count_reg + pushes;
+    if (out_valid && !bypassed) begin
+      exq_head_next  = exq_head_reg + 1'b1;
+      exq_count_next = exq_count_next - 1'b1;
     end
-    rq_out_valid = (rq_total != 3'd0);
-    rq_out = rq_list[0];
-    rq_slot_next[0] = rq_list[1];
-    rq_slot_next[1] = rq_list[2];
-    rq_count_next = rq_out_valid ? rq_total[1:0] - 2'd1 : 2'd0;
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      rq_count_reg <= 2'd0;
+      exq_head_reg  <= {EXQ_AW{1'b0}};
+      exq_tail_reg  <= {EXQ_AW{1'b0}};
+      exq_count_reg <= {(EXQ_AW + 1) {1'b0}};
     end else begin
-      rq_count_reg <= rq_count_next;
+      exq_head_reg  <= exq_head_next;
+      exq_tail_reg  <= exq_tail_next;
+      exq_count_reg <= exq_count_next;
     end
-    rq_slot_reg[0] <= rq_slot_next[0];
-    rq_slot_reg[1] <= rq_slot_next[1];
+    for (slot = 0; slot < IN_N; slot = slot + 1) begin
+      if (in_push[slot]) begin
+        exq_mem[in_slot[slot]] <= in_data[slot];
+      end
+    end
   end
 
-  assign rtq_valid = rq_out_valid;
-  assign rtq_session = rq_out[SEQ_W+:SID_W];
-  assign rtq_seq = rq_out[SEQ_W-1:0];
+  assign rtq_valid = out_valid;
+  assign rtq_session = out_data[2*SEQ_W+:SID_W];
+  assign rtq_end = out_data[SEQ_W+:SEQ_W];
+  assign rtq_seq = out_data[SEQ_W-1:0];
 
 endmodule
