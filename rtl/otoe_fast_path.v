@@ -1093,6 +1093,8 @@ module otoe_fast_path #(
       .bf_beat_keep    (bf_beat_keep),
       .bf_beat_last    (bf_beat_last),
       .bf_drop         (bf_drop),
+      .srel_valid      (srel_valid),
+      .srel_session    (srel_session),
       .cw_start_valid  (cw_start_valid),
       .cw_start_session(cw_start_session),
       .cw_start_seq    (cw_start_seq),

@@ -218,10 +218,7 @@ module otoe_top #(
 
   // Write-back side effects
   wire [           SESSIONS-1:0] mir_est;
-  // The CLOSED mirror has no reader until the connection lifecycle lands
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [           SESSIONS-1:0] mir_closed;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [  SESSIONS*CREDIT_W-1:0] mir_credit;
   wire [           SESSIONS-1:0] mir_ack_now;
   wire [     SESSIONS*CTL_W-1:0] mir_ctl;
@@ -273,6 +270,13 @@ module otoe_top #(
   wire                           hrel_valid;
   wire [              SID_W-1:0] hrel_session;
   wire [              LEN_W-1:0] hrel_len;
+  wire                           dma_hrel_valid;
+  wire [              SID_W-1:0] dma_hrel_session;
+  wire [              LEN_W-1:0] dma_hrel_len;
+  wire                           hb_valid;
+  wire                           hb_ready;
+  wire [              SID_W-1:0] hb_session;
+  wire [              LEN_W-1:0] hb_len;
   wire                           hr_valid;
   wire [              SID_W-1:0] hr_session;
   wire [              LEN_W-1:0] hr_len;
@@ -678,6 +682,13 @@ module otoe_top #(
   assign srel_valid   = rbu_valid && rbu_op == RBU_RELEASE;
   assign srel_session = rbu_session;
 
+  // Grants handed back, by the host DMA for a failed payload read or by the scheduler for a
+  // message of a released session. The DMA's comes as a single pulse, so the scheduler's waits.
+  assign hb_ready     = !dma_hrel_valid;
+  assign hrel_valid   = dma_hrel_valid || hb_valid;
+  assign hrel_session = dma_hrel_valid ? dma_hrel_session : hb_session;
+  assign hrel_len     = dma_hrel_valid ? dma_hrel_len : hb_len;
+
   otoe_fast_path #(
       .SESSIONS (SESSIONS),
       .CELLS    (CELLS),
@@ -825,12 +836,15 @@ module otoe_top #(
       .hs_wr_data     (hs_wr_data),
       .ts_now         (ts_now),
       .mir_est        (mir_est),
+      .mir_closed     (mir_closed),
       .mir_ack_now    (mir_ack_now),
       .mir_ctl        (mir_ctl),
       .mir_mss        (mir_mss),
       .wb_valid       (wb_valid),
       .wb_session     (wb_session),
       .wb_src         (wb_src),
+      .srel_valid     (srel_valid),
+      .srel_session   (srel_session),
       .tx_end         (tx_end),
       .bf_drop        (bf_drop),
       .fo_valid       (m_outcome_valid),
@@ -844,6 +858,10 @@ module otoe_top #(
       .tb_take_session(tb_take_session),
       .tb_give_valid  (hrel_valid),
       .tb_give_session(hrel_session),
+      .hb_valid       (hb_valid),
+      .hb_ready       (hb_ready),
+      .hb_session     (hb_session),
+      .hb_len         (hb_len),
       .nsw_valid      (nsw_valid),
       .nsw_session    (nsw_session),
       .nsw_seq        (nsw_seq),
@@ -1033,9 +1051,9 @@ module otoe_top #(
       .hr_len           (hr_len),
       .hr_grant         (hr_grant),
       .hr_reason        (hr_reason),
-      .hrel_valid       (hrel_valid),
-      .hrel_session     (hrel_session),
-      .hrel_len         (hrel_len),
+      .hrel_valid       (dma_hrel_valid),
+      .hrel_session     (dma_hrel_session),
+      .hrel_len         (dma_hrel_len),
       .hm_valid         (hm_valid),
       .hm_ready         (hm_ready),
       .hm_session       (hm_session),

@@ -4,7 +4,9 @@
 // descriptor is read, and the frame is offered once its first payload words
 // are in, unless the buffer has marked its read stale, in which case the frame
 // is dropped. Host payload is pulled into a small buffer as soon as its
-// message is taken, and the beats themselves come from otoe_tx_stream.
+// message is taken, and the beats themselves come from otoe_tx_stream. When a
+// session is released, its frames that have not been taken are dropped, and a
+// host message among them is drained from the buffer and handed back.
 module otoe_tx_builder #(
     parameter SESSIONS     = 64,
     parameter RTX_PREFETCH = 1
@@ -24,10 +26,13 @@ module otoe_tx_builder #(
     hs_wr_data,
     ts_now,
     sess_busy,
+    srel_valid,
+    srel_session,
     pick_valid,
     pick_type,
     pick_session,
     pick_seq,
+    pick_dead,
     pick_accept,
     rtx_wait,
     slot_yield,
@@ -42,6 +47,11 @@ module otoe_tx_builder #(
     take_adv,
     take_adv_len,
     last_fire,
+    bf_drop,
+    hb_valid,
+    hb_ready,
+    hb_session,
+    hb_len,
     stream_active,
     stream_session,
     stream_count,
@@ -117,11 +127,16 @@ module otoe_tx_builder #(
 
   input wire [SESSIONS-1:0] sess_busy;
 
+  // Session release, the entry into CLOSED
+  input wire srel_valid;
+  input wire [SID_W-1:0] srel_session;
+
   // Pick from the scheduler
   input wire pick_valid;
   input wire [2:0] pick_type;
   input wire [SID_W-1:0] pick_session;
   input wire [SEQ_W-1:0] pick_seq;
+  input wire pick_dead;
   output wire pick_accept;
 
   // Preemption by a waiting retransmission
@@ -140,9 +155,16 @@ module otoe_tx_builder #(
   output wire take_adv;
   output wire [LEN_W-1:0] take_adv_len;
   output wire last_fire;
+  input wire bf_drop;
   output wire stream_active;
   output wire [SID_W-1:0] stream_session;
   output wire stream_count;
+
+  // Hand-back of a dropped host message's bytes, cells, index entry and token
+  output wire hb_valid;
+  input wire hb_ready;
+  output wire [SID_W-1:0] hb_session;
+  output wire [LEN_W-1:0] hb_len;
 
   // Retransmission buffer reads
   output wire rr_req_valid;
@@ -215,6 +237,7 @@ module otoe_tx_builder #(
   localparam PS_SUM3 = 4'd8;
   localparam PS_TS1 = 4'd9;
   localparam PS_TS2 = 4'd10;
+  localparam PS_DRAIN = 4'd11;
 
   // The static shadow is the leading part of the session configuration
   localparam SS_W = SCFG_FRAME_EN;
@@ -280,6 +303,15 @@ module otoe_tx_builder #(
   reg  [  LEN_W-1:0] park_hm_len_next;
   reg  [       15:0] park_hm_sum_reg;
   reg  [       15:0] park_hm_sum_next;
+  reg                park_dead_reg;
+  reg                park_dead_next;
+
+  // Frame in the stream, and the hand-back owed when it ends without reaching the MAC
+  reg  [  SID_W-1:0] st_hb_session_reg;
+  reg  [  LEN_W-1:0] st_hb_len_reg;
+  reg                hb_valid_reg;
+  reg  [  SID_W-1:0] hb_session_reg;
+  reg  [  LEN_W-1:0] hb_len_reg;
 
   // Frame fields
   reg  [  SEQ_W-1:0] f_seq_reg;
@@ -396,19 +428,38 @@ module otoe_tx_builder #(
 
   wire stream_free;
   wire stream_raw;
+  wire drain_end;
+
+  // Release of the slot's session. A raw frame is not part of the connection and
+  // stays. A retransmission is only held back in this cycle, because the buffer
+  // marks its read stale from the next one.
+  wire rel_slot = srel_valid && srel_session == pr_session_reg;
+  wire slot_kill = rel_slot && ps_reg != PS_IDLE && ps_reg != PS_DRAIN && !pr_rtx &&
+      !(pr_host && pr_raw_reg);
+  wire pick_block = srel_valid && srel_session == pick_session && !pick_dead &&
+      !(pick_type == FT_HOST && hm_raw);
+
   // A frame stays offered with its old TSval while the new one is prepared
   wire ready = (ps_reg == PS_READY) || (ps_reg == PS_TS1) || (ps_reg == PS_TS2);
-  wire offer = ready && stream_free && !hold_busy && !hold_quiet && rtx_go && !stale_drop;
+  wire offer = ready && stream_free && !hold_busy && !hold_quiet && rtx_go && !stale_drop && !rel_slot;
   wire take = offer && bf_take;
+
+  // A drained message enters the stream once it is free and the last hand-back has gone. It
+  // plays out as a raw frame of its payload alone, so exactly its beats leave the buffer.
+  wire drain_take = ps_reg == PS_DRAIN && stream_free && !hb_valid_reg;
+
+  // A host message of the stream that ends without reaching the MAC, drained here or
+  // dropped by the output stage at its first beat, hands back what its grant reserved
+  wire hb_event = (drain_end || (last_fire && bf_drop)) && st_hb_len_reg != {LEN_W{1'b0}};
 
   // A retransmission goes ahead of any other prepared frame that has not been taken. A host
   // message is set aside with what it needs to be rebuilt, and keeps its payload in the
   // buffer and its reservation. Any other frame is dropped, and its request comes back.
-  wire displace = rtx_wait && ps_reg != PS_IDLE && !pr_rtx && !take;
+  wire displace = rtx_wait && ps_reg != PS_IDLE && ps_reg != PS_DRAIN && !pr_rtx && !take;
 
   // The slot frees in this cycle, whether its frame is taken or displaced, so a loss report
   // that arrives now is picked in its own cycle, as with an idle builder
-  wire yield = rtx_wait && ps_reg != PS_IDLE && !pr_rtx;
+  wire yield = rtx_wait && ps_reg != PS_IDLE && ps_reg != PS_DRAIN && !pr_rtx;
 
   integer i;
 
@@ -536,7 +587,13 @@ module otoe_tx_builder #(
 
     case (ps_reg)
       PS_IDLE: begin
-        if (pick_valid) begin
+        if (pick_valid && pick_dead) begin
+          pr_type_next    = FT_HOST;
+          pr_session_next = pick_session;
+          pr_raw_next     = 1'b0;
+          pr_hm_len_next  = hm_len;
+          ps_next         = PS_DRAIN;
+        end else if (pick_valid && !pick_block) begin
           pr_type_next    = pick_type;
           pr_session_next = pick_session;
           pr_req_seq_next = pick_seq;
@@ -556,7 +613,13 @@ module otoe_tx_builder #(
           pr_raw_next     = park_raw_reg;
           pr_hm_len_next  = park_hm_len_reg;
           pr_hm_sum_next  = park_hm_sum_reg;
-          ps_next         = PS_WAIT;
+          ps_next         = park_dead_reg ? PS_DRAIN : PS_WAIT;
+        end
+      end
+
+      PS_DRAIN: begin
+        if (drain_take) begin
+          ps_next = PS_IDLE;
         end
       end
 
@@ -754,7 +817,16 @@ module otoe_tx_builder #(
       ps_next = PS_IDLE;
     end
 
+    // A released session's host message keeps its place in the payload buffer and is drained
+    if (slot_kill && !displace) begin
+      ps_next = pr_host ? PS_DRAIN : PS_IDLE;
+    end
+
     park_valid_next   = park_valid_reg;
+    park_dead_next    = park_dead_reg;
+    if (srel_valid && park_valid_reg && park_session_reg == srel_session && !park_raw_reg) begin
+      park_dead_next = 1'b1;
+    end
     park_session_next = park_session_reg;
     park_raw_next     = park_raw_reg;
     park_hm_len_next  = park_hm_len_reg;
@@ -766,11 +838,18 @@ module otoe_tx_builder #(
       park_raw_next     = pr_raw_reg;
       park_hm_len_next  = pr_hm_len_reg;
       park_hm_sum_next  = pr_hm_sum_reg;
+      park_dead_next    = slot_kill;
     end
     if (displace) begin
       ps_next = PS_IDLE;
     end
-    if (yield && pick_valid) begin
+    if (yield && pick_valid && pick_dead) begin
+      pr_type_next    = FT_HOST;
+      pr_session_next = pick_session;
+      pr_raw_next     = 1'b0;
+      pr_hm_len_next  = hm_len;
+      ps_next         = PS_DRAIN;
+    end else if (yield && pick_valid && !pick_block) begin
       pr_type_next    = pick_type;
       pr_session_next = pick_session;
       pr_req_seq_next = pick_seq;
@@ -854,12 +933,13 @@ module otoe_tx_builder #(
   ) u_stream (
       .clk           (clk),
       .rst           (rst),
-      .take          (take),
+      .take          (take || drain_take),
+      .take_drain    (drain_take),
       .take_session  (pr_session_reg),
-      .take_raw      (pr_raw_reg),
-      .take_rtx      (pr_rtx),
-      .take_frame_len(f_frame_len_reg),
-      .take_pay_len  (f_pay_len_reg),
+      .take_raw      (pr_raw_reg || drain_take),
+      .take_rtx      (pr_rtx && !drain_take),
+      .take_frame_len(drain_take ? pr_hm_len_reg : f_frame_len_reg),
+      .take_pay_len  (drain_take ? pr_hm_len_reg : f_pay_len_reg),
       .take_pay_off  (f_pay_off_reg),
       .take_hdr      (pr_hdr_reg),
       .rr_open       (rr_open_reg),
@@ -870,6 +950,7 @@ module otoe_tx_builder #(
       .stream_session(stream_session),
       .stream_raw    (stream_raw),
       .last_fire     (last_fire),
+      .drain_end     (drain_end),
       .rr_data_valid (rr_data_valid),
       .rr_data_ready (rr_data_ready),
       .rr_data       (rr_data),
@@ -892,6 +973,8 @@ module otoe_tx_builder #(
       bypass_valid_reg <= 1'b0;
       ts_stale_reg     <= 1'b0;
       park_valid_reg   <= 1'b0;
+      park_dead_reg    <= 1'b0;
+      hb_valid_reg     <= 1'b0;
     end else begin
       ps_reg           <= ps_next;
       rr_req_valid_reg <= rr_req_valid_next;
@@ -900,6 +983,8 @@ module otoe_tx_builder #(
       bypass_valid_reg <= bypass_valid_next;
       ts_stale_reg     <= f_ts_live_next && (f_tsval_next != ts_now);
       park_valid_reg   <= park_valid_next;
+      park_dead_reg    <= park_dead_next;
+      hb_valid_reg     <= hb_event || (hb_valid_reg && !hb_ready);
     end
   end
 
@@ -941,6 +1026,14 @@ module otoe_tx_builder #(
     park_raw_reg     <= park_raw_next;
     park_hm_len_reg  <= park_hm_len_next;
     park_hm_sum_reg  <= park_hm_sum_next;
+    if (take || drain_take) begin
+      st_hb_session_reg <= pr_session_reg;
+      st_hb_len_reg     <= (pr_host && !pr_raw_reg) ? pr_hm_len_reg : {LEN_W{1'b0}};
+    end
+    if (hb_event) begin
+      hb_session_reg <= st_hb_session_reg;
+      hb_len_reg     <= st_hb_len_reg;
+    end
     for (i = 0; i < 5; i = i + 1) begin
       tcp_group_reg[i] <= tcp_group_next[i];
     end
@@ -950,7 +1043,10 @@ module otoe_tx_builder #(
   end
 
   // Outputs
-  assign pick_accept = (ps_reg == PS_IDLE || yield) && pick_valid;
+  assign pick_accept = (ps_reg == PS_IDLE || yield) && pick_valid && !pick_block;
+  assign hb_valid = hb_valid_reg;
+  assign hb_session = hb_session_reg;
+  assign hb_len = hb_len_reg;
   assign slot_yield = yield;
   assign hm_ready = pick_accept && (pick_type == FT_HOST);
   assign slot_valid = ps_reg != PS_IDLE;

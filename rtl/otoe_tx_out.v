@@ -62,6 +62,8 @@ module otoe_tx_out #(
     bf_beat_keep,
     bf_beat_last,
     bf_drop,
+    srel_valid,
+    srel_session,
     cw_start_valid,
     cw_start_session,
     cw_start_seq,
@@ -172,6 +174,10 @@ module otoe_tx_out #(
   input wire [7:0] bf_beat_keep;
   input wire bf_beat_last;
   output wire bf_drop;
+
+  // Session release, the entry into CLOSED
+  input wire srel_valid;
+  input wire [SID_W-1:0] srel_session;
 
   // Cell writes
   output wire cw_start_valid;
@@ -339,6 +345,8 @@ module otoe_tx_out #(
   reg     [                                    15:0] last_win;
   reg                                                last_hit;
   wire                                               bf_keep_w;
+  reg                                                feed_dead_reg;
+  wire                                               feed_dead;
   wire                                               drop_now;
   wire                                               drop_last;
 
@@ -476,8 +484,12 @@ module otoe_tx_out #(
     last_win = (pass_now && fp_end_commit) ? fp_win_now : pass_win_reg;
   end
 
-  assign drop_now = bf_load_w && feed_first_reg && feed_pure_reg && last_hit &&
-                    last_ack == feed_bf_reg[BF_ACK_LSB+:SEQ_W] && last_win == feed_win_reg;
+  // A taken builder frame of a released session that has not presented its first beat is
+  // dropped the same way, also when the release comes in the cycle of that beat
+  assign feed_dead = feed_dead_reg || (srel_valid && srel_session == feed_bf_reg[BF_SESSION_LSB+:SID_W]);
+  assign drop_now = bf_load_w && feed_first_reg &&
+                    (feed_dead || (feed_pure_reg && last_hit && last_ack == feed_bf_reg[BF_ACK_LSB+:SEQ_W] &&
+                                   last_win == feed_win_reg));
   assign drop_last = feed_reg == FEED_DROP && bf_beat_valid && bf_beat_last;
   assign bf_keep_w = bf_load_w && !drop_now;
 
@@ -562,6 +574,13 @@ module otoe_tx_out #(
     if (take_bf) begin
       feed_win_reg  <= bf_win;
       feed_pure_reg <= bf_pure;
+    end
+    if (rst) begin
+      feed_dead_reg <= 1'b0;
+    end else if (take_bf) begin
+      feed_dead_reg <= 1'b0;
+    end else if ((bf_held_reg || (feed_reg == FEED_BF && feed_first_reg)) && feed_dead) begin
+      feed_dead_reg <= 1'b1;
     end
     if (bf_keep_w && feed_first_reg) begin
       wire_win_reg  <= feed_win_reg;

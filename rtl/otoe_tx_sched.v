@@ -5,7 +5,9 @@
 // pick goes to the builder, and the session's request stays masked until the
 // pipeline has written back the outcome of the frame that served it. Outcomes
 // are counted per session from the frame's end on the wire to its write-back,
-// so a session waits exactly as long as its last outcome takes.
+// so a session waits exactly as long as its last outcome takes. At a session's
+// release, the frames of the old connection that are still requested, picked or
+// prepared are dropped, and its granted host messages are drained and handed back.
 module otoe_tx_sched #(
     parameter SESSIONS = 64
 ) (
@@ -25,12 +27,15 @@ module otoe_tx_sched #(
     hs_wr_data,
     ts_now,
     mir_est,
+    mir_closed,
     mir_ack_now,
     mir_ctl,
     mir_mss,
     wb_valid,
     wb_session,
     wb_src,
+    srel_valid,
+    srel_session,
     tx_end,
     bf_drop,
     fo_valid,
@@ -44,6 +49,10 @@ module otoe_tx_sched #(
     tb_take_session,
     tb_give_valid,
     tb_give_session,
+    hb_valid,
+    hb_ready,
+    hb_session,
+    hb_len,
     nsw_valid,
     nsw_session,
     nsw_seq,
@@ -153,11 +162,16 @@ module otoe_tx_sched #(
   input wire [SESSIONS-1:0] mir_est;
   input wire [SESSIONS*16-1:0] mir_mss;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SESSIONS-1:0] mir_closed;
   input wire [SESSIONS-1:0] mir_ack_now;
   input wire [SESSIONS*CTL_W-1:0] mir_ctl;
   input wire wb_valid;
   input wire [SID_W-1:0] wb_session;
   input wire [EVS_W-1:0] wb_src;
+
+  // Session release, the entry into CLOSED
+  input wire srel_valid;
+  input wire [SID_W-1:0] srel_session;
 
   // Frame ends at the MAC and fast-path outcomes
   input wire tx_end;
@@ -179,6 +193,12 @@ module otoe_tx_sched #(
   input wire [SID_W-1:0] tb_take_session;
   input wire tb_give_valid;
   input wire [SID_W-1:0] tb_give_session;
+
+  // Hand-back of a dropped host message
+  output wire hb_valid;
+  input wire hb_ready;
+  output wire [SID_W-1:0] hb_session;
+  output wire [LEN_W-1:0] hb_len;
 
   // Next-sequence table
   input wire nsw_valid;
@@ -364,6 +384,8 @@ module otoe_tx_sched #(
   reg [SID_W-1:0] pick_session_next;
   reg [SEQ_W-1:0] pick_seq_reg;
   reg [SEQ_W-1:0] pick_seq_next;
+  reg pick_dead_reg;
+  reg pick_dead_next;
 
   // Builder status
   wire pick_accept;
@@ -428,6 +450,11 @@ module otoe_tx_sched #(
 
   assign nsq_rd_seq = proj_reg[nsq_rd_session];
 
+  // Released session. Requests registered before the release are masked in its cycle, and
+  // those registered in it are blocked, so every later pick comes from the new mirrors.
+  wire [SESSIONS-1:0] rel_mask = srel_valid ? ({{(SESSIONS - 1) {1'b0}}, 1'b1} << srel_session) :
+      {SESSIONS{1'b0}};
+
   // Blocked sessions
   reg [SESSIONS-1:0] blocked;
 
@@ -435,7 +462,7 @@ module otoe_tx_sched #(
     for (s = 0; s < SESSIONS; s = s + 1) begin
       fp_wait[s] = fp_mark_reg[s] != {OWED_W{1'b0}};
 
-      blocked[s] = sess_busy[s] || (owed_reg[s] != {OWED_W{1'b0}}) || adv_wait_reg[s] ||
+      blocked[s] = sess_busy[s] || (owed_reg[s] != {OWED_W{1'b0}}) || adv_wait_reg[s] || rel_mask[s] ||
           (tail_reg && tail_count_reg && tail_session_reg == s[SID_W-1:0]) ||
           (pick_valid_reg && pick_session_reg == s[SID_W-1:0]) ||
           (slot_valid && slot_session == s[SID_W-1:0]) ||
@@ -452,26 +479,35 @@ module otoe_tx_sched #(
   end
 
   // Class and session pick
-  wire [SESSIONS-1:0] class_rtx = rq_rtx_reg | rq_probe_reg | rq_keep_reg;
-  wire [SESSIONS-1:0] class_ctl = rq_rst_reg | rq_syn_reg | rq_fin_reg;
+  wire [SESSIONS-1:0] class_rtx = (rq_rtx_reg | rq_probe_reg | rq_keep_reg) & ~rel_mask;
+  wire [SESSIONS-1:0] class_ctl = (rq_rst_reg | rq_syn_reg | rq_fin_reg) & ~rel_mask;
   wire [SID_W:0] pick_rtx = rr_pick(class_rtx, last_rtx_reg);
   wire [SID_W:0] pick_ctl = rr_pick(class_ctl, last_ctl_reg);
-  wire [SID_W:0] pick_ack = rr_pick(rq_ack_reg, last_ack_reg);
+  wire [SID_W:0] pick_ack = rr_pick(rq_ack_reg & ~rel_mask, last_ack_reg);
   wire [SID_W-1:0] sel_rtx = pick_rtx[SID_W-1:0];
   wire [SID_W-1:0] sel_ctl = pick_ctl[SID_W-1:0];
   wire host_tail = tail_reg && tail_count_reg && tail_session_reg == hm_session;
   wire [OWED_W-1:0] host_owed = owed_reg[hm_session] + {{(OWED_W - 1) {1'b0}}, host_tail};
-  wire host_ok = hm_valid && (hm_raw || (!sess_busy[hm_session] && !fp_wait[hm_session] && !adv_wait_reg[hm_session] &&
-                                         host_owed < HOST_CNT_LIMIT));
+  // A granted message of a closed session belongs to the old connection and is drained
+  wire host_dead = !hm_raw && (mir_closed[hm_session] || rel_mask[hm_session]);
+  wire host_ok = hm_valid && (hm_raw || host_dead ||
+                              (!sess_busy[hm_session] && !fp_wait[hm_session] && !adv_wait_reg[hm_session] &&
+                               host_owed < HOST_CNT_LIMIT));
   wire pick_free = init_done && !pick_valid_reg && (!slot_valid || slot_yield);
 
   // A loss report with no other retransmission waiting is picked as it
   // arrives. With the builder free it goes straight in, which starts the
   // shadow read and the buffer read in the report's own cycle.
-  wire rtq_direct = rtq_valid && (class_rtx == {SESSIONS{1'b0}});
+  wire rtq_direct = rtq_valid && (class_rtx == {SESSIONS{1'b0}}) && !rel_mask[rtq_session];
   assign rtx_wait = (|rq_rtx_reg) || rtq_valid;
   wire direct_now = pick_free && rtq_direct;
-  wire bpick_valid = pick_valid_reg || direct_now;
+
+  // A pick of the released session that the builder has not taken is cancelled, unless it
+  // is a raw frame or already a drain
+  wire pick_cancel = pick_valid_reg && rel_mask[pick_session_reg] && !pick_dead_reg &&
+      !(pick_type_reg == FT_HOST && hm_raw);
+  wire bpick_valid = (pick_valid_reg && !pick_cancel) || direct_now;
+  wire bpick_dead = pick_valid_reg && pick_dead_reg;
   wire [2:0] bpick_type = pick_valid_reg ? pick_type_reg : FT_RTX;
   wire [SID_W-1:0] bpick_session = pick_valid_reg ? pick_session_reg : rtq_session;
   wire [SEQ_W-1:0] bpick_seq = pick_valid_reg ? pick_seq_reg : rtq_seq;
@@ -481,6 +517,7 @@ module otoe_tx_sched #(
     pick_type_next    = pick_type_reg;
     pick_session_next = pick_session_reg;
     pick_seq_next     = pick_seq_reg;
+    pick_dead_next    = pick_dead_reg;
     last_rtx_next     = last_rtx_reg;
     last_ctl_next     = last_ctl_reg;
     last_ack_next     = last_ack_reg;
@@ -489,11 +526,12 @@ module otoe_tx_sched #(
       rtx_seq_next[s] = rtx_seq_reg[s];
     end
 
-    if (pick_accept) begin
+    if (pick_accept || pick_cancel) begin
       pick_valid_next = 1'b0;
     end
 
     if (pick_free) begin
+      pick_dead_next = 1'b0;
       if (pick_rtx[SID_W]) begin
         pick_valid_next   = 1'b1;
         pick_session_next = sel_rtx;
@@ -531,6 +569,7 @@ module otoe_tx_sched #(
         pick_valid_next   = 1'b1;
         pick_session_next = hm_session;
         pick_type_next    = FT_HOST;
+        pick_dead_next    = host_dead;
       end
     end
 
@@ -591,6 +630,11 @@ module otoe_tx_sched #(
       if (nsq_adv_valid && !nsq_adv_fp && nsq_adv_session == s[SID_W-1:0]) begin
         adv_wait_next[s] = 1'b0;
       end
+      // A taken frame of a released session may be dropped at its first beat, and then its
+      // advance never comes
+      if (rel_mask[s]) begin
+        adv_wait_next[s] = 1'b0;
+      end
       if (take_fire && take_adv && take_session == s[SID_W-1:0]) begin
         adv_wait_next[s] = 1'b1;
       end
@@ -612,6 +656,7 @@ module otoe_tx_sched #(
       last_ctl_reg   <= {SID_W{1'b0}};
       last_ack_reg   <= {SID_W{1'b0}};
       pick_valid_reg <= 1'b0;
+      pick_dead_reg  <= 1'b0;
       tail_reg       <= 1'b0;
       for (s = 0; s < SESSIONS; s = s + 1) begin
         nsq_reg[s]     <= {SEQ_W{1'b0}};
@@ -633,6 +678,7 @@ module otoe_tx_sched #(
       last_ctl_reg   <= last_ctl_next;
       last_ack_reg   <= last_ack_next;
       pick_valid_reg <= pick_valid_next;
+      pick_dead_reg  <= pick_dead_next;
       tail_reg       <= tail_next;
       for (s = 0; s < SESSIONS; s = s + 1) begin
         nsq_reg[s]     <= nsq_next[s];
@@ -689,10 +735,13 @@ module otoe_tx_sched #(
       .hs_wr_data    (hs_wr_data),
       .ts_now        (ts_now),
       .sess_busy     (sess_busy),
+      .srel_valid    (srel_valid),
+      .srel_session  (srel_session),
       .pick_valid    (bpick_valid),
       .pick_type     (bpick_type),
       .pick_session  (bpick_session),
       .pick_seq      (bpick_seq),
+      .pick_dead     (bpick_dead),
       .pick_accept   (pick_accept),
       .rtx_wait      (rtx_wait),
       .slot_yield    (slot_yield),
@@ -707,6 +756,11 @@ module otoe_tx_sched #(
       .take_adv      (take_adv),
       .take_adv_len  (take_adv_len),
       .last_fire     (last_fire),
+      .bf_drop       (bf_drop),
+      .hb_valid      (hb_valid),
+      .hb_ready      (hb_ready),
+      .hb_session    (hb_session),
+      .hb_len        (hb_len),
       .stream_active (stream_active),
       .stream_session(stream_session),
       .stream_count  (stream_count),

@@ -3,13 +3,16 @@
 // merged in from host beats or from retransmission words with a 2- or 6-byte
 // rotate. Retransmission words wait in a small FIFO, four beats to a word.
 // The words of a prepared frame that is dropped before it is taken are taken
-// back off the FIFO. A raw host frame passes through unchanged.
+// back off the FIFO. A raw host frame passes through unchanged. A dropped host
+// message is drained: its payload beats are pulled and thrown away without
+// being offered.
 module otoe_tx_stream #(
     parameter SESSIONS = 64
 ) (
     clk,
     rst,
     take,
+    take_drain,
     take_session,
     take_raw,
     take_rtx,
@@ -25,6 +28,7 @@ module otoe_tx_stream #(
     stream_session,
     stream_raw,
     last_fire,
+    drain_end,
     rr_data_valid,
     rr_data_ready,
     rr_data,
@@ -56,6 +60,7 @@ module otoe_tx_stream #(
 
   // Frame taken by the output stage
   input wire take;
+  input wire take_drain;
   input wire [SID_W-1:0] take_session;
   input wire take_raw;
   input wire take_rtx;
@@ -73,6 +78,7 @@ module otoe_tx_stream #(
   output wire [SID_W-1:0] stream_session;
   output wire stream_raw;
   output wire last_fire;
+  output wire drain_end;
 
   // Payload sources
   input wire rr_data_valid;
@@ -116,6 +122,8 @@ module otoe_tx_stream #(
   reg [BEAT_W-1:0] st_left_next;
   reg st_raw_reg;
   reg st_raw_next;
+  reg st_drain_reg;
+  reg st_drain_next;
   reg st_rtx_reg;
   reg st_rtx_next;
   reg st_pay_reg;
@@ -139,7 +147,7 @@ module otoe_tx_stream #(
   reg beat_valid;
   reg beat_last;
   reg [7:0] beat_keep;
-  wire beat_xfer = beat_valid && bf_beat_ready;
+  wire beat_xfer = beat_valid && (bf_beat_ready || st_drain_reg);
   wire fifo_push = rr_data_valid && rr_data_ready && !drop;
   wire fifo_pop = beat_xfer && st_rtx_reg && need_src &&
       (st_idx_reg == 2'd3 || st_left_reg == {{(BEAT_W - 1) {1'b0}}, 1'b1});
@@ -238,6 +246,7 @@ module otoe_tx_stream #(
     st_rot6_next    = st_rot6_reg;
     st_left_next    = st_left_reg;
     st_raw_next     = st_raw_reg;
+    st_drain_next   = st_drain_reg;
     st_rtx_next     = st_rtx_reg;
     st_pay_next     = st_pay_reg;
     st_session_next = st_session_reg;
@@ -271,6 +280,7 @@ module otoe_tx_stream #(
       st_rot6_next    = take_pay_off[2:0] == 3'd6;
       st_left_next    = take_src_len[LEN_W-1:3];
       st_raw_next     = take_raw;
+      st_drain_next   = take_drain;
       st_rtx_next     = take_rtx;
       st_pay_next     = take_pay_len != {LEN_W{1'b0}};
       st_session_next = take_session;
@@ -285,11 +295,13 @@ module otoe_tx_stream #(
       fifo_rd_reg   <= {FIFO_PTR_W{1'b0}};
       fifo_cnt_reg  <= {FIFO_CNT_W{1'b0}};
       st_active_reg <= 1'b0;
+      st_drain_reg  <= 1'b0;
     end else begin
       fifo_wr_reg   <= fifo_wr_next;
       fifo_rd_reg   <= fifo_rd_next;
       fifo_cnt_reg  <= fifo_cnt_next;
       st_active_reg <= st_active_next;
+      st_drain_reg  <= st_drain_next;
     end
   end
 
@@ -318,12 +330,13 @@ module otoe_tx_stream #(
   assign stream_active  = st_active_reg;
   assign stream_session = st_session_reg;
   assign stream_raw     = st_raw_reg;
-  assign last_fire      = beat_xfer && beat_last;
+  assign last_fire      = beat_xfer && beat_last && !st_drain_reg;
+  assign drain_end      = beat_xfer && beat_last && st_drain_reg;
 
   assign rr_data_ready  = rr_open && (fifo_cnt_reg != FIFO_DEPTH[FIFO_CNT_W-1:0]);
-  assign hd_ready       = st_active_reg && !st_rtx_reg && need_src && bf_beat_ready;
+  assign hd_ready       = st_active_reg && !st_rtx_reg && need_src && (bf_beat_ready || st_drain_reg);
 
-  assign bf_beat_valid  = beat_valid;
+  assign bf_beat_valid  = beat_valid && !st_drain_reg;
   assign bf_beat_data   = beat_raw & keep_mask;
   assign bf_beat_keep   = beat_keep;
   assign bf_beat_last   = beat_last;
