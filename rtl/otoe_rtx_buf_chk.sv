@@ -56,6 +56,7 @@ module otoe_rtx_buf_chk #(
     input logic [$clog2(CELLS/16+2*SESSIONS)-1:0] grp_free_id,
     input logic                            grp_starved,
     input logic                            ring_full,
+    input logic                            commit_hold,
     input logic                            commit_done,
     input logic [               SID_W-1:0] commit_session,
     input logic                            slot_rel_valid,
@@ -215,6 +216,10 @@ module otoe_rtx_buf_chk #(
   // Group rows: a commit always finds one, each is taken and returned once, 16 per session at most
   a_commit_finds_row: assert property (!grp_starved);
   a_ring_room: assert property (!ring_full);
+  // A release drops every frame reserved under the old connection before it starts, so a
+  // commit of the new generation never finds its ring full of old rows, and the park that
+  // would wait for the walker to free one is never entered
+  a_no_commit_park: assert property (!commit_hold);
   a_grp_alloc_free: assert property (grp_alloc_valid |-> !grp_owned[grp_alloc_id]);
   a_grp_free_owned: assert property (grp_free_valid |-> grp_owned[grp_free_id]);
   a_grp_alloc_commit: assert property (grp_alloc_valid |-> commit_done);

@@ -23,7 +23,21 @@ module otoe_tx_builder_chk (
     input logic        bf_beat_valid,
     input logic        bf_beat_ready,
     input logic [ 7:0] bf_beat_keep,
-    input logic        bf_beat_last
+    input logic        bf_beat_last,
+    input logic        srel_valid,
+    input logic [ 7:0] srel_session,
+    input logic        pick_accept,
+    input logic [ 7:0] pick_session,
+    input logic        pick_dead,
+    input logic        displace,
+    input logic        park_resume,
+    input logic        drain_take,
+    input logic        hb_event,
+    input logic [15:0] hb_event_len,
+    input logic        hb_valid,
+    input logic        hb_ready,
+    input logic        slot_raw,
+    input logic        slot_rtx
 );
 
   localparam logic [2:0] TXK_DATA = 3'd1;
@@ -33,6 +47,21 @@ module otoe_tx_builder_chk (
   wire host_take = frame_take && (bf_raw || bf_store);
   wire rtx_take = frame_take && !bf_raw && bf_kind == TXK_RTX;
   wire beat_xfer = bf_beat_valid && bf_beat_ready;
+
+  // Releases seen per session, and the count each prepared or parked frame was picked under
+  int rel_count[256];
+  int slot_epoch;
+  logic [7:0] slot_sess;
+  logic slot_dead;
+  int park_epoch;
+  logic [7:0] park_sess;
+  logic park_dead;
+  wire slot_old = slot_dead || slot_epoch != rel_count[slot_sess] ||
+      (srel_valid && srel_session == slot_sess);
+
+  // Hand-backs owed by drained messages
+  int drains_open;
+  logic [15:0] drain_len;
 
   // Host message taken and not yet sent
   int msg_pending;
@@ -55,14 +84,41 @@ module otoe_tx_builder_chk (
     if (rst) begin
       msg_pending <= 0;
       found_open  <= 1'b0;
+      drains_open <= 0;
+      slot_dead   <= 1'b0;
+      slot_epoch  <= 0;
+      slot_sess   <= '0;
+      for (int k = 0; k < 256; k++) rel_count[k] <= 0;
       beats_sent  <= 0;
       frame_beats <= 0;
     end else begin
-      msg_pending <= msg_pending + int'(hm_ready) - int'(host_take);
+      msg_pending <= msg_pending + int'(hm_ready) - int'(host_take) - int'(drain_take);
       if (hm_ready) begin
         msg_len <= hm_len;
         msg_raw <= hm_raw;
       end
+
+      if (srel_valid) rel_count[srel_session] <= rel_count[srel_session] + 1;
+      if (displace) begin
+        park_epoch <= slot_epoch;
+        park_sess  <= slot_sess;
+        park_dead  <= slot_dead;
+      end
+      if (park_resume) begin
+        slot_epoch <= park_epoch;
+        slot_sess  <= park_sess;
+        slot_dead  <= park_dead;
+      end
+      if (pick_accept) begin
+        slot_epoch <= rel_count[pick_session];
+        slot_sess  <= pick_session;
+        slot_dead  <= pick_dead;
+      end
+      if (drain_take) begin
+        drains_open <= drains_open + 1;
+        drain_len   <= msg_len;
+      end
+      if (hb_event && drains_open != 0) drains_open <= drains_open - 1 + int'(drain_take);
 
       if (rr_req_valid && rr_req_ready || rtx_take) found_open <= 1'b0;
       if (rr_rsp_valid && rr_rsp_found) begin
@@ -89,6 +145,15 @@ module otoe_tx_builder_chk (
   a_msg_sent: assert property (host_take |-> msg_pending == 1);
   a_msg_len: assert property (host_take |-> bf_len == msg_len && bf_raw == msg_raw);
   a_msg_rel: assert property (host_take && !bf_raw |-> bf_rel == msg_len && bf_kind == TXK_DATA);
+
+  // No frame picked before its session's release is taken after it, except a raw frame, and a
+  // retransmission, which the buffer marks stale from the cycle after the release. A dropped
+  // host message is drained instead, and hands back its own length once.
+  a_rel_no_take: assert property (frame_take && !slot_raw |-> !slot_old || slot_rtx);
+  a_rel_rtx_hold: assert property (frame_take && slot_rtx |-> !(srel_valid && srel_session == slot_sess));
+  a_rel_drain_old: assert property (drain_take |-> slot_old && msg_pending == 1 && !msg_raw);
+  a_rel_drain_len: assert property (hb_event && drains_open != 0 |-> hb_event_len == drain_len);
+  a_rel_hb_kept: assert property (hb_event |-> !hb_valid || hb_ready);
 
   // A retransmission is sent once for each found answer, with its sequence and length
   a_rtx_found: assert property (rtx_take |-> found_open);

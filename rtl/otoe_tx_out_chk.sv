@@ -57,6 +57,8 @@ module otoe_tx_out_chk #(
     input wire        bf_pure,
     input wire        drop_now,
     input wire        bf_drop,
+    input wire        srel_valid,
+    input wire [SID_W-1:0] srel_session,
     input wire [31:0] txe_ack
 );
 
@@ -97,6 +99,8 @@ module otoe_tx_out_chk #(
   logic [31:0] ack_pass_ack;
   logic [15:0] ack_pass_win;
   logic expect_drop;
+  logic wait_dead;
+  logic dead_now;
   logic wire_ack_passed;
   logic [31:0] wire_ack_pass;
   logic wire_pure;
@@ -114,9 +118,10 @@ module otoe_tx_out_chk #(
       if (mac_xfer && out_fp && mac_byte + b == win_off) win_now[15:8] = m_axis_tx_tdata[b*8+:8];
       if (mac_xfer && out_fp && mac_byte + b == win_off + 1) win_now[7:0] = m_axis_tx_tdata[b*8+:8];
     end
-    expect_drop = wait_pure && (ack_passed || (pass_now && fp_end_commit)) &&
+    dead_now = wait_dead || (srel_valid && srel_session == wait_session);
+    expect_drop = dead_now || (wait_pure && (ack_passed || (pass_now && fp_end_commit)) &&
         ((pass_now && fp_end_commit) ? (fp_wire_ack == wait_ack && win_now == wait_win) :
-                                       (ack_pass_ack == wait_ack && ack_pass_win == wait_win));
+                                       (ack_pass_ack == wait_ack && ack_pass_win == wait_win)));
   end
 
   always_ff @(posedge clk) begin
@@ -124,6 +129,7 @@ module otoe_tx_out_chk #(
       mac_byte   <= 0;
       ack_passed <= 1'b0;
       dropping   <= 1'b0;
+      wait_dead  <= 1'b0;
     end else begin
       if (mac_xfer) mac_byte <= m_axis_tx_tlast ? 0 : mac_byte + 8;
       fp_win <= win_now;
@@ -139,7 +145,9 @@ module otoe_tx_out_chk #(
         dropping        <= drop_now;
       end
       if (bf_drop) dropping <= 1'b0;
+      if (waiting && srel_valid && srel_session == wait_session) wait_dead <= 1'b1;
       if (bf_take) begin
+        wait_dead  <= 1'b0;
         ack_passed <= 1'b0;
         wait_pure  <= bf_pure;
         wait_ack   <= bf_ack;
@@ -243,8 +251,10 @@ module otoe_tx_out_chk #(
       txe_tsval - wire_pass_tsval < 32'h8000_0000);
 
   // A pure ACK is dropped exactly when a committed frame of its session that passed it carried
-  // its ACK number and window. A dropped frame ends without a frame end, and one that is not
-  // dropped leaves with the ACK number of the last committed frame that passed it.
+  // its ACK number and window, and any taken frame is dropped when its session was released
+  // before its first beat loaded, or in that beat's cycle. A dropped frame ends without a frame
+  // end, and one that is not dropped leaves with the ACK number of the last committed frame
+  // that passed it.
   a_drop_iff_same :
   assert property (@(posedge clk) disable iff (rst) first_load |-> drop_now == expect_drop);
   a_drop_only_first :

@@ -3,6 +3,11 @@ module otoe_tx_stream_chk (
     input logic        clk,
     input logic        rst,
     input logic        take,
+    input logic        take_drain,
+    input logic        st_drain,
+    input logic        beat_xfer,
+    input logic        beat_last,
+    input logic        drain_end,
     input logic        take_raw,
     input logic        take_rtx,
     input logic [15:0] take_frame_len,
@@ -40,7 +45,7 @@ module otoe_tx_stream_chk (
   int host_taken;
   int words_taken;
 
-  wire beat_xfer = bf_beat_valid && bf_beat_ready;
+  wire out_xfer = bf_beat_valid && bf_beat_ready;
   wire host_take = hd_valid && hd_ready;
   wire [15:0] source_len = take_raw ? take_frame_len : take_pay_len;
   wire [2:0] last_lanes = 3'(take_frame_len - 16'd1);
@@ -55,7 +60,7 @@ module otoe_tx_stream_chk (
       if (beat_xfer) beats_sent <= beats_sent + 1;
       if (host_take) host_taken <= host_taken + 1;
       if (fifo_pop) words_taken <= words_taken + 1;
-      if (beat_xfer && bf_beat_last) in_frame <= 1'b0;
+      if (beat_xfer && beat_last) in_frame <= 1'b0;
       if (take) begin
         in_frame     <= 1'b1;
         frame_rtx    <= take_rtx;
@@ -75,18 +80,24 @@ module otoe_tx_stream_chk (
   default disable iff (rst);
 
   // Takes only when the stream is free
-  a_take_free: assert property (take |-> !stream_active || last_fire);
+  a_take_free: assert property (take |-> !stream_active || last_fire || drain_end);
+
+  // A drained message is never offered, and it is taken as a raw frame of its payload
+  a_drain_quiet: assert property (st_drain |-> !bf_beat_valid);
+  a_drain_raw: assert property (take_drain |-> take && take_raw && !take_rtx);
+  a_drain_no_fire: assert property (st_drain |-> !last_fire);
+  a_beat_offered: assert property (out_xfer |-> beat_xfer && !st_drain);
 
   // Beat count and last keep from the frame length
   a_beat_in_frame: assert property (beat_xfer |-> in_frame);
-  a_last_at_length: assert property (beat_xfer |-> bf_beat_last == (beats_sent + 1 == frame_beats));
-  a_last_keep: assert property (beat_xfer && bf_beat_last |-> bf_beat_keep == last_keep);
+  a_last_at_length: assert property (beat_xfer |-> beat_last == (beats_sent + 1 == frame_beats));
+  a_last_keep: assert property (out_xfer && bf_beat_last |-> bf_beat_keep == last_keep);
 
   // Every payload beat or word of the frame taken, and no more
   a_host_beats: assert property (host_take |-> in_frame && !frame_rtx);
-  a_host_count: assert property (beat_xfer && bf_beat_last && !frame_rtx |->
+  a_host_count: assert property (beat_xfer && beat_last && !frame_rtx |->
                                  host_taken + int'(host_take) == source_beats);
-  a_word_count: assert property (beat_xfer && bf_beat_last && frame_rtx |->
+  a_word_count: assert property (beat_xfer && beat_last && frame_rtx |->
                                  words_taken + int'(fifo_pop) == source_words);
 
   // A waiting beat holds

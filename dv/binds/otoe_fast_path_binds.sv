@@ -104,6 +104,8 @@ bind otoe_tx_out otoe_tx_out_chk #(
     .bf_pure         (bf_pure),
     .drop_now        (drop_now),
     .bf_drop         (bf_drop),
+    .srel_valid      (srel_valid),
+    .srel_session    (srel_session),
     .txe_ack         (txe[TXE_ACK+:SEQ_W])
 );
 

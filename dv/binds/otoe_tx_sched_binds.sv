@@ -26,7 +26,21 @@ bind otoe_tx_builder otoe_tx_builder_chk u_builder_chk (
     .bf_beat_valid(bf_beat_valid),
     .bf_beat_ready(bf_beat_ready),
     .bf_beat_keep (bf_beat_keep),
-    .bf_beat_last (bf_beat_last)
+    .bf_beat_last (bf_beat_last),
+    .srel_valid   (srel_valid),
+    .srel_session (8'(srel_session)),
+    .pick_accept  (pick_accept),
+    .pick_session (8'(pick_session)),
+    .pick_dead    (pick_dead),
+    .displace     (displace && !park_valid_reg),
+    .park_resume  (ps_reg == PS_IDLE && !pick_valid && park_valid_reg && !rtx_wait),
+    .drain_take   (drain_take),
+    .hb_event     (hb_event),
+    .hb_event_len (st_hb_len_reg),
+    .hb_valid     (hb_valid_reg),
+    .hb_ready     (hb_ready),
+    .slot_raw     (pr_host && pr_raw_reg),
+    .slot_rtx     (pr_rtx)
 );
 
 bind otoe_tx_bld_hbuf otoe_tx_bld_hbuf_chk #(.DEPTH(DEPTH)) u_hbuf_chk (.*);
@@ -35,6 +49,11 @@ bind otoe_tx_stream otoe_tx_stream_chk u_stream_chk (
     .clk           (clk),
     .rst           (rst),
     .take          (take),
+    .take_drain    (take_drain),
+    .st_drain      (st_drain_reg),
+    .beat_xfer     (beat_xfer),
+    .beat_last     (beat_last),
+    .drain_end     (drain_end),
     .take_raw      (take_raw),
     .take_rtx      (take_rtx),
     .take_frame_len(take_frame_len),
