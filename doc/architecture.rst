@@ -1349,6 +1349,41 @@ message, which is rebuilt once the outcome has been applied.
      - the trigger outcome port (``m_outcome_*``). At a fast-path frame end
        it is always valid and names the frame's session
 
+A release (``srel_valid`` from W) drops every frame of the old connection that
+has not presented its first beat, except the RST that the release itself asks
+for, which comes from the mirrors a few cycles later and is a new frame. In the
+release cycle the scheduler masks the session's registered requests and blocks
+those it registers, so every later pick comes from the new mirrors. A pick that
+the builder has not taken is cancelled, and a frame in the builder is dropped
+in that cycle and not offered. A retransmission is only held back in that
+cycle, because the buffer marks its read stale from the next one, and a raw
+frame is not part of the connection and stays. A frame that the output stage
+has taken but not started is dropped at its first beat, as a pure ACK is, and
+its beats are taken without loading.
+
+A dropped host message has its payload in the 16-beat buffer or still on its
+way from staging, and granted messages of the session may still wait in
+staging. The scheduler picks a staged SEND of a CLOSED session at once as a
+drain, whatever the session's holds. The builder keeps such a message (and a
+message it prepared or set aside at the release) in a drain state until the
+stream is free, then plays it through the stream as a raw frame of its payload
+that is never offered, so exactly its beats leave the buffer and the order of
+later messages is kept. When a drained message, or a host message that the
+output stage dropped at its first beat, ends, the builder hands back its
+length on ``hb_*``. The top merges this with the host DMA's hand-back of a
+failed payload read into ``hrel_*``, which returns the bytes to the fast path's
+reserved count, the cells and index entry to the buffer's room, and the token
+at the session's next bucket visit. The host DMA's pulse wins a collision and
+the builder's waits a cycle.
+
+For example, session 2 holds a prepared 600-byte message when an RST from its
+peer is accepted. In the release cycle the builder drops it to the drain
+state. The frame streaming for session 7 ends 40 cycles later, the drain
+plays 75 beats, and at its last beat the 600 bytes, ten cells, one index entry
+and one token go back. The RST of session 2 is not asked for (an accepted RST
+sends none), and the OPEN that follows waits until the hand-back has been
+applied, because it waits for the session's cells.
+
 The owed count is 4 bits wide. The checker asserts that it never wraps, that
 every transmit write-back finds a counted frame end, that every frame end not
 claimed by the builder comes with ``fo_valid``, and that no frame other than a
@@ -1470,14 +1505,18 @@ commit that lands before that becomes its 11th entry, and one that lands after o
 fresh row. A testbench must allow either for every commit that follows the
 acknowledgement of everything before it.
 
-A frame reserved before a release can start after it and commit in the new
-generation, so a commit can need a row while its session's ring holds 16 rows
-of the old generation. The sequencer then parks the commit and serves the
-walker's peeks and retires. Commits of every session wait behind the parked
-one, so that they enter the index in order. Once the walker returns a row of
-that session, the commit is tried again. A full ring of the commit's own
-generation would mean the room let in one entry too many, and the bound
-checker flags it.
+A commit of the new generation that needs a row while its session's ring
+still holds 16 rows of the old generation would have to wait for the walker.
+The release rule of the scheduler keeps that from happening, because no frame
+reserved before a release starts after it, so every frame that commits in the
+new generation was reserved against room that already counts the old rows.
+We keep the park logic as a defensive path: the sequencer parks such a commit,
+serves the walker's peeks and retires, and retries it once the walker returns
+a row of that session, with commits of every session waiting behind it so that
+they enter the index in order. The bound checker asserts that the park is never
+entered (``a_no_commit_park``), and that a full ring of the commit's own
+generation never occurs (``a_ring_room``), which would mean the room let in one
+entry too many.
 
 The entries a session may still open, less one for every frame it has reserved
 whose entry has not yet landed in the index, are a term of its room, and

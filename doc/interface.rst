@@ -1447,6 +1447,74 @@ challenge ACK, and one outside the window is dropped. In SYN_SENT an RST
 counts only when it carries ACK set and acknowledges ISS + 1. A reset aborts
 the session's undecided fast-path frames (status 4) and releases its cells.
 
+Release of the old connection. A session is released in the cycle in which
+it enters CLOSED, whatever the cause: ABORT, an accepted RST, the RTO or
+keepalive limit, the FIN_WAIT_2 timeout, the ACK of our FIN in LAST_ACK or the
+end of TIME_WAIT. No frame of the old connection presents its first beat on
+``m_axis_tx`` after the release cycle, with one exception: the RST that the
+release itself sends after an ABORT, the RTO limit or the keepalive limit. The
+release cycle is not visible at the ports, but it comes at least one cycle
+before the status 4 outcome of any trigger of the session that the release
+ends, so a test can take that outcome as the latest release cycle. The RST
+is requested in the same write-back and goes out like any control frame once
+the session's dropped frames have left the builder.
+
+Each frame of the session that exists at the release ends as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame at the release
+     - What happens to it
+     - What it hands back
+   * - accepted trigger that has not presented its first beat, decided or not
+     - dropped, outcome with status 4 (see Trigger, late fields, decision and
+       outcome)
+     - its bytes, cells and index entry with the outcome
+   * - fast-path frame on the wire
+     - ends with ``tuser`` set at its next beat, status 4
+     - its cells when it ends
+   * - granted SEND that has not presented its first beat, wherever it waits
+       (payload read in flight, staged, prepared or set aside in the builder,
+       or chosen by the output stage)
+     - dropped. Its payload is still read from host memory and staging, and
+       thrown away
+     - its bytes to the send credit, its cells and index entry to the cell
+       room, and its token at the session's next bucket visit, all in one
+       hand-back
+   * - pure ACK, SYN, FIN, window probe or keepalive that has not presented its
+       first beat
+     - dropped
+     - nothing, it reserved nothing
+   * - retransmission that has not presented its first beat
+     - dropped, its buffer read is aborted and its pin released
+     - nothing
+   * - RAW frame naming the session
+     - sent, it is not part of the connection
+     - nothing
+   * - builder frame already on the wire
+     - sent whole. A data segment's commit finds an old generation and frees
+       its cells instead of entering them in the index
+     - its cells when the commit is applied
+
+A SEND completes when its payload has been fetched, so one that was fetched
+before the release has already completed with status 0 and gets no second
+completion. One that is still in the descriptor store completes with status 1,
+because the session is no longer established. The hand-back of a dropped SEND
+comes once its payload has passed through the builder's buffer, which takes one
+cycle a beat after any frame that was streaming. An OPEN of the session waits
+until every hand-back of the old connection has been applied, because it waits
+for the session's cells and index entries (see TIME_WAIT below).
+
+As an example, take an ABORT of session 0 while the port is held by another
+session's order, a 300-byte SEND of session 0 waits in the builder and an
+undecided order of session 0 holds the second slot. In the release cycle the
+SEND is dropped and the order is aborted. The order's outcome (status 4) comes
+one or two cycles later, the SEND's 38 payload beats are drained, and its 300
+bytes, five cells, index entry and token are handed back. The first frame of
+session 0 after the release is the RST, with the sequence number that the
+SEND would have taken.
+
 RST generation. The engine sends an RST in these cases:
 
 .. list-table::
