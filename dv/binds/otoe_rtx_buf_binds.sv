@@ -1,5 +1,9 @@
 // Checker binds of the retransmission buffer
 
+`ifndef OTOE_BIND_RTX_PARK_REACHABLE
+`define OTOE_BIND_RTX_PARK_REACHABLE 0
+`endif
+
 bind otoe_rtx_buf otoe_rtx_buf_chk #(
     .SESSIONS(SESSIONS),
     .CELLS   (CELLS),
@@ -7,7 +11,8 @@ bind otoe_rtx_buf otoe_rtx_buf_chk #(
     .CID_W   (CID_W),
     .CCNT_W  (CCNT_W),
     .FC_W    (FC_W),
-    .ACC_W   (ACC_W)
+    .ACC_W   (ACC_W),
+    .PARK_REACHABLE(`OTOE_BIND_RTX_PARK_REACHABLE)
 ) u_chk (.*);
 
 bind otoe_rtx_writer otoe_rtx_writer_chk #(.FC_W(FC_W)) u_writer_chk (.*);

@@ -8,6 +8,7 @@ RTX_BUF_RTL   := rtl/otoe_rtx_buf.v rtl/otoe_rtx_fifo.v rtl/otoe_rtx_index.v rtl
 RTX_BUF_TB    := dv/unit/rtx_buf/otoe_rtx_buf_tb.sv
 # The testbench dominates the C++ build, and the runs are short, so it is compiled without optimization
 RTX_BUF_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl $(COV_FLAGS) \
+                 +define+OTOE_BIND_RTX_PARK_REACHABLE=1 \
                  --x-assign unique --x-initial unique -j 2 --top-module otoe_rtx_buf_tb \
                  --output-split 3000 -MAKEFLAGS OPT_FAST=-O0
 # Sizes: formal, layout and full
