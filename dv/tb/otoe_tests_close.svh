@@ -331,23 +331,30 @@ task automatic t_life_open_after_fail();
   op = host_cmd(OP_OPEN, 0, iss);
   wait_cycles(300);
   port_hold(0);
-  `OTOE_WAIT(ab.completions != 0 && ps.state == PEER_CLOSED, 10000, "ABORT and its RST")
+
+  // The peer listens again in the cycle the RST reaches it. The reopen's SYN
+  // can follow the RST before the host has read the ABORT's completion.
+  `OTOE_WAIT(ps.state == PEER_CLOSED, 10000, "the ABORT's RST")
+  retire_connection(0, 1);
+  env.aborted.delete(0);
+  `OTOE_WAIT(ab.completions != 0, 10000, "completion of the ABORT")
+  ps = env.peer.by_index(0);
+  void'(lm.apply(0, CAUSE_SYNACK));
+  `OTOE_WAIT(has_event(0, EV_ESTABLISHED) && ps.state == PEER_ESTABLISHED, 30000, "reopen after the failed SEND")
+
+  // nothing of the old connection after the RST
   begin
     longint rst_at = -1;
     foreach (env.tx_hist[i])
       if (env.tx_hist[i].session == 0 && (env.tx_hist[i].flags & TCP_RST) && rst_at < 0)
         rst_at = env.tx_hist[i].f.present[0];
+    if (rst_at < 0) fail_now("no RST of the ABORT on the transmit port");
     foreach (env.tx_hist[i])
       if (env.tx_hist[i].session == 0 && rst_at >= 0 && env.tx_hist[i].f.present[0] > rst_at &&
           !(env.tx_hist[i].flags & TCP_SYN) && seq_lt(env.tx_hist[i].seq, iss))
         fail_now($sformatf("frame of the old connection (seq %0d len %0d) started %0d cycles after the ABORT's RST",
                            env.tx_hist[i].seq, env.tx_hist[i].len, env.tx_hist[i].f.present[0] - rst_at));
   end
-  retire_connection(0, 1);
-  env.aborted.delete(0);
-  ps = env.peer.by_index(0);
-  void'(lm.apply(0, CAUSE_SYNACK));
-  `OTOE_WAIT(has_event(0, EV_ESTABLISHED) && ps.state == PEER_ESTABLISHED, 30000, "reopen after the failed SEND")
   env.trig.ms[0].established = 1;
   env.trig.ms[0].iss         = iss;
   if (op.status != 0) fail_now($sformatf("OPEN after the failed SEND completed with status %0d", op.status));
