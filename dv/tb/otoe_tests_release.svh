@@ -32,6 +32,22 @@ function automatic int held_session();
   return int'(tbif.m_axis_tx_tdata[47:40]);
 endfunction
 
+// Every byte of the current connection that the session has committed or
+// had fetched from the host has reached the peer, and no frame is on the port
+// or in the channel
+function automatic bit wire_drained(int s);
+  otoe_peer_sess  ps = env.peer.by_index(s);
+  otoe_model_sess m = env.trig.ms[s];
+  int             sent = m.commit_bytes;
+  if (env.mac_tx.busy() || env.to_peer.items.size() != 0) return 0;
+  foreach (env.host.entries[tag]) begin
+    otoe_sq_entry e = env.host.entries[tag];
+    if (e.session == s && e.opcode == OP_SEND && e.completions != 0 && e.status == 0 && !e.retired)
+      sent += e.payload.size();
+  end
+  return ps.rcv_nxt == m.wire_nxt && ps.stream.size() >= sent;
+endfunction
+
 task automatic rel_setup();
   otoe_rng rng = new(64'(seed) + 77);
   life_port();
@@ -125,8 +141,12 @@ task automatic release_round(otoe_rng rng, otoe_rel_e kind, int stale_off, bit o
   base = env.trig.ms[REL_S].wire_nxt;
   host_send(REL_S, random_bytes(rng, kind == REL_RTO ? 200 : 300 + rng.range(0, 300)));
   void'(fire(rng, env.cycle + 4, REL_S, 0));
+  // Host messages of REL_O and the data of REL_S must all have left before the
+  // port is held, so that the held frame is the order below and not a host
+  // frame caught part-way. The dead peer of the RTO case takes nothing in.
   `OTOE_WAIT(env.trig.pending() == 0 && all_complete() && !env.mac_tx.busy() &&
-             env.trig.ms[REL_S].wire_nxt != base, 10000, {what, ": data in flight"})
+             env.trig.ms[REL_S].wire_nxt != base && wire_drained(REL_O) &&
+             (kind == REL_RTO || wire_drained(REL_S)), 10000, {what, ": data in flight"})
   if (kind == REL_RTO) begin
     // The reset comes at the third expiry, REL_RTO_T ticks after the second resend.
     // The RTO from before the new RTO_MAX may run first.
