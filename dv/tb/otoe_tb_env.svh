@@ -57,6 +57,8 @@ class otoe_env;
   int explained_resends = 0;
   // per-session segment counts for the status read
   int sess_tx[int];  // new data segments with a good FCS
+  int sess_tx_open[int];  // the same, ended during a release before its RST
+  bit release_rst[int];  // the RST of the session's current release has been sent
   int sess_frames[int];  // every frame with a good FCS
   int sess_rtx[int];  // data segments below the next new byte
   int sess_rx[int];  // peer frames that pass the receive checks and match the session
@@ -119,6 +121,7 @@ class otoe_env;
       rec.len     = g.payload.size();
       rec.flags   = g.flags;
       if (!sess_tx.exists(ps.index)) sess_tx[ps.index] = 0;
+      if (!aborted.exists(ps.index)) release_rst.delete(ps.index);
       if (!sess_frames.exists(ps.index)) sess_frames[ps.index] = 0;
       sess_frames[ps.index]++;
       if (edge_mode && g.payload.size() == 0) kind = "edgeack";
@@ -146,7 +149,16 @@ class otoe_env;
         if (!m.wire_init)
           otoe_log::error($sformatf("tx: data before SYN on session %0d", ps.index));
         if (g.seq == m.wire_nxt) begin
-          sess_tx[ps.index]++;
+          // TX_SEGMENTS takes a segment whose outcome finds the session
+          // ESTABLISHED or CLOSE_WAIT. Near a release the outcome can reach the
+          // pipeline on either side of it, which the ports do not show, so a
+          // segment that ends before the release's RST may count or not, and
+          // one that ends after it does not count.
+          if (!aborted.exists(ps.index)) sess_tx[ps.index]++;
+          else if (!release_rst.exists(ps.index)) begin
+            if (!sess_tx_open.exists(ps.index)) sess_tx_open[ps.index] = 0;
+            sess_tx_open[ps.index]++;
+          end
           if (!data_first.exists(ps.index)) data_first[ps.index] = f.present[0];
           data_last[ps.index] = f.present[0];
           foreach (m.abort_lo[i])
@@ -173,7 +185,10 @@ class otoe_env;
       end
       if ((g.flags & TCP_FIN) && !f.bad && g.seq + 32'(g.payload.size()) == m.wire_nxt)
         m.wire_nxt += 1;
-      if ((g.flags & TCP_RST) && aborted.exists(ps.index)) kind = "rst";
+      if ((g.flags & TCP_RST) && aborted.exists(ps.index)) begin
+        kind = "rst";
+        release_rst[ps.index] = 1;
+      end
       if ((g.flags & TCP_RST) && rst_expected.exists(ps.index)) kind = "rst";
       if (kind == "" && int'(ps.port) == inject_port && cycle < inject_until) kind = "inject";
     end
@@ -204,6 +219,8 @@ class otoe_env;
     rx_msg_sess = {};
     rx_msg_len = {};
     sess_tx.delete();
+    sess_tx_open.delete();
+    release_rst.delete();
     sess_frames.delete();
     sess_rtx.delete();
     sess_rx.delete();

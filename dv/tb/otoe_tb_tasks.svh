@@ -388,6 +388,14 @@ task automatic sess_cnt_compare(int s, bit [15:0] addr, string name, bit [31:0] 
     sess_cnt_error($sformatf("session %0d %s reads %0d, model %0d", s, name, v, expected));
 endtask
 
+// A reading that the model can place only within a range
+task automatic sess_cnt_range(int s, bit [15:0] addr, string name, int lo, int hi);
+  bit [31:0] v;
+  reg_rd(addr, v);
+  if (v < 32'(lo) || v > 32'(hi))
+    sess_cnt_error($sformatf("session %0d %s reads %0d, model %0d to %0d", s, name, v, lo, hi));
+endtask
+
 function automatic int count_of(ref int counts[int], input int s);
   return counts.exists(s) ? counts[s] : 0;
 endfunction
@@ -417,7 +425,11 @@ task automatic check_sess_counters();
     if (env.trig.ms[s].wire_init) sess_cnt_compare(s, R_SESS_ST_SND_NXT, "SND_NXT", env.trig.ms[s].wire_nxt);
     sess_cnt_compare(s, R_SESS_ST_SND_UNA, "SND_UNA", ps.rcv_nxt);
     sess_cnt_compare(s, R_SESS_ST_RCV_NXT, "RCV_NXT", ps.snd_nxt);
-    sess_cnt_compare(s, R_SESS_ST_TX_SEGMENTS, "TX_SEGMENTS", count_of(env.sess_tx, s));
+    if (count_of(env.sess_tx_open, s) == 0)
+      sess_cnt_compare(s, R_SESS_ST_TX_SEGMENTS, "TX_SEGMENTS", count_of(env.sess_tx, s));
+    else
+      sess_cnt_range(s, R_SESS_ST_TX_SEGMENTS, "TX_SEGMENTS", count_of(env.sess_tx, s),
+                     count_of(env.sess_tx, s) + count_of(env.sess_tx_open, s));
     sess_cnt_compare(s, R_SESS_ST_RX_SEGMENTS, "RX_SEGMENTS", count_of(env.sess_rx, s));
     sess_cnt_compare(s, R_SESS_ST_RETRANSMITS, "RETRANSMITS", count_of(env.sess_rtx, s));
     if (env.drops_known && !env.loss_mode && !env.dupack_ok)
