@@ -137,6 +137,7 @@ task automatic t_abort_streams();
   int      lens[8] = '{128, 64, 20, 100, 1, 37, 90, 128};
   int      full_beats;
   int      end_hits[int];
+  int      sweep_hits = 0;
   longint  at;
   longint  host_at;
   void'($value$plusargs("TRIGGERS=%d", count));
@@ -144,18 +145,39 @@ task automatic t_abort_streams();
   for (int i = 0; i < 8; i++) load_template(make_template(rng, i, lens[i], (i % 3) + 1));
   full_beats = (66 + 128 + 7) / 8;
 
-  // one abort at every beat of a 128-byte frame on an idle port with tready high
+  // One abort at every beat of a 128-byte frame, in the cycle the beat is
+  // first presented, on an idle port with tready held high. An order whose
+  // first beat did not come 3 cycles after its trigger, because a frame of
+  // another kind got onto the port first, is tried again.
   env.mac_tx.ready_pct = 100;
   for (int k = -2; k < full_beats; k++) begin
-    otoe_trig t;
-    `OTOE_WAIT(env.trig.pending() == 0 && !env.mac_tx.busy(), 20000, "idle port for the sweep")
-    at = env.cycle + 2;
-    t  = env.trig.trigger(at, rng.range(0, SESSIONS - 1), 0);
-    for (int i = 0; i < 4; i++)
-    if (env.trig.tpls[0].late_en[i]) env.trig.late(t, at + 1 + i, i, {rng.next32(), rng.next32()});
-    env.trig.decide(t, at + 3 + k, 0, -1, 1);
+    for (int tries = 0; tries < 5; tries++) begin
+      otoe_trig t;
+      `OTOE_WAIT(env.trig.pending() == 0 && !env.mac_tx.busy(), 20000, "idle port for the sweep")
+      at = env.cycle + 2;
+      t  = env.trig.trigger(at, rng.range(0, SESSIONS - 1), 0);
+      t.expect_reason = 0;
+      for (int i = 0; i < 4; i++)
+      if (env.trig.tpls[0].late_en[i]) env.trig.late(t, at + 1 + i, i, {rng.next32(), rng.next32()});
+      env.trig.decide(t, at + 3 + k, 0);
+      `OTOE_WAIT(t.outcome_seen, 2000, $sformatf("outcome of the sweep order aborted at beat %0d", k))
+      if (t.status != 1)
+        fail_now($sformatf("sweep order aborted at beat %0d has status %0d", k, t.status));
+      if (k < 0) begin
+        if (t.frame != null) fail_now($sformatf("sweep order aborted %0d cycles before its first beat was sent", -k));
+        break;
+      end
+      if (t.frame == null) fail_now($sformatf("sweep order aborted at beat %0d sent nothing", k));
+      if (t.frame.present[0] != at + 3) continue;
+      if (t.frame.present.size() != k + 1 || t.frame.present[k] != t.abort_cycle || !t.frame.bad)
+        fail_now($sformatf("sweep order aborted in cycle %0d, first presentation of beat %0d, ended at beat %0d",
+                           t.abort_cycle, k, t.frame.present.size() - 1));
+      sweep_hits++;
+      break;
+    end
   end
-  `OTOE_WAIT(env.trig.pending() == 0, 20000, "sweep outcomes")
+  if (sweep_hits != full_beats)
+    fail_now($sformatf("the sweep aborted %0d of %0d beats in their first cycle", sweep_hits, full_beats));
   env.mac_tx.default_ready();
 
   at = env.cycle + 10;
