@@ -128,12 +128,18 @@ module otoe_fast_path_cover #(
   endgroup
   cg_trig_refusal u_refusal = new;
 
-  // A strategy abort at every beat of a 128-byte order (25 beats)
-  covergroup cg_abort_beat_128 @(posedge clk iff (!rst && wire_abort && fresh_fp && wire_len == 8'd128));
+  // A strategy abort at every beat of a 128-byte order (25 beats). It is
+  // sampled with the beat as the argument, because with a clocking event the
+  // simulator reads beat_reg after the edge, when the aborted beat has
+  // already cleared or advanced it.
+  covergroup cg_abort_beat_128 with function sample (logic [5:0] index);
     option.per_instance = 0;
-    cp_beat: coverpoint beat_reg {bins beat[] = {[0:24]};}
+    cp_beat: coverpoint index {bins beat[] = {[0:24]};}
   endgroup
   cg_abort_beat_128 u_abort_beat = new;
+
+  always_ff @(posedge clk)
+    if (!rst && wire_abort && fresh_fp && wire_len == 8'd128) u_abort_beat.sample(beat_reg);
 
   // Aborts, late misses and missing decisions on every session
   covergroup cg_outcome_abort_session @(posedge clk iff (!rst && outcome_valid && outcome_status == 4'd1));

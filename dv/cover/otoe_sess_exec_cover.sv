@@ -63,10 +63,9 @@ module otoe_sess_exec_cover (
     state_pipe[2] <= state_pipe[1];
   end
   wire [ST_W-1:0] state_before = state_pipe[2];
-  wire [7:0] transition = {state_before, out_state};
 
   // Lifecycle table, by the state before and after
-  covergroup cg_lifecycle @(posedge clk iff (!rst && wrote && state_before != out_state));
+  covergroup cg_lifecycle with function sample (logic [7:0] transition);
     option.per_instance = 0;
     cp_transition: coverpoint transition {
       bins closed_syn_sent = {8'h01};
@@ -90,6 +89,12 @@ module otoe_sess_exec_cover (
     }
   endgroup
   cg_lifecycle u_lifecycle = new;
+
+  // Sampled with the pair as the argument. With a clocking event the
+  // simulator read the coverpoint after the edge's updates, which paired the
+  // written state with the next cycle's state_pipe and record.
+  always_ff @(posedge clk)
+    if (!rst && wrote && state_before != out_state) u_lifecycle.sample({state_before, out_state});
 
   c_time_wait_fin_again:
   cover property (@(posedge clk) disable iff (rst) rx && state == ST_TIME_WAIT && flags[TCPF_FIN]);
