@@ -279,7 +279,8 @@ tracked apart from the test. The fields and the readings we take are below.
    * - ``TX_SEGMENTS``
      - data segments of the session that start at its next new byte and end
        with a good FCS (host messages and committed fast-path frames). Pure
-       ACKs, SYN, RST, resends and aborted frames are not counted
+       ACKs, SYN, RST, resends and aborted frames are not counted. Around a
+       release see below
    * - ``RX_SEGMENTS``
      - peer frames of the session that pass every check of the receive port
        (FCS, no tag, not a fragment, checksums, options, the port's MAC and IP)
@@ -289,11 +290,18 @@ tracked apart from the test. The fields and the readings we take are below.
      - zero, checked only in tests that send the session no segment it may
        drop (no loss, no injected out-of-order data)
 
-The specification names these fields but does not define what the segment
-counts include. For ``TX_SEGMENTS`` we first counted every frame of the
-session, found that the design counts new data segments only, and took that
-reading. The others are ours and the design agreed with them where it was
-tested.
+The Interface specification (Session status) counts a segment in
+``TX_SEGMENTS`` when its transmit outcome finds the session ESTABLISHED or
+CLOSE_WAIT. Near a release the outcome can reach the pipeline on either side
+of it, and the ports do not show which. The model therefore places a segment
+of a session that the test is releasing (by ABORT, by the peer's RST or at
+a limit) in a range when the segment ends before the release's RST, and does
+not count one that ends after the RST. The reading must then lie between the
+count without those segments and the count with them. As an example, in
+``life_open_after_fail`` the second SEND before the ABORT leaves whole before
+the RST, but its outcome can come after the ABORT, so 17 and 18 are both
+right. The other segment counts are not defined by the specification. Those
+readings are ours, and the design agreed with them where it was tested.
 
 The pcap check (``dv/scripts/check_pcap``) runs tshark with FCS, IPv4 and TCP
 checksum validation and TCP sequence analysis on. Every frame must have a
@@ -562,7 +570,13 @@ files are named the same way in ``build/top/run/``. A single test runs as
        started frame and the largest latency is printed as ``trig_10k max
        latency N cycles``
    * - ``abort_streams``
-     - use case 2: 3,000 orders over all 64 sessions and eight templates,
+     - first a sweep on an idle port with ``tready`` held high: one 128-byte
+       order aborted two and one cycles before its first beat, which must
+       send nothing, and one aborted in the cycle each of its 25 beats is
+       first presented, which must end at that beat with ``tuser`` and status
+       1. An order whose first beat does not come 3 cycles after its trigger
+       (a frame of another kind got onto the port first) is tried again, up
+       to five times. Then use case 2: 3,000 orders over all 64 sessions and eight templates,
        half of them on an idle port: 45% aborted at a random cycle from two
        before the first beat to the last beat, 35% committed, 10% committed
        early with late field 0 around its deadline, and 10% with no decision
@@ -812,7 +826,9 @@ files are named the same way in ``build/top/run/``. A single test runs as
      - a release by ABORT (with an OPEN right behind it in the ring), by an
        RST at ``rcv_nxt`` and by the RTO limit (2, with ``RTO_MIN`` and
        ``RTO_MAX`` at 40 ticks and a silent peer). Data is in flight and
-       unacknowledged. ``tready`` is then held low under a committed order of
+       unacknowledged, and every byte committed or fetched for the other
+       session, and for the session itself unless its peer is silent, has
+       reached the peer. ``tready`` is then held low under a committed order of
        another session, and a SEND of the session and, two cycles later, an
        undecided order of it queue behind that frame before the release. The order must
        end with status 4 and the SEND must complete with status 0 or 1. From
@@ -1313,11 +1329,12 @@ the specification. On this release ``life_fin_limit``, ``life_fw2``,
   before the third duplicate ACK (DR-19), the resend starts 17 cycles after
   the ACK against 16 (4 trials at seed 1, 3 at seed 2). The 80 earlier
   trials pass at both seeds.
-* ``rel_rst``, ``rel_rto_limit``, ``rel_abort`` and ``dr23_top``: a SEND of
-  the session queued before the release still starts after it, and the
-  release's RST then carries the sequence after that segment. The release
-  rule is built for fast-path frames only (Not built yet). ``dr23_top`` then
-  runs into its cycle watchdog.
+* ``rel_rst``, ``rel_rto_limit``, ``rel_abort``, ``dr23_top`` and
+  ``rel_rounds``: a SEND of the session queued before the release still
+  starts after it, and the release's RST then carries the sequence after
+  that segment. The release rule is built for fast-path frames only (Not
+  built yet). ``dr23_top`` and ``rel_rounds`` then run into their cycle
+  watchdog, so neither closes its pcap or reads the session counters.
 * ``outcome_hold`` at seed 1: the pcap check flags one pure ACK of session
   1 as a duplicate ACK, sent right after the session's 64-byte fast-path frame
   with the same ACK number and window. The session-table mirrors now change a
@@ -1327,10 +1344,6 @@ the specification. On this release ``life_fin_limit``, ``life_fw2``,
   Freeing the session a cycle later closes the window, but the scheduler's
   unit test then measures a FIN 10 cycles after its write-back against 8, so
   that change is not in this release. It passed before the mirror change.
-* ``rel_rounds`` fails in its first round for a fault of the test. Its
-  other session's host frames keep the port busy, so ``tready`` is held
-  while one of them is part-way through, and the test recognises the held
-  frame only by a first beat that waits.
 * ``life_keep_latency`` sees the keepalive 8 cycles before ``KEEP_TICKS``
   ticks have passed by its own count. Whether the test's count or the
   engine's deadline is off has not been traced.
@@ -1344,14 +1357,6 @@ the specification. On this release ``life_fin_limit``, ``life_fw2``,
   or SACK blocks, and nearly every loss was recovered by the RTO. The
   traffic must come in bursts per session, and the test must require a
   number of measured resends.
-* At seed 2 the pcap check of ``life_open_after_fail`` flags the
-  reopen's second SYN as a retransmission. This is a race of the test,
-  which lets the peer listen again only once the ABORT's completion record
-  has arrived, so the first SYN found the peer closed.
-* The status read of ``life_open_after_fail`` finds ``TX_SEGMENTS`` 17
-  against 18. The second SEND before the ABORT left whole before the RST,
-  but its outcome reached the pipeline after the ABORT, so the engine did
-  not count it. The ports cannot show which comes first.
 * Four cover bins were never hit, so they are listed as ``cover_<name>``. The
   bins ``fin_wait_1_time_wait`` and ``fin_wait_2_time_wait`` of
   ``cg_lifecycle`` are missed although ``life_simul_close`` and
@@ -1366,8 +1371,21 @@ the specification. On this release ``life_fin_limit``, ``life_fw2``,
   ``cg_abort_beat_128`` were missed as well (hit in earlier runs), because
   no test aims an abort at each beat as it is first shown.
 
-Three testbench races made checks depend on the seed. They were reproduced
+``rel_rounds`` timed out in its first round at seeds 1 and 2 for a fault of
+the test. Its other session's host messages were still leaving when
+``tready`` was held, so one of them stopped part-way through, and the test
+recognises the held frame only by a first beat that waits. The release tests
+now hold the port only once every byte committed or fetched for the other
+session, and for the released session unless its peer is silent, has reached
+the peer.
+
+Four testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI runs the seeds that showed them:
+
+* At seed 2 the pcap check of ``life_open_after_fail`` flagged the reopen's
+  second SYN as a retransmission. The test let the peer listen again only
+  once the ABORT's completion record had been read, so the first SYN found
+  the peer closed. The peer now listens again as soon as the RST reaches it.
 
 * ``reset_traffic`` at seed 9 reported a register read accepted in the first
   cycle after init that was not the test's read. The host model queued a poll
