@@ -1357,19 +1357,22 @@ the specification. On this release ``life_fin_limit``, ``life_fw2``,
   or SACK blocks, and nearly every loss was recovered by the RTO. The
   traffic must come in bursts per session, and the test must require a
   number of measured resends.
-* Four cover bins were never hit, so they are listed as ``cover_<name>``. The
-  bins ``fin_wait_1_time_wait`` and ``fin_wait_2_time_wait`` of
-  ``cg_lifecycle`` are missed although ``life_simul_close`` and
-  ``life_active_close`` check those transitions at the ports and pass. The
-  cover module pairs the state an event meets at E1 with the state written
-  three cycles later, and why it sees no such pair has not been found yet.
-  Bin 4 of ``cg_abort_beat_128`` is missed although ``abort_streams`` checks
-  that every beat of a 128-byte order ended an abort. The cover counts an
-  abort only at a beat shown for the first time, and whether the test's abort
-  at beat 4 came while the beat waited for ``tready`` has not been checked.
-  In the clean-clone CI run of this release bins 13, 15, 16, 17 and 19 of
-  ``cg_abort_beat_128`` were missed as well (hit in earlier runs), because
-  no test aims an abort at each beat as it is first shown.
+* Cover bins ``fin_wait_1_time_wait`` and ``fin_wait_2_time_wait`` of
+  ``cg_lifecycle`` and bins 4, 13, 15, 16, 17 and 19 of
+  ``cg_abort_beat_128`` were missed in the clean-clone CI run, so they are
+  listed as ``cover_<name>``. The cause is in the cover modules. With a
+  clocking event, Verilator tests a covergroup's ``iff`` condition before
+  the clock edge's updates but reads its coverpoints after them. So
+  ``cg_lifecycle`` paired a written state with the next cycle's values, and
+  ``cg_abort_beat_128`` read the beat count after the aborted beat had
+  cleared or advanced it, so an abort with ``tready`` high was counted at
+  beat 0 (in ``abort_streams`` at seed 1, bin 0 took 225 hits and 17 bins
+  none). Both covergroups are now sampled from a
+  clocked block with their values as arguments, and ``abort_streams`` aims
+  one abort at each beat as it is first shown. The bins have not yet been
+  measured on a build with this change, so the list keeps them. The other
+  covergroups still use a clocking event and are on the list as
+  ``cover_sampling``.
 
 ``rel_rounds`` timed out in its first round at seeds 1 and 2 for a fault of
 the test. Its other session's host messages were still leaving when
