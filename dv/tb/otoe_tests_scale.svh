@@ -167,7 +167,10 @@ task automatic t_abort_streams();
         if (t.frame != null) fail_now($sformatf("sweep order aborted %0d cycles before its first beat was sent", -k));
         break;
       end
-      if (t.frame == null) fail_now($sformatf("sweep order aborted at beat %0d sent nothing", k));
+      if (t.frame == null) begin
+        fail_now($sformatf("sweep order aborted at beat %0d sent nothing", k));
+        break;
+      end
       if (t.frame.present[0] != at + 3) continue;
       if (t.frame.present.size() != k + 1 || t.frame.present[k] != t.abort_cycle || !t.frame.bad)
         fail_now($sformatf("sweep order aborted in cycle %0d, first presentation of beat %0d, ended at beat %0d",
