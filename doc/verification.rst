@@ -1285,16 +1285,6 @@ Known issues
 The list that the test target reads is ``dv/tests/known_issues.txt``. These
 tests fail on today's design and are on it:
 
-* ``dr15_sack`` and ``wrap_ws14``: the first hole that a duplicate ACK
-  reveals is resent within the budget, but a second hole found by the same
-  ACK (segment 25 of case 2 in ``dr15_sack``, segment 9 in ``wrap_ws14``) is
-  resent 14 cycles over it. The engine keeps one SACK retransmission
-  outstanding until its transmit outcome comes back, which the Interface
-  specification (Retransmission timing) does not allow. A batch request of
-  every lost hole with a request queue in the scheduler made both tests pass,
-  but its execute stage had a 3.48 ns path at 8 sessions
-  (``make build/synth/otoe_sess_exec/timing.txt``), over the 2.56 ns period,
-  so it was taken out again and is kept in the repository history.
 * ``gate_reset`` (``make gate-reset``, outside CI): in the synthesized top at
   8 sessions, simulated from unknown flops in Icarus, ``m_axi_wlast`` stays
   unknown on all 2,000 cycles after reset. Its register in the receive-ring
@@ -1308,17 +1298,15 @@ The tests of the rules for loss recovery, release and the lifecycle timers
 (``dr22_holes`` to ``life_commit_una`` in the table above) were written from
 the specification. On this release ``life_fin_limit``, ``life_fw2``,
 ``life_rst_commit``, ``life_commit_una`` and ``rx_stall`` with its
-``RX_RING_DROP`` check pass. These fail, each on the list with its figures:
+``RX_RING_DROP`` check pass, and ``dr22_holes`` passes at both seeds now that
+every lost segment of one ACK is requested at once. These fail, each on the
+list with its figures:
 
-* ``dr22_holes``: one ACK reveals segments 2, 3 and 6 as lost and each is
-  resent once and in order, but the resends of 3 and 6 each wait for the
-  transmit outcome of the resend ahead of them, so they start 15 to 31
-  cycles after their bound (at seed 1, segment 3 of session 0 starts 258
-  cycles after the ACK against 243).
 * ``rtx_hold``: in the keepalive trials, where a keepalive falls due just
-  before the third duplicate ACK (DR-19), the resend starts 17 cycles after
-  the ACK against 16 (4 trials at seed 1, 3 at seed 2). The 80 earlier
-  trials pass at both seeds.
+  before the third duplicate ACK (DR-19), the resend starts 17 to 23 cycles
+  after the ACK against 16 (5 of 76 trials at seed 1, largest 22, and 5 of 76
+  at seed 2, largest 23). In 7 of the 10 a frame of another kind started
+  ahead of it. The 80 earlier trials pass at both seeds.
 * ``rel_rst``, ``rel_rto_limit``, ``rel_abort`` and ``dr23_top``: a SEND of
   the session queued before the release still starts after it, and the
   release's RST then carries the sequence after that segment. The release
@@ -1603,8 +1591,15 @@ same way on their listed seeds, not from a run of ``make test-top``.
        (56 to 123 after the tick of its TSval plus the RTO), so the RTO runs
        from the frame's end. Failing trials are listed above
    * - ``dr22_holes``
-     - segments 2, 3 and 6 resent once each, in order, at 15, 258 and 503
-       cycles after the ACK (seed 1, session 0)
+     - segments 2, 3 and 6 resent once each, in order, each within its
+       bound: at 15, 242 and 473 cycles after the ACK (seed 1, session 0),
+       15, 256 and 499 (seed 1, session 1), 15, 238 and 463 and 15, 241 and
+       464 (seed 2), with at most 2 frames ahead of a resend
+   * - ``dr15_sack``, ``wrap_ws14``
+     - both holes of one duplicate ACK resent within the budget, the second
+       counting the first resend ahead of it. ``rtx_bound max`` 239 and 245
+       cycles (``dr15_sack``, seeds 1 and 2) and 265 and 243
+       (``wrap_ws14``)
    * - ``loss_scale``
      - seed 1 only, outside CI: 1,162,352 cycles of traffic, 314 frames
        dropped towards the peer and 300 towards the engine, 8,574 host
