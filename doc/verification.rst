@@ -1579,17 +1579,16 @@ same way on their listed seeds, not from a run of ``make test-top``.
    * - ``rtx_latency``
      - 53 resends, none over the rule
    * - ``rtx_hold``
-     - 80 resends, largest 17 cycles (seed 1) and 16 (seed 2), none over the
-       rule. In the keepalive sweep the keepalive first appeared between
-       third duplicate ACKs that ended 36 and 39 cycles after its tick
-       (session 0) and 39 and 42 (session 1) at seed 1, and 42 and 45 on both
-       sessions at seed 2, so the timer case of DR-19 was reached on both
-       sessions at both seeds. In the last 8 trials of each sweep, with the
-       ACK latest, no keepalive was seen, which we cannot explain from the
-       ports. The RTO resends came 56
-       to 59 cycles after the tick of the original's last beat plus the RTO
-       (56 to 123 after the tick of its TSval plus the RTO), so the RTO runs
-       from the frame's end. Failing trials are listed above
+     - 80 resends, largest 20 cycles (seed 1) and 16 (seed 2), none over the
+       rule. In the keepalive sweep the keepalive's expiry reached the
+       pipeline between third duplicate ACKs that ended 39 and 42 cycles
+       after its tick on both sessions at seed 1, and 51 and 54 at seed 2, so
+       the timer case of DR-19 was reached on both sessions at both seeds. In
+       the last 8 trials of each sweep, with the ACK latest, no keepalive was
+       seen, which we cannot explain from the ports. The RTO resends came 58
+       to 59 cycles (seed 1) and 68 to 69 (seed 2) after the tick of the
+       original's last beat plus the RTO, so the RTO runs from the frame's
+       end. Failing trials are listed above
    * - ``dr22_holes``
      - segments 2, 3 and 6 resent once each, in order, each within its
        bound: at 15, 242 and 473 cycles after the ACK (seed 1, session 0),
@@ -1635,9 +1634,10 @@ same way on their listed seeds, not from a run of ``make test-top``.
    * - ``dr14_persist``
      - the message behind the lost window update left after one probe
    * - ``loss_1pct``
-     - at seed 1, eight sessions with host messages and orders at 1% loss
-       both ways, every stream exact, every resend explained by the channel
-       and flagged by tshark
+     - at seeds 1 and 2, eight sessions with host messages and orders at 1%
+       loss both ways, every stream exact, every resend explained by the
+       channel and flagged by tshark, and every measured resend within the
+       budget (12 and 9 resends, ``rtx_bound max`` 188 and 222 cycles)
    * - ``trig_10k``
      - 10,000 triggers at each seed, largest latency 395 cycles with frames
        ahead on the wire, within the rule, and no order overtaken
