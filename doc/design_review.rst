@@ -352,10 +352,15 @@ its release.
        before its first word, dropped at a release, ended partway, and a
        hint with no request, with the free cell count back to its total after
        each), and the buffer checker's ``a_pin_in_read`` and
-       ``a_pin_not_after_abort``
-     - unit test passes. No builder frame is ended early on the wire yet,
-       because the release rule is not built, and there is no top-level test
-       of the four endings
+       ``a_pin_not_after_abort``. Top-level ``dr15_sack``, ``wrap_ws14`` and
+       ``dr22_holes``, where two or three resends of one ACK wait in the
+       scheduler's queue together
+     - unit test passes. By reading the scheduler, the resends that one ACK
+       requests wait in its queue as ranges and hold no pin until the builder
+       opens the read of the head's segment, and the three top-level tests
+       pass at both seeds. No builder frame is ended early on the wire yet, because
+       the release rule is not built, and there is no top-level test of the
+       four endings
    * - DR-22
      - S2, S3 and S6 are lost, and one ACK SACKs S4 to S5 and S7 to S10. With
        one request per hole, S2 and S6 are sent. If HighRxt moves past S6,
@@ -370,11 +375,14 @@ its release.
        at once, and no request waits for a transmit outcome.
      - execute stage unit test (``sess_exec_dr22_two_holes``,
        ``sess_exec_cwnd_cut``, ``sess_exec_rtq_afull``), scheduler unit test
-       (request order case, ranges in the random traffic), top-level test
-       with two adjacent lost segments and a second hole (not written yet)
-     - unit tests pass, and ``dr15_sack`` and ``wrap_ws14`` (two holes
-       shown by one duplicate ACK) pass at both seeds. A cut that falls
-       inside a segment shorter than SMSS resends that segment again
+       (request order case, ranges in the random traffic), top-level
+       ``dr22_holes`` (two adjacent lost segments and a second hole),
+       ``dr15_sack`` and ``wrap_ws14``
+     - met. The unit tests pass, and ``dr22_holes``, ``dr15_sack`` and
+       ``wrap_ws14`` pass at both seeds, every segment resent once and within
+       its bound. The execute stages meet the period at 8 sessions with
+       2.17 ns (``make build/synth/otoe_sess_exec/timing.txt``). A cut that
+       falls inside a segment shorter than SMSS resends that segment again
        (Verification plan, Weaknesses)
    * - DR-23
      - A trigger of session 5 is ended by a release and its slot is reused by
@@ -411,7 +419,9 @@ its release.
        frame ahead (Interface specification, Retransmission timing). The
        queue raises ``rtq_afull`` early enough that no request is lost, and
        the checker asserts that none is dropped, overwritten or overtaken.
-     - scheduler unit test (request order case, queue full case),
-       ``loss_1pct`` at 64 sessions (bound on every resend, not written yet)
-     - scheduler unit test passes. ``loss_1pct`` (8 sessions) passes at
-       seed 1 and fails at seed 2 on the known builder-frame issue
+     - scheduler unit test (request order case, one-session and
+       four-session bursts, queue full case), ``dr22_holes`` (every resend
+       ahead counted in the bound), ``loss_scale`` (64 sessions, outside CI)
+     - scheduler unit test passes at 8 and 64 sessions, and ``dr22_holes``
+       and ``loss_1pct`` pass at both seeds. ``loss_scale`` was not run on
+       this change, and its last run measured no resend against the rule
