@@ -1569,7 +1569,12 @@ test not listed above passed with its pcap check and its session status
 read. The tests added since, and the new figures of ``rtx_hold`` and
 ``rx_stall``, come from runs of the testbench binary through
 ``dv/scripts/run_top`` on the seeds named, with the earlier tests run the
-same way on their listed seeds, not from a run of ``make test-top``.
+same way on their listed seeds, not from a run of ``make test-top``. The
+figures of ``rtx_hold``, ``dr22_holes``, ``dr15_sack``, ``wrap_ws14`` and
+``loss_1pct`` come from one pass over the whole top list in that way at its
+listed seeds (commit 772539f), in which every failure is a known issue. The
+change after it, which registers the recovery-point compare in E2, was run
+through the execute-stage unit test and the credit proof only.
 
 .. list-table::
    :header-rows: 1
