@@ -553,6 +553,8 @@ module otoe_exec_sack #(
   wire fit3 = !fit3_sum[SUM_W-1];
   wire fit4 = !fit4_sum[SUM_W-1];
 
+  // Entry needs the recovery point reached and NextSeg needs it ahead, so the
+  // two never meet and fit1 serves NextSeg with cwnd itself
   wire next_go = valid3_reg && e3_wr && recovering && !fr3_reg && !rto3_reg && !giveup3_reg &&
       (next3_reg < next_limit) && fit1;
   wire req_any = from_una || next_go;
