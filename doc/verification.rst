@@ -1466,7 +1466,9 @@ noted.
   the union to the count of lost holes. Listing the slowest path to every
   endpoint with OpenSTA on that netlist, the E3 request registers follow at
   2.11 to 2.15 ns, the credit mirror at 1.79 ns and the timer slice's next
-  RTO at 1.82 ns. The cell count did not fall. By reading the RTL, each
+  RTO at 1.82 ns. At full size (``make synth-full-otoe_sess_exec``) the same
+  RTL gives 2.07 ns, from the ACK class to the held bytes in E2, with 53,606
+  cells and no failing endpoint. The cell count did not fall. By reading the RTL, each
   compare now has a sum of its own and every end the first range can take is
   summed beside them, which costs about what the removed candidates saved.
 * The scheduler's outcome handshake counts outcomes owed per session from
