@@ -1387,16 +1387,6 @@ Known issues
 The list that the test target reads is ``dv/tests/known_issues.txt``. These
 tests fail on today's design and are on it:
 
-* ``dr15_sack`` and ``wrap_ws14``: the first hole that a duplicate ACK
-  reveals is resent within the budget, but a second hole found by the same
-  ACK (segment 25 of case 2 in ``dr15_sack``, segment 9 in ``wrap_ws14``) is
-  resent 14 cycles over it. The engine keeps one SACK retransmission
-  outstanding until its transmit outcome comes back, which the Interface
-  specification (Retransmission timing) does not allow. A batch request of
-  every lost hole with a request queue in the scheduler made both tests pass,
-  but its execute stage had a 3.48 ns path at 8 sessions
-  (``make build/synth/otoe_sess_exec/timing.txt``), over the 2.56 ns period,
-  so it was taken out again and is kept in the repository history.
 * ``gate_reset`` (``make gate-reset``, outside CI): in the synthesized top at
   8 sessions, simulated from unknown flops in Icarus, ``m_axi_wlast`` stays
   unknown on all 2,000 cycles after reset. Its register in the receive-ring
@@ -1410,17 +1400,15 @@ The tests of the rules for loss recovery, release and the lifecycle timers
 (``dr22_holes`` to ``life_commit_una`` in the table above) were written from
 the specification. On this release ``life_fin_limit``, ``life_fw2``,
 ``life_rst_commit``, ``life_commit_una`` and ``rx_stall`` with its
-``RX_RING_DROP`` check pass. These fail, each on the list with its figures:
+``RX_RING_DROP`` check pass, and ``dr22_holes`` passes at both seeds now that
+every lost segment of one ACK is requested at once. These fail, each on the
+list with its figures:
 
-* ``dr22_holes``: one ACK reveals segments 2, 3 and 6 as lost and each is
-  resent once and in order, but the resends of 3 and 6 each wait for the
-  transmit outcome of the resend ahead of them, so they start 15 to 31
-  cycles after their bound (at seed 1, segment 3 of session 0 starts 258
-  cycles after the ACK against 243).
 * ``rtx_hold``: in the keepalive trials, where a keepalive falls due just
-  before the third duplicate ACK (DR-19), the resend starts 17 cycles after
-  the ACK against 16 (4 trials at seed 1, 3 at seed 2). The 80 earlier
-  trials pass at both seeds.
+  before the third duplicate ACK (DR-19), the resend starts 17 to 23 cycles
+  after the ACK against 16 (5 of 76 trials at seed 1, largest 22, and 5 of 76
+  at seed 2, largest 23). In 7 of the 10 a frame of another kind started
+  ahead of it. The 80 earlier trials pass at both seeds.
 * ``rel_rst``, ``rel_rto_limit``, ``rel_abort``, ``dr23_top`` and
   ``rel_rounds``: a SEND of the session queued before the release still
   starts after it, and the release's RST then carries the sequence after
@@ -1585,7 +1573,9 @@ noted.
   the union to the count of lost holes. Listing the slowest path to every
   endpoint with OpenSTA on that netlist, the E3 request registers follow at
   2.11 to 2.15 ns, the credit mirror at 1.79 ns and the timer slice's next
-  RTO at 1.82 ns. The cell count did not fall. By reading the RTL, each
+  RTO at 1.82 ns. At full size (``make synth-full-otoe_sess_exec``) the same
+  RTL gives 2.07 ns, from the ACK class to the held bytes in E2, with 53,606
+  cells and no failing endpoint. The cell count did not fall. By reading the RTL, each
   compare now has a sum of its own and every end the first range can take is
   summed beside them, which costs about what the removed candidates saved.
 * The scheduler's outcome handshake counts outcomes owed per session from
@@ -1688,7 +1678,12 @@ test not listed above passed with its pcap check and its session status
 read. The tests added since, and the new figures of ``rtx_hold`` and
 ``rx_stall``, come from runs of the testbench binary through
 ``dv/scripts/run_top`` on the seeds named, with the earlier tests run the
-same way on their listed seeds, not from a run of ``make test-top``.
+same way on their listed seeds, not from a run of ``make test-top``. The
+figures of ``rtx_hold``, ``dr22_holes``, ``dr15_sack``, ``wrap_ws14`` and
+``loss_1pct`` come from one pass over the whole top list in that way at its
+listed seeds (commit 772539f), in which every failure is a known issue. The
+change after it, which registers the recovery-point compare in E2, was run
+through the execute-stage unit test and the credit proof only.
 
 .. list-table::
    :header-rows: 1
@@ -1698,20 +1693,26 @@ same way on their listed seeds, not from a run of ``make test-top``.
    * - ``rtx_latency``
      - 53 resends, none over the rule
    * - ``rtx_hold``
-     - 80 resends, largest 17 cycles (seed 1) and 16 (seed 2), none over the
-       rule. In the keepalive sweep the keepalive first appeared between
-       third duplicate ACKs that ended 36 and 39 cycles after its tick
-       (session 0) and 39 and 42 (session 1) at seed 1, and 42 and 45 on both
-       sessions at seed 2, so the timer case of DR-19 was reached on both
-       sessions at both seeds. In the last 8 trials of each sweep, with the
-       ACK latest, no keepalive was seen, which we cannot explain from the
-       ports. The RTO resends came 56
-       to 59 cycles after the tick of the original's last beat plus the RTO
-       (56 to 123 after the tick of its TSval plus the RTO), so the RTO runs
-       from the frame's end. Failing trials are listed above
+     - 80 resends, largest 20 cycles (seed 1) and 16 (seed 2), none over the
+       rule. In the keepalive sweep the keepalive's expiry reached the
+       pipeline between third duplicate ACKs that ended 39 and 42 cycles
+       after its tick on both sessions at seed 1, and 51 and 54 at seed 2, so
+       the timer case of DR-19 was reached on both sessions at both seeds. In
+       the last 8 trials of each sweep, with the ACK latest, no keepalive was
+       seen, which we cannot explain from the ports. The RTO resends came 58
+       to 59 cycles (seed 1) and 68 to 69 (seed 2) after the tick of the
+       original's last beat plus the RTO, so the RTO runs from the frame's
+       end. Failing trials are listed above
    * - ``dr22_holes``
-     - segments 2, 3 and 6 resent once each, in order, at 15, 258 and 503
-       cycles after the ACK (seed 1, session 0)
+     - segments 2, 3 and 6 resent once each, in order, each within its
+       bound: at 15, 242 and 473 cycles after the ACK (seed 1, session 0),
+       15, 256 and 499 (seed 1, session 1), 15, 238 and 463 and 15, 241 and
+       464 (seed 2), with at most 2 frames ahead of a resend
+   * - ``dr15_sack``, ``wrap_ws14``
+     - both holes of one duplicate ACK resent within the budget, the second
+       counting the first resend ahead of it. ``rtx_bound max`` 239 and 245
+       cycles (``dr15_sack``, seeds 1 and 2) and 265 and 243
+       (``wrap_ws14``)
    * - ``loss_scale``
      - seed 1 only, outside CI: 1,162,352 cycles of traffic, 314 frames
        dropped towards the peer and 300 towards the engine, 8,574 host
@@ -1747,9 +1748,10 @@ same way on their listed seeds, not from a run of ``make test-top``.
    * - ``dr14_persist``
      - the message behind the lost window update left after one probe
    * - ``loss_1pct``
-     - at seed 1, eight sessions with host messages and orders at 1% loss
-       both ways, every stream exact, every resend explained by the channel
-       and flagged by tshark
+     - at seeds 1 and 2, eight sessions with host messages and orders at 1%
+       loss both ways, every stream exact, every resend explained by the
+       channel and flagged by tshark, and every measured resend within the
+       budget (12 and 9 resends, ``rtx_bound max`` 188 and 222 cycles)
    * - ``trig_10k``
      - 10,000 triggers at each seed, largest latency 395 cycles with frames
        ahead on the wire, within the rule, and no order overtaken
