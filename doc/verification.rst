@@ -440,6 +440,23 @@ after a failed payload read, in the session's order and with its own length
 (``a_grant_ends_once``), and that the cells handed back are held in the
 session's reservation (``a_hrel_held``, ``a_hrel_entry``).
 
+The release rule for builder frames is checked at two places. The builder
+checker counts the releases of each session and remembers the count under
+which the frame in the builder, or the message set aside, was picked. It
+asserts that no frame picked before a release of its session is taken by the
+output stage afterwards, except a raw frame and a retransmission, which is
+held back in the release cycle and dropped as stale after it
+(``a_rel_no_take``, ``a_rel_rtx_hold``). A drained message must be one picked
+before the release or picked as a drain, and it hands back its own length
+exactly once, never while an earlier hand-back waits (``a_rel_drain_old``,
+``a_rel_drain_len``, ``a_rel_hb_kept``). The output stage's checker asserts
+that a taken frame whose session is released before its first beat loads, or
+in that beat's cycle, is dropped at that beat (``a_drop_iff_same``). The
+buffer checker asserts that a commit never parks for want of a row
+(``a_no_commit_park``). The buffer's own testbench turns this one off, because
+its ``ring`` case starts frames reserved before a release on purpose to
+exercise the park.
+
 Tests
 -----
 

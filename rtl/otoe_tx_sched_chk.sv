@@ -57,7 +57,10 @@ module otoe_tx_sched_chk #(
     input logic                        rtx_wait,
     input logic                        park_valid,
     input logic                        pick_accept,
-    input logic [                 2:0] bpick_type
+    input logic [                 2:0] bpick_type,
+    // A drained message plays through the stream without being offered
+    input logic                        drain_take,
+    input logic                        drain_end
 );
 
   localparam logic [2:0] TXK_RTX = 3'd6;
@@ -124,7 +127,7 @@ module otoe_tx_sched_chk #(
   else $error("frame offered for a busy session");
 
   a_offer_idle :
-  assert property (bf_valid |-> !stream_active || (bf_beat_valid && bf_beat_ready && bf_beat_last))
+  assert property (bf_valid |-> !stream_active || (bf_beat_valid && bf_beat_ready && bf_beat_last) || drain_end)
   else $error("frame offered while another streams");
 
   // Beats
@@ -145,7 +148,8 @@ module otoe_tx_sched_chk #(
   else $error("keep not contiguous from lane 0");
 
   a_take_ends_stream :
-  assert property (bf_beat_valid && bf_beat_ready && bf_beat_last && !(bf_valid && bf_take) |=> !stream_active)
+  assert property (bf_beat_valid && bf_beat_ready && bf_beat_last && !(bf_valid && bf_take) && !drain_take |=>
+                   !stream_active)
   else $error("stream continued past its last beat");
 
   // Retransmission reads, one open at a time from the request to a not-found

@@ -1,6 +1,10 @@
 // Checker binds of the transmit scheduler and builder
 
-bind otoe_tx_sched otoe_tx_sched_chk #(.SESSIONS(SESSIONS)) u_chk (.*);
+bind otoe_tx_sched otoe_tx_sched_chk #(.SESSIONS(SESSIONS)) u_chk (
+    .*,
+    .drain_take(u_builder.drain_take),
+    .drain_end (u_builder.drain_end)
+);
 
 bind otoe_tx_builder otoe_tx_builder_chk u_builder_chk (
     .clk          (clk),
