@@ -353,9 +353,10 @@ its release.
        hint with no request, with the free cell count back to its total after
        each), and the buffer checker's ``a_pin_in_read`` and
        ``a_pin_not_after_abort``
-     - unit test passes. No builder frame is ended early on the wire yet,
-       because the release rule is not built, and there is no top-level test
-       of the four endings
+     - unit test passes. A resend of a released session that has not
+       started is held back in the release cycle and dropped as stale after
+       it. No builder frame is ended early on the wire at a release (it is
+       sent whole), and there is no top-level test of the four endings
    * - DR-22
      - S2, S3 and S6 are lost, and one ACK SACKs S4 to S5 and S7 to S10. With
        one request per hole, S2 and S6 are sent. If HighRxt moves past S6,
@@ -381,20 +382,35 @@ its release.
      - The tag carries a per-slot generation, and a late field or decision
        whose tag names an ended trigger is ignored and counted.
      - fast-path unit test (release case of ``fast_path_wb``, releases in the
-       random runs), top-level tests ``dr23_top``, ``rel_rst`` and
-       ``rel_rto_limit``
-     - unit test passes. The top-level results are in the Verification plan
+       random runs), top-level tests ``dr23_top``, ``rel_abort``, ``rel_rst``
+       and ``rel_rto_limit`` (a release with a SEND and an undecided order of
+       the session queued, the freed slot taken in the next cycle, and the
+       old order's late field and decision arriving after it)
+     - unit test passes. ``rel_rst`` passes at seeds 1 and 2. ``dr23_top``,
+       ``rel_abort`` and ``rel_rto_limit`` pass every check of the test, the
+       counters and the pcap at seeds 1 and 2 when run past a scheduler
+       checker assertion that took the release's RST for a second frame on the
+       stream. The checker is corrected and these three have not been run on a
+       build with it (known issue)
    * - DR-24
      - A host ABORT enters CLOSED and asks for its RST in the same write-back.
        Under the release rule the RST is a frame of the old connection that
        has not started, so it is dropped and the peer keeps a half-open
        connection.
      - major
-     - The RST that the release itself sends is exempt from the rule.
-     - top-level tests ``life_rst_states`` and ``abort_streams`` (the RST on
-       the wire, checked by the peer model and the pcap check)
-     - the release rule is not built, so no frame is dropped at a release
-       and the RST always goes out. Both tests pass
+     - The RST that the release itself sends is exempt from the rule. It is
+       requested in the release's own write-back, so it is a new frame that
+       the scheduler picks from the mirrors after the release, while every
+       frame picked or prepared before it is dropped.
+     - top-level tests ``rel_abort``, ``rel_rto_limit`` and ``dr23_top``
+       (the RST on the wire with the sequence number that the dropped SEND
+       would have taken, checked against the peer), ``life_rst_states`` and
+       ``abort_streams`` (the RST on the wire, checked by the peer model and
+       the pcap check)
+     - ``rel_abort``, ``rel_rto_limit`` and ``dr23_top`` find the RST with
+       the right sequence number at seeds 1 and 2 when run past the checker
+       assertion given under DR-23. ``life_rst_states`` passes at seed 1
+       with the release rule. ``abort_streams`` has not been run with it
    * - DR-25
      - ACKs on sessions 3 and 9 arrive a few cycles apart and each reveals two
        holes. Round robin sends 3a, 9a, 3b, 9b, and 3b starts after 9a's last

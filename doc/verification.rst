@@ -1330,21 +1330,32 @@ the specification. On this release ``life_fin_limit``, ``life_fw2``,
   before the third duplicate ACK (DR-19), the resend starts 17 cycles after
   the ACK against 16 (4 trials at seed 1, 3 at seed 2). The 80 earlier
   trials pass at both seeds.
-* ``rel_rst``, ``rel_rto_limit``, ``rel_abort`` and ``dr23_top``: a SEND of
-  the session queued before the release still starts after it, and the
-  release's RST then carries the sequence after that segment. The release
-  rule is built for fast-path frames only (Not built yet). ``dr23_top`` then
-  runs into its cycle watchdog.
+* ``rel_abort``, ``rel_rto_limit`` and ``dr23_top``: with the release rule
+  for builder frames in place, each passes its own checks, the session
+  counters and the pcap check at seeds 1 and 2 when the simulation is let run
+  past assertion failures. The only assertion that fired was the scheduler
+  checker's ``a_offer_idle``, once for every release by ABORT or the RTO
+  limit (three in ``dr23_top``), because it took the release's RST, offered in
+  the cycle in which the dropped SEND finishes draining through the stream,
+  for a frame offered while another streams. The checker now allows an offer
+  in the cycle a drain ends. These tests have not yet been run on a build with
+  the corrected checker, so they stay on the known-issue list. ``rel_rst``
+  passes at both seeds, with its pcap and counter checks.
 * ``outcome_hold`` at seed 1: the pcap check flags one pure ACK of session
   1 as a duplicate ACK, sent right after the session's 64-byte fast-path frame
-  with the same ACK number and window. The session-table mirrors now change a
-  cycle after the write-back, while the scheduler frees a session in the
-  write-back cycle and registers its requests from the mirrors, so for one
-  cycle it can pick the ACK request that the frame's write-back is clearing.
+  with the same ACK number and window. The ACK carries the sequence number that
+  follows the fast-path frame, so it was prepared after that frame's commit
+  and was not passed by it while it waited, which is the case the output stage
+  already drops. The earlier reading was that the session-table mirrors change
+  a cycle after the write-back while the scheduler frees the session in the
+  write-back cycle. In the RTL both the mirrors and the scheduler's owed count
+  take the write-back at the same clock edge, so that window is not there, and
+  the cause has not been found.
   Freeing the session a cycle later closes the window, but the scheduler's
   unit test then measures a FIN 10 cycles after its write-back against 8, so
   that change is not in this release. It passed before the mirror change.
-* ``rel_rounds`` fails in its first round for a fault of the test. Its
+* ``rel_rounds`` fails in its first round for a fault of the test (seeds 1
+  and 2 still time out at about cycle 4,100 waiting for the held order). Its
   other session's host frames keep the port busy, so ``tready`` is held
   while one of them is part-way through, and the test recognises the held
   frame only by a first beat that waits.
@@ -1678,12 +1689,12 @@ Not built yet
   wheel's checker asserts the expiry latency of the Interface specification
   (Connection lifecycle, Timer latency) for every deadline in every test that
   binds it, and prints the longest latency it saw.
-* The release rule of the Architecture document (Transmit scheduler and
-  builder): frames of a session that enters CLOSED are not yet dropped
-  before their first beat, and a frame on the wire is not ended with
-  ``tuser``. The parked-commit state of the retransmission buffer (a commit
-  of a new generation meeting a ring full of old rows) is therefore still
-  reachable and kept.
+* The last part of the release rule of the Architecture document (Transmit
+  scheduler and builder): a builder frame already on the wire at a release is
+  sent whole instead of being ended with ``tuser``. Its commit finds an old
+  generation and frees its cells, so no cell or index entry is lost, but the
+  peer of the old connection can receive that segment before the RST. No test
+  puts a builder frame of the released session on the wire at the release.
 * Top-level tests of the four ways a resend ends (DR-21). The retransmission
   buffer's unit test covers them at the buffer's ports.
 * Formal proofs of the retransmission buffer: a committed frame entered once
