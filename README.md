@@ -85,10 +85,12 @@ that walks a submission ring and a receive ring.
 - Abort of a session (RST), registers, per-session and global counters,
   interrupts with count and time moderation.
 
-A SEND whose payload read fails hands its bytes, token and cells back.
+A SEND whose payload read fails hands its bytes, token and cells back, and
+so does a SEND of a session that enters CLOSED before it starts. No frame of
+the old connection starts after the release except the release's own RST.
 
-Not built yet: the release rule for builder frames (a queued SEND of a
-released session can still start after the release), a batch retransmission
+Not built yet: ending a builder frame that is already on the wire at a
+release with ``tuser`` (it is sent whole), a batch retransmission
 request that sends every hole one ACK reveals without waiting for the
 previous resend's outcome, and the formal proofs of the retransmission
 buffer. The layout flow runs unit by unit, and no unit has finished detailed
