@@ -90,7 +90,7 @@ so does a SEND of a session that enters CLOSED before it starts. No frame of
 the old connection starts after the release except the release's own RST.
 
 Not built yet: ending a builder frame that is already on the wire at a
-release with ``tuser`` (it is sent whole), a batch retransmission
+release with `tuser` (it is sent whole), a batch retransmission
 request that sends every hole one ACK reveals without waiting for the
 previous resend's outcome, and the formal proofs of the retransmission
 buffer. The layout flow runs unit by unit, and no unit has finished detailed
