@@ -1454,9 +1454,7 @@ end of TIME_WAIT. No frame of the transmit builder that belongs to the old
 connection presents its first beat on ``m_axis_tx`` after the release cycle,
 with one exception: the RST that the release itself sends after an ABORT, the
 RTO limit or the keepalive limit. Fast-path frames of the session end as
-given under Trigger, late fields, decision and outcome (Release), so any
-frame of the session that is on the wire in the cycle of a status 4 outcome
-that the release caused ends with ``tuser`` set. The release cycle is not
+given under Trigger, late fields, decision and outcome (Release). The release cycle is not
 visible at the ports, but it comes at least one cycle before the status 4
 outcome of any trigger of the session that the release ends, so a test can
 take that outcome as the latest release cycle. The RST
