@@ -1447,19 +1447,19 @@ challenge ACK, and one outside the window is dropped. In SYN_SENT an RST
 counts only when it carries ACK set and acknowledges ISS + 1. A reset aborts
 the session's undecided fast-path frames (status 4) and releases its cells.
 
-Release of the old connection. A session is released in the cycle in which
-it enters CLOSED, whatever the cause: ABORT, an accepted RST, the RTO or
+Release of the old connection. A session is released in the cycle in which it
+enters CLOSED, whatever the cause: ABORT, an accepted RST, the RTO or
 keepalive limit, the FIN_WAIT_2 timeout, the ACK of our FIN in LAST_ACK or the
 end of TIME_WAIT. No frame of the transmit builder that belongs to the old
 connection presents its first beat on ``m_axis_tx`` after the release cycle,
 with one exception: the RST that the release itself sends after an ABORT, the
-RTO limit or the keepalive limit. Fast-path frames of the session end as
-given under Trigger, late fields, decision and outcome (Release). The release cycle is not
-visible at the ports, but it comes at least one cycle before the status 4
-outcome of any trigger of the session that the release ends, so a test can
-take that outcome as the latest release cycle. The RST
-is requested in the same write-back and goes out like any control frame once
-the session's dropped frames have left the builder.
+RTO limit or the keepalive limit. Fast-path frames of the session end as given
+under Trigger, late fields, decision and outcome (Release). The release cycle
+is not visible at the ports, but it comes at least one cycle before the status
+4 outcome of any trigger of the session that the release ends, so a test can
+take that outcome as the latest release cycle. The RST is requested in the
+same write-back and goes out like any control frame once the session's dropped
+frames have left the builder.
 
 Each frame of the session that exists at the release ends as follows:
 
