@@ -60,7 +60,9 @@ module otoe_tx_sched_chk #(
     input logic [                 2:0] bpick_type,
     // A drained message plays through the stream without being offered
     input logic                        drain_take,
-    input logic                        drain_end
+    input logic                        drain_end,
+    input logic                        srel_valid,
+    input logic [$clog2(SESSIONS)-1:0] srel_session
 );
 
   localparam logic [2:0] TXK_RTX = 3'd6;
@@ -105,8 +107,10 @@ module otoe_tx_sched_chk #(
       bf_kind
   ) != TXK_RTX && $past(
       rtx_wait
+  )) || (srel_valid && srel_session == $past(
+      bf_session
   )))
-  else $error("bf_valid fell without bf_take, a busy session, a stale read or a waiting retransmission");
+  else $error("bf_valid fell without bf_take, a busy session, a stale read, a waiting retransmission or a release");
 
   // A waiting retransmission displaces an offered frame that is not taken
   a_rtx_displaces :

@@ -90,6 +90,14 @@ module tb_tx_sched;
   logic [HS_W-1:0] hs_wr_data;
   logic [TS_W-1:0] ts_now;
   logic [SESSIONS-1:0] mir_est;
+  logic [SESSIONS-1:0] mir_closed;
+  logic srel_valid;
+  logic [SID_W-1:0] srel_session;
+  logic hb_valid;
+  logic hb_ready;
+  logic [SID_W-1:0] hb_session;
+  logic [15:0] hb_len;
+  int hb_count = 0;
   logic [SESSIONS-1:0] mir_ack_now;
   logic [SESSIONS*CTL_W-1:0] mir_ctl;
   logic [SESSIONS*16-1:0] mir_mss;
@@ -178,15 +186,15 @@ module tb_tx_sched;
       .hs_wr_data     (hs_wr_data),
       .ts_now         (ts_now),
       .mir_est        (mir_est),
-      .mir_closed     ({SESSIONS{1'b0}}),
+      .mir_closed     (mir_closed),
       .mir_ack_now    (mir_ack_now),
       .mir_ctl        (mir_ctl),
       .mir_mss        (mir_mss),
       .wb_valid       (wb_valid),
       .wb_session     (wb_session),
       .wb_src         (wb_src),
-      .srel_valid     (1'b0),
-      .srel_session   ({SID_W{1'b0}}),
+      .srel_valid     (srel_valid),
+      .srel_session   (srel_session),
       .tx_end         (tx_end),
       .bf_drop        (1'b0),
       .fo_valid       (fo_valid),
@@ -200,10 +208,10 @@ module tb_tx_sched;
       .tb_take_session(tb_take_session),
       .tb_give_valid  (1'b0),
       .tb_give_session('0),
-      .hb_valid       (),
-      .hb_ready       (1'b1),
-      .hb_session     (),
-      .hb_len         (),
+      .hb_valid       (hb_valid),
+      .hb_ready       (hb_ready),
+      .hb_session     (hb_session),
+      .hb_len         (hb_len),
       .nsw_valid      (nsw_valid),
       .nsw_session    (nsw_session),
       .nsw_seq        (nsw_seq),
@@ -1144,6 +1152,23 @@ module tb_tx_sched;
     end
   endtask
 
+  // A message of a released session comes back on hb_* instead of being sent
+  task automatic hand_backs();
+    if (hb_valid && hb_ready) begin
+      int k = -1;
+      foreach (host_exp[i]) if (k < 0 && !host_exp[i].raw && host_exp[i].session == int'(hb_session)) k = i;
+      if (k < 0) fail($sformatf("hand-back of s%0d without a taken message", hb_session));
+      else begin
+        if (host_exp[k].len != int'(hb_len))
+          fail($sformatf("hand-back of s%0d with length %0d, message %0d", hb_session, hb_len, host_exp[k].len));
+        host_exp.delete(k);
+        host_frames_done++;
+        hb_count++;
+      end
+    end
+    hb_ready <= $urandom_range(0, 99) < 70;
+  endtask
+
   task automatic rtx_buffer();
     // The cycle whose values were sampled at this edge
     longint now = cyc - 1;
@@ -1370,6 +1395,7 @@ module tb_tx_sched;
       fast_path();
       mac_ends();
       host_dma();
+      hand_backs();
       rtx_buffer();
       requests();
       token_buckets();
@@ -1650,6 +1676,42 @@ module tb_tx_sched;
     fast = 0;
   endtask
 
+  // A release of a session whose message is prepared and offered while a second waits in
+  // staging: neither is sent, both are drained and handed back with their lengths
+  task automatic release_case(int s);
+    int hb_before = hb_count;
+    int data_before = frames_by_kind[TXK_DATA];
+    int waited = 0;
+    hold_take = 1;
+    host_q.push_back(new_msg(s, 0, 300));
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(bf_valid && int'(bf_session) == s) && waited < 400);
+    if (!(bf_valid && int'(bf_session) == s)) fail("release case: the first message was never offered");
+    host_q.push_back(new_msg(s, 0, 200));
+    repeat (8) @(posedge clk);
+    srel_valid <= 1'b1;
+    srel_session <= SID_W'(s);
+    @(posedge clk);
+    srel_valid <= 1'b0;
+    mir_closed[s] <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (bf_valid && int'(bf_session) == s) fail("release case: a frame of the released session was offered");
+    end while (hb_count < hb_before + 2 && waited < 2000);
+    $display("release: %0d messages of the released session handed back, the last %0d cycles after the release",
+             hb_count - hb_before, waited);
+    if (hb_count != hb_before + 2) fail("release case: the two messages were not both handed back");
+    hold_take = 0;
+    repeat (4) @(posedge clk);
+    mir_closed[s] <= 1'b0;
+    wait_quiet("the release case", 4000);
+    if (frames_by_kind[TXK_DATA] != data_before) fail("release case: a message of the released session was sent");
+  endtask
+
   task automatic run_test();
     int vlan = 0;
     void'($value$plusargs("vlan=%d", vlan));
@@ -1674,6 +1736,10 @@ module tb_tx_sched;
     hs_wr_data = '0;
     ts_now = 32'hffff_f000 + $urandom_range(0, 255);
     mir_est = '1;
+    mir_closed = '0;
+    srel_valid = 0;
+    srel_session = '0;
+    hb_ready = 1;
     mir_ack_now = '0;
     mir_ctl = '0;
     mir_mss = '0;
@@ -1852,6 +1918,7 @@ module tb_tx_sched;
     // outcome 20 to 90 cycles late as behind a busy pipeline
     held_case(4 % SESSIONS, 5 % SESSIONS);
     held_case(6 % SESSIONS, 4 % SESSIONS);
+    release_case(3 % SESSIONS);
     slow_wb = 1;
     gen_on = 1;
     repeat (CYCLES / 4) @(posedge clk);
