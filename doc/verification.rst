@@ -1338,9 +1338,13 @@ the specification. On this release ``life_fin_limit``, ``life_fw2``,
   limit (three in ``dr23_top``), because it took the release's RST, offered in
   the cycle in which the dropped SEND finishes draining through the stream,
   for a frame offered while another streams. The checker now allows an offer
-  in the cycle a drain ends. These tests have not yet been run on a build with
-  the corrected checker, so they stay on the known-issue list. ``rel_rst``
-  passes at both seeds, with its pcap and counter checks.
+  in the cycle a drain ends, and its ``a_offer_withdrawn`` also allows the
+  withdrawal of an offered frame by a release, which the scheduler's unit
+  test now exercises (a release with one message of the session offered and
+  a second staged, both handed back with their lengths, none sent). These
+  top-level tests have not yet been run on a build with the corrected
+  checker, so they stay on the known-issue list. ``rel_rst`` passes at both
+  seeds, with its pcap and counter checks.
 * ``outcome_hold`` at seed 1: the pcap check flags one pure ACK of session
   1 as a duplicate ACK, sent right after the session's 64-byte fast-path frame
   with the same ACK number and window. The ACK carries the sequence number that
