@@ -822,8 +822,8 @@ module otoe_tx_builder #(
       ps_next = pr_host ? PS_DRAIN : PS_IDLE;
     end
 
-    park_valid_next   = park_valid_reg;
-    park_dead_next    = park_dead_reg;
+    park_valid_next = park_valid_reg;
+    park_dead_next  = park_dead_reg;
     if (srel_valid && park_valid_reg && park_session_reg == srel_session && !park_raw_reg) begin
       park_dead_next = 1'b1;
     end

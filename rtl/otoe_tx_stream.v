@@ -326,19 +326,19 @@ module otoe_tx_stream #(
   end
 
   // The next frame can be taken in the cycle the last beat of this one transfers
-  assign stream_free    = !st_active_reg || (beat_xfer && beat_last);
-  assign stream_active  = st_active_reg;
+  assign stream_free = !st_active_reg || (beat_xfer && beat_last);
+  assign stream_active = st_active_reg;
   assign stream_session = st_session_reg;
-  assign stream_raw     = st_raw_reg;
-  assign last_fire      = beat_xfer && beat_last && !st_drain_reg;
-  assign drain_end      = beat_xfer && beat_last && st_drain_reg;
+  assign stream_raw = st_raw_reg;
+  assign last_fire = beat_xfer && beat_last && !st_drain_reg;
+  assign drain_end = beat_xfer && beat_last && st_drain_reg;
 
-  assign rr_data_ready  = rr_open && (fifo_cnt_reg != FIFO_DEPTH[FIFO_CNT_W-1:0]);
-  assign hd_ready       = st_active_reg && !st_rtx_reg && need_src && (bf_beat_ready || st_drain_reg);
+  assign rr_data_ready = rr_open && (fifo_cnt_reg != FIFO_DEPTH[FIFO_CNT_W-1:0]);
+  assign hd_ready = st_active_reg && !st_rtx_reg && need_src && (bf_beat_ready || st_drain_reg);
 
-  assign bf_beat_valid  = beat_valid && !st_drain_reg;
-  assign bf_beat_data   = beat_raw & keep_mask;
-  assign bf_beat_keep   = beat_keep;
-  assign bf_beat_last   = beat_last;
+  assign bf_beat_valid = beat_valid && !st_drain_reg;
+  assign bf_beat_data = beat_raw & keep_mask;
+  assign bf_beat_keep = beat_keep;
+  assign bf_beat_last = beat_last;
 
 endmodule
