@@ -73,7 +73,12 @@ module otoe_tx_sched_chk #(
     input logic                        bpick_valid,
     input logic [                 2:0] bpick_type,
     input logic [$clog2(SESSIONS)-1:0] bpick_session,
-    input logic [                31:0] bpick_seq
+    input logic [                31:0] bpick_seq,
+    // A drained message plays through the stream without being offered
+    input logic                        drain_take,
+    input logic                        drain_end,
+    input logic                        srel_valid,
+    input logic [$clog2(SESSIONS)-1:0] srel_session
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -121,8 +126,10 @@ module otoe_tx_sched_chk #(
       bf_kind
   ) != TXK_RTX && $past(
       rtx_wait
+  )) || (srel_valid && srel_session == $past(
+      bf_session
   )))
-  else $error("bf_valid fell without bf_take, a busy session, a stale read or a waiting retransmission");
+  else $error("bf_valid fell without bf_take, a busy session, a stale read, a waiting retransmission or a release");
 
   // A waiting retransmission displaces an offered frame that is not taken
   a_rtx_displaces :
@@ -143,7 +150,7 @@ module otoe_tx_sched_chk #(
   else $error("frame offered for a busy session");
 
   a_offer_idle :
-  assert property (bf_valid |-> !stream_active || (bf_beat_valid && bf_beat_ready && bf_beat_last))
+  assert property (bf_valid |-> !stream_active || (bf_beat_valid && bf_beat_ready && bf_beat_last) || drain_end)
   else $error("frame offered while another streams");
 
   // Beats
@@ -164,7 +171,8 @@ module otoe_tx_sched_chk #(
   else $error("keep not contiguous from lane 0");
 
   a_take_ends_stream :
-  assert property (bf_beat_valid && bf_beat_ready && bf_beat_last && !(bf_valid && bf_take) |=> !stream_active)
+  assert property (bf_beat_valid && bf_beat_ready && bf_beat_last && !(bf_valid && bf_take) && !drain_take |=>
+                   !stream_active)
   else $error("stream continued past its last beat");
 
   // Retransmission reads, one open at a time from the request to a not-found
