@@ -1289,14 +1289,6 @@ tests fail on today's design and are on it:
   but its execute stage had a 3.48 ns path at 8 sessions
   (``make build/synth/otoe_sess_exec/timing.txt``), over the 2.56 ns period,
   so it was taken out again and is kept in the repository history.
-* ``gate_reset`` (``make gate-reset``, outside CI): in the synthesized top at
-  8 sessions, simulated from unknown flops in Icarus, ``m_axi_wlast`` stays
-  unknown on all 2,000 cycles after reset. Its register in the receive-ring
-  writer of the host DMA (``w_last_reg``) is loaded only with a write beat
-  and has no reset. ``m_axi_wvalid`` is known and low, so no beat is wrong,
-  but every control output must be known after reset. The other 17 control
-  outputs are known. The register now has a reset, and ``make gate-reset``
-  has not been run again on a netlist with it.
 
 The tests of the rules for loss recovery, release and the lifecycle timers
 (``dr22_holes`` to ``life_commit_una`` in the table above) were written from

@@ -245,9 +245,9 @@ WC corner, which leaves 22 ps of hold violation at BC. No other unit has
 finished. The method, the constraints and the stage figures are in
 `doc/layout.rst`.
 
-`make gate-reset` runs the top from `make synth` (299,034 cells) in Icarus
-from unknown flops. 17 of its 18 control outputs are known after reset;
-`m_axi_wlast` is not, because its register has no reset (known issue).
-`e2e_basic` has not been run on the netlist.
+`make gate-reset` runs the top from `make build/synth/otoe_top/timing.txt`
+on commit 031dc0f (301,037 cells, 49,988 flops, 24 RAMs) in Icarus from
+unknown flops, and all 18 control outputs are known on each of the 2,000
+cycles after reset. `e2e_basic` has not been run on the netlist.
 
 Not measured yet: timing after layout of any unit other than `otoe_regs`, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
