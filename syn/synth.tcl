@@ -144,6 +144,19 @@ proc write_ram_liberty {verilog_file liberty_file} {
 
 write_ram_liberty $out/rams_bb.v $out/rams.lib
 
+# Units kept as modules, for the gate-level simulation only
+# Verilator cannot take the flat top in the memory of this machine, but it can
+# build one unit at a time. The units are renamed to their plain module names.
+if {[info exists ::env(SYNTH_KEEP_UNITS)] && $::env(SYNTH_KEEP_UNITS) eq "1"} {
+  foreach mod [tee -q -s result.string select -list-mod *] {
+    if {[regexp "^(otoe_\\w+)\\\$${top}\\.u_\\w+\$" $mod -> name]} {
+      chtype -map $mod $name
+      yosys rename $mod $name
+      setattr -mod -set keep_hierarchy 1 $name
+    }
+  }
+}
+
 # Generic synthesis
 # Carry chains are mapped as Kogge-Stone prefix trees, as in the layout flow.
 synth -top $top -flatten -extra-map +/choices/kogge-stone.v
