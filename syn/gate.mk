@@ -39,6 +39,7 @@ GATE_VLT_CELLS := $(patsubst %,$(GATE_CELLS)/asap7sc7p5t_%_RVT_TT_201020.v,AO OA
                   $(GATE_CELLS)/dff.v $(GATE_CELLS)/empty.v syn/gate/otoe_gate_cells.v
 GATE_JOBS      ?= 2
 GATE_CC_JOBS   ?= 4
+GATE_OPT       := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 GATE_SEED      ?= 1
 GATE_CYCLES    ?= 200000
 GATE_TIMEOUT   ?= 14400
@@ -54,8 +55,8 @@ $(GATE_E2E)/rams.v: $(GATE_UNITS)/timing.txt syn/gate/gate_models.py
 
 # The testbench at the layout size, without the checker binds. The netlist has
 # no parameters, so the testbench's parameter overrides are dropped (PINNOTFOUND).
-# The units are compiled at -O0, because at -O1 their 1,400 C++ files went
-# at 14 a minute with two jobs on a loaded machine. The testbench is then built as in top.mk.
+# Everything is compiled at -O0, because at -O1 the 1,400 C++ files of the units
+# went at 14 a minute with two jobs on a loaded machine.
 GATE_VFLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
                -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-PINNOTFOUND --timescale 1ps/1ps \
                -GSESSIONS=8 -GCELLS=256 -GTEMPLATES=256
@@ -70,14 +71,8 @@ $(GATE_E2E_BIN): $(GATE_UNITS)/timing.txt $(GATE_E2E)/rams.v syn/gate/otoe_gate.
 	  libs=$$(sed -n 's|^  \(V[A-Za-z0-9_]*/lib[A-Za-z0-9_]*\.a\) \\$$|\1|p' $(GATE_E2E)/obj/Votoe_tb_hier.mk); \
 	  [ -n "$$libs" ] || { echo "no hierarchical block in Votoe_tb_hier.mk"; exit 1; }; \
 	  $(MAKE) --no-print-directory -C $(GATE_E2E)/obj -f Votoe_tb_hier.mk -j $(GATE_CC_JOBS) \
-	    OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $$libs || exit; \
-	  unsplit=(); \
-	  for file in $$(find $(GATE_E2E)/obj -maxdepth 1 -name '*.cpp' -size +2M -printf '%f\n'); do \
-	    unsplit+=(--eval="$${file%.cpp}.o: override OPT_FAST = \$$(OPT_SLOW)" \
-	              --eval="$${file%.cpp}.o: VK_PCH_I_FAST = \$$(VK_PCH_I_SLOW)" \
-	              --eval="$${file%.cpp}.o: Votoe_tb__pch.h.slow.gch"); \
-	  done; \
-	  $(MAKE) --no-print-directory -C $(GATE_E2E)/obj -f Votoe_tb.mk -j $(GATE_CC_JOBS) $(TOP_OPT) "$${unsplit[@]}" otoe_tb; \
+	    $(GATE_OPT) $$libs || exit; \
+	  $(MAKE) --no-print-directory -C $(GATE_E2E)/obj -f Votoe_tb.mk -j $(GATE_CC_JOBS) $(GATE_OPT) otoe_tb; \
 	) > $(GATE_E2E)/build.log 2>&1 \
 	  || { tail -30 $(GATE_E2E)/build.log; echo "FAIL gate_e2e: testbench build failed"; exit 1; }
 
