@@ -57,6 +57,9 @@ $(GATE_E2E)/rams.v: $(GATE_UNITS)/timing.txt syn/gate/gate_models.py
 # no parameters, so the testbench's parameter overrides are dropped (PINNOTFOUND).
 # Everything is compiled at -O0, because at -O1 the 1,400 C++ files of the units
 # went at 14 a minute with two jobs on a loaded machine.
+# The model schedules its blocks on --hierarchical-threads threads, but the main
+# that Verilator writes makes a context of one thread and the model then stops
+# at start, so the main is set to the same count.
 GATE_VFLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
                -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-PINNOTFOUND --timescale 1ps/1ps \
                -GSESSIONS=8 -GCELLS=256 -GTEMPLATES=256
@@ -68,6 +71,9 @@ $(GATE_E2E_BIN): $(GATE_UNITS)/timing.txt $(GATE_E2E)/rams.v syn/gate/otoe_gate.
 	@( $(VERILATOR) $(GATE_VFLAGS) --hierarchical --hierarchical-threads $(GATE_JOBS) syn/gate/otoe_gate.vlt \
 	    -Idv/tb $(GATE_UNITS)/netlist.v $(GATE_E2E)/rams.v $(GATE_RAMS) $(GATE_VLT_CELLS) $(TOP_TB) \
 	    --top-module otoe_tb -Mdir $(GATE_E2E)/obj -o otoe_tb $(TOP_SPLIT) -j $(GATE_JOBS) || exit; \
+	  sed -i 's/contextp->threads(1);/contextp->threads($(GATE_JOBS));/' $(GATE_E2E)/obj/Votoe_tb__main.cpp; \
+	  grep -q 'contextp->threads($(GATE_JOBS));' $(GATE_E2E)/obj/Votoe_tb__main.cpp \
+	    || { echo "no context thread count in Votoe_tb__main.cpp"; exit 1; }; \
 	  libs=$$(sed -n 's|^  \(V[A-Za-z0-9_]*/lib[A-Za-z0-9_]*\.a\) \\$$|\1|p' $(GATE_E2E)/obj/Votoe_tb_hier.mk); \
 	  [ -n "$$libs" ] || { echo "no hierarchical block in Votoe_tb_hier.mk"; exit 1; }; \
 	  $(MAKE) --no-print-directory -C $(GATE_E2E)/obj -f Votoe_tb_hier.mk -j $(GATE_CC_JOBS) \
