@@ -142,3 +142,37 @@ of the AXI4-Lite and AXI4 ports, ``m_axi_wlast``, ``s_trig_accept``,
 On that netlist the check passes, with all 18 outputs known on every one of
 the 2,000 cycles. The build and run took 7.5 minutes and peaked at 3.1 GB on
 a loaded machine. Synthesis took 26 minutes and 4.2 GB.
+
+``make gate-e2e`` (outside CI) runs ``e2e_basic`` at seed 1 in the top-level
+testbench on a netlist of the top. Verilator needs more memory than a shared
+build machine has for the flat netlist above, so ``make gate-units`` runs the
+same synthesis script with each of the ten units kept as its own module, and
+Verilator builds each unit as a hierarchical block. This netlist is for
+simulation only. Logic is not optimized across unit boundaries, so it has
+305,708 cells and 50,610 flops, and its worst path is 2.71 ns (from the
+retransmission buffer's room count to the scheduler's token bucket), which
+says nothing about the timing of the flat top.
+
+The cells are the platform's Verilog models of the AO, OA, SIMPLE and INVBUF
+libraries. Verilator does not take the UDP tables of the platform's flop
+models, so the one flop of the netlist (``DFFHQx4``) is modelled as a plain
+rising-edge flop in ``syn/gate/otoe_gate_cells.v``. The RAMs are the
+behavioural models of ``make gate-reset``. The testbench is built at 8
+sessions, 256 cells and 256 templates, without the checker binds, and the
+flops start from random values as in the RTL tests. The test passes only
+if its own checks, the tshark check of its pcap file and the session-counter
+check pass. ``make gate-e2e`` also runs the same test and seed on the RTL at
+the same size and compares the two pcap files, which hold every frame of both
+ports with its cycle, so any difference in a frame or its timing fails.
+
+On commit 031dc0f, ``e2e_basic`` at seed 1 passes on this netlist, with its
+tshark and session-counter checks: the handshake, the 100-byte host message
+and its ACK, and the committed trigger's 64-byte segment with the expected
+sequence number. The run itself took 3.4 s and 155 MB. The build took about
+70 minutes on a machine loaded with other builds: 23 minutes of Verilator
+(the launching run peaked at 2.9 GB, each unit's run at 2.0 to 2.2 GB, and
+7.3 GB with two units at once) and the rest compiling about 1,550 C++ files
+at -O0 (under 0.5 GB a compiler). The testbench was built with the commands
+of ``make gate-e2e`` but not in one run of the target, and the comparison
+with the RTL run has not been made, because the RTL testbench at the layout
+size did not finish compiling on that machine.

@@ -133,6 +133,7 @@ the models.
 | `make pnr-report` | one table of the layout runs: area, cells, utilisation, slack at both corners, DRC and unrouted nets |
 | `make pnr-sdc` | the layout constraints, from the port figures of `make synth-units` |
 | `make gate-reset` | the synthesized top at 8 sessions in Icarus from unknown flops: every control output known after reset (outside CI) |
+| `make gate-e2e` | `e2e_basic` on the top synthesized at 8 sessions with its units kept as modules, in the top-level testbench with the cell and RAM models, and its pcap compared with the RTL run at the same size (outside CI) |
 
 The top-level testbench is built once per run from small C++ files compiled
 in parallel, and its tests run side by side from that one binary. Every
@@ -160,6 +161,8 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
 | RTL line and branch coverage over the unit and top-level tests | 99.4% of lines and 98.5% of branches over 197 instrumented runs of this release, with two elaboration-only ranges excluded (figures per unit, from the runs before the merge, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
 | Cover points of the test plan | every cover property hit; 8 covergroup bins missed in the clean-clone run (two lifecycle transitions, six abort beats of a 128-byte order), listed as known issues | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
+| Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles | every control output known | `make gate-reset` |
+| `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | passes at seed 1 with its tshark and session-counter checks; 3.4 s run, about 70 minutes to build on a loaded machine, 7.3 GB peak | passes | `make gate-e2e` |
 | CI wall-clock time on this machine | 1,866 s in a clean-clone run of this release with the machine otherwise idle (lint 166 s, elab 159 s, formal 27 s, unit tests 1,416 s, mutants 1,866 s, top-level build 596 s and tests 442 s, coverage report 4 s, side by side), 450 passed, 0 failed | 30 minutes | `bash .ci/run` |
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
@@ -212,6 +215,10 @@ buffer and the host DMA (the failed-SEND release and the segment-index park),
 has 292,393 cells, 49,313 flops and 24 RAM wrappers. Its worst path is
 2.41 ns, the same SACK path as in the execute stage alone, and 404 endpoints
 have less than 512 ps of slack.
+The same target on commit 031dc0f gives 301,037 cells, 49,988 flops and 24
+RAM wrappers, a worst path of 2.23 ns (+326 ps, from the execute stage's SACK
+slice to `ex_out_rec`) and 1,293 endpoints under 512 ps of slack. Yosys took
+25 minutes and peaked at 4.2 GB on a shared machine.
 
 The top at full size, from `make synth-full` on the previous release before
 its last output-stage change, had 495,212 cells, 72,848 flops and 24 RAM
@@ -245,9 +252,11 @@ WC corner, which leaves 22 ps of hold violation at BC. No other unit has
 finished. The method, the constraints and the stage figures are in
 `doc/layout.rst`.
 
-`make gate-reset` runs the top from `make build/synth/otoe_top/timing.txt`
-on commit 031dc0f (301,037 cells, 49,988 flops, 24 RAMs) in Icarus from
-unknown flops, and all 18 control outputs are known on each of the 2,000
-cycles after reset. `e2e_basic` has not been run on the netlist.
+The gate-level checks ran on commit 031dc0f at the layout size (figures in
+`doc/layout.rst`, Gate-level checks). `make gate-reset` passes on the flat
+netlist in Icarus. `e2e_basic` at seed 1 passes on a netlist from the same
+synthesis with the units kept as modules, in a testbench built with the
+commands of `make gate-e2e`. The target has not yet run from start to end,
+and its comparison with the RTL run at the same size has not been made.
 
 Not measured yet: timing after layout of any unit other than `otoe_regs`, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
