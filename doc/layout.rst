@@ -144,10 +144,10 @@ the 2,000 cycles. The build and run took 7.5 minutes and peaked at 3.1 GB on
 a loaded machine. Synthesis took 26 minutes and 4.2 GB.
 
 ``make gate-e2e`` (outside CI) runs ``e2e_basic`` at seed 1 in the top-level
-testbench on a netlist of the top. Verilator needs more memory than a shared
-build machine has for the flat netlist above, so ``make gate-units`` runs the
-same synthesis script with each of the ten units kept as its own module, and
-Verilator builds each unit as a hierarchical block. This netlist is for
+testbench on a netlist of the top. An earlier Verilator build of a flat
+netlist of the top passed 6.5 GB and was stopped, so ``make gate-units`` runs
+the same synthesis script with each of the ten units kept as its own module,
+and Verilator builds each unit as a hierarchical block. This netlist is for
 simulation only. Logic is not optimized across unit boundaries, so it has
 305,708 cells and 50,610 flops, and its worst path is 2.71 ns (from the
 retransmission buffer's room count to the scheduler's token bucket), which

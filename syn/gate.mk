@@ -28,9 +28,9 @@ gate-reset: $(GATE_DIR)/rams.v
 	  exit 1; }
 
 # e2e_basic on the netlist, in the top-level testbench
-# Verilator builds the flat top of make synth only past the memory of this
-# machine, so this check uses the same synthesis with each unit kept as its own
-# module, and Verilator builds one unit at a time (hierarchical blocks).
+# A Verilator build of the flat top passed 6.5 GB, so this check uses the same
+# synthesis with each unit kept as its own module, and Verilator builds one unit
+# at a time (hierarchical blocks).
 GATE_UNITS_DIR := $(GATE_DIR)/synth
 GATE_UNITS     := $(GATE_UNITS_DIR)/otoe_top
 GATE_E2E       := $(GATE_DIR)/e2e

@@ -145,8 +145,8 @@ proc write_ram_liberty {verilog_file liberty_file} {
 write_ram_liberty $out/rams_bb.v $out/rams.lib
 
 # Units kept as modules, for the gate-level simulation only
-# Verilator cannot take the flat top in the memory of this machine, but it can
-# build one unit at a time. The units are renamed to their plain module names.
+# Verilator then builds one unit at a time instead of the flat top, whose build
+# passed 6.5 GB. The units are renamed to their plain module names.
 if {[info exists ::env(SYNTH_KEEP_UNITS)] && $::env(SYNTH_KEEP_UNITS) eq "1"} {
   foreach mod [tee -q -s result.string select -list-mod *] {
     if {[regexp "^(otoe_\\w+)\\\$${top}\\.u_\\w+\$" $mod -> name]} {
