@@ -172,7 +172,8 @@ sequence number. The run itself took 3.4 s and 155 MB. The build took about
 70 minutes on a machine loaded with other builds: 23 minutes of Verilator
 (the launching run peaked at 2.9 GB, each unit's run at 2.0 to 2.2 GB, and
 7.3 GB with two units at once) and the rest compiling about 1,550 C++ files
-at -O0 (under 0.5 GB a compiler). The testbench was built with the commands
-of ``make gate-e2e`` but not in one run of the target, and the comparison
-with the RTL run has not been made, because the RTL testbench at the layout
-size did not finish compiling on that machine.
+at -O0 (under 0.5 GB a compiler). The same test and seed on the RTL at the
+layout size also passes, and its pcap file is byte for byte the netlist's, so
+every frame on both ports leaves at the same cycle. Both testbenches were
+built with the commands of ``make gate-e2e``, but not in one run of the
+target.

@@ -162,7 +162,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | RTL line and branch coverage over the unit and top-level tests | 99.4% of lines and 98.5% of branches over 197 instrumented runs of this release, with two elaboration-only ranges excluded (figures per unit, from the runs before the merge, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
 | Cover points of the test plan | every cover property hit; 8 covergroup bins missed in the clean-clone run (two lifecycle transitions, six abort beats of a 128-byte order), listed as known issues | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
 | Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles | every control output known | `make gate-reset` |
-| `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | passes at seed 1 with its tshark and session-counter checks; 3.4 s run, about 70 minutes to build on a loaded machine, 7.3 GB peak | passes | `make gate-e2e` |
+| `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | passes at seed 1 with its tshark and session-counter checks, pcap equal to the RTL run's; 3.4 s run, about 70 minutes to build on a loaded machine, 7.3 GB peak | passes | `make gate-e2e` |
 | CI wall-clock time on this machine | 1,866 s in a clean-clone run of this release with the machine otherwise idle (lint 166 s, elab 159 s, formal 27 s, unit tests 1,416 s, mutants 1,866 s, top-level build 596 s and tests 442 s, coverage report 4 s, side by side), 450 passed, 0 failed | 30 minutes | `bash .ci/run` |
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
@@ -255,8 +255,8 @@ finished. The method, the constraints and the stage figures are in
 The gate-level checks ran on commit 031dc0f at the layout size (figures in
 `doc/layout.rst`, Gate-level checks). `make gate-reset` passes on the flat
 netlist in Icarus. `e2e_basic` at seed 1 passes on a netlist from the same
-synthesis with the units kept as modules, in a testbench built with the
-commands of `make gate-e2e`. The target has not yet run from start to end,
-and its comparison with the RTL run at the same size has not been made.
+synthesis with the units kept as modules, and its pcap file equals the RTL
+run's at the same size and seed. Both testbenches were built with the
+commands of `make gate-e2e`, but the target has not yet run from start to end.
 
 Not measured yet: timing after layout of any unit other than `otoe_regs`, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
