@@ -65,6 +65,9 @@ class otoe_env;
   bit [31:0] reuse_hi[int];  // end of the highest frame marked as reusing aborted sequence space
   longint data_first[int];  // first beat of a session's first and last new data segment
   longint data_last[int];
+  bit [31:0] rx_seen_nxt[int];  // end of the peer's sequence space shown on the receive port
+  bit [31:0] peer_lost_lo[int][$];  // peer data segments that the channel dropped
+  bit [31:0] peer_lost_hi[int][$];
 
   function new(virtual otoe_tb_if vif, longint unsigned seed);
     this.vif    = vif;
@@ -208,6 +211,9 @@ class otoe_env;
     sess_rtx.delete();
     sess_rx.delete();
     reuse_hi.delete();
+    rx_seen_nxt.delete();
+    peer_lost_lo.delete();
+    peer_lost_hi.delete();
     mac_rx.finished = {};
     peer.port_mac = mac;
     peer.port_ip = ip;
@@ -231,6 +237,59 @@ class otoe_env;
         if (seq_lt(trig.ms[s].abort_lo[i], g.ack) && seq_le(g.ack, hi)) return "reuse";
       end
     end
+    return kind;
+  endfunction
+
+  // A peer data segment that the channel dropped
+  function void note_peer_loss(otoe_chan_item it);
+    otoe_seg       g = new();
+    otoe_peer_sess ps;
+    if (it.kind != "drop" || !g.parse(it.bytes) || g.payload.size() == 0) return;
+    ps = peer.find(g.src_ip, g.src_port, g.dst_port);
+    if (ps == null) return;
+    peer_lost_lo[ps.index].push_back(g.seq);
+    peer_lost_hi[ps.index].push_back(g.seq + 32'(g.payload.size()));
+    if (peer_lost_lo[ps.index].size() > 64) begin
+      void'(peer_lost_lo[ps.index].pop_front());
+      void'(peer_lost_hi[ps.index].pop_front());
+    end
+  endfunction
+
+  function bit peer_item_holds(otoe_chan_item it, bit [15:0] port, bit [31:0] seq, bit dropped);
+    otoe_seg g = new();
+    if (dropped ? it.kind != "drop" : !it.data) return 0;
+    return g.parse(it.bytes) && g.src_port == port && g.payload.size() != 0 && seq_le(g.seq, seq) &&
+        seq_lt(seq, g.seq + 32'(g.payload.size()));
+  endfunction
+
+  // Whether the peer byte at seq of session s was dropped by the channel or
+  // is still held back in it. Drops of this cycle are still in noted.
+  function bit peer_gap_known(int s, bit [31:0] seq);
+    bit [15:0] port = peer.by_index(s).port;
+    if (peer_lost_lo.exists(s))
+      foreach (peer_lost_lo[s][i])
+        if (seq_le(peer_lost_lo[s][i], seq) && seq_lt(seq, peer_lost_hi[s][i])) return 1;
+    foreach (to_engine.noted[i]) if (peer_item_holds(to_engine.noted[i], port, seq, 1)) return 1;
+    foreach (to_engine.items[i]) if (peer_item_holds(to_engine.items[i], port, seq, 0)) return 1;
+    return 0;
+  endfunction
+
+  // With the peer's data on the lossy channel, the first frame after a segment
+  // that the channel dropped or holds back jumps ahead in the peer's sequence
+  // space, which tshark flags as a segment not captured. It is marked when the
+  // channel explains the gap.
+  function string gap_kind(bytes_t f, string kind);
+    otoe_seg       g = new();
+    otoe_peer_sess ps;
+    bit     [31:0] hi;
+    if (!loss_mode || !g.parse(f) || (g.flags & (TCP_SYN | TCP_RST))) return kind;
+    ps = peer.find(g.src_ip, g.src_port, g.dst_port);
+    if (ps == null) return kind;
+    hi = g.seq + 32'(g.payload.size()) + ((g.flags & TCP_FIN) ? 32'd1 : 32'd0);
+    if (!rx_seen_nxt.exists(ps.index)) rx_seen_nxt[ps.index] = g.seq;
+    if (kind == "" && seq_lt(rx_seen_nxt[ps.index], g.seq) && peer_gap_known(ps.index, rx_seen_nxt[ps.index]))
+      kind = "retrans";
+    if (seq_lt(rx_seen_nxt[ps.index], hi)) rx_seen_nxt[ps.index] = hi;
     return kind;
   endfunction
 
@@ -299,7 +358,7 @@ class otoe_env;
     kinds  = {};
     to_engine.take(cycle, frames, kinds);
     foreach (frames[i]) begin
-      rx_log.push_back(mac_rx.send_item(frames[i], 0, peer_kind(frames[i], kinds[i])));
+      rx_log.push_back(mac_rx.send_item(frames[i], 0, gap_kind(frames[i], peer_kind(frames[i], kinds[i]))));
       if (rx_log.size() > 256) void'(rx_log.pop_front());
     end
 
@@ -447,7 +506,10 @@ class otoe_env;
     otoe_rx_item it = mac_rx.last_done;
     if (explainer == null) explainer = new(peer, to_peer);
     while (to_peer.noted.size() != 0) explainer.noted(to_peer.noted.pop_front(), 1);
-    while (to_engine.noted.size() != 0) explainer.noted(to_engine.noted.pop_front(), 0);
+    while (to_engine.noted.size() != 0) begin
+      if (loss_mode) note_peer_loss(to_engine.noted[0]);
+      explainer.noted(to_engine.noted.pop_front(), 0);
+    end
     if (it != null && it.end_cycle == cycle) begin
       otoe_seg       g = new();
       otoe_peer_sess ps;

@@ -68,6 +68,7 @@ class otoe_peer_sess;
   bit [31:0] iss;
   bit [31:0] snd_una;
   bit [31:0] snd_nxt;
+  bit [31:0] snd_max;  // highest snd_nxt, so a segment below it is a resend
   int snd_wnd;
   bytes_t out;  // peer data, offset 0 is iss + 1
   longint progress_cycle;
@@ -447,6 +448,7 @@ class otoe_peer;
     emit(g, cycle);
     s.snd_nxt = s.iss + 1;
     s.snd_una = s.iss + 1;
+    s.snd_max = s.iss + 1;
     s.progress_cycle = cycle;
   endfunction
 
@@ -696,9 +698,11 @@ class otoe_peer;
         if (n > room) n = room;
         g = make(s, TCP_ACK | TCP_PSH, cycle);
         for (int b = 0; b < n; b++) g.payload.push_back(s.out[off+b]);
-        emit(g, cycle);
+        // tshark flags a resend after going back, as it does the engine's
+        emit(g, cycle, loss_mode && seq_lt(s.snd_nxt, s.snd_max) ? "retrans" : "");
         if (s.snd_una == s.snd_nxt) s.progress_cycle = cycle;
         s.snd_nxt += 32'(n);
+        if (seq_lt(s.snd_max, s.snd_nxt)) s.snd_max = s.snd_nxt;
         s.ack_pending  = 0;
         s.unacked_segs = 0;
       end
