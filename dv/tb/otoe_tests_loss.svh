@@ -920,6 +920,9 @@ endtask
 int dr25_max = -1;
 int dr25_count = 0;
 int dr25_ahead_max = 0;  // most frames ahead of one measured resend
+int dr25_max_bound = -1;  // bound of the resend with the largest latency
+int dr25_over = 0;
+int dr25_excess = 0;  // most cycles a resend started past its bound
 
 function automatic int dr25_rule(string what, longint d, otoe_tx_rec r);
   longint     start = r.f.present[0];
@@ -940,17 +943,24 @@ function automatic int dr25_rule(string what, longint d, otoe_tx_rec r);
     if (prev == null || o.f.last_xfer > prev.f.last_xfer) prev = o;
   end
   bound = d + 16 + held;
-  if (start > bound)
+  if (start > bound) begin
+    dr25_over++;
+    if (int'(start - bound) > dr25_excess) dr25_excess = int'(start - bound);
     fail_now($sformatf(
              "%s: resend of session %0d seq %0d started %0d cycles after the ACK, the rule allows %0d with %0d cycles held by %0d frames ahead%s",
              what, r.session, r.seq, start - d, bound - d, held, ahead_n, other));
-  else if (prev != null && prev.f.last_xfer >= d + 13 && start > prev.f.last_xfer + 3)
+  end else if (prev != null && prev.f.last_xfer >= d + 13 && start > prev.f.last_xfer + 3) begin
+    dr25_over++;
     fail_now($sformatf(
              "%s: resend of session %0d seq %0d started %0d cycles after the last beat of the frame ahead of it, 16 cycles after the ACK having passed",
              what, r.session, r.seq, start - prev.f.last_xfer));
+  end
   if (ahead_n > dr25_ahead_max) dr25_ahead_max = ahead_n;
   dr25_count++;
-  if (int'(start - d) > dr25_max) dr25_max = int'(start - d);
+  if (int'(start - d) > dr25_max) begin
+    dr25_max       = int'(start - d);
+    dr25_max_bound = int'(bound - d);
+  end
   return int'(start - d);
 endfunction
 
@@ -1043,8 +1053,10 @@ task automatic loss_scale_up(int sessions);
     ps.ws_offer   = scale_wrap(s) ? 14 : 7;
     ps.rcv_wnd    = 65535 << 4;
   end
+  // The wrap sessions start a few bursts below 2^32, so that most of their
+  // losses are recovered across it.
   for (int s = 0; s < sessions; s++) begin
-    bit [31:0] iss = scale_wrap(s) ? 32'hFFFF_FFFF - 32'(30000 + 977 * s) : 32'h2222_0000 * (s + 1) + 32'h0101;
+    bit [31:0] iss = scale_wrap(s) ? 32'hFFFF_FFFF - 32'(2000 + 97 * s) : 32'h2222_0000 * (s + 1) + 32'h0101;
     otoe_sq_entry e = env.host.submit(OP_OPEN, s, no_bytes, iss);
     e.exp_status = 0;
     env.trig.ms[s].iss = iss;
@@ -1068,25 +1080,37 @@ task automatic loss_scale_up(int sessions);
   env.explain_check    = 1;
 endtask
 
+// Message length in loss_scale: mostly short, so that the port carries many
+// frames and a burst puts several segments behind a loss
+function automatic int scale_len(otoe_rng rng);
+  int r = rng.range(0, 99);
+  return r < 70 ? 40 + rng.range(0, 160) : r < 95 ? 200 + rng.range(0, 600) : SEG;
+endfunction
+
 // loss_1pct at the scale of the requirements: 64 sessions, SACK and NewReno,
 // window scale 14 across the sequence wrap, host messages, orders and peer
 // data together, until the channel has dropped LOSS_SCALE_DROPS frames each way
 localparam int LOSS_SCALE_DROPS = 300;
+localparam int LOSS_SCALE_MEASURED = 100;  // fast and SACK resends that must be measured
+localparam int LOSS_SCALE_QUEUED = 40;  // SENDs submitted and not yet completed
 
 task automatic t_loss_scale();
-  otoe_rng  rng = new(64'(seed));
-  int       lens[4] = '{20, 64, 100, 128};
-  int       sessions = 64;
-  longint   stop;
-  longint   t0;
-  int       sent = 0;
-  int       fired = 0;
-  int       peer_msgs = 0;
-  int       wrapped = 0;
-  otoe_trig waiting[$];
+  otoe_rng      rng = new(64'(seed));
+  int           lens[4] = '{20, 64, 100, 128};
+  int           sessions = 64;
+  longint       stop;
+  longint       t0;
+  int           sent = 0;
+  int           bursts = 0;
+  int           fired = 0;
+  int           peer_msgs = 0;
+  int           wrapped = 0;
+  otoe_trig     waiting[$];
+  otoe_sq_entry queued[$];
   loss_scale_up(sessions);
   for (int i = 0; i < 4; i++) load_template(make_template(rng, i, lens[i], 1 + i % 3));
   dr25_mode               = 1;
+  env.peer.rto_cycles     = 8000;
   env.to_peer.drop_pct    = 1;
   env.to_engine.drop_pct  = 1;
   env.to_peer.dup_pct     = 1;
@@ -1094,17 +1118,25 @@ task automatic t_loss_scale();
   env.to_peer.delay_max   = 40;
   env.to_engine.delay_max = 40;
 
+  // Bursts of 6 to 12 messages on one session keep the port busy, and a loss
+  // in a burst usually has three or more segments behind it.
   t0   = env.cycle;
   stop = env.cycle + 3000000;
   while (env.cycle < stop &&
          (env.to_peer.dropped < LOSS_SCALE_DROPS || env.to_engine.dropped < LOSS_SCALE_DROPS)) begin
     @(negedge clk);
     measure_points(1);
-    if (env.host.pending.size() < 24 && rng.chance(4)) begin
-      int r = rng.range(0, 99);
-      host_send(rng.range(0, sessions - 1),
-                random_bytes(rng, r < 50 ? 40 + rng.range(0, 160) : r < 80 ? 200 + rng.range(0, 1248) : SEG));
-      sent++;
+    while (queued.size() != 0 && queued[0].completions != 0) void'(queued.pop_front());
+    if (queued.size() < LOSS_SCALE_QUEUED && sent < 60000) begin
+      int s = rng.range(0, sessions - 1);
+      int n = 6 + rng.range(0, 6);
+      for (int k = 0; k < n; k++) begin
+        otoe_sq_entry e = env.host.submit(OP_SEND, s, random_bytes(rng, scale_len(rng)));
+        e.exp_status = 0;
+        queued.push_back(e);
+      end
+      sent += n;
+      bursts++;
     end
     if (env.trig.slots_claimed() == 0 && waiting.size() == 0 && rng.chance(5)) begin
       waiting.push_back(env.trig.trigger(env.cycle + 2, rng.range(0, sessions - 1), rng.range(0, 3)));
@@ -1130,11 +1162,15 @@ task automatic t_loss_scale();
   loss_quiet(600000, 1);
   for (int s = 0; s < sessions; s++)
     if (scale_wrap(s) && env.trig.ms[s].wire_nxt < env.trig.ms[s].iss) wrapped++;
-  $display("loss_scale: %0d host messages, %0d orders, %0d peer messages, %0d resends all explained by the channel, %0d RTO resends, %0d of %0d wrap sessions past 2^32",
-           sent, fired, peer_msgs, env.explained_resends, rto_total(), wrapped, sessions / 8);
-  $display("loss_scale: rtx_bound max %0d cycles (%0d resends measured, at most %0d frames ahead, %0d loss points ACKed or after an RTO, %0d resends ahead of the model, %0d recovery entries)",
-           lb_max, lb_count, dr25_ahead_max, lb_covered, lb_early, env.watch.entries);
+  $display("loss_scale: %0d host messages in %0d bursts, %0d orders, %0d peer messages, %0d resends all explained by the channel, %0d RTO resends, %0d of %0d wrap sessions past 2^32",
+           sent, bursts, fired, peer_msgs, env.explained_resends, rto_total(), wrapped, sessions / 8);
+  $display("loss_scale: rtx_bound max %0d cycles against a bound of %0d (%0d resends measured, %0d over the rule, largest excess %0d, at most %0d frames ahead, %0d loss points ACKed or after an RTO, %0d resends ahead of the model, %0d recovery entries)",
+           dr25_max, dr25_max_bound, dr25_count, dr25_over, dr25_excess, dr25_ahead_max, lb_covered,
+           lb_early, env.watch.entries);
   if (env.explained_resends == 0) fail_now("no resend in the whole run");
+  if (dr25_count < LOSS_SCALE_MEASURED)
+    fail_now($sformatf("%0d fast and SACK resends measured against the rule, %0d wanted", dr25_count,
+                       LOSS_SCALE_MEASURED));
   if (wrapped == 0) fail_now("no window-scale 14 session crossed the sequence wrap");
   final_checks();
 endtask
