@@ -437,7 +437,7 @@ task automatic keep_trial(otoe_rng rng, int s, int off);
   if (r == null) return;
   if (r.f.present[0] <= d)
     fail_now($sformatf("keepalive trial: session %0d seq %0d resent before the third duplicate ACK", s, seq));
-  lat = rtx_rule("keepalive", d, r);
+  lat = dr25_rule("keepalive", d, r);
   rtx_count++;
   if (lat > keep_lat_max) keep_lat_max = lat;
   wait_cycles(300);
