@@ -245,6 +245,16 @@ Explained resends are marked ``lossrtx`` and may carry only tshark's
 retransmission, fast retransmission, spurious retransmission and
 out-of-order results.
 
+When the peer's own data crosses the lossy channel (``loss_scale``), the
+peer's frames are marked the same way. A segment that the peer resends
+after going back to its oldest unacknowledged byte is marked as a resend.
+The first peer frame on the receive port after a segment that the channel
+dropped or still holds back skips ahead in the sequence space, which tshark
+reports as a segment not captured, and it is marked only when the channel
+dropped or holds a segment at the start of that gap. The engine's duplicate
+ACKs that these frames provoke are marked like any other duplicate ACK in
+the loss tests.
+
 Refusals are predicted by the model for reasons 1 (from ``s_axis_rx_tready``,
 which is high exactly when init has finished), 2, 7 and 6. Directed tests set
 the expected reason for 3, 4, 5 and 8.
@@ -796,15 +806,21 @@ files are named the same way in ``build/top/run/``. A single test runs as
    * - ``loss_scale``
      - ``loss_1pct`` at the scale of the requirements: all 64 sessions open,
        every fourth without SACK (NewReno), every eighth with the peer's
-       window scale 14 and an ISS 30,000 to 92,000 bytes below 2^32. Host
-       messages of 40 to 1,448 bytes on random sessions, fast-path orders and
-       peer data run together at 1% loss, 1% duplication and up to 40 cycles
-       of delay both ways until the channel has dropped 300 frames in each
-       direction. Every stream at the peer must be exact, every resend
-       explained by the channel (and so by tshark), and every fast
+       window scale 14 and an ISS 2,000 to 7,800 bytes below 2^32, so that
+       most of its losses fall after the wrap. Host messages come in bursts
+       of 6 to 12 on one session, so that a lost segment usually has three or
+       more behind it. Most are 40 to 200 bytes long, which keeps the frame
+       count high, and one in twenty is 1,448 bytes. The host keeps 40 SENDs
+       waiting for completion. Fast-path orders and peer data run alongside
+       at 1% loss, 1% duplication and up to 40 cycles of delay both ways
+       until the channel has dropped 300 frames in each direction, and the
+       peer goes back to its oldest unacknowledged byte after 8,000 cycles
+       without progress. Every stream at the peer must be exact, every
+       resend explained by the channel (and so by tshark), and every fast
        retransmission, partial-ACK resend and SACK resend is measured with
-       the rule for every lost segment that one ACK reveals. At least one
-       window-scale 14 session must cross 2^32. One seed takes longer than
+       the rule for every lost segment that one ACK reveals. At least 100
+       resends must be measured, and the largest latency is printed with
+       its bound. At least one window-scale 14 session must cross 2^32. One seed takes longer than
        the 600-second wall-clock limit of a CI test, so the test is not in
        ``dv/tests/top_tests.txt``. ``make test-loss-scale`` runs it on the
        seeds in ``LOSS_SCALE_SEEDS`` (1 and 2) with a limit of two hours
@@ -1312,7 +1328,15 @@ the specification. On this release ``life_fin_limit``, ``life_fw2``,
 * ``rtx_hold``: in the keepalive trials, where a keepalive falls due just
   before the third duplicate ACK (DR-19), the resend starts 17 cycles after
   the ACK against 16 (4 trials at seed 1, 3 at seed 2). The 80 earlier
-  trials pass at both seeds.
+  trials pass at both seeds. Those keepalive trials were measured with the
+  older budget, which gives a frame already on the wire at the ACK only 3
+  cycles after its last beat. The test now applies the rule for every lost
+  segment that one ACK reveals, as this plan states, so such a frame adds
+  the cycles it holds the port. At seed 1 two of the four trials had a
+  builder frame start after the ACK, which adds nothing, so they still
+  fail. The other two meet the rule if a frame was on the wire at the ACK,
+  which the old message did not show. The changed test has not been run
+  yet.
 * ``rel_rst``, ``rel_rto_limit``, ``rel_abort`` and ``dr23_top``: a SEND of
   the session queued before the release still starts after it, and the
   release's RST then carries the sequence after that segment. The release
@@ -1331,19 +1355,28 @@ the specification. On this release ``life_fin_limit``, ``life_fw2``,
   other session's host frames keep the port busy, so ``tready`` is held
   while one of them is part-way through, and the test recognises the held
   frame only by a first beat that waits.
-* ``life_keep_latency`` sees the keepalive 8 cycles before ``KEEP_TICKS``
-  ticks have passed by its own count. Whether the test's count or the
-  engine's deadline is off has not been traced.
-* ``loss_scale`` (outside CI): the pcap check flags 299 frames of the peer,
-  its own resends, its segments after one the channel dropped (tshark's
-  lost segment) and duplicate ACKs. The peer's data crosses the lossy
-  channel only in this test, and the testbench does not mark those frames.
-  The test itself passes at seed 1 but measured no resend against the
-  latency rule (Results), because with 64 sessions sharing the traffic a
-  session rarely has enough data in flight behind a loss for duplicate ACKs
-  or SACK blocks, and nearly every loss was recovered by the RTO. The
-  traffic must come in bursts per session, and the test must require a
-  number of measured resends.
+* ``life_keep_latency`` sees one of its eight keepalives 8 cycles before
+  ``KEEP_TICKS`` ticks have passed by its own count, and the other seven 56
+  cycles after their tick. In the pcap, the keepalives that the peer's
+  answers re-armed are all 21 ticks apart (a probe in tick ``T``, its
+  answer in ``T + 1``), so the early one is most likely the first, which
+  the peer's ACK of the session's data armed. If that ACK straddled a tick
+  boundary and the engine takes the tick from a beat before the last, its
+  deadline is a tick earlier than the test counts. The Interface
+  specification arms the deadline when the segment arrives and does not
+  say which beat counts. The test now prints each keepalive's position in
+  its tick and that of the last peer frame's end, which will settle it.
+* ``loss_scale`` (outside CI): at its last run (seed 1, results below) the
+  pcap check flagged 299 frames of the peer, its own resends, its segments
+  after one the channel dropped (tshark's lost segment) and duplicate ACKs,
+  and the test measured no resend against the latency rule, because with
+  64 sessions sharing sparse traffic nearly every loss was recovered by the
+  RTO. The testbench now marks the peer's frames as described under
+  Loss recovery, and the test sends bursts per session and
+  requires 100 measured resends. That version has not been run yet. On
+  this release it is expected to fail on SACK resends that wait for the
+  transmit outcome of the session's previous resend (Interface
+  specification, Loss recovery).
 * At seed 2 the pcap check of ``life_open_after_fail`` flags the
   reopen's second SYN as a retransmission. This is a race of the test,
   which lets the peer listen again only once the ABORT's completion record
