@@ -1327,16 +1327,12 @@ the specification. On this release ``life_fin_limit``, ``life_fw2``,
   cycles after the ACK against 243).
 * ``rtx_hold``: in the keepalive trials, where a keepalive falls due just
   before the third duplicate ACK (DR-19), the resend starts 17 cycles after
-  the ACK against 16 (4 trials at seed 1, 3 at seed 2). The 80 earlier
-  trials pass at both seeds. Those keepalive trials were measured with the
-  older budget, which gives a frame already on the wire at the ACK only 3
-  cycles after its last beat. The test now applies the rule for every lost
-  segment that one ACK reveals, as this plan states, so such a frame adds
-  the cycles it holds the port. At seed 1 two of the four trials had a
-  builder frame start after the ACK, which adds nothing, so they still
-  fail. The other two meet the rule if a frame was on the wire at the ACK,
-  which the old message did not show. The changed test has not been run
-  yet.
+  the ACK against 16 (4 trials at seed 1, 3 at seed 2, one of them 19
+  cycles). The test now measures these trials with the rule for every lost
+  segment that one ACK reveals, as this plan states, and no frame was on
+  the wire at the ACK in any of them, so the bound is 16 cycles by either
+  rule. In some a builder frame started 5 to 7 cycles after the ACK, which
+  adds nothing. The 80 earlier trials pass at both seeds.
 * ``rel_rst``, ``rel_rto_limit``, ``rel_abort`` and ``dr23_top``: a SEND of
   the session queued before the release still starts after it, and the
   release's RST then carries the sequence after that segment. The release
@@ -1355,17 +1351,14 @@ the specification. On this release ``life_fin_limit``, ``life_fw2``,
   other session's host frames keep the port busy, so ``tready`` is held
   while one of them is part-way through, and the test recognises the held
   frame only by a first beat that waits.
-* ``life_keep_latency`` sees one of its eight keepalives 8 cycles before
-  ``KEEP_TICKS`` ticks have passed by its own count, and the other seven 56
-  cycles after their tick. In the pcap, the keepalives that the peer's
-  answers re-armed are all 21 ticks apart (a probe in tick ``T``, its
-  answer in ``T + 1``), so the early one is most likely the first, which
-  the peer's ACK of the session's data armed. If that ACK straddled a tick
-  boundary and the engine takes the tick from a beat before the last, its
-  deadline is a tick earlier than the test counts. The Interface
-  specification arms the deadline when the segment arrives and does not
-  say which beat counts. The test now prints each keepalive's position in
-  its tick and that of the last peer frame's end, which will settle it.
+* ``life_keep_latency`` saw its first keepalive 8 cycles before
+  ``KEEP_TICKS`` ticks had passed by its own count. This was a fault of the
+  test. The peer's ACK that armed it ended before the tick reference that
+  the test takes, and the test's tick count divided that negative offset
+  rounding towards zero, so it placed the ACK one tick late (at seed 1 the
+  ACK ended 4 cycles into tick 8, and the keepalive came 56 cycles into
+  tick 28, like the other seven keepalives after their tick). The count now
+  rounds down. The corrected test has not been run yet.
 * ``loss_scale`` (outside CI): at its last run (seed 1, results below) the
   pcap check flagged 299 frames of the peer, its own resends, its segments
   after one the channel dropped (tshark's lost segment) and duplicate ACKs,

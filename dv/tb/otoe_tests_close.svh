@@ -203,8 +203,8 @@ task automatic t_life_keep_latency();
       fail_now($sformatf("keepalive %0d cycles after its tick, bound %0d + %0d", late, TIMER_BOUND,
                          TIMER_BUILD));
     $display("life_keep_latency: keepalive at cycle %0d, %0d cycles into tick %0d; last peer frame ended at %0d, %0d cycles into tick %0d; %0d cycles after the tick KEEP_TICKS later",
-             o.f.present[0], (o.f.present[0] - ts_ref_cycle) % TS_CYCLES, tick_at(o.f.present[0]),
-             last.end_cycle, (last.end_cycle - ts_ref_cycle) % TS_CYCLES, tick_at(last.end_cycle),
+             o.f.present[0], o.f.present[0] - tick_start(tick_at(o.f.present[0])), tick_at(o.f.present[0]),
+             last.end_cycle, last.end_cycle - tick_start(tick_at(last.end_cycle)), tick_at(last.end_cycle),
              early);
     if (int'(late) > lat_hi) lat_hi = int'(late);
     if (int'(early) < lat_lo) lat_lo = int'(early);

@@ -370,8 +370,10 @@ task automatic ts_phase();
   fail_now("TS_NOW did not move in 400 reads");
 endtask
 
+// Rounds down, also for a cycle before the reference, where division would round up
 function automatic bit [31:0] tick_at(longint c);
-  return ts_ref_tick + 32'((c - ts_ref_cycle) / TS_CYCLES);
+  longint d = c - ts_ref_cycle;
+  return ts_ref_tick + 32'((d >= 0 ? d : d - TS_CYCLES + 1) / TS_CYCLES);
 endfunction
 
 function automatic longint tick_start(bit [31:0] t);
