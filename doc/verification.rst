@@ -245,6 +245,16 @@ Explained resends are marked ``lossrtx`` and may carry only tshark's
 retransmission, fast retransmission, spurious retransmission and
 out-of-order results.
 
+When the peer's own data crosses the lossy channel (``loss_scale``), the
+peer's frames are marked the same way. A segment that the peer resends
+after going back to its oldest unacknowledged byte is marked as a resend.
+The first peer frame on the receive port after a segment that the channel
+dropped or still holds back skips ahead in the sequence space, which tshark
+reports as a segment not captured, and it is marked only when the channel
+dropped or holds a segment at the start of that gap. The engine's duplicate
+ACKs that these frames provoke are marked like any other duplicate ACK in
+the loss tests.
+
 Refusals are predicted by the model for reasons 1 (from ``s_axis_rx_tready``,
 which is high exactly when init has finished), 2, 7 and 6. Directed tests set
 the expected reason for 3, 4, 5 and 8.
@@ -844,15 +854,21 @@ files are named the same way in ``build/top/run/``. A single test runs as
    * - ``loss_scale``
      - ``loss_1pct`` at the scale of the requirements: all 64 sessions open,
        every fourth without SACK (NewReno), every eighth with the peer's
-       window scale 14 and an ISS 30,000 to 92,000 bytes below 2^32. Host
-       messages of 40 to 1,448 bytes on random sessions, fast-path orders and
-       peer data run together at 1% loss, 1% duplication and up to 40 cycles
-       of delay both ways until the channel has dropped 300 frames in each
-       direction. Every stream at the peer must be exact, every resend
-       explained by the channel (and so by tshark), and every fast
+       window scale 14 and an ISS 2,000 to 7,800 bytes below 2^32, so that
+       most of its losses fall after the wrap. Host messages come in bursts
+       of 6 to 12 on one session, so that a lost segment usually has three or
+       more behind it. Most are 40 to 200 bytes long, which keeps the frame
+       count high, and one in twenty is 1,448 bytes. The host keeps 40 SENDs
+       waiting for completion. Fast-path orders and peer data run alongside
+       at 1% loss, 1% duplication and up to 40 cycles of delay both ways
+       until the channel has dropped 300 frames in each direction, and the
+       peer goes back to its oldest unacknowledged byte after 8,000 cycles
+       without progress. Every stream at the peer must be exact, every
+       resend explained by the channel (and so by tshark), and every fast
        retransmission, partial-ACK resend and SACK resend is measured with
-       the rule for every lost segment that one ACK reveals. At least one
-       window-scale 14 session must cross 2^32. One seed takes longer than
+       the rule for every lost segment that one ACK reveals. At least 100
+       resends must be measured, and the largest latency is printed with
+       its bound. At least one window-scale 14 session must cross 2^32. One seed takes longer than
        the 600-second wall-clock limit of a CI test, so the test is not in
        ``dv/tests/top_tests.txt``. ``make test-loss-scale`` runs it on the
        seeds in ``LOSS_SCALE_SEEDS`` (1 and 2) with a limit of two hours
@@ -1446,19 +1462,25 @@ list with its figures:
   Freeing the session a cycle later closes the window, but the scheduler's
   unit test then measures a FIN 10 cycles after its write-back against 8, so
   that change is not in this release. It passed before the mirror change.
-* ``life_keep_latency`` sees the keepalive 8 cycles before ``KEEP_TICKS``
-  ticks have passed by its own count. Whether the test's count or the
-  engine's deadline is off has not been traced.
-* ``loss_scale`` (outside CI): the pcap check flags 299 frames of the peer,
-  its own resends, its segments after one the channel dropped (tshark's
-  lost segment) and duplicate ACKs. The peer's data crosses the lossy
-  channel only in this test, and the testbench does not mark those frames.
-  The test itself passes at seed 1 but measured no resend against the
-  latency rule (Results), because with 64 sessions sharing the traffic a
-  session rarely has enough data in flight behind a loss for duplicate ACKs
-  or SACK blocks, and nearly every loss was recovered by the RTO. The
-  traffic must come in bursts per session, and the test must require a
-  number of measured resends.
+* ``life_keep_latency`` saw its first keepalive 8 cycles before
+  ``KEEP_TICKS`` ticks had passed by its own count. This was a fault of the
+  test. The peer's ACK that armed it ended before the tick reference that
+  the test takes, and the test's tick count divided that negative offset
+  rounding towards zero, so it placed the ACK one tick late (at seed 1 the
+  ACK ended 4 cycles into tick 8, and the keepalive came 56 cycles into
+  tick 28, like the other seven keepalives after their tick). The count now
+  rounds down. The corrected test has not been run yet.
+* ``loss_scale`` (outside CI): at its last run (seed 1, results below) the
+  pcap check flagged 299 frames of the peer, its own resends, its segments
+  after one the channel dropped (tshark's lost segment) and duplicate ACKs,
+  and the test measured no resend against the latency rule, because with
+  64 sessions sharing sparse traffic nearly every loss was recovered by the
+  RTO. The testbench now marks the peer's frames as described under
+  Loss recovery, and the test sends bursts per session and
+  requires 100 measured resends. That version has not been run yet. On
+  this release it is expected to fail on SACK resends that wait for the
+  transmit outcome of the session's previous resend (Interface
+  specification, Loss recovery).
 * Cover bins ``fin_wait_1_time_wait`` and ``fin_wait_2_time_wait`` of
   ``cg_lifecycle`` and bins 4, 13, 15, 16, 17 and 19 of
   ``cg_abort_beat_128`` were missed in the clean-clone CI run, so they are

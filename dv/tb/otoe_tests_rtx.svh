@@ -370,8 +370,10 @@ task automatic ts_phase();
   fail_now("TS_NOW did not move in 400 reads");
 endtask
 
+// Rounds down, also for a cycle before the reference, where division would round up
 function automatic bit [31:0] tick_at(longint c);
-  return ts_ref_tick + 32'((c - ts_ref_cycle) / TS_CYCLES);
+  longint d = c - ts_ref_cycle;
+  return ts_ref_tick + 32'((d >= 0 ? d : d - TS_CYCLES + 1) / TS_CYCLES);
 endfunction
 
 function automatic longint tick_start(bit [31:0] t);
@@ -437,7 +439,7 @@ task automatic keep_trial(otoe_rng rng, int s, int off);
   if (r == null) return;
   if (r.f.present[0] <= d)
     fail_now($sformatf("keepalive trial: session %0d seq %0d resent before the third duplicate ACK", s, seq));
-  lat = rtx_rule("keepalive", d, r);
+  lat = dr25_rule("keepalive", d, r);
   rtx_count++;
   if (lat > keep_lat_max) keep_lat_max = lat;
   wait_cycles(300);
