@@ -1242,7 +1242,11 @@ its own cycle, so the shadow read and the buffer read start in that cycle.
 ``rtq_afull`` is high while fewer than ``RTQ_AHEAD`` (15) entries are free,
 which covers the execute stages' own queue and two cycles of decisions. The
 checker keeps a shadow of the queue and asserts that no request is dropped,
-overwritten or overtaken, and that the queue never overflows.
+overwritten or overtaken, and that the queue never overflows. A release marks
+every queued request of its session dead (one flag per entry), and a dead
+request leaves the queue when it reaches the head, without a pick. This is
+the only way a request leaves unserved, and the checker allows it only for a
+request whose session was released after the request was made.
 
 The scheduler also drives the buffer's lookup hint (``lk_*``). It names the
 lookup the builder will make next: a request that finds the queue empty, in

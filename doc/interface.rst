@@ -1509,8 +1509,10 @@ Each frame of the session that exists at the release ends as follows:
        first beat
      - dropped
      - nothing, it reserved nothing
-   * - retransmission that has not presented its first beat
-     - dropped, its buffer read is aborted and its pin released
+   * - retransmission that has not presented its first beat, or is still
+       requested
+     - dropped, its buffer read is aborted and its pin released, and a
+       request still queued is removed without a read
      - nothing
    * - RAW frame naming the session
      - sent, it is not part of the connection

@@ -79,10 +79,10 @@ fixed in the RTL, never by relaxing the clock.
 Results
 -------
 
-The figures below come from ``make pnr`` on the RTL of commit ``12af482`` with
-the flow of commit ``1c82fe5``, three cores a run. One unit, ``otoe_regs``,
-has finished, and it fails on hold at the BC corner, so no unit is signed off
-yet.
+The figures below come from ``make pnr`` on the RTL of commit ``12af482``
+with the flow of commit ``1c82fe5``, three cores a run. One unit,
+``otoe_regs``, has finished, and it failed on hold at the BC corner. A second
+run with a hold margin passed (below).
 
 ``otoe_regs`` (8 sessions, 256 templates) was the first run. Its figures after
 each stage, from the flow's own reports, which give the worse of the two
@@ -115,9 +115,19 @@ corners:
        setup slack +220 ps at WC and +610 ps at BC, hold slack +43 ps at WC
        and -22 ps at BC, so the unit fails on hold at BC
 
-The flow repairs hold at the WC corner only, which leaves the BC corner 22 ps
-short. A second attempt would repair hold against both corners. The whole
-run took 106 minutes on three cores of a busy machine. The units after
+The flow repairs hold with the slow corner's delays, and routing and the fast
+corner took back more than it left, so the BC corner ended 22 ps short. The
+whole run took 106 minutes on three cores of a busy machine.
+
+For the second run the flow repairs hold to a 60 ps margin
+(``HOLD_SLACK_MARGIN`` in the flow configuration). On the RTL of commit
+``031dc0f`` it inserted 2,755 hold buffers after clock tree synthesis and 1,715
+after global routing, and ``otoe_regs`` passed: 27,671 cells, 3,536 um2 at
+49.0%, no DRC violation, no unrouted net, setup slack +200 ps at WC and +595 ps
+at BC, hold slack +105 ps at WC and +31 ps at BC. Detailed routing took 130
+minutes at 7.8 GB, and the whole run 174 minutes on three cores of a busy
+machine. The hold buffers are about a sixth of the unit's cells, so a smaller
+margin may do for the larger units. The units after
 it in ``make pnr`` are, in this order, ``otoe_sess_table`` (20% utilisation
 for its 6,537 port bits), ``otoe_timer_wheel``, ``otoe_rx_deliver``,
 ``otoe_host_dma``, ``otoe_tx_sched``, ``otoe_rtx_buf``, ``otoe_rx_parse``,

@@ -1417,38 +1417,23 @@ Proofs not built yet are listed under Not built yet below.
 Known issues
 ------------
 
-The list that the test target reads is ``dv/tests/known_issues.txt``. These
-tests fail on today's design and are on it:
-
-
-The tests of the rules for loss recovery, release and the lifecycle timers
+The list that the test target reads is ``dv/tests/known_issues.txt``. The
+tests of the rules for loss recovery, release and the lifecycle timers
 (``dr22_holes`` to ``life_commit_una`` in the table above) were written from
-the specification. On this release ``life_fin_limit``, ``life_fw2``,
-``life_rst_commit``, ``life_commit_una`` and ``rx_stall`` with its
-``RX_RING_DROP`` check pass, and ``dr22_holes`` passes at both seeds now that
-every lost segment of one ACK is requested at once. These fail, each on the
-list with its figures:
+the specification. On this release ``dr15_sack``, ``wrap_ws14``,
+``dr22_holes``, ``life_fin_limit``, ``life_fw2``, ``life_rst_commit``,
+``life_commit_una``, ``life_keep_latency``, ``rx_stall`` with its
+``RX_RING_DROP`` check, the four release tests (``rel_abort``, ``rel_rst``,
+``rel_rto_limit``, ``rel_rounds``) and ``dr23_top`` pass at both seeds. These
+fail, each on the list with its figures:
 
 * ``rtx_hold``: in the keepalive trials, where a keepalive falls due just
   before the third duplicate ACK (DR-19), the resend starts 17 to 23 cycles
-  after the ACK against 16 (5 of 76 trials at seed 1, largest 22, and 5 of 76
-  at seed 2, largest 23). In 7 of the 10 a frame of another kind started
-  ahead of it. The 80 earlier trials pass at both seeds.
-* ``rel_abort``, ``rel_rto_limit`` and ``dr23_top``: with the release rule
-  for builder frames in place, each passes its own checks, the session
-  counters and the pcap check at seeds 1 and 2 when the simulation is let run
-  past assertion failures. The only assertion that fired was the scheduler
-  checker's ``a_offer_idle``, once for every release by ABORT or the RTO
-  limit (three in ``dr23_top``), because it took the release's RST, offered in
-  the cycle in which the dropped SEND finishes draining through the stream,
-  for a frame offered while another streams. The checker now allows an offer
-  in the cycle a drain ends, and its ``a_offer_withdrawn`` also allows the
-  withdrawal of an offered frame by a release, which the scheduler's unit
-  test now exercises (a release with one message of the session offered and
-  a second staged, both handed back with their lengths, none sent). These
-  top-level tests have not yet been run on a build with the corrected
-  checker, so they stay on the known-issue list. ``rel_rst`` passes at both
-  seeds, with its pcap and counter checks.
+  after the ACK against 16 with no frame on the wire at the ACK (4 of 76
+  trials at seed 1, largest 22, and 5 of 76 at seed 2, largest 23). In 6 of
+  the 9 a builder frame started 1 to 7 cycles after the ACK, before the
+  resend's request reached the scheduler, and the rule gives such a frame no
+  extra time. The 80 earlier trials pass at both seeds.
 * ``outcome_hold`` at seed 1: the pcap check flags one pure ACK of session
   1 as a duplicate ACK, sent right after the session's 64-byte fast-path frame
   with the same ACK number and window. The ACK carries the sequence number that
@@ -1462,14 +1447,6 @@ list with its figures:
   Freeing the session a cycle later closes the window, but the scheduler's
   unit test then measures a FIN 10 cycles after its write-back against 8, so
   that change is not in this release. It passed before the mirror change.
-* ``life_keep_latency`` saw its first keepalive 8 cycles before
-  ``KEEP_TICKS`` ticks had passed by its own count. This was a fault of the
-  test. The peer's ACK that armed it ended before the tick reference that
-  the test takes, and the test's tick count divided that negative offset
-  rounding towards zero, so it placed the ACK one tick late (at seed 1 the
-  ACK ended 4 cycles into tick 8, and the keepalive came 56 cycles into
-  tick 28, like the other seven keepalives after their tick). The count now
-  rounds down. The corrected test has not been run yet.
 * ``loss_scale`` (outside CI): at its last run (seed 1, results below) the
   pcap check flagged 299 frames of the peer, its own resends, its segments
   after one the channel dropped (tshark's lost segment) and duplicate ACKs,
@@ -1477,10 +1454,7 @@ list with its figures:
   64 sessions sharing sparse traffic nearly every loss was recovered by the
   RTO. The testbench now marks the peer's frames as described under
   Loss recovery, and the test sends bursts per session and
-  requires 100 measured resends. That version has not been run yet. On
-  this release it is expected to fail on SACK resends that wait for the
-  transmit outcome of the session's previous resend (Interface
-  specification, Loss recovery).
+  requires 100 measured resends. That version has not been run to its end.
 * Cover bins ``fin_wait_1_time_wait`` and ``fin_wait_2_time_wait`` of
   ``cg_lifecycle`` and bins 4, 13, 15, 16, 17 and 19 of
   ``cg_abort_beat_128`` were missed in the clean-clone CI run, so they are
@@ -1501,10 +1475,13 @@ list with its figures:
 ``rel_rounds`` timed out in its first round at seeds 1 and 2 for a fault of
 the test. Its other session's host messages were still leaving when
 ``tready`` was held, so one of them stopped part-way through, and the test
-recognises the held frame only by a first beat that waits. The release tests
+recognised the held frame only by a first beat that waits. The release tests
 now hold the port only once every byte committed or fetched for the other
 session, and for the released session unless its peer is silent, has reached
-the peer.
+the peer. ``life_keep_latency`` saw its first keepalive 8 cycles early by its
+own count, because the peer's ACK that armed it ended before the test's tick
+reference and the test's tick count rounded that negative offset towards
+zero. The count now rounds down, and the test passes at both seeds.
 
 Four testbench races made checks depend on the seed. They were reproduced
 and are fixed, and CI runs the seeds that showed them:

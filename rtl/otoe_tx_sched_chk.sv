@@ -295,11 +295,13 @@ module otoe_tx_sched_chk #(
   // Retransmission requests: a shadow of the queue in request order. Every
   // request is kept until its last segment has been looked up, the head's
   // sequence only moves forward inside its range, and every retransmission the
-  // builder takes on is the head's next lookup.
+  // builder takes on is the head's next lookup. A request of a session
+  // released after it was made leaves the head unserved.
   typedef struct {
     logic [$clog2(SESSIONS)-1:0] session;
     logic [31:0] seq;
     logic [31:0] fin;
+    logic dead;
   } rtq_entry_t;
   rtq_entry_t shadow[$];
 
@@ -311,9 +313,9 @@ module otoe_tx_sched_chk #(
   assert property (rtxq_count_reg > RTQ_DEPTH - RTQ_AHEAD |-> rtq_afull)
   else $error("queue nearly full without rtq_afull");
 
-  a_rtq_pop_served :
-  assert property (rtxq_pop || rtxq_more |-> rtxq_busy_reg)
-  else $error("request left the queue head without being served");
+  a_rtq_more_served :
+  assert property (rtxq_more |-> rtxq_busy_reg)
+  else $error("range moved on without being served");
 
   always @(posedge clk) begin
     if (rst) begin
@@ -346,9 +348,17 @@ module otoe_tx_sched_chk #(
       end
       if (rtxq_pop) begin
         if (shadow.size() == 0) $error("request queue popped while empty");
-        else void'(shadow.pop_front());
+        else begin
+          if (!rtxq_busy_reg && !shadow[0].dead && !(srel_valid && srel_session == shadow[0].session))
+            $error("request s%0d %08x left the queue head without being served", shadow[0].session,
+                   shadow[0].seq);
+          void'(shadow.pop_front());
+        end
       end
-      if (rtq_valid) shadow.push_back('{rtq_session, rtq_seq, rtq_end});
+      if (rtq_valid) shadow.push_back('{rtq_session, rtq_seq, rtq_end, 1'b0});
+      if (srel_valid) begin
+        foreach (shadow[i]) if (shadow[i].session == srel_session) shadow[i].dead = 1'b1;
+      end
     end
   end
 

@@ -55,7 +55,7 @@ that walks a submission ring and a receive ring.
   for sessions without SACK, RFC 6298 RTO with backoff and a limit of
   consecutive RTOs, persist and keepalive probes.
 - Connection lifecycle: active, passive and simultaneous close through
-  FIN_WAIT, CLOSING, 2 s, CLOSE_WAIT and LAST_ACK, FIN resend under the
+  FIN_WAIT, CLOSING, TIME_WAIT, CLOSE_WAIT and LAST_ACK, FIN resend under the
   RTO limit, an optional FIN_WAIT_2 timeout (FW2_TICKS), the RST of
   RFC 9293 for segments of a session in CLOSED and for a bad ACK in SYN_SENT,
   SYN and keepalive limits with their events, the idle ACK of a long-idle
@@ -90,12 +90,9 @@ so does a SEND of a session that enters CLOSED before it starts. No frame of
 the old connection starts after the release except the release's own RST.
 
 Not built yet: ending a builder frame that is already on the wire at a
-release with `tuser` (it is sent whole), a batch retransmission
-request that sends every hole one ACK reveals without waiting for the
-previous resend's outcome, and formal proofs of the retransmission buffer's
-cell free list and room counts. The layout flow runs unit by unit, and no unit has finished detailed
-routing yet. The full
-
+release with `tuser` (it is sent whole), and formal proofs of the
+retransmission buffer's cell free list and room counts. The layout flow runs
+unit by unit, and only `otoe_regs` has finished detailed routing. The full
 list, with every failing or missing test, is in the known-issues and
 not-built sections of `doc/verification.rst`.
 
@@ -194,12 +191,13 @@ before the units were merged, except the fast path, the execute stage, the
 session table and the timer wheel, which were run on commit 58ca6e3. The full size is 64 sessions, 2,048 cells
 and 256 templates, from `make synth-full-<unit>` on commit 58ca6e3, one unit
 after the other. The rows of the retransmission buffer and the host DMA come
-from both targets run on the tree of commit da74dc3:
+from both targets run on the tree of commit da74dc3, and the execute stage's
+from both targets on the tree of commit 5e8a995 (batch retransmission request):
 
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
 | `otoe_fast_path` | 55,052 | 8,198 | 1.80 ns | 88,294 | 9,192 | 1.97 ns |
-| `otoe_sess_exec` | 44,837 | 7,716 | 2.28 ns (E3 to the final record) | 44,768 | 7,731 | 2.35 ns (SACK slice to the final record) |
+| `otoe_sess_exec` | 53,050 | 8,418 | 2.17 ns (E2 scoreboard count) | 53,606 | 8,451 | 2.07 ns (E2 scoreboard count) |
 | `otoe_rx_parse` | 38,763 | 5,525 | 1.54 ns | 57,675 | 9,311 | 1.52 ns |
 | `otoe_rtx_buf` | 38,734 | 4,727 | 1.75 ns | 109,589 | 10,606 | 1.87 ns |
 | `otoe_tx_sched` | 36,163 | 6,336 | 1.64 ns | 89,766 | 13,262 | 1.74 ns |
@@ -274,17 +272,19 @@ shared machine.
 ### Layout
 
 `make pnr` lays out each unit at 8 sessions, 256 cells and 256 templates in
-the OpenROAD flow (ASAP7, corners WC and BC), on the RTL of commit `12af482`,
-one unit after the other. The first unit has finished (`make pnr-report`):
+the OpenROAD flow (ASAP7, corners WC and BC), one unit after the other. One
+unit has passed (`make pnr-report`, on the RTL of commit 031dc0f with the hold
+margin of this release):
 
 | Unit | Cells | Area | Utilisation | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted | Result |
 |---|---|---|---|---|---|---|---|---|
-| `otoe_regs` | 22,003 | 3,115 um2 | 43.0% | +220 ps / +610 ps | +43 ps / -22 ps | 0 | 0 | fails hold at BC |
+| `otoe_regs` | 27,671 | 3,536 um2 | 49.0% | +200 ps / +595 ps | +105 ps / +31 ps | 0 | 0 | pass |
 
-It took 106 minutes on 3 cores of a shared machine, 80 of them in detailed
-routing, with the router at 7.4 GB. The hold repair of the flow works at the
-WC corner, which leaves 22 ps of hold violation at BC. No other unit has
-finished. The method, the constraints and the stage figures are in
+The first run of `otoe_regs` repaired hold to zero slack and ended 22 ps short
+at BC (22,003 cells, hold -22 ps at BC). The flow now repairs hold to a 60 ps
+margin, which took 4,470 hold buffers and 174 minutes on 3 cores of a shared
+machine, 130 of them in detailed routing, with the router at 7.8 GB. No other
+unit has finished. The method, the constraints and the stage figures are in
 `doc/layout.rst`.
 
 The gate-level checks ran on commit 031dc0f at the layout size (figures in
