@@ -1455,22 +1455,16 @@ fail, each on the list with its figures:
   RTO. The testbench now marks the peer's frames as described under
   Loss recovery, and the test sends bursts per session and
   requires 100 measured resends. That version has not been run to its end.
-* Cover bins ``fin_wait_1_time_wait`` and ``fin_wait_2_time_wait`` of
-  ``cg_lifecycle`` and bins 4, 13, 15, 16, 17 and 19 of
-  ``cg_abort_beat_128`` were missed in the clean-clone CI run, so they are
-  listed as ``cover_<name>``. The cause is in the cover modules. With a
-  clocking event, Verilator tests a covergroup's ``iff`` condition before
-  the clock edge's updates but reads its coverpoints after them. So
-  ``cg_lifecycle`` paired a written state with the next cycle's values, and
-  ``cg_abort_beat_128`` read the beat count after the aborted beat had
-  cleared or advanced it, so an abort with ``tready`` high was counted at
-  beat 0 (in ``abort_streams`` at seed 1, bin 0 took 225 hits and 17 bins
-  none). Both covergroups are now sampled from a
-  clocked block with their values as arguments, and ``abort_streams`` aims
-  one abort at each beat as it is first shown. The bins have not yet been
-  measured on a build with this change, so the list keeps them. The other
-  covergroups still use a clocking event and are on the list as
-  ``cover_sampling``.
+* Covergroups sampled by a clocking event (``cover_sampling``). With a
+  clocking event, Verilator tests a covergroup's ``iff`` condition before the
+  clock edge's updates but reads its coverpoints after them. This made
+  ``cg_lifecycle`` pair a written state with the next cycle's values and
+  ``cg_abort_beat_128`` count aborts at beat 0, so eight of their bins were
+  missed in the clean-clone run of the previous release. Both are now sampled
+  from a clocked block with their values as arguments, ``abort_streams`` aims
+  one abort at each beat as it is first shown, and every bin of both was hit
+  in the clean-clone run of this release. The other covergroups still use a
+  clocking event and may record a bin with the next cycle's values.
 
 ``rel_rounds`` timed out in its first round at seeds 1 and 2 for a fault of
 the test. Its other session's host messages were still leaving when

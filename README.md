@@ -158,11 +158,11 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
-| RTL line and branch coverage over the unit and top-level tests | 99.4% of lines and 98.5% of branches over 197 instrumented runs of this release, with two elaboration-only ranges excluded (figures per unit, from the runs before the merge, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
-| Cover points of the test plan | every cover property hit; 8 covergroup bins missed in the clean-clone run (two lifecycle transitions, six abort beats of a 128-byte order), listed as known issues | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
+| RTL line and branch coverage over the unit and top-level tests | 99.4% of lines and 98.5% of branches over 215 instrumented runs of this release, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
+| Cover points of the test plan | all 334 hit in the clean-clone run of this release, every abort beat of a 128-byte order and every lifecycle transition included | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
 | Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles | every control output known | `make gate-reset` |
 | `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | passes at seed 1 with its tshark and session-counter checks, pcap equal to the RTL run's; 3.4 s run, about 70 minutes to build on a loaded machine, 7.3 GB peak | passes | `make gate-e2e` |
-| CI wall-clock time on this machine | 1,866 s in a clean-clone run of this release with the machine otherwise idle (lint 166 s, elab 159 s, formal 27 s, unit tests 1,416 s, mutants 1,866 s, top-level build 596 s and tests 442 s, coverage report 4 s, side by side), 450 passed, 0 failed | 30 minutes | `bash .ci/run` |
+| CI wall-clock time on this machine | 2,219 s in a clean-clone run of this release, with a layout and a long test sharing the machine for its first part (lint 241 s, elab 242 s, formal 203 s, unit tests 1,863 s, mutants 2,219 s, top-level build 688 s and tests 323 s, coverage report 6 s, side by side), 489 passed, 0 failed, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
 
 ## Formal proofs
 
