@@ -1447,14 +1447,19 @@ fail, each on the list with its figures:
   Freeing the session a cycle later closes the window, but the scheduler's
   unit test then measures a FIN 10 cycles after its write-back against 8, so
   that change is not in this release. It passed before the mirror change.
-* ``loss_scale`` (outside CI): at its last run (seed 1, results below) the
-  pcap check flagged 299 frames of the peer, its own resends, its segments
-  after one the channel dropped (tshark's lost segment) and duplicate ACKs,
-  and the test measured no resend against the latency rule, because with
-  64 sessions sharing sparse traffic nearly every loss was recovered by the
-  RTO. The testbench now marks the peer's frames as described under
-  Loss recovery, and the test sends bursts per session and
-  requires 100 measured resends. That version has not been run to its end.
+* ``loss_scale`` (outside CI, ``make test-loss-scale``): the test now sends
+  host messages in bursts per session, starts its window-scale-14 sessions
+  below 2^32 and requires 100 fast or SACK resends measured against the
+  rule. At seed 1 (885,955 cycles, 23 minutes of wall clock on a loaded
+  machine) the channel dropped 315 segments towards the peer and 300 towards
+  the engine, every stream was exact and all 285 resends were explained by
+  the channel, but 184 losses were still recovered by the RTO, so only 21
+  resends were measured, and 3 of them were over the rule, the largest 234
+  cycles after its ACK against a bound of 35 (session 60). In each of the
+  three a builder frame of another session started 2 to 4 cycles after the
+  ACK. The cause has not been traced. The pcap check flags 19 frames, the
+  first a duplicate ACK, and which of them are the engine's has not been
+  traced either.
 * Covergroups sampled by a clocking event (``cover_sampling``). With a
   clocking event, Verilator tests a covergroup's ``iff`` condition before the
   clock edge's updates but reads its coverpoints after them. This made

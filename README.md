@@ -153,6 +153,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Beat fill with 16 sessions sending | 99.3% with 64-byte messages, 100.0% with 64 to 1,448 bytes and with 1,460 bytes | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`) |
 | Back-to-back 64-byte frames received | 10,294 frames at 10.5 cycles a frame, none dropped | no drop | `make test` (`rx_linerate`) |
 | 1% loss both ways, 8 sessions | every stream exact and every resend within its budget at both seeds | exact streams | `make test` (`loss_1pct`) |
+| 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seed 1: 315 and 300 segments dropped, every stream exact, all 285 resends explained by the channel; 21 fast and SACK resends measured against the rule (100 wanted), 3 over it, largest 234 cycles against 35 (known issue) | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
 | Top-level tests (57 tests on 116 seed lines, each run with a tshark check and most with a session-counter check) | 316 result lines pass; every failing line is a known issue of `doc/verification.rst` | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
