@@ -432,12 +432,11 @@ module otoe_tx_builder #(
 
   // Release of the slot's session. A raw frame is not part of the connection and
   // stays. A retransmission is only held back in this cycle, because the buffer
-  // marks its read stale from the next one.
+  // marks its read stale from the next one. A pick of the released session never
+  // arrives in the release cycle, because the scheduler cancels it.
   wire rel_slot = srel_valid && srel_session == pr_session_reg;
   wire slot_kill = rel_slot && ps_reg != PS_IDLE && ps_reg != PS_DRAIN && !pr_rtx &&
       !(pr_host && pr_raw_reg);
-  wire pick_block = srel_valid && srel_session == pick_session && !pick_dead &&
-      !(pick_type == FT_HOST && hm_raw);
 
   // A frame stays offered with its old TSval while the new one is prepared
   wire ready = (ps_reg == PS_READY) || (ps_reg == PS_TS1) || (ps_reg == PS_TS2);
@@ -593,7 +592,7 @@ module otoe_tx_builder #(
           pr_raw_next     = 1'b0;
           pr_hm_len_next  = hm_len;
           ps_next         = PS_DRAIN;
-        end else if (pick_valid && !pick_block) begin
+        end else if (pick_valid) begin
           pr_type_next    = pick_type;
           pr_session_next = pick_session;
           pr_req_seq_next = pick_seq;
@@ -849,7 +848,7 @@ module otoe_tx_builder #(
       pr_raw_next     = 1'b0;
       pr_hm_len_next  = hm_len;
       ps_next         = PS_DRAIN;
-    end else if (yield && pick_valid && !pick_block) begin
+    end else if (yield && pick_valid) begin
       pr_type_next    = pick_type;
       pr_session_next = pick_session;
       pr_req_seq_next = pick_seq;
@@ -1043,7 +1042,7 @@ module otoe_tx_builder #(
   end
 
   // Outputs
-  assign pick_accept = (ps_reg == PS_IDLE || yield) && pick_valid && !pick_block;
+  assign pick_accept = (ps_reg == PS_IDLE || yield) && pick_valid;
   assign hb_valid = hb_valid_reg;
   assign hb_session = hb_session_reg;
   assign hb_len = hb_len_reg;
