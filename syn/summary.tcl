@@ -4,6 +4,7 @@ set runs [lrange $argv 1 end]
 
 set table {}
 set paths {}
+set families {}
 set missing {}
 set failing_runs {}
 
@@ -12,6 +13,7 @@ foreach run $runs {
   set error_file [file join $dir $run error.txt]
   set values [dict create]
   set run_paths {}
+  set run_families {}
   set complete 0
   if {[file exists $result]} {
     set fh [open $result r]
@@ -20,6 +22,8 @@ foreach run $runs {
         set complete 1
       } elseif {[string match "path *" $line]} {
         lappend run_paths $line
+      } elseif {[string match "family *" $line]} {
+        lappend run_families $line
       } elseif {[regexp {^(\w+) (\S+)$} $line -> key value]} {
         dict set values $key $value
       } elseif {$line ne ""} {
@@ -65,6 +69,15 @@ foreach run $runs {
       lappend missing "$run (unparsed path line)"
     }
   }
+  foreach line $run_families {
+    if {[regexp {^family (\d+) slack_ps (\S+) endpoints (\d+) start (\S+) end (\S+)$} \
+      $line -> index slack count start end]} {
+      lappend families [format "%-18s %d %9.1f %9d  %s -> %s" \
+        $run $index $slack $count $start $end]
+    } else {
+      lappend missing "$run (unparsed family line)"
+    }
+  }
 }
 
 set out {}
@@ -83,6 +96,10 @@ lappend out ""
 lappend out "Worst paths, one per endpoint (delay is the data arrival time, depth the cells between the ends)"
 lappend out [format "%-18s %s %9s %9s %5s  %s" run "#" slack_ps delay_ps depth "start -> end"]
 lappend out {*}$paths
+lappend out ""
+lappend out "Worst path families among the tight endpoints (registers without bit indices)"
+lappend out [format "%-18s %s %9s %9s  %s" run "#" slack_ps endpoints "start -> end"]
+lappend out {*}$families
 
 set fh [open [file join $dir summary.txt] w]
 puts $fh [join $out "\n"]
