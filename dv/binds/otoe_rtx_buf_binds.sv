@@ -25,6 +25,7 @@ bind otoe_rtx_writer otoe_rtx_writer_chk #(
 
 bind otoe_rtx_room otoe_rtx_room_chk #(
     .SESSIONS(SESSIONS),
+    .CELLS   (CELLS),
     .SID_W   (SID_W),
     .CCNT_W  (CCNT_W),
     .FC_W    (FC_W)
