@@ -332,7 +332,7 @@ checker that is bound into it (``rtl/otoe_<unit>_chk.sv``). Each unit has
 one bind file, ``dv/binds/otoe_<unit>_binds.sv``, which binds its checkers
 and cover modules. The top-level testbench compiles every bind file, and a
 unit testbench compiles the bind file of its unit. The checkers below cover
-submodules that no other checker reached. Four of them also read signals
+submodules that no other checker reached. Five of them also read signals
 inside their module, so they must follow changes to it.
 
 .. list-table::
@@ -389,8 +389,16 @@ inside their module, so they must follow changes to it.
        ``cells_avail`` is the free count less the registered reservation, and
        ``cells_room`` never exceeds the quota less the load and the
        registered reservation. A reservation fits both published counts, and
-       a drained session holds nothing.
-     - none
+       a drained session holds nothing. Each session's load plus its
+       registered reservation equals its cells reserved and not yet taken
+       plus its cells taken and not yet spliced, neither below zero, and a
+       splice never returns more cells than the session has taken. The
+       reserved total plus the registered reservation equals the cells
+       reserved and not yet taken, the free count and every session's load
+       add up to the buffer, the room register is the quota less the load,
+       and the drained flag is exactly an empty session.
+     - ``rsv_total_reg``, ``held_valid_reg``, ``held_session_reg``,
+       ``held_cells_reg``, ``held_hit_reg``, ``room_reg``, ``drained_reg``
    * - ``otoe_dma_fifo_chk``
      - No push into a full FIFO and no pop of an empty one, because every
        instance pushes on an event and pops on a command. The count stays
@@ -1253,7 +1261,9 @@ the solver chooses and then holds, so the proof covers every session. The
 retransmission buffer proofs follow one frame or one group row in the same
 way, with a small state machine in the harness that tracks where it is, and
 lemmas that tie that state to the queue entries and RAM rows that hold it.
-Those lemmas are what lets induction close after one to four steps.
+Those lemmas are what lets induction close after one to four steps. The room
+proof keeps its own ledger of every session's counts from the same events
+instead, and each lemma ties one ledger to one register of the room.
 
 .. list-table::
    :header-rows: 1
@@ -1366,6 +1376,27 @@ Those lemmas are what lets induction close after one to four steps.
      - ``smtbmc`` with bitwuzla, 1-induction. yices gave no answer in 10
        minutes on the same problem
      - proved
+   * - ``rtx_room_counts``
+     - ``otoe_rtx_room``
+     - Every session's load plus the reservation registered in the last
+       cycle equals its grants less its hand-backs (``rsv_rel_*`` and
+       ``hrel_*``), the cells its frames returned at their end and its
+       splices. The reserved total plus the registered reservation equals
+       every grant less the hand-backs, the end returns and the cells taken,
+       which is the reservations whose frames have not started plus what the
+       writer's frame has left. Each session's frame entries and slots match
+       the model's, ``cells_avail`` is the free count, the room register is
+       the quota less the load, ``cells_room`` stays within it, and the
+       drained flag is exactly an empty session. Counts are compared modulo
+       their width
+     - Grants, hand-backs, splices, drops, commits, slot releases and the
+       configuration are free in every cycle, with cell counts below 32. The
+       writer takes one frame at a time, starts it, takes a cell or ends it
+       in separate cycles, and ``end_session`` is its frame's session, as
+       ``otoe_rtx_buf`` connects it. Per-session counts sit in flops after
+       ``memory_map``, because as solver arrays they gave no answer
+     - ``smtbmc`` with bitwuzla, 1-induction
+     - proved
 
 The writer proof shows that index entries leave in the order their frames
 started, each with its own start sequence. That each entry lies above the
@@ -1380,6 +1411,29 @@ The cover points of ``rtx_index_rows`` were checked once with
 waits in the free list (step 34), and the picked row is taken again from the
 free list (step 37). That run took 621 seconds, so it is not in
 ``make formal``.
+
+``rtx_room_counts`` shows that every grant, hand-back, end return, cell taken
+and splice enters the room's counts exactly once and in the right cycle. It
+compares the counts modulo their width, so it does not show that they stay
+between zero and their totals. That needs the release rules of the upstream
+units and a sum over all sessions, and no harness that stated it gave an
+answer: a model of every session's counts, one tracked session with the
+others as one group, and the model alone without the room ran out of time
+with bitwuzla, yices and z3 (1-induction, 45 to 600 seconds) and with
+``abc pdr`` (120 to 400 seconds). The room's checker asserts those bounds in
+simulation (``a_load_split``, ``a_splice_stored``, ``a_load_total``), as the
+buffer's checker does (``a_reserve_once``, ``a_avail_no_underflow``). Its cover
+points (``rtx_room_reach``, bitwuzla, cover to depth 12) are a frame that
+took two cells ending with nothing left of any reservation, reached at step
+3, and a splice of a session's two stored cells while 14 cells are free,
+reached at step 2. Without the release rules the counts may wrap, so both
+are reached sooner than a real frame would take, and they show only that the
+writer's assumptions leave such states open.
+
+``rtx_room_counts`` was also run on a copy of the room that leaves a host
+hand-back (``hrel_*``) out of the session's load. Its induction failed, and
+bounded checking to depth 6 gave a trace in which a hand-back of 16 cells at
+step 1 breaks the session's count at step 2.
 
 The three credit proofs together cover the send limit from the record to the
 grant. The execute stages never publish a credit beyond the window or the
@@ -1408,9 +1462,10 @@ descriptor that names the first cell as the last stopped the test on
 it on ``a_grp_free_owned``. The test stops at the first failed assertion, so
 that run does not show whether ``a_row_free_owner`` fires as well.
 
-The latest ``make formal`` took 170 seconds of wall clock on two cores, and all
-eight passed. The longest proof, ``rtx_writer_commit``, took 112 seconds when
-run alone.
+The latest ``make formal`` took 262 seconds of wall clock on two cores of a
+loaded machine, and all ten passed. The longest proofs were
+``rtx_writer_commit`` (185 seconds in that run, 112 seconds when run alone
+earlier) and ``rtx_room_counts`` (129 seconds).
 
 Proofs not built yet are listed under Not built yet below.
 
@@ -1828,20 +1883,18 @@ Not built yet
   puts a builder frame of the released session on the wire at the release.
 * Top-level tests of the four ways a resend ends (DR-21). The retransmission
   buffer's unit test covers them at the buffer's ports.
-* Formal proofs of the retransmission buffer's cell free list (a tracked cell
-  taken from the spare, held by its frame's chain, and spliced back once on
-  abort or by the walker) and of the room's reservation counts
-  (``otoe_rtx_buf``, ``otoe_rtx_room``). The bound checkers assert both in
-  every test that binds them (``a_alloc_free_cell``, ``a_splice_head``,
-  ``a_splice_whole``, ``a_reserve_once``, ``a_load_no_underflow``). A harness
-  of the room's counts against a model of every session's reserved and stored
-  cells, frames and slots passed its base case, but 1-induction gave no answer
-  in 11 minutes with bitwuzla or in 4 minutes with yices. We think the sums
-  over all sessions are the hard part, since the model adds them in another
-  order than the room. Without them the per-session counts are not bounded,
-  and induction fails. The earlier harnesses of the room's counts and of the
-  writer's commit order gave no answer in 5 minutes either. None of these is
-  in ``make formal``.
+* A formal proof of the retransmission buffer's cell free list (a tracked
+  cell taken from the spare, held by its frame's chain, and spliced back once
+  on abort or by the walker, ``otoe_rtx_buf``). The free list and the chains
+  are next pointers in the metadata RAM, and a splice moves a whole chain at
+  once, so a harness must tie the tracked cell's depth in the list and its
+  place in its chain to RAM rows, with the writer, the index and the walker
+  abstracted. No harness was written. The buffer's checker asserts the
+  property in every test that binds it (``a_alloc_free_cell``,
+  ``a_splice_head``, ``a_splice_whole``, ``a_owned_split``).
+* A formal proof that the room's counts stay between zero and their totals.
+  ``rtx_room_counts`` proves them exact modulo their width only (see Formal
+  proofs), and the checkers assert the bounds in simulation.
 * Formal proofs of exclusive frame-slot ownership in the fast path, of the
   bound from an accepted trigger to its one outcome (only the outcome's wait
   at the session table is proved, by ``sess_table_wait``) and of the lookup

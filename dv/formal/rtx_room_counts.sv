@@ -318,8 +318,10 @@ module rtx_room_counts (
 
   always_comb begin
     if (!rst) begin
-      cover (w_active && ledger[w_session] - flight[w_session] == 5'd2 && held_valid && held_session == w_session);
-      cover (splice_valid && load_reg[splice_session*CCNT_W+:CCNT_W] == 5'd3 && cells_avail == '0);
+      cover (end_valid && w_frame && w_left == '0 && ledger[w_session] - flight[w_session] == 5'd2 &&
+             hold[w_session] == '0 && reserved == '0);
+      cover (splice_valid && splice_cells_in == 5'd2 && ledger[splice_session] == 5'd2 &&
+             flight[splice_session] == '0 && cells_avail == 5'd14);
     end
   end
 
