@@ -1384,7 +1384,8 @@ instead, and each lemma ties one ledger to one register of the room.
        splices. The reserved total plus the registered reservation equals
        every grant less the hand-backs, the end returns and the cells taken,
        which is the reservations whose frames have not started plus what the
-       writer's frame has left. Each session's frame entries and slots match
+       writer's frame has left, and that split holds for each session alone.
+       Each session's frame entries and slots match
        the model's, ``cells_avail`` is the free count, the room register is
        the quota less the load, ``cells_room`` stays within it, and the
        drained flag is exactly an empty session. Counts are compared modulo
@@ -1393,8 +1394,8 @@ instead, and each lemma ties one ledger to one register of the room.
        configuration are free in every cycle, with cell counts below 32. The
        writer takes one frame at a time, starts it, takes a cell or ends it
        in separate cycles, and ``end_session`` is its frame's session, as
-       ``otoe_rtx_buf`` connects it. Per-session counts sit in flops after
-       ``memory_map``, because as solver arrays they gave no answer
+       ``otoe_rtx_buf`` connects it. The harness's per-session counts are
+       mapped to flops (``memory_map``)
      - ``smtbmc`` with bitwuzla, 1-induction
      - proved
 
@@ -1418,9 +1419,9 @@ compares the counts modulo their width, so it does not show that they stay
 between zero and their totals. That needs the release rules of the upstream
 units and a sum over all sessions, and no harness that stated it gave an
 answer: a model of every session's counts, one tracked session with the
-others as one group, and the model alone without the room ran out of time
-with bitwuzla, yices and z3 (1-induction, 45 to 600 seconds) and with
-``abc pdr`` (120 to 400 seconds). The room's checker asserts those bounds in
+others as one group, and the model alone without the room were each stopped
+after one to ten minutes without a result, with bitwuzla, yices and z3
+(1-induction) and with ``abc pdr``. The room's checker asserts those bounds in
 simulation (``a_load_split``, ``a_splice_stored``, ``a_load_total``), as the
 buffer's checker does (``a_reserve_once``, ``a_avail_no_underflow``). Its cover
 points (``rtx_room_reach``, bitwuzla, cover to depth 12) are a frame that
