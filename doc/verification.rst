@@ -1434,7 +1434,10 @@ writer's assumptions leave such states open.
 ``rtx_room_counts`` was also run on a copy of the room that leaves a host
 hand-back (``hrel_*``) out of the session's load. Its induction failed, and
 bounded checking to depth 6 gave a trace in which a hand-back of 16 cells at
-step 1 breaks the session's count at step 2.
+step 1 breaks the session's count at step 2. The same copy passes the
+buffer's unit test (random, seed 1, 4 sessions and 16 cells), because that
+testbench holds ``hrel_*`` at zero, so only the top-level tests drive a
+host hand-back into the room.
 
 The three credit proofs together cover the send limit from the record to the
 grant. The execute stages never publish a credit beyond the window or the
