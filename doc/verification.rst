@@ -1437,7 +1437,9 @@ bounded checking to depth 6 gave a trace in which a hand-back of 16 cells at
 step 1 breaks the session's count at step 2. The same copy passes the
 buffer's unit test (random, seed 1, 4 sessions and 16 cells), because that
 testbench holds ``hrel_*`` at zero, so only the top-level tests drive a
-host hand-back into the room.
+host hand-back into the room. A copy that leaves the fast path's hand-back
+(``rsv_rel_*``) out of the load stopped that unit test on ``a_load_total``
+at 3,782,000.
 
 The three credit proofs together cover the send limit from the record to the
 grant. The execute stages never publish a credit beyond the window or the
