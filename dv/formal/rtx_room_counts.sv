@@ -57,7 +57,6 @@ module rtx_room_counts (
   logic [FC_W-1:0] rsv_cells;
   logic [FC_W-1:0] rel_cells;
   logic [FC_W-1:0] hrel_cells;
-  logic [FC_W-1:0] start_cells;
   logic [FC_W-1:0] splice_cells;
 
   // A grant never exceeds the free cells and a hand-back returns a grant, so cell counts carry
@@ -65,8 +64,8 @@ module rtx_room_counts (
   assign rsv_cells = FC_W'(rsv_cells_in);
   assign rel_cells = FC_W'(rel_cells_in);
   assign hrel_cells = FC_W'(hrel_cells_in);
-  assign start_cells = FC_W'(start_cells_in);
   assign splice_cells = FC_W'(splice_cells_in);
+
   logic [CCNT_W-1:0] cells_avail;
   logic [SESSIONS*CCNT_W-1:0] cells_room;
   logic [CCNT_W-1:0] avail_reg;
