@@ -1398,6 +1398,22 @@ instead, and each lemma ties one ledger to one register of the room.
        mapped to flops (``memory_map``)
      - ``smtbmc`` with bitwuzla, 1-induction
      - proved
+   * - ``rtx_room_bound``
+     - The ledgers of ``rtx_room_counts`` (no room in this harness): for any
+       session the solver picks, its ledger, the ledger of all other
+       sessions and the free cells add up to the 16 cells, each stays
+       between zero and 16, and a session's reservations not started plus
+       what the writer's frame of that session has left never exceed its
+       cells not yet taken, which never exceed its ledger
+     - The release rules of the upstream units: a grant fits the free cells
+       (``a_rsv_fits`` asserts it against ``cells_avail`` in simulation), a
+       hand-back or a frame start takes back no more than the session's
+       reservations not yet started, a splice returns no more than the
+       cells the session has taken and not yet spliced, and the writer's
+       order as in ``rtx_room_counts``. The other sessions are held to the
+       same rules as one group
+     - ``smtbmc`` with bitwuzla, 1-induction
+     - proved
 
 The writer proof shows that index entries leave in the order their frames
 started, each with its own start sequence. That each entry lies above the
@@ -1415,13 +1431,28 @@ free list (step 37). That run took 621 seconds, so it is not in
 
 ``rtx_room_counts`` shows that every grant, hand-back, end return, cell taken
 and splice enters the room's counts exactly once and in the right cycle. It
-compares the counts modulo their width, so it does not show that they stay
-between zero and their totals. That needs the release rules of the upstream
-units and a sum over all sessions, and no harness that stated it gave an
-answer: a model of every session's counts, one tracked session with the
-others as one group, and the model alone without the room were each stopped
-after one to ten minutes without a result, with bitwuzla, yices and z3
-(1-induction) and with ``abc pdr``. The room's checker asserts those bounds in
+compares the counts modulo their width, 32 for the cell counts at 16 cells.
+``rtx_room_bound`` shows that under the release rules the same ledgers stay
+between zero and 16. Its one assumption that refers to the room, a grant
+that fits the free cells, holds because ``cells_avail`` equals the free
+ledger modulo 32 and both lie below 32. A registered reservation is already
+in its session's ledger, and the same cycle's releases come out of what the
+session held before it, so the session's load, which is the ledger less that
+reservation, lies between zero and 16 too. It follows that the room's cell
+counts equal the ledgers exactly and never go below zero or above the
+buffer's cells. The two proofs together do not bound the frame entries and
+slots, which ``rtx_room_counts`` compares modulo 1,024 only. The cover point
+of ``rtx_room_bound`` (bitwuzla, cover to depth 12, run once outside
+``make formal``), a frame that took two cells ending with nothing left of its
+reservation while 14 cells are free, is reached at step 5, which is a grant,
+the start, two cells taken and the end.
+
+Before the ledgers were split this way, harnesses that compared the room
+with a model of every session's counts, or of one tracked session and the
+others as one group, in one proof were each stopped after one to ten minutes
+without a result, with bitwuzla, yices and z3 (1-induction) and with
+``abc pdr``, and so was a model alone that counted held, writing and stored
+cells as six separate terms. The room's checker asserts the same bounds in
 simulation (``a_load_split``, ``a_splice_stored``, ``a_load_total``), as the
 buffer's checker does (``a_reserve_once``, ``a_avail_no_underflow``). Its cover
 points (``rtx_room_reach``, bitwuzla, cover to depth 12) are a frame that
@@ -1898,9 +1929,10 @@ Not built yet
   abstracted. No harness was written. The buffer's checker asserts the
   property in every test that binds it (``a_alloc_free_cell``,
   ``a_splice_head``, ``a_splice_whole``, ``a_owned_split``).
-* A formal proof that the room's counts stay between zero and their totals.
-  ``rtx_room_counts`` proves them exact modulo their width only (see Formal
-  proofs), and the checkers assert the bounds in simulation.
+* A formal proof that a session's frame entries and index slots stay within
+  its 256 index entries. ``rtx_room_counts`` compares them with their
+  ledgers modulo 1,024 only, and ``a_entries_bound`` asserts in simulation
+  that each stays at most 256.
 * Formal proofs of exclusive frame-slot ownership in the fast path, of the
   bound from an accepted trigger to its one outcome (only the outcome's wait
   at the session table is proved, by ``sess_table_wait``) and of the lookup
