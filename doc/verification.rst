@@ -1454,8 +1454,10 @@ without a result, with bitwuzla, yices and z3 (1-induction) and with
 ``abc pdr``, and so was a model alone that counted held, writing and stored
 cells as six separate terms. The room's checker asserts the same bounds in
 simulation (``a_load_split``, ``a_splice_stored``, ``a_load_total``), as the
-buffer's checker does (``a_reserve_once``, ``a_avail_no_underflow``). Its cover
-points (``rtx_room_reach``, bitwuzla, cover to depth 12) are a frame that
+buffer's checker does (``a_reserve_once``, ``a_avail_no_underflow``).
+
+The cover points of ``rtx_room_counts`` (``rtx_room_reach``, bitwuzla, cover
+to depth 12, in ``make formal``) are a frame that
 took two cells ending with nothing left of any reservation, reached at step
 3, and a splice of a session's two stored cells while 14 cells are free,
 reached at step 2. Without the release rules the counts may wrap, so both
@@ -1499,10 +1501,11 @@ descriptor that names the first cell as the last stopped the test on
 it on ``a_grp_free_owned``. The test stops at the first failed assertion, so
 that run does not show whether ``a_row_free_owner`` fires as well.
 
-The latest ``make formal`` took 262 seconds of wall clock on two cores of a
-loaded machine, and all ten passed. The longest proofs were
-``rtx_writer_commit`` (185 seconds in that run, 112 seconds when run alone
-earlier) and ``rtx_room_counts`` (129 seconds).
+The latest ``make formal`` took 306 seconds of wall clock on two cores of a
+loaded machine, and all eleven passed. The longest proofs were
+``rtx_writer_commit`` (181 seconds in that run, 112 seconds when run alone
+earlier), ``rtx_room_counts`` (140 seconds) and ``rtx_room_bound`` (75
+seconds).
 
 Proofs not built yet are listed under Not built yet below.
 

@@ -171,7 +171,7 @@ Each proof runs at 4 sessions and 16 cells and is one `dv/formal/<proof>.sby`,
 run by `make formal` unless the table says otherwise. Time is the wall clock of
 each proof from one `FORMAL_JOBS=1 make formal` run, one proof at a time. The
 same run with two at a time took 170 s. The three room proofs were timed in the
-two-at-a-time `make formal` run that added them, which took MKSEC s for all
+two-at-a-time `make formal` run that added them, which took 306 s for all
 eleven on a loaded machine. The harnesses, assumptions
 and planted-fault runs are described in Top-level verification, Formal proofs.
 
@@ -185,8 +185,8 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 | `rtx_writer_commit` | a picked frame is entered in the index once, in start order, at its start sequence and first cell, with its descriptor written first, and an aborted frame never | k-induction, depth 4 | proved | 112 s |
 | `rtx_writer_reach` | the writer proof's cover points: a commit behind another frame, an aborted and a stale frame dropped | cover, depth 16 | all reached | 8 s |
 | `rtx_index_rows` | a picked group row is taken only as the spare and returned only by the ring that holds it, and rows are conserved | 1-induction (bitwuzla) | proved | 26 s |
-| `rtx_room_counts` | every grant, hand-back, end return, cell taken and splice enters the room's counts exactly once and in its cycle, modulo the width of each count | 1-induction (bitwuzla) | proved | 129 s |
-| `rtx_room_bound` | under the upstream release rules the same ledgers stay between zero and the 16 cells and add up to them, so the room's cell counts never go below zero or above the buffer (frame entries and slots not bounded) | 1-induction (bitwuzla) | proved | BOUNDSEC s |
+| `rtx_room_counts` | every grant, hand-back, end return, cell taken and splice enters the room's counts exactly once and in its cycle, modulo the width of each count | 1-induction (bitwuzla) | proved | 140 s |
+| `rtx_room_bound` | under the upstream release rules the same ledgers stay between zero and the 16 cells and add up to them, so the room's cell counts never go below zero or above the buffer (frame entries and slots not bounded) | 1-induction (bitwuzla) | proved | 75 s |
 | `rtx_room_reach` | the room proof's cover points: a frame that took two cells ends, and a splice returns two stored cells | cover, depth 12 | both reached | 4 s |
 | `rtx_index_reach` (not in `make formal`) | the row proof's cover points: another row taken while the picked one waits in the free list, and the picked one taken again from it | cover, depth 44 | both reached | 621 s |
 
