@@ -20,12 +20,6 @@ set wns [worst_slack -max]
 set tns [total_negative_slack -max]
 set failing [sta::endpoint_violation_count max]
 
-# Endpoints with less than a fifth of the period left, room for wires and clock
-set margin_ps 512
-set tight_paths [find_timing_paths -path_delay max -slack_max $margin_ps \
-  -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
-set tight [llength $tight_paths]
-
 set lines {}
 lappend lines "unit $top"
 lappend lines "cells $cells"
@@ -35,7 +29,6 @@ lappend lines [format "wns_ps %.1f" [expr {$wns < 0 ? $wns : 0.0}]]
 lappend lines [format "worst_slack_ps %.1f" $wns]
 lappend lines [format "tns_ps %.1f" $tns]
 lappend lines "failing_endpoints $failing"
-lappend lines "tight_endpoints $tight"
 
 # Register name of a path end
 # A flop is named by the net on its output, which carries the RTL register
@@ -59,6 +52,42 @@ proc path_origin {pin} {
     return [get_full_name $pin]
   }
   return [join $names ","]
+}
+
+# Endpoints with less than a fifth of the period left, room for wires and clock
+set margin_ps 512
+set tight_paths [find_timing_paths -path_delay max -slack_max $margin_ps \
+  -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+set tight [llength $tight_paths]
+
+# Path families among the tight endpoints
+# A family is a pair of register names with their bit and array indices
+# removed, so the many bits of one wide register count once.
+proc family_name {name} {
+  regsub -all {\[[0-9]+\]} [lindex [split $name ","] 0] "" base
+  return $base
+}
+set families [dict create]
+foreach path_end $tight_paths {
+  set key "[family_name [path_origin [get_property $path_end startpoint]]] -> [family_name [path_origin [get_property $path_end endpoint]]]"
+  if {[dict exists $families $key]} {
+    dict set families $key count [expr {[dict get $families $key count] + 1}]
+  } else {
+    dict set families $key [dict create slack [get_property $path_end slack] count 1]
+  }
+}
+unset tight_paths
+lappend lines "tight_endpoints $tight"
+
+set family_index 0
+dict for {key value} $families {
+  incr family_index
+  if {$family_index > 5} {
+    break
+  }
+  lassign [split [string map {" -> " "\x01"} $key] "\x01"] start_family end_family
+  lappend lines [format "family %d slack_ps %.1f endpoints %d start %s end %s" \
+    $family_index [dict get $value slack] [dict get $value count] $start_family $end_family]
 }
 
 # Worst paths, one per endpoint
@@ -93,33 +122,6 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 3 -endpoin
   }
   lappend lines [format "path %d slack_ps %.1f delay_ps %.1f depth %d start %s end %s" \
     $index [get_property $path_end slack] $arrival $depth $start_name $end_name]
-}
-
-# Path families among the tight endpoints
-# A family is a pair of register names with their bit and array indices
-# removed, so the many bits of one wide register count once.
-proc family_name {name} {
-  regsub -all {\[[0-9]+\]} [lindex [split $name ","] 0] "" base
-  return $base
-}
-set families [dict create]
-foreach path_end $tight_paths {
-  set key "[family_name [path_origin [get_property $path_end startpoint]]] -> [family_name [path_origin [get_property $path_end endpoint]]]"
-  if {[dict exists $families $key]} {
-    dict set families $key count [expr {[dict get $families $key count] + 1}]
-  } else {
-    dict set families $key [dict create slack [get_property $path_end slack] count 1]
-  }
-}
-set index 0
-dict for {key value} $families {
-  incr index
-  if {$index > 5} {
-    break
-  }
-  lassign [split [string map {" -> " "\x01"} $key] "\x01"] start_family end_family
-  lappend lines [format "family %d slack_ps %.1f endpoints %d start %s end %s" \
-    $index [dict get $value slack] [dict get $value count] $start_family $end_family]
 }
 
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
