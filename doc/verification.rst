@@ -1657,22 +1657,11 @@ These are listed so that they are not lost. No test fails on them unless
 noted.
 
 * Timing of the top at full size, from ``make synth-full`` before layout on
-  the previous release: the path from the execute stage's final record to the
-  credit mirror field (``ex_out_fx``) is 3.00 ns, over the 2.56 ns period, and
-  910 endpoints fail. At 8 sessions the same top has no failing endpoint. The
-  mirrors now load from W a cycle later and the credit is picked from
-  registered rooms in the execute output cycle. The execute stage alone at
-  full size went from 2.49 ns (the same synthesis rule at 64 sessions on the
-  previous release) to 2.35 ns (``make synth-full-otoe_sess_exec``).
-  ``make synth-full`` after the change (commit e83cd05) gives 2.88 ns, now
-  from the execute stage's final record to its record output, with 1,003
-  failing endpoints.
-* Timing of single units at full size (``make synth-full-<unit>``): the
-  retransmission buffer fails by 78 ps on 64 endpoints (commit session to the
-  walker's work set, depth 59) and the host DMA by 153 ps on 34 endpoints
-  (receive-ring event count to ``hr_len``, depth 76). The host DMA path ends
-  in the host reservation request, which the fast path answers
-  combinationally in the same cycle, so at the top it is longer still.
+  commit 1284da5: no failing endpoint, worst path 2.31 ns from the cell room's
+  held count to the scheduler's token bucket, 10 ps over the 2.3 ns aim, and
+  2,572 endpoints with less than 512 ps of slack. The earlier failures (3.00
+  and 2.88 ns in the execute stage) are gone. Every unit meets the period
+  alone at full size (``make synth-full-<unit>``).
 * Timing, from ``make build/synth/otoe_sess_exec/timing.txt`` before layout
   at 8 sessions: the execute stages meet the 2.56 ns period with 2.17 ns but
   not the 1.9 ns aim, and have 53,050 cells against the aim of 40,000

@@ -161,6 +161,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
 | RTL line and branch coverage over the unit and top-level tests | 99.4% of lines and 98.5% of branches over 215 instrumented runs of this release, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
 | Cover points of the test plan | all 334 hit in the clean-clone run of this release, every abort beat of a 128-byte order and every lifecycle transition included | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
+| Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.31 ns, no failing endpoint, on commit 1284da5 | 2.56 ns, aim 2.3 ns | `make synth-full` |
 | Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles | every control output known | `make gate-reset` |
 | `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | passes at seed 1 with its tshark and session-counter checks, pcap equal to the RTL run's; 3.4 s run, about 70 minutes to build on a loaded machine, 7.3 GB peak | passes | `make gate-e2e` |
 | CI wall-clock time on this machine | 2,219 s in a clean-clone run of this release, with a layout and a long test sharing the machine for its first part (lint 241 s, elab 242 s, formal 203 s, unit tests 1,863 s, mutants 2,219 s, top-level build 688 s and tests 323 s, coverage report 6 s, side by side), 489 passed, 0 failed, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
@@ -259,21 +260,30 @@ RAM wrappers, a worst path of 2.23 ns (+326 ps, from the execute stage's SACK
 slice to `ex_out_rec`) and 1,293 endpoints under 512 ps of slack. Yosys took
 25 minutes and peaked at 4.2 GB on a shared machine.
 
-The top at full size, from `make synth-full` on the previous release before
-its last output-stage change, had 495,212 cells, 72,848 flops and 24 RAM
-wrappers and did not meet the period before placement: worst path 3.00 ns,
-from the execute stage's final record to the credit mirror field
-(`ex_out_fx`), 910 failing endpoints and 9,052 under 512 ps of slack.
+The top at full size meets the period before placement. `make synth-full` on
+commit 1284da5 gives 525,663 cells, 74,930 flops and 24 RAM wrappers, a worst
+path of 2.31 ns (+231 ps), no failing endpoint and 2,572 endpoints under
+512 ps of slack (81 minutes of Yosys at 7.0 GB on a shared machine). The aim
+of 2.3 ns is missed by 10 ps. The five worst path families, each a pair of
+registers with their bit indices removed, with the worst slack and the number
+of tight endpoints in it:
 
-`make synth-full` on commit e83cd05, which has the mirror change but not the
-output-stage, retransmission-buffer and lifecycle changes of this release,
-has 502,137 cells, 73,202 flops and 24 RAM wrappers and still does not meet
-the period. Its worst path is 2.88 ns (-339 ps), now from the execute stage's
-final record (`u_sess_exec.final_rec`) to its record output (`ex_out_rec`,
-depth 76), and 1,003 endpoints fail, with 10,076 under 512 ps. The report
-names only the three worst paths, all of that one family, so the five worst
-families are not listed. Yosys took 81 minutes and peaked at 6.1 GB on a
-shared machine.
+| # | Slack | Endpoints | Start | End |
+|---|---|---|---|---|
+| 1 | +231 ps | 512 | `u_rtx_buf.u_room.held_cells_reg` | `u_tx_sched.u_tbucket.tokens_reg` |
+| 2 | +280 ps | 1 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.cc_rtq_valid` |
+| 3 | +288 ps | 54 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.u_sack.al2_reg` |
+| 4 | +290 ps | 64 | `hev_session` | `sess_drained` |
+| 5 | +297 ps | 1 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.u_rx.ts_upd_reg` |
+
+The families come from the same netlist through the report's family listing,
+which was added after that run and read the saved netlist with the target's
+own OpenSTA script. Before the changes of this and the previous release, the
+same target failed: 3.00 ns with 910 failing endpoints (execute stage's final
+record to the credit mirror field), then 2.88 ns with 1,003 failing endpoints
+on commit e83cd05 (final record to the record output). Those runs named only
+their three worst paths, all of one family, so no family table exists for
+them.
 
 ### Layout
 
