@@ -193,6 +193,8 @@ module otoe_exec_sack #(
   reg [OFF_W-1:0] or_next[0:EDGES-1];
   reg [OFF_W-1:0] al_next[0:EDGES-1];
   reg [OFF_W-1:0] ar_next[0:EDGES-1];
+  reg [OFF_W-1:0] el_next[0:EDGES-1];
+  reg [OFF_W-1:0] er_next[0:EDGES-1];
   reg [EDGES*EDGES-1:0] lr_next;
   reg [EDGES*EDGES-1:0] rr_next;
   reg [EDGES*EDGES-1:0] ll_next;
@@ -209,17 +211,60 @@ module otoe_exec_sack #(
       al_next[i] = (ol_next[i] < acked_off) ? {OFF_W{1'b0}} : left_trim;
       ar_next[i] = right_trim;
       keep_adv_next[i] = keep_next[i] && (or_next[i] > acked_off);
+      el_next[i] = e1_adv ? al_next[i] : ol_next[i];
+      er_next[i] = e1_adv ? ar_next[i] : or_next[i];
     end
 
     // Edge order: lr (i, j) is left j at or below right i, rr (i, j) is right i
-    // below right j, ll (i, j) is left j below left i
+    // below right j, ll (i, j) is left j below left i. Each pair of lefts and
+    // of rights is compared once, and equality gives the mirrored bit.
+    lr_next = {EDGES * EDGES{1'b0}};
+    rr_next = {EDGES * EDGES{1'b0}};
+    ll_next = {EDGES * EDGES{1'b0}};
     for (i = 0; i < EDGES; i = i + 1) begin
       for (j = 0; j < EDGES; j = j + 1) begin
-        lr_next[i*EDGES+j] = (ol_next[j] <= or_next[i]);
-        rr_next[i*EDGES+j] = (or_next[i] < or_next[j]);
-        ll_next[i*EDGES+j] = (ol_next[j] < ol_next[i]);
+        if (j != i) lr_next[i*EDGES+j] = (ol_next[j] <= or_next[i]);
+        if (j < i) begin
+          ll_next[i*EDGES+j] = (ol_next[j] < ol_next[i]);
+          ll_next[j*EDGES+i] = !ll_next[i*EDGES+j] && (ol_next[j] != ol_next[i]);
+          rr_next[j*EDGES+i] = (or_next[j] < or_next[i]);
+          rr_next[i*EDGES+j] = !rr_next[j*EDGES+i] && (or_next[j] != or_next[i]);
+        end
       end
     end
+  end
+
+  // Edges of the union, for both ACK classes. A left edge inside or just after
+  // another range is not an edge of the union, nor a right edge inside or just
+  // before one. Equal edges keep the lowest index.
+  reg [EDGES*EDGES-1:0] cover_l;
+  reg [EDGES*EDGES-1:0] cover_r;
+  reg [EDGES-1:0] lb_old;
+  reg [EDGES-1:0] rb_old;
+  reg [EDGES-1:0] lb_adv;
+  reg [EDGES-1:0] rb_adv;
+  reg [EDGES-1:0] lb_next;
+  reg [EDGES-1:0] rb_next;
+
+  always @* begin
+    for (i = 0; i < EDGES; i = i + 1) begin
+      for (j = 0; j < EDGES; j = j + 1) begin
+        cover_l[i*EDGES+j] = (j != i) && ((ll_next[i*EDGES+j] && lr_next[j*EDGES+i]) ||
+            ((j < i) && !ll_next[i*EDGES+j] && !ll_next[j*EDGES+i]));
+        cover_r[i*EDGES+j] = (j != i) && ((lr_next[i*EDGES+j] && rr_next[i*EDGES+j]) ||
+            ((j < i) && !rr_next[i*EDGES+j] && !rr_next[j*EDGES+i]));
+      end
+    end
+    for (i = 0; i < EDGES; i = i + 1) begin
+      lb_old[i] = keep_next[i] && ((keep_next & cover_l[i*EDGES+:EDGES]) == {EDGES{1'b0}});
+      rb_old[i] = keep_next[i] && ((keep_next & cover_r[i*EDGES+:EDGES]) == {EDGES{1'b0}});
+      lb_adv[i] = keep_adv_next[i] &&
+          ((keep_adv_next & cover_l[i*EDGES+:EDGES]) == {EDGES{1'b0}});
+      rb_adv[i] = keep_adv_next[i] &&
+          ((keep_adv_next & cover_r[i*EDGES+:EDGES]) == {EDGES{1'b0}});
+    end
+    lb_next = e1_adv ? lb_adv : lb_old;
+    rb_next = e1_adv ? rb_adv : rb_old;
   end
 
   // E1 to E2
@@ -233,13 +278,10 @@ module otoe_exec_sack #(
   reg giveup2_reg;
   reg fr2_reg;
   reg partial2_reg;
-  reg [EDGES-1:0] keep2_reg;
-  reg [EDGES-1:0] keep_adv2_reg;
-  reg [OFF_W-1:0] ol2_reg[0:EDGES-1];
-  reg [OFF_W-1:0] or2_reg[0:EDGES-1];
-  reg [OFF_W-1:0] al2_reg[0:EDGES-1];
-  reg [OFF_W-1:0] ar2_reg[0:EDGES-1];
-  reg [EDGES*EDGES-1:0] lr2_reg;
+  reg [EDGES-1:0] lb2_reg;
+  reg [EDGES-1:0] rb2_reg;
+  reg [OFF_W-1:0] el2_reg[0:EDGES-1];
+  reg [OFF_W-1:0] er2_reg[0:EDGES-1];
   reg [EDGES*EDGES-1:0] rr2_reg;
   reg [EDGES*EDGES-1:0] ll2_reg;
   reg [OFF_W-1:0] hr2_reg;
@@ -276,15 +318,12 @@ module otoe_exec_sack #(
       partial2_reg <= e1_valid && e1_partial;
     end
     session2_reg <= e1_session;
-    keep2_reg <= keep_next;
-    keep_adv2_reg <= keep_adv_next;
+    lb2_reg <= lb_next;
+    rb2_reg <= rb_next;
     for (i = 0; i < EDGES; i = i + 1) begin
-      ol2_reg[i] <= ol_next[i];
-      or2_reg[i] <= or_next[i];
-      al2_reg[i] <= al_next[i];
-      ar2_reg[i] <= ar_next[i];
+      el2_reg[i] <= el_next[i];
+      er2_reg[i] <= er_next[i];
     end
-    lr2_reg <= lr_next;
     rr2_reg <= rr_next;
     ll2_reg <= ll_next;
     hr2_reg <= hr_off;
@@ -300,63 +339,85 @@ module otoe_exec_sack #(
   assign e2_rtq_seq = frq_seq2_reg;
   assign e2_rtq_end = frq_seq2_reg + {{(SEQ_W - OFF_W) {1'b0}}, frq_len2_reg};
 
-  // E2: edges of the union, their ranks and the lowest four ranges
-  reg [EDGES-1:0] live;
+  // E2: ranks of the union edges and the lowest four ranges
+
+  // At least one to four of four flags set
+  function [3:0] count_four;
+    input [3:0] f;
+    begin
+      count_four[0] = |f;
+      count_four[1] = (f[0] && (f[1] || f[2] || f[3])) || (f[1] && (f[2] || f[3])) ||
+          (f[2] && f[3]);
+      count_four[2] = (f[0] && f[1] && (f[2] || f[3])) || (f[2] && f[3] && (f[0] || f[1]));
+      count_four[3] = &f;
+    end
+  endfunction
+
+  // Which of the ranks 0 to 3 an edge has, from the flags of the edges below it.
+  // Counts of two halves are merged as thermometer codes, which needs no adder.
+  function [RANGES-1:0] rank_hot;
+    input [EDGES-1:0] f;
+    reg [3:0] lo;
+    reg [3:0] hi;
+    reg [4:0] at_least;
+    begin
+      lo = count_four(f[3:0]);
+      hi = count_four(f[7:4]);
+      at_least[0] = 1'b1;
+      at_least[1] = lo[0] || hi[0];
+      at_least[2] = lo[1] || hi[1] || (lo[0] && hi[0]);
+      at_least[3] = lo[2] || hi[2] || (lo[1] && hi[0]) || (lo[0] && hi[1]);
+      at_least[4] = lo[3] || hi[3] || (lo[2] && hi[0]) || (lo[1] && hi[1]) || (lo[0] && hi[2]);
+      rank_hot = at_least[3:0] & ~at_least[4:1];
+    end
+  endfunction
+
   reg [EDGES-1:0] lb;
   reg [EDGES-1:0] rb;
   reg [OFF_W-1:0] el[0:EDGES-1];
   reg [OFF_W-1:0] er[0:EDGES-1];
-  reg [3:0] rank_l[0:EDGES-1];
-  reg [3:0] rank_r[0:EDGES-1];
+  reg [RANGES-1:0] rank_l[0:EDGES-1];
+  reg [RANGES-1:0] rank_r[0:EDGES-1];
+  reg [EDGES-1:0] below_l;
+  reg [EDGES-1:0] below_r;
   reg [OFF_W-1:0] sel_l[0:RANGES-1];
   reg [OFF_W-1:0] sel_r[0:RANGES-1];
   reg [RANGES-1:0] sel_v;
   reg [OFF_W-1:0] size_next[0:RANGES-1];
-  reg [OFF_W-1:0] right_v[0:RANGES-1];
   reg [OFF_W+2:0] over1[0:RANGES-1];
   reg [OFF_W+2:0] over2[0:RANGES-2];
   reg [RANGES-1:0] big1;
   reg [RANGES-2:0] big2;
   reg [2:0] lost_next;
-  reg [OFF_W-1:0] held_next[0:RANGES];
   reg [2:0] n_next;
   reg [OFF_W-1:0] hr_sel;
   wire hr_passed = (hr2_reg <= acked2_reg);
   wire rp_passed = (rp2_reg <= acked2_reg);
   reg [OFF_W-1:0] next_sel;
+  reg [RANGES-1:0] hr_inside;
+  reg [RANGES-1:0] above_next;
+  reg [RANGES-1:0] past_rp_next;
+  wire [OFF_W-1:0] rp_sel = !adv2_reg ? rp2_reg : rp_passed ? {OFF_W{1'b0}} : rp2_reg - acked2_reg;
   reg [OFF_W-1:0] below_next[0:RANGES-1];
   reg [OFF_W-1:0] top_next;
   integer k;
 
   always @* begin
+    lb = lb2_reg;
+    rb = rb2_reg;
     for (i = 0; i < EDGES; i = i + 1) begin
-      live[i] = adv2_reg ? keep_adv2_reg[i] : keep2_reg[i];
-      el[i] = adv2_reg ? al2_reg[i] : ol2_reg[i];
-      er[i] = adv2_reg ? ar2_reg[i] : or2_reg[i];
+      el[i] = el2_reg[i];
+      er[i] = er2_reg[i];
     end
 
-    // A left edge inside or just after another range is not an edge of the union,
-    // nor a right edge inside or just before one. Equal edges keep the lowest index.
+    // Ranks up to four, one-hot, from the edges of the union below each edge
     for (i = 0; i < EDGES; i = i + 1) begin
-      lb[i] = live[i];
-      rb[i] = live[i];
       for (j = 0; j < EDGES; j = j + 1) begin
-        if (j != i) begin
-          if (live[j] && ll2_reg[i*EDGES+j] && lr2_reg[j*EDGES+i]) lb[i] = 1'b0;
-          if (live[j] && (j < i) && !ll2_reg[i*EDGES+j] && !ll2_reg[j*EDGES+i]) lb[i] = 1'b0;
-          if (live[j] && lr2_reg[i*EDGES+j] && rr2_reg[i*EDGES+j]) rb[i] = 1'b0;
-          if (live[j] && (j < i) && !rr2_reg[i*EDGES+j] && !rr2_reg[j*EDGES+i]) rb[i] = 1'b0;
-        end
+        below_l[j] = lb[j] && ll2_reg[i*EDGES+j];
+        below_r[j] = rb[j] && rr2_reg[j*EDGES+i];
       end
-    end
-
-    for (i = 0; i < EDGES; i = i + 1) begin
-      rank_l[i] = 4'd0;
-      rank_r[i] = 4'd0;
-      for (j = 0; j < EDGES; j = j + 1) begin
-        if (lb[j] && ll2_reg[i*EDGES+j]) rank_l[i] = rank_l[i] + 4'd1;
-        if (rb[j] && rr2_reg[j*EDGES+i]) rank_r[i] = rank_r[i] + 4'd1;
-      end
+      rank_l[i] = rank_hot(below_l);
+      rank_r[i] = rank_hot(below_r);
     end
 
     // A fifth range and above are dropped, highest first
@@ -365,11 +426,11 @@ module otoe_exec_sack #(
       sel_r[k] = {OFF_W{1'b0}};
       sel_v[k] = 1'b0;
       for (i = 0; i < EDGES; i = i + 1) begin
-        if (lb[i] && (rank_l[i] == k[3:0])) begin
+        if (lb[i] && rank_l[i][k]) begin
           sel_l[k] = sel_l[k] | el[i];
           sel_v[k] = 1'b1;
         end
-        if (rb[i] && (rank_r[i] == k[3:0])) sel_r[k] = sel_r[k] | er[i];
+        if (rb[i] && rank_r[i][k]) sel_r[k] = sel_r[k] | er[i];
       end
     end
 
@@ -382,12 +443,15 @@ module otoe_exec_sack #(
     // Holes below a range count as lost when three ranges lie above them or more
     // than two SMSS are SACKed above them (IsLost with DupThresh 3). Only the top
     // two holes can fail the count, so the lost holes are always the lowest ones.
+    // The sizes are summed from the edges in one tree, because a range of the
+    // union always ends above its start and only ranges below the count are read.
     for (k = 0; k < RANGES; k = k + 1) begin
-      over1[k] = {4'd0, smss2_reg, 1'b0} - {3'd0, size_next[k]};
+      over1[k] = {4'd0, smss2_reg, 1'b0} + {3'd0, sel_l[k]} - {3'd0, sel_r[k]};
       big1[k] = over1[k][OFF_W+2];
     end
     for (k = 0; k < RANGES - 1; k = k + 1) begin
-      over2[k] = {4'd0, smss2_reg, 1'b0} - {3'd0, size_next[k]} - {3'd0, size_next[k+1]};
+      over2[k] = {4'd0, smss2_reg, 1'b0} + {3'd0, sel_l[k]} + {3'd0, sel_l[k+1]} -
+          {3'd0, sel_r[k]} - {3'd0, sel_r[k+1]};
       big2[k] = over2[k][OFF_W+2];
     end
     case (n_next)
@@ -398,29 +462,25 @@ module otoe_exec_sack #(
       default: lost_next = 3'd0;
     endcase
 
-    // SACKed bytes plus the lost holes, for each count c of lost holes. The sum
-    // telescopes to the right edge of range c-1 plus the sizes of the ranges
-    // above it, so it is formed here from the edges, before the count is known.
-    for (k = 0; k < RANGES; k = k + 1) begin
-      right_v[k] = sel_v[k] ? sel_r[k] : {OFF_W{1'b0}};
-    end
-    held_next[0] = right_v[0] - sel_l[0] + right_v[1] - sel_l[1] + right_v[2] - sel_l[2] +
-        right_v[3] - sel_l[3];
-    held_next[1] = right_v[0] + right_v[1] - sel_l[1] + right_v[2] - sel_l[2] + right_v[3] -
-        sel_l[3];
-    held_next[2] = right_v[1] + right_v[2] - sel_l[2] + right_v[3] - sel_l[3];
-    held_next[3] = right_v[2] + right_v[3] - sel_l[3];
-    held_next[4] = right_v[3];
-
     // SACKed bytes of each range below HighRxt, and the first unsacked byte at or
     // above HighRxt
     hr_sel = !adv2_reg ? hr2_reg : hr_passed ? {OFF_W{1'b0}} : hr2_reg - acked2_reg;
     next_sel = hr_sel;
     for (k = 0; k < RANGES; k = k + 1) begin
       below_next[k] = {OFF_W{1'b0}};
-      if (sel_v[k] && (hr_sel >= sel_r[k])) below_next[k] = sel_r[k] - sel_l[k];
+      if (sel_v[k] && (hr_sel >= sel_r[k])) below_next[k] = size_next[k];
       else if (sel_v[k] && (hr_sel > sel_l[k])) below_next[k] = hr_sel - sel_l[k];
-      if (sel_v[k] && (hr_sel >= sel_l[k]) && (hr_sel < sel_r[k])) next_sel = sel_r[k];
+      hr_inside[k] = sel_v[k] && (hr_sel >= sel_l[k]) && (hr_sel < sel_r[k]);
+      if (hr_inside[k]) next_sel = sel_r[k];
+    end
+
+    // Ranges above NextSeg's start, for its hole search in E3. The ranges of the
+    // union are apart, so when HighRxt is inside one the ranges above it are
+    // those of a higher index.
+    for (k = 0; k < RANGES; k = k + 1) begin
+      above_next[k] = sel_v[k] && ((hr_inside == {RANGES{1'b0}}) ? !(hr_sel >= sel_l[k]) :
+          ((hr_inside & ((1 << k) - 1)) != {RANGES{1'b0}}));
+      past_rp_next[k] = sel_l[k] > rp_sel;
     end
     top_next = sel_v[3] ? sel_l[3] : sel_v[2] ? sel_l[2] : sel_v[1] ? sel_l[1] :
         {OFF_W{1'b0}};
@@ -442,11 +502,13 @@ module otoe_exec_sack #(
   reg [OFF_W-1:0] l3_reg[0:RANGES-1];
   reg [OFF_W-1:0] r3_reg[0:RANGES-1];
   reg [2:0] lost3_reg;
-  reg [OFF_W-1:0] held3_reg[0:RANGES];
+  reg [OFF_W-1:0] size3_reg[0:RANGES-1];
   reg [OFF_W-1:0] hr3_reg;
   reg [SEQ_W-1:0] cut3_reg;
   reg [OFF_W-1:0] below3_reg[0:RANGES-1];
   reg [OFF_W-1:0] next3_reg;
+  reg [RANGES-1:0] above3_reg;
+  reg [RANGES-1:0] past_rp3_reg;
   reg [OFF_W-1:0] top3_reg;
   reg [OFF_W-1:0] rp3_reg;
   reg frq3_reg;
@@ -478,8 +540,8 @@ module otoe_exec_sack #(
     adv3_reg <= adv2_reg;
     n3_reg <= n_next;
     lost3_reg <= lost_next;
-    for (k = 0; k <= RANGES; k = k + 1) begin
-      held3_reg[k] <= held_next[k];
+    for (k = 0; k < RANGES; k = k + 1) begin
+      size3_reg[k] <= size_next[k];
     end
     for (k = 0; k < RANGES; k = k + 1) begin
       l3_reg[k] <= sel_l[k];
@@ -492,13 +554,14 @@ module otoe_exec_sack #(
     end
     next3_reg <= next_sel;
     top3_reg <= top_next;
-    rp3_reg <= !adv2_reg ? rp2_reg : rp_passed ? {OFF_W{1'b0}} : rp2_reg - acked2_reg;
+    rp3_reg <= rp_sel;
+    above3_reg <= above_next;
+    past_rp3_reg <= past_rp_next;
     frq_len3_reg <= frq_len2_reg;
   end
 
   // E3: pipe, cwnd less pipe and NextSeg on the merged scoreboard
   localparam ROOM_W = SEQ_W + 2;
-  localparam SUM_W = SEQ_W + 3;
   wire [SEQ_W-1:0] una3 = e3_rec[REC_SND_UNA+:SEQ_W];
   wire [SEQ_W-1:0] cwnd3 = e3_rec[REC_CWND+:SEQ_W];
   wire [15:0] smss3 = e3_rec[REC_MSS+:16];
@@ -528,30 +591,123 @@ module otoe_exec_sack #(
   wire [OFF_W-1:0] next_limit = gbn_in3 ? rp3_reg : top3_reg;
 
   // pipe of RFC 6675: unsacked bytes not lost, plus unsacked bytes below HighRxt.
-  // After an RTO the bytes from the recovery point up count instead of the
-  // scoreboard.
-  wire [OFF_W-1:0] held3 = gbn_in3 ? rp3_reg : held3_reg[lost3_reg];
-  wire [OFF_W-1:0] pipe = flight3 + hr3_reg - below3_reg[0] - below3_reg[1] - below3_reg[2] -
-      below3_reg[3] - held3;
+  // The SACKed bytes plus the lost holes telescope to the right edge of the top
+  // lost hole's range plus the sizes of the ranges above it. After an RTO the
+  // bytes from the recovery point up count instead of the scoreboard.
+  reg [OFF_W-1:0] held_top;
+  reg [OFF_W-1:0] held_size[0:RANGES-1];
+
+  always @* begin
+    held_top = {OFF_W{1'b0}};
+    for (k = 0; k < RANGES; k = k + 1) begin
+      if (({29'd0, lost3_reg} == k + 1) && (k < n3_reg)) held_top = r3_reg[k];
+      held_size[k] = (!gbn_in3 && ({29'd0, lost3_reg} <= k)) ? size3_reg[k] : {OFF_W{1'b0}};
+    end
+    if (gbn_in3) held_top = rp3_reg;
+  end
+
+  // pipe in carry-save form, modulo 2^18 as the offsets are. Each subtrahend
+  // goes in inverted and the nine carry-ins are one constant.
+  localparam PIPE_OPS = 12;
+  reg [OFF_W-1:0] pipe_op[0:PIPE_OPS-1];
+  reg [OFF_W-1:0] csa1[0:7];
+  reg [OFF_W-1:0] csa2[0:5];
+  reg [OFF_W-1:0] csa3[0:3];
+  reg [OFF_W-1:0] csa4[0:2];
+  reg [OFF_W-1:0] pipe_s;
+  reg [OFF_W-1:0] pipe_c;
+
+  function [2*OFF_W-1:0] csa;
+    input [OFF_W-1:0] a;
+    input [OFF_W-1:0] b;
+    input [OFF_W-1:0] c;
+    reg [OFF_W-2:0] carry;
+    begin
+      carry = (a[OFF_W-2:0] & b[OFF_W-2:0]) | (a[OFF_W-2:0] & c[OFF_W-2:0]) |
+          (b[OFF_W-2:0] & c[OFF_W-2:0]);
+      csa = {carry, 1'b0, a ^ b ^ c};
+    end
+  endfunction
+
+  always @* begin
+    pipe_op[0] = flight3;
+    pipe_op[1] = hr3_reg;
+    pipe_op[2] = 18'd9;
+    pipe_op[3] = ~held_top;
+    for (k = 0; k < RANGES; k = k + 1) begin
+      pipe_op[4+k] = ~below3_reg[k];
+      pipe_op[8+k] = ~held_size[k];
+    end
+    for (k = 0; k < 4; k = k + 1) begin
+      {csa1[2*k+1], csa1[2*k]} = csa(pipe_op[3*k], pipe_op[3*k+1], pipe_op[3*k+2]);
+    end
+    for (k = 0; k < 2; k = k + 1) begin
+      {csa2[2*k+1], csa2[2*k]} = csa(csa1[3*k], csa1[3*k+1], csa1[3*k+2]);
+    end
+    csa2[4] = csa1[6];
+    csa2[5] = csa1[7];
+    for (k = 0; k < 2; k = k + 1) begin
+      {csa3[2*k+1], csa3[2*k]} = csa(csa2[3*k], csa2[3*k+1], csa2[3*k+2]);
+    end
+    {csa4[1], csa4[0]} = csa(csa3[0], csa3[1], csa3[2]);
+    csa4[2] = csa3[3];
+    {pipe_c, pipe_s} = csa(csa4[0], csa4[1], csa4[2]);
+  end
+
+  // The two halves can carry past bit 17, which the 18-bit pipe drops. A sum
+  // that takes them then is short by 2^18, so it passes when it is not below
+  // -2^18.
+  wire [OFF_W:0] pipe_full = {1'b0, pipe_s} + {1'b0, pipe_c};
+  wire [OFF_W-1:0] pipe = pipe_full[OFF_W-1:0];
+  wire pipe_wrap = pipe_full[OFF_W];
 
   // cwnd less pipe against whole SMSS. Entry measures against the new ssthresh.
+  // pipe, four SMSS and the two holes are each below 2^18, so a cwnd of 2^20 or
+  // more always fits and the compares need only its low 20 bits. The limits are
+  // formed from both cwnd values while entry is still being decided.
+  localparam FIT_W = 23;
   wire [SEQ_W-1:0] cwnd_use = entry ? cut3 : cwnd3;
   wire [OFF_W-1:0] smss_off = {2'b00, smss3};
   wire [OFF_W-1:0] smss_2 = {1'b0, smss3, 1'b0};
   wire [OFF_W-1:0] smss_4 = {smss3, 2'b00};
-  wire [ROOM_W-1:0] room = {2'b00, cwnd_use} - {{(ROOM_W - OFF_W) {1'b0}}, pipe};
-  wire [SUM_W-1:0] fit1_sum = {3'b000, cwnd_use} - {{(SUM_W - OFF_W) {1'b0}}, pipe} -
-      {{(SUM_W - OFF_W) {1'b0}}, smss_off};
-  wire [SUM_W-1:0] fit2_sum = {3'b000, cwnd_use} - {{(SUM_W - OFF_W) {1'b0}}, pipe} -
-      {{(SUM_W - OFF_W) {1'b0}}, smss_2};
-  wire [SUM_W-1:0] fit3_sum = {3'b000, cwnd_use} - {{(SUM_W - OFF_W) {1'b0}}, pipe} -
-      {{(SUM_W - OFF_W) {1'b0}}, smss_2} - {{(SUM_W - OFF_W) {1'b0}}, smss_off};
-  wire [SUM_W-1:0] fit4_sum = {3'b000, cwnd_use} - {{(SUM_W - OFF_W) {1'b0}}, pipe} -
-      {{(SUM_W - OFF_W) {1'b0}}, smss_4};
-  wire fit1 = !fit1_sum[SUM_W-1];
-  wire fit2 = !fit2_sum[SUM_W-1];
-  wire fit3 = !fit3_sum[SUM_W-1];
-  wire fit4 = !fit4_sum[SUM_W-1];
+  wire [FIT_W-1:0] smss_fit[1:4];
+  assign smss_fit[1] = {{(FIT_W - OFF_W) {1'b0}}, smss_off};
+  assign smss_fit[2] = {{(FIT_W - OFF_W) {1'b0}}, smss_2};
+  assign smss_fit[3] = {{(FIT_W - OFF_W) {1'b0}}, smss_2} + {{(FIT_W - OFF_W) {1'b0}}, smss_off};
+  assign smss_fit[4] = {{(FIT_W - OFF_W) {1'b0}}, smss_4};
+  wire [FIT_W-1:0] cwnd_low = {3'b000, cwnd3[19:0]};
+  wire [FIT_W-1:0] cut_low = {3'b000, cut3[19:0]};
+  wire cwnd_big = (cwnd3[SEQ_W-1:20] != 12'd0);
+  wire cut_big = (cut3[SEQ_W-1:20] != 12'd0);
+  wire use_big = entry ? cut_big : cwnd_big;
+  wire [FIT_W-1:0] use_low = entry ? cut_low : cwnd_low;
+  wire [FIT_W-1:0] pipe_s_f = {{(FIT_W - OFF_W) {1'b0}}, pipe_s};
+  wire [FIT_W-1:0] pipe_c_f = {{(FIT_W - OFF_W) {1'b0}}, pipe_c};
+  reg [FIT_W-1:0] limit_n[1:4];
+  reg [FIT_W-1:0] fit_sum[1:4];
+  reg [4:1] fit_n;
+  integer f;
+
+  always @* begin
+    for (f = 1; f <= 4; f = f + 1) begin
+      limit_n[f] = entry ? cut_low - smss_fit[f] : cwnd_low - smss_fit[f];
+      fit_sum[f] = limit_n[f] - pipe_s_f - pipe_c_f;
+      fit_n[f] = use_big || !fit_sum[f][FIT_W-1] ||
+          (pipe_wrap && (&fit_sum[f][FIT_W-1:OFF_W]));
+    end
+  end
+
+  wire fit1 = fit_n[1];
+  wire fit2 = fit_n[2];
+  wire fit3 = fit_n[3];
+  wire fit4 = fit_n[4];
+
+  // Room for new data, with and without the wrap of the halves
+  wire [ROOM_W-1:0] room_nowrap = {2'b00, cwnd_use} - {{(ROOM_W - OFF_W) {1'b0}}, pipe_s} -
+      {{(ROOM_W - OFF_W) {1'b0}}, pipe_c};
+  wire [ROOM_W-1:0] room_wrap = {2'b00, cwnd_use} - {{(ROOM_W - OFF_W) {1'b0}}, pipe_s} -
+      {{(ROOM_W - OFF_W) {1'b0}}, pipe_c} + {{(ROOM_W - OFF_W - 1) {1'b0}}, 1'b1, {OFF_W{1'b0}}};
+  wire [ROOM_W-1:0] room = pipe_wrap ? room_wrap : room_nowrap;
 
   // Entry needs the recovery point reached and NextSeg needs it ahead, so the
   // two never meet and fit1 serves NextSeg with cwnd itself
@@ -580,7 +736,8 @@ module otoe_exec_sack #(
   reg [1:0] hole_ok_at;
   reg [1:0] pair_ok_at;
   reg [OFF_W+2:0] short_sum[0:1][1:4];
-  reg [SUM_W-1:0] both_sum[0:1];
+  reg [FIT_W-1:0] both_sum[0:1];
+  reg [1:0] both_fit_at;
   reg [RANGES-1:0] above;
   reg found;
   integer v;
@@ -590,7 +747,7 @@ module otoe_exec_sack #(
     start_at[1] = next3_reg;
     for (v = 0; v < 2; v = v + 1) begin
       for (k = 0; k < RANGES; k = k + 1) begin
-        above[k] = (k < n3_reg) && (l3_reg[k] > start_at[v]);
+        above[k] = (v == 0) ? ((k < n3_reg) && (l3_reg[k] != {OFF_W{1'b0}})) : above3_reg[k];
       end
       hole_end_at[v] = open_end;
       next_right_at[v] = {OFF_W{1'b0}};
@@ -600,7 +757,7 @@ module otoe_exec_sack #(
       for (k = 0; k < RANGES; k = k + 1) begin
         if (above[k] && !found) begin
           found = 1'b1;
-          hole_end_at[v] = (gbn_in3 && (l3_reg[k] > rp3_reg)) ? rp3_reg : l3_reg[k];
+          hole_end_at[v] = (gbn_in3 && past_rp3_reg[k]) ? rp3_reg : l3_reg[k];
           next_right_at[v] = r3_reg[k];
           next_any_at[v] = 1'b1;
           if ((k + 1 < RANGES) && (k + 1 < n3_reg)) next_left_at[v] = l3_reg[(k+1)%RANGES];
@@ -618,10 +775,11 @@ module otoe_exec_sack #(
       short_sum[v][4] = {3'b000, smss_4} + {3'b000, start_at[v]} - {3'b000, hole_end_at[v]};
 
       // Both holes fit in cwnd less pipe
-      both_sum[v] = {3'b000, cwnd_use} - {{(SUM_W - OFF_W) {1'b0}}, pipe} -
-          {{(SUM_W - OFF_W) {1'b0}}, hole_end_at[v]} + {{(SUM_W - OFF_W) {1'b0}}, start_at[v]} -
-          {{(SUM_W - OFF_W) {1'b0}}, next_left_at[v]} +
-          {{(SUM_W - OFF_W) {1'b0}}, next_right_at[v]};
+      both_sum[v] = use_low - pipe_s_f - pipe_c_f - {{(FIT_W - OFF_W) {1'b0}}, hole_end_at[v]} +
+          {{(FIT_W - OFF_W) {1'b0}}, start_at[v]} - {{(FIT_W - OFF_W) {1'b0}}, next_left_at[v]} +
+          {{(FIT_W - OFF_W) {1'b0}}, next_right_at[v]};
+      both_fit_at[v] = use_big || !both_sum[v][FIT_W-1] ||
+          (pipe_wrap && (&both_sum[v][FIT_W-1:OFF_W]));
     end
   end
 
@@ -641,14 +799,27 @@ module otoe_exec_sack #(
   wire [OFF_W-1:0] take1 = whole1 ? len1 : allow;
 
   // Second hole, only when the first goes whole and both fit in cwnd less pipe
-  wire second_ok = whole1 && !one_seg && pair_ok_at[pick] && !both_sum[pick][SUM_W-1];
+  wire second_ok = whole1 && !one_seg && pair_ok_at[pick] && both_fit_at[pick];
   wire req_second = req_first && second_ok;
   wire rtq3 = req_first;
 
+  // snd_una plus an offset. Above the offset bits a sum only takes a carry, so
+  // that increment is formed once for all of them.
+  wire [SEQ_W-OFF_W-1:0] una3_hi1 = una3[SEQ_W-1:OFF_W] + 1'b1;
+
+  function [SEQ_W-1:0] una_plus;
+    input [OFF_W-1:0] off;
+    reg [OFF_W:0] low;
+    begin
+      low = {1'b0, una3[OFF_W-1:0]} + {1'b0, off};
+      una_plus = {low[OFF_W] ? una3_hi1 : una3[SEQ_W-1:OFF_W], low[OFF_W-1:0]};
+    end
+  endfunction
+
   // Sequence numbers of the ranges. Each end the first range can take is
   // summed beside the decision, which then only selects.
-  wire [SEQ_W-1:0] start_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1};
-  wire [SEQ_W-1:0] hole_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, hole_end};
+  wire [SEQ_W-1:0] start_seq = una_plus(start1);
+  wire [SEQ_W-1:0] hole_seq = una_plus(hole_end);
   wire [SEQ_W-1:0] cut1_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1} +
       {{(SEQ_W - OFF_W) {1'b0}}, smss_off};
   wire [SEQ_W-1:0] cut2_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1} +
@@ -659,8 +830,8 @@ module otoe_exec_sack #(
       {{(SEQ_W - OFF_W) {1'b0}}, smss_4};
   wire [SEQ_W-1:0] end1_seq = whole1 ? hole_seq : allow4 ? cut4_seq : allow3 ? cut3_seq :
       allow2 ? cut2_seq : cut1_seq;
-  wire [SEQ_W-1:0] rtq_seq3b = una3 + {{(SEQ_W - OFF_W) {1'b0}}, next_right};
-  wire [SEQ_W-1:0] rtq_end3b = una3 + {{(SEQ_W - OFF_W) {1'b0}}, next_left};
+  wire [SEQ_W-1:0] rtq_seq3b = una_plus(next_right);
+  wire [SEQ_W-1:0] rtq_end3b = una_plus(next_left);
 
   // A range above snd_nxt can only follow a move of snd_nxt back (a resent FIN
   // or SYN), and the scoreboard is dropped then
@@ -682,12 +853,12 @@ module otoe_exec_sack #(
     e3_rec_out = e3_rec;
     for (k = 0; k < RANGES; k = k + 1) begin
       e3_rec_out[REC_SACK+64*k+:SEQ_W] = (k < n3_reg) ?
-          una3 + {{(SEQ_W - OFF_W) {1'b0}}, l3_reg[k]} : {SEQ_W{1'b0}};
+          una_plus(l3_reg[k]) : {SEQ_W{1'b0}};
       e3_rec_out[REC_SACK+64*k+32+:SEQ_W] = (k < n3_reg) ?
-          una3 + {{(SEQ_W - OFF_W) {1'b0}}, r3_reg[k]} : {SEQ_W{1'b0}};
+          una_plus(r3_reg[k]) : {SEQ_W{1'b0}};
     end
     e3_rec_out[REC_SACK_N+:3] = n3_reg;
-    e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3 + {{(SEQ_W - OFF_W) {1'b0}}, hr3_reg};
+    e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una_plus(hr3_reg);
     e3_rec_out[REC_PIPE+:SEQ_W] = 32'd0;
     e3_rec_out[REC_LR_GBN] = gbn_in3 && !rec_done;
 
@@ -703,7 +874,7 @@ module otoe_exec_sack #(
     // the output cycle. A request from snd_una that the full scheduler queue
     // holds back starts NextSeg there.
     if (frq3_reg) begin
-      e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3 + {{(SEQ_W - OFF_W) {1'b0}}, frq_len3_reg};
+      e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una_plus(frq_len3_reg);
     end else if (from_una || fr_sack) begin
       e3_rec_out[REC_HIGH_RXT+:SEQ_W] = una3;
     end
