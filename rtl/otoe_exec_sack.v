@@ -684,14 +684,33 @@ module otoe_exec_sack #(
   wire [FIT_W-1:0] pipe_s_f = {{(FIT_W - OFF_W) {1'b0}}, pipe_s};
   wire [FIT_W-1:0] pipe_c_f = {{(FIT_W - OFF_W) {1'b0}}, pipe_c};
   reg [FIT_W-1:0] limit_n[1:4];
+  reg [FIT_W-1:0] fit_s[1:4];
+  reg [FIT_W-1:0] fit_c[1:4];
   reg [FIT_W-1:0] fit_sum[1:4];
   reg [4:1] fit_n;
   integer f;
 
+  // Carry-save adder of the compares, with a carry-in in the free low bit
+  function [2*FIT_W-1:0] csa_fit;
+    input [FIT_W-1:0] a;
+    input [FIT_W-1:0] b;
+    input [FIT_W-1:0] c;
+    input carry_in;
+    reg [FIT_W-2:0] carry;
+    begin
+      carry = (a[FIT_W-2:0] & b[FIT_W-2:0]) | (a[FIT_W-2:0] & c[FIT_W-2:0]) |
+          (b[FIT_W-2:0] & c[FIT_W-2:0]);
+      csa_fit = {carry, carry_in, a ^ b ^ c};
+    end
+  endfunction
+
+  // The limits take one of the two carry-ins of the inverted halves, and the
+  // halves come last, as they are the latest
   always @* begin
     for (f = 1; f <= 4; f = f + 1) begin
-      limit_n[f] = entry ? cut_low - smss_fit[f] : cwnd_low - smss_fit[f];
-      fit_sum[f] = limit_n[f] - pipe_s_f - pipe_c_f;
+      limit_n[f] = entry ? cut_low - smss_fit[f] + 1'b1 : cwnd_low - smss_fit[f] + 1'b1;
+      {fit_c[f], fit_s[f]} = csa_fit(limit_n[f], ~pipe_s_f, ~pipe_c_f, 1'b1);
+      fit_sum[f] = fit_s[f] + fit_c[f];
       fit_n[f] = use_big || !fit_sum[f][FIT_W-1] ||
           (pipe_wrap && (&fit_sum[f][FIT_W-1:OFF_W]));
     end
@@ -736,6 +755,8 @@ module otoe_exec_sack #(
   reg [1:0] hole_ok_at;
   reg [1:0] pair_ok_at;
   reg [OFF_W+2:0] short_sum[0:1][1:4];
+  reg [FIT_W-1:0] both_s[0:4];
+  reg [FIT_W-1:0] both_c[0:4];
   reg [FIT_W-1:0] both_sum[0:1];
   reg [1:0] both_fit_at;
   reg [RANGES-1:0] above;
@@ -774,10 +795,16 @@ module otoe_exec_sack #(
           {3'b000, hole_end_at[v]};
       short_sum[v][4] = {3'b000, smss_4} + {3'b000, start_at[v]} - {3'b000, hole_end_at[v]};
 
-      // Both holes fit in cwnd less pipe
-      both_sum[v] = use_low - pipe_s_f - pipe_c_f - {{(FIT_W - OFF_W) {1'b0}}, hole_end_at[v]} +
-          {{(FIT_W - OFF_W) {1'b0}}, start_at[v]} - {{(FIT_W - OFF_W) {1'b0}}, next_left_at[v]} +
-          {{(FIT_W - OFF_W) {1'b0}}, next_right_at[v]};
+      // Both holes fit in cwnd less pipe. The terms known early are reduced
+      // first, and the halves of pipe join in the last two levels.
+      {both_c[0], both_s[0]} = csa_fit(use_low, ~{{(FIT_W - OFF_W) {1'b0}}, hole_end_at[v]},
+          {{(FIT_W - OFF_W) {1'b0}}, start_at[v]}, 1'b1);
+      {both_c[1], both_s[1]} = csa_fit(~{{(FIT_W - OFF_W) {1'b0}}, next_left_at[v]},
+          {{(FIT_W - OFF_W) {1'b0}}, next_right_at[v]}, both_s[0], 1'b1);
+      {both_c[2], both_s[2]} = csa_fit(both_c[0], both_c[1], both_s[1], 1'b1);
+      {both_c[3], both_s[3]} = csa_fit(both_c[2], both_s[2], ~pipe_s_f, 1'b1);
+      {both_c[4], both_s[4]} = csa_fit(both_c[3], both_s[3], ~pipe_c_f, 1'b0);
+      both_sum[v] = both_s[4] + both_c[4];
       both_fit_at[v] = use_big || !both_sum[v][FIT_W-1] ||
           (pipe_wrap && (&both_sum[v][FIT_W-1:OFF_W]));
     end
@@ -820,14 +847,10 @@ module otoe_exec_sack #(
   // summed beside the decision, which then only selects.
   wire [SEQ_W-1:0] start_seq = una_plus(start1);
   wire [SEQ_W-1:0] hole_seq = una_plus(hole_end);
-  wire [SEQ_W-1:0] cut1_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1} +
-      {{(SEQ_W - OFF_W) {1'b0}}, smss_off};
-  wire [SEQ_W-1:0] cut2_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1} +
-      {{(SEQ_W - OFF_W) {1'b0}}, smss_2};
-  wire [SEQ_W-1:0] cut3_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1} +
-      {{(SEQ_W - OFF_W) {1'b0}}, smss_2} + {{(SEQ_W - OFF_W) {1'b0}}, smss_off};
-  wire [SEQ_W-1:0] cut4_seq = una3 + {{(SEQ_W - OFF_W) {1'b0}}, start1} +
-      {{(SEQ_W - OFF_W) {1'b0}}, smss_4};
+  wire [SEQ_W-1:0] cut1_seq = start_seq + {{(SEQ_W - OFF_W) {1'b0}}, smss_off};
+  wire [SEQ_W-1:0] cut2_seq = start_seq + {{(SEQ_W - OFF_W) {1'b0}}, smss_2};
+  wire [SEQ_W-1:0] cut3_seq = start_seq + {{(SEQ_W - FIT_W) {1'b0}}, smss_fit[3]};
+  wire [SEQ_W-1:0] cut4_seq = start_seq + {{(SEQ_W - OFF_W) {1'b0}}, smss_4};
   wire [SEQ_W-1:0] end1_seq = whole1 ? hole_seq : allow4 ? cut4_seq : allow3 ? cut3_seq :
       allow2 ? cut2_seq : cut1_seq;
   wire [SEQ_W-1:0] rtq_seq3b = una_plus(next_right);
