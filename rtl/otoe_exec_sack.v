@@ -149,7 +149,7 @@ module otoe_exec_sack #(
   reg [EDGES-1:0] edge_in;
   reg [SEQ_W-1:0] dl32[0:EDGES-1];
   reg [SEQ_W-1:0] dr32[0:EDGES-1];
-  reg [EDGES-1:0] edge_ok;
+  reg [EDGES-1:0] edge_fit;
   integer i;
   integer j;
 
@@ -165,9 +165,9 @@ module otoe_exec_sack #(
     for (i = 0; i < EDGES; i = i + 1) begin
       dl32[i] = edge_l[i] - snd_una;
       dr32[i] = edge_r[i] - snd_una;
-      edge_ok[i] = edge_in[i];
+      edge_fit[i] = edge_in[i];
       if (i >= RANGES) begin
-        edge_ok[i] = edge_in[i] && (dl32[i] != 32'd0) && (dl32[i] < dr32[i]) &&
+        edge_fit[i] = (i - RANGES < blk_n) && (dl32[i] != 32'd0) && (dl32[i] < dr32[i]) &&
             (dr32[i] <= flight);
       end
     end
@@ -187,8 +187,8 @@ module otoe_exec_sack #(
   wire dsack = first_below[SEQ_W-1] || first_inside;
 
   // Offsets from the old snd_una and, trimmed, from the ACK
-  reg [EDGES-1:0] keep_next;
-  reg [EDGES-1:0] keep_adv_next;
+  reg [EDGES-1:0] base_old;
+  reg [EDGES-1:0] base_adv;
   reg [OFF_W-1:0] ol_next[0:EDGES-1];
   reg [OFF_W-1:0] or_next[0:EDGES-1];
   reg [OFF_W-1:0] al_next[0:EDGES-1];
@@ -203,14 +203,14 @@ module otoe_exec_sack #(
 
   always @* begin
     for (i = 0; i < EDGES; i = i + 1) begin
-      keep_next[i] = edge_ok[i] && !((i == RANGES) && dsack);
+      base_old[i] = edge_fit[i] && !((i == RANGES) && dsack);
       ol_next[i] = dl32[i][OFF_W-1:0];
       or_next[i] = dr32[i][OFF_W-1:0];
       left_trim = ol_next[i] - acked_off;
       right_trim = or_next[i] - acked_off;
       al_next[i] = (ol_next[i] < acked_off) ? {OFF_W{1'b0}} : left_trim;
       ar_next[i] = right_trim;
-      keep_adv_next[i] = keep_next[i] && (or_next[i] > acked_off);
+      base_adv[i] = base_old[i] && (or_next[i] > acked_off);
       el_next[i] = e1_adv ? al_next[i] : ol_next[i];
       er_next[i] = e1_adv ? ar_next[i] : or_next[i];
     end
@@ -237,6 +237,24 @@ module otoe_exec_sack #(
   // Edges of the union, for both ACK classes. A left edge inside or just after
   // another range is not an edge of the union, nor a right edge inside or just
   // before one. Equal edges keep the lowest index.
+
+  // One edge of one set of intervals. Whether the ACK takes its blocks is known
+  // last, so that flag joins at the end.
+  function union_edge;
+    input [EDGES-1:0] base;
+    input [EDGES-1:0] covers;
+    input take;
+    input is_block;
+    input self;
+    reg by_range;
+    reg by_block;
+    begin
+      by_range = (base[RANGES-1:0] & covers[RANGES-1:0]) != {RANGES{1'b0}};
+      by_block = (base[EDGES-1:RANGES] & covers[EDGES-1:RANGES]) != {(EDGES - RANGES) {1'b0}};
+      union_edge = self && (take || !is_block) && !by_range && !(take && by_block);
+    end
+  endfunction
+
   reg [EDGES*EDGES-1:0] cover_l;
   reg [EDGES*EDGES-1:0] cover_r;
   reg [EDGES-1:0] lb_old;
@@ -256,12 +274,10 @@ module otoe_exec_sack #(
       end
     end
     for (i = 0; i < EDGES; i = i + 1) begin
-      lb_old[i] = keep_next[i] && ((keep_next & cover_l[i*EDGES+:EDGES]) == {EDGES{1'b0}});
-      rb_old[i] = keep_next[i] && ((keep_next & cover_r[i*EDGES+:EDGES]) == {EDGES{1'b0}});
-      lb_adv[i] = keep_adv_next[i] &&
-          ((keep_adv_next & cover_l[i*EDGES+:EDGES]) == {EDGES{1'b0}});
-      rb_adv[i] = keep_adv_next[i] &&
-          ((keep_adv_next & cover_r[i*EDGES+:EDGES]) == {EDGES{1'b0}});
+      lb_old[i] = union_edge(base_old, cover_l[i*EDGES+:EDGES], blk_take, i >= RANGES, base_old[i]);
+      rb_old[i] = union_edge(base_old, cover_r[i*EDGES+:EDGES], blk_take, i >= RANGES, base_old[i]);
+      lb_adv[i] = union_edge(base_adv, cover_l[i*EDGES+:EDGES], blk_take, i >= RANGES, base_adv[i]);
+      rb_adv[i] = union_edge(base_adv, cover_r[i*EDGES+:EDGES], blk_take, i >= RANGES, base_adv[i]);
     end
     lb_next = e1_adv ? lb_adv : lb_old;
     rb_next = e1_adv ? rb_adv : rb_old;
