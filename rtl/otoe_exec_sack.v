@@ -834,9 +834,14 @@ module otoe_exec_sack #(
   wire [OFF_W-1:0] len1 = hole_end - start1;
   wire [OFF_W-1:0] len2 = next_left - next_right;
   wire [OFF_W:0] both = {1'b0, len1} + {1'b0, len2};
-  wire whole1 = hole_ok_at[pick] && ((allow1 && !short_sum[pick][1][OFF_W+2]) ||
-      (allow2 && !short_sum[pick][2][OFF_W+2]) || (allow3 && !short_sum[pick][3][OFF_W+2]) ||
-      (allow4 && !short_sum[pick][4][OFF_W+2]));
+
+  // The hole goes whole when it fits in the SMSS cwnd less pipe allows. The
+  // room and the hole's fit both only grow with the count, so a hole that fits
+  // in k SMSS with room for k is enough, and the chain of allowances is skipped.
+  wire [4:1] hole_in = {!short_sum[pick][4][OFF_W+2], !short_sum[pick][3][OFF_W+2],
+                        !short_sum[pick][2][OFF_W+2], !short_sum[pick][1][OFF_W+2]};
+  wire whole1 = hole_ok_at[pick] && (hole_in[1] ||
+      (!one_seg && ((hole_in[2] && fit2) || (hole_in[3] && fit3) || (hole_in[4] && fit4))));
   wire [OFF_W-1:0] allow = allow4 ? smss_4 : allow3 ? smss_2 + smss_off : allow2 ? smss_2 :
       smss_off;
   wire [OFF_W-1:0] take1 = whole1 ? len1 : allow;
@@ -867,8 +872,9 @@ module otoe_exec_sack #(
   wire [SEQ_W-1:0] cut2_seq = start_seq + {{(SEQ_W - OFF_W) {1'b0}}, smss_2};
   wire [SEQ_W-1:0] cut3_seq = start_seq + {{(SEQ_W - FIT_W) {1'b0}}, smss_fit[3]};
   wire [SEQ_W-1:0] cut4_seq = start_seq + {{(SEQ_W - OFF_W) {1'b0}}, smss_4};
-  wire [SEQ_W-1:0] end1_seq = whole1 ? hole_seq : allow4 ? cut4_seq : allow3 ? cut3_seq :
-      allow2 ? cut2_seq : cut1_seq;
+  wire [SEQ_W-1:0] end1_seq = ({SEQ_W{whole1}} & hole_seq) |
+      ({SEQ_W{!whole1 && allow4}} & cut4_seq) | ({SEQ_W{!whole1 && allow3}} & cut3_seq) |
+      ({SEQ_W{!whole1 && allow2}} & cut2_seq) | ({SEQ_W{!whole1 && allow1}} & cut1_seq);
   wire [SEQ_W-1:0] rtq_seq3b = una_plus(next_right);
   wire [SEQ_W-1:0] rtq_end3b = una_plus(next_left);
 
