@@ -600,10 +600,10 @@ Loss recovery
 The SACK slice (``otoe_exec_sack``) keeps the scoreboard, finds lost holes and
 picks the next segment to resend. Interface specification, Loss recovery,
 gives the rules. Here is how the three stages and the output cycle share the
-work. The edge compares run in E1 and the union in E2, so that neither waits on
-the other. E2 also decides which holes are lost, E3 forms pipe and the
-requests, and the output cycle adds the requested bytes to pipe and to the
-credit.
+work. The edge compares and the edges of the union are decided in E1, and E2
+ranks the edges into the four lowest ranges. E2 also decides which holes are
+lost, E3 forms pipe and the requests, and the output cycle adds the requested
+bytes to pipe and to the credit.
 
 The scoreboard sits in the record as up to four ranges of absolute sequence
 numbers (``REC_SACK``, count in ``REC_SACK_N``), ordered, apart and at or above
@@ -615,27 +615,35 @@ drops its ranges, which can only happen with a larger buffer.
 E1 treats the four stored ranges and the four blocks of the event as eight
 intervals. It checks each block against snd_una and snd_nxt, recognises the
 D-SACK, and forms every edge both as an offset from the old snd_una and, trimmed,
-as an offset from the ACK. In the same cycle it compares every pair of edges
-(left against right, right against right, left against left), 192 small
-compares in parallel. E2 picks the offsets from the ACK when the ACK advanced
-snd_una. An interval's left edge is a left edge of the union when no other live
-interval starts below it and reaches it, and likewise for right edges, with
-equal edges kept once by index. The rank of an edge is the number of union edges
-below it, so the k-th range of the union is the left edge of rank k with the
-right edge of rank k. E2 keeps ranks 0 to 3 and registers the four ranges.
+as an offset from the ACK. In the same cycle it compares the pairs of edges
+(left against right, right against right, left against left). Each pair of
+left edges and of right edges is compared once, and an equality test gives the
+mirrored order, so there are 112 small compares and 56 equality tests. An
+interval's left edge is a left edge of the union when no other live interval
+starts below it and reaches it, and likewise for right edges, with equal edges
+kept once by index. E1 decides these edges for both sets of live intervals
+(with and without the ACK's advance) and picks one by the ACK class, together
+with the offsets from the ACK or from the old snd_una. The rank of an edge is
+the number of union edges below it, so the k-th range of the union is the left
+edge of rank k with the right edge of rank k. E2 counts the ranks as
+thermometer codes of two halves, which needs no adder, keeps ranks 0 to 3 and
+registers the four ranges.
 
 A hole below range k is lost when three ranges lie above it or the SACKed
 bytes above it exceed two SMSS. Only the top two holes can fail the first
 test, so one addition of the top two sizes decides every hole, and the lost
 holes are always the lowest ones. E2 makes that decision as soon as it has the
-ranges and registers the number of lost holes. pipe is the flight, less the
-SACKed bytes and the lost holes, plus the unSACKed bytes below HighRxt. With c
-lost holes, the SACKed bytes and the lost holes together come to the right edge
-of range c-1 plus the sizes of the ranges above it, because the gaps and sizes
-below that edge add up to the edge itself. E2 forms this sum for every c from
-the edges alone, beside the IsLost compares, and E3 picks one by the registered
-count. NextSeg is HighRxt, or the end of the range that holds it, when some
-range still lies above.
+ranges, summing the edges in one carry-save tree instead of forming the sizes
+first, and registers the number of lost holes with the four sizes. pipe is the
+flight, less the SACKed bytes and the lost holes, plus the unSACKed bytes below
+HighRxt. With c lost holes, the SACKed bytes and the lost holes together come to
+the right edge of range c-1 plus the sizes of the ranges above it, because the
+gaps and sizes below that edge add up to the edge itself. E3 masks those terms
+by the registered count and adds them into pipe. NextSeg is HighRxt, or the
+end of the range that holds it, when some range still lies above. E2 also
+marks which ranges lie above NextSeg, from the compares with HighRxt it
+already has, because the ranges of the union are apart, so a range lies above
+the one that holds HighRxt exactly when its index is higher.
 
 E3 then forms the requests. The first range starts at NextSeg, or at snd_una
 on entry by SACK information, after an RTO (one SMSS at most) and on a partial
@@ -654,12 +662,16 @@ only moves HighRxt to its end and adds its bytes to pipe. A retransmission's
 transmit outcome changes nothing here but the counter, so no request waits for
 an earlier one.
 
-To keep E3 within the period, the hole search runs from both possible starts
-(snd_una and NextSeg) at once and the start picks one result, and every
-sequence number the first range can end at is summed beside the compares, so
-the decision only selects. Each compare of cwnd less pipe (against one to four
-SMSS, and against both holes) is a sum of its own, so none waits for the
-subtraction. Whether the recovery point lies above snd_una, which decides
+To keep E3 within the period, E2 already marks the ranges above NextSeg, so
+the start (snd_una or NextSeg) is picked first and one hole search runs from
+registers, and every sequence number the first range can end at is summed
+beside the compares, so the decision only selects. pipe is summed in carry-save form, twelve terms
+reduced to two halves in five levels, and each compare of cwnd less pipe
+(against one to four SMSS, and against both holes) adds the two halves last,
+so no compare waits for pipe itself. The halves can carry past the 18 bits of
+pipe, which then wraps, so a compare that took that carry passes when its sum
+is not below -2^18. pipe, four SMSS and the holes are each below 2^18, so a
+cwnd of 2^20 or more always fits and the compares are 23 bits wide. Whether the recovery point lies above snd_una, which decides
 entry and so the start, is compared in E2 from the merged record. pipe plus the requested bytes, cwnd less pipe after them for the
 credit, and HighRxt at the end of the last range are finished in the output
 cycle, where the credit is picked anyway. Both requests still leave E3 in the same cycle.

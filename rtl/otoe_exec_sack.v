@@ -758,79 +758,69 @@ module otoe_exec_sack #(
   wire allow2 = !one_seg && !fit4 && !fit3 && fit2;
   wire allow1 = !allow4 && !allow3 && !allow2;
 
-  // Holes from both possible starts, snd_una (index 0) and NextSeg (index 1),
-  // so that the start is chosen after the search. A hole runs up to the next
+  // The hole search, from snd_una or from NextSeg. A hole runs up to the next
   // range above its start, or to the limit. The recovery point and snd_nxt
-  // bound it when no range lies above.
+  // bound it when no range lies above. The ranges above NextSeg come from E2,
+  // so the start is picked first and one search serves both.
   wire [OFF_W-1:0] open_end = gbn_in3 ? rp3_reg : flight3;
-  reg [OFF_W-1:0] start_at[0:1];
-  reg [OFF_W-1:0] hole_end_at[0:1];
-  reg [OFF_W-1:0] next_left_at[0:1];
-  reg [OFF_W-1:0] next_right_at[0:1];
-  reg [1:0] next_any_at;
-  reg [1:0] hole_ok_at;
-  reg [1:0] pair_ok_at;
-  reg [OFF_W+2:0] short_sum[0:1][1:4];
+  wire pick = !from_una;
+  wire [OFF_W-1:0] start1 = pick ? next3_reg : {OFF_W{1'b0}};
+  wire [FIT_W-1:0] start_fit = {{(FIT_W - OFF_W) {1'b0}}, start1};
+  reg [OFF_W-1:0] hole_end;
+  reg [OFF_W-1:0] next_left;
+  reg [OFF_W-1:0] next_right;
+  reg next_any;
+  reg hole_ok;
+  reg pair_ok;
+  reg [OFF_W+2:0] short_sum[1:4];
   reg [FIT_W-1:0] both_s[0:4];
   reg [FIT_W-1:0] both_c[0:4];
-  reg [FIT_W-1:0] both_sum[0:1];
-  reg [1:0] both_fit_at;
+  reg [FIT_W-1:0] both_sum;
+  reg both_fit;
   reg [RANGES-1:0] above;
   reg found;
-  integer v;
 
   always @* begin
-    start_at[0] = {OFF_W{1'b0}};
-    start_at[1] = next3_reg;
-    for (v = 0; v < 2; v = v + 1) begin
-      for (k = 0; k < RANGES; k = k + 1) begin
-        above[k] = (v == 0) ? ((k < n3_reg) && (l3_reg[k] != {OFF_W{1'b0}})) : above3_reg[k];
-      end
-      hole_end_at[v] = open_end;
-      next_right_at[v] = {OFF_W{1'b0}};
-      next_left_at[v] = next_limit;
-      next_any_at[v] = 1'b0;
-      found = 1'b0;
-      for (k = 0; k < RANGES; k = k + 1) begin
-        if (above[k] && !found) begin
-          found = 1'b1;
-          hole_end_at[v] = (gbn_in3 && past_rp3_reg[k]) ? rp3_reg : l3_reg[k];
-          next_right_at[v] = r3_reg[k];
-          next_any_at[v] = 1'b1;
-          if ((k + 1 < RANGES) && (k + 1 < n3_reg)) next_left_at[v] = l3_reg[(k+1)%RANGES];
-        end
-      end
-      hole_ok_at[v] = hole_end_at[v] > start_at[v];
-      pair_ok_at[v] = next_any_at[v] && (next_right_at[v] < next_left_at[v]) &&
-          (next_left_at[v] <= next_limit);
-
-      // The hole fits in k SMSS
-      short_sum[v][1] = {3'b000, smss_off} + {3'b000, start_at[v]} - {3'b000, hole_end_at[v]};
-      short_sum[v][2] = {3'b000, smss_2} + {3'b000, start_at[v]} - {3'b000, hole_end_at[v]};
-      short_sum[v][3] = {3'b000, smss_2} + {3'b000, smss_off} + {3'b000, start_at[v]} -
-          {3'b000, hole_end_at[v]};
-      short_sum[v][4] = {3'b000, smss_4} + {3'b000, start_at[v]} - {3'b000, hole_end_at[v]};
-
-      // Both holes fit in cwnd less pipe. The terms known early are reduced
-      // first, and the halves of pipe join in the last two levels.
-      {both_c[0], both_s[0]} = csa_fit(use_low, ~{{(FIT_W - OFF_W) {1'b0}}, hole_end_at[v]},
-          {{(FIT_W - OFF_W) {1'b0}}, start_at[v]}, 1'b1);
-      {both_c[1], both_s[1]} = csa_fit(~{{(FIT_W - OFF_W) {1'b0}}, next_left_at[v]},
-          {{(FIT_W - OFF_W) {1'b0}}, next_right_at[v]}, both_s[0], 1'b1);
-      {both_c[2], both_s[2]} = csa_fit(both_c[0], both_c[1], both_s[1], 1'b1);
-      {both_c[3], both_s[3]} = csa_fit(both_c[2], both_s[2], ~pipe_s_f, 1'b1);
-      {both_c[4], both_s[4]} = csa_fit(both_c[3], both_s[3], ~pipe_c_f, 1'b0);
-      both_sum[v] = both_s[4] + both_c[4];
-      both_fit_at[v] = use_big || !both_sum[v][FIT_W-1] ||
-          (pipe_wrap && (&both_sum[v][FIT_W-1:OFF_W]));
+    for (k = 0; k < RANGES; k = k + 1) begin
+      above[k] = pick ? above3_reg[k] : ((k < n3_reg) && (l3_reg[k] != {OFF_W{1'b0}}));
     end
+    hole_end = open_end;
+    next_right = {OFF_W{1'b0}};
+    next_left = next_limit;
+    next_any = 1'b0;
+    found = 1'b0;
+    for (k = 0; k < RANGES; k = k + 1) begin
+      if (above[k] && !found) begin
+        found = 1'b1;
+        hole_end = (gbn_in3 && past_rp3_reg[k]) ? rp3_reg : l3_reg[k];
+        next_right = r3_reg[k];
+        next_any = 1'b1;
+        if ((k + 1 < RANGES) && (k + 1 < n3_reg)) next_left = l3_reg[(k+1)%RANGES];
+      end
+    end
+    hole_ok = hole_end > start1;
+    pair_ok = next_any && (next_right < next_left) && (next_left <= next_limit);
+
+    // The hole fits in k SMSS
+    short_sum[1] = {3'b000, smss_off} + {3'b000, start1} - {3'b000, hole_end};
+    short_sum[2] = {3'b000, smss_2} + {3'b000, start1} - {3'b000, hole_end};
+    short_sum[3] = {3'b000, smss_2} + {3'b000, smss_off} + {3'b000, start1} -
+        {3'b000, hole_end};
+    short_sum[4] = {3'b000, smss_4} + {3'b000, start1} - {3'b000, hole_end};
+
+    // Both holes fit in cwnd less pipe. The terms known early are reduced
+    // first, and the halves of pipe join in the last two levels.
+    {both_c[0], both_s[0]} = csa_fit(use_low, ~{{(FIT_W - OFF_W) {1'b0}}, hole_end}, start_fit,
+                                     1'b1);
+    {both_c[1], both_s[1]} = csa_fit(~{{(FIT_W - OFF_W) {1'b0}}, next_left},
+                                     {{(FIT_W - OFF_W) {1'b0}}, next_right}, both_s[0], 1'b1);
+    {both_c[2], both_s[2]} = csa_fit(both_c[0], both_c[1], both_s[1], 1'b1);
+    {both_c[3], both_s[3]} = csa_fit(both_c[2], both_s[2], ~pipe_s_f, 1'b1);
+    {both_c[4], both_s[4]} = csa_fit(both_c[3], both_s[3], ~pipe_c_f, 1'b0);
+    both_sum = both_s[4] + both_c[4];
+    both_fit = use_big || !both_sum[FIT_W-1] || (pipe_wrap && (&both_sum[FIT_W-1:OFF_W]));
   end
 
-  wire pick = !from_una;
-  wire [OFF_W-1:0] start1 = start_at[pick];
-  wire [OFF_W-1:0] hole_end = hole_end_at[pick];
-  wire [OFF_W-1:0] next_right = next_right_at[pick];
-  wire [OFF_W-1:0] next_left = next_left_at[pick];
   wire [OFF_W-1:0] len1 = hole_end - start1;
   wire [OFF_W-1:0] len2 = next_left - next_right;
   wire [OFF_W:0] both = {1'b0, len1} + {1'b0, len2};
@@ -838,16 +828,16 @@ module otoe_exec_sack #(
   // The hole goes whole when it fits in the SMSS cwnd less pipe allows. The
   // room and the hole's fit both only grow with the count, so a hole that fits
   // in k SMSS with room for k is enough, and the chain of allowances is skipped.
-  wire [4:1] hole_in = {!short_sum[pick][4][OFF_W+2], !short_sum[pick][3][OFF_W+2],
-                        !short_sum[pick][2][OFF_W+2], !short_sum[pick][1][OFF_W+2]};
-  wire whole1 = hole_ok_at[pick] && (hole_in[1] ||
+  wire [4:1] hole_in = {!short_sum[4][OFF_W+2], !short_sum[3][OFF_W+2], !short_sum[2][OFF_W+2],
+                        !short_sum[1][OFF_W+2]};
+  wire whole1 = hole_ok && (hole_in[1] ||
       (!one_seg && ((hole_in[2] && fit2) || (hole_in[3] && fit3) || (hole_in[4] && fit4))));
   wire [OFF_W-1:0] allow = allow4 ? smss_4 : allow3 ? smss_2 + smss_off : allow2 ? smss_2 :
       smss_off;
   wire [OFF_W-1:0] take1 = whole1 ? len1 : allow;
 
   // Second hole, only when the first goes whole and both fit in cwnd less pipe
-  wire second_ok = whole1 && !one_seg && pair_ok_at[pick] && both_fit_at[pick];
+  wire second_ok = whole1 && !one_seg && pair_ok && both_fit;
   wire req_second = req_first && second_ok;
   wire rtq3 = req_first;
 
