@@ -166,9 +166,14 @@ module otoe_exec_sack #(
       dl32[i] = edge_l[i] - snd_una;
       dr32[i] = edge_r[i] - snd_una;
       edge_fit[i] = edge_in[i];
+
+      // A block counts only when the flight fits in 17 bits, and then only
+      // with both edges inside it, so the low 17 bits decide its order
       if (i >= RANGES) begin
-        edge_fit[i] = (i - RANGES < blk_n) && (dl32[i] != 32'd0) && (dl32[i] < dr32[i]) &&
-            (dr32[i] <= flight);
+        edge_fit[i] = (i - RANGES < blk_n) && (dl32[i][SEQ_W-1:OFF_W-1] == 15'd0) &&
+            (dr32[i][SEQ_W-1:OFF_W-1] == 15'd0) && (dl32[i][OFF_W-2:0] != 17'd0) &&
+            (dl32[i][OFF_W-2:0] < dr32[i][OFF_W-2:0]) &&
+            (dr32[i][OFF_W-2:0] <= flight[OFF_W-2:0]);
       end
     end
   end
