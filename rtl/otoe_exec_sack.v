@@ -245,7 +245,7 @@ module otoe_exec_sack #(
 
   // One edge of one set of intervals. Whether the ACK takes its blocks is known
   // last, so that flag joins at the end.
-  function union_edge;
+  function automatic union_edge;
     input [EDGES-1:0] base;
     input [EDGES-1:0] covers;
     input take;
@@ -363,7 +363,7 @@ module otoe_exec_sack #(
   // E2: ranks of the union edges and the lowest four ranges
 
   // At least one to four of four flags set
-  function [3:0] count_four;
+  function automatic [3:0] count_four;
     input [3:0] f;
     begin
       count_four[0] = |f;
@@ -376,7 +376,7 @@ module otoe_exec_sack #(
 
   // Which of the ranks 0 to 3 an edge has, from the flags of the edges below it.
   // Counts of two halves are merged as thermometer codes, which needs no adder.
-  function [RANGES-1:0] rank_hot;
+  function automatic [RANGES-1:0] rank_hot;
     input [EDGES-1:0] f;
     reg [3:0] lo;
     reg [3:0] hi;
@@ -638,7 +638,7 @@ module otoe_exec_sack #(
   reg [OFF_W-1:0] pipe_s;
   reg [OFF_W-1:0] pipe_c;
 
-  function [2*OFF_W-1:0] csa;
+  function automatic [2*OFF_W-1:0] csa;
     input [OFF_W-1:0] a;
     input [OFF_W-1:0] b;
     input [OFF_W-1:0] c;
@@ -712,7 +712,7 @@ module otoe_exec_sack #(
   integer f;
 
   // Carry-save adder of the compares, with a carry-in in the free low bit
-  function [2*FIT_W-1:0] csa_fit;
+  function automatic [2*FIT_W-1:0] csa_fit;
     input [FIT_W-1:0] a;
     input [FIT_W-1:0] b;
     input [FIT_W-1:0] c;
@@ -850,7 +850,7 @@ module otoe_exec_sack #(
   // that increment is formed once for all of them.
   wire [SEQ_W-OFF_W-1:0] una3_hi1 = una3[SEQ_W-1:OFF_W] + 1'b1;
 
-  function [SEQ_W-1:0] una_plus;
+  function automatic [SEQ_W-1:0] una_plus;
     input [OFF_W-1:0] off;
     reg [OFF_W:0] low;
     begin
