@@ -1578,26 +1578,26 @@ noted.
   (receive-ring event count to ``hr_len``, depth 76). The host DMA path ends
   in the host reservation request, which the fast path answers
   combinationally in the same cycle, so at the top it is longer still.
-* Timing, from ``make build/synth/otoe_sess_exec/timing.txt`` before layout
-  at 8 sessions: the execute stages meet the 2.56 ns period with 2.17 ns but
-  not the 1.9 ns aim, and have 53,050 cells against the aim of 40,000
-  (2.41 ns and 42,497 cells before the retransmission ranges). The batch
-  request first gave 3.48 ns with 138 failing endpoints and 52,585 cells, on
-  a path in E3 from the range sizes through IsLost, cwnd less pipe and the
-  range sizing into the record and the credit room. With IsLost and the held
-  bytes decided in E2, the hole search run from both starts, a sum of its own
-  for each compare of cwnd less pipe, and pipe, HighRxt and the credit room
-  finished in the output cycle, the same target gave 2.36 ns and 52,699
-  cells, from the recovery-point compare in E3 to the request registers. With that
-  compare moved to E2 the slowest path runs in E2, from the ACK class through
-  the union to the count of lost holes. Listing the slowest path to every
-  endpoint with OpenSTA on that netlist, the E3 request registers follow at
-  2.11 to 2.15 ns, the credit mirror at 1.79 ns and the timer slice's next
-  RTO at 1.82 ns. At full size (``make synth-full-otoe_sess_exec``) the same
-  RTL gives 2.07 ns, from the ACK class to the held bytes in E2, with 53,606
-  cells and no failing endpoint. The cell count did not fall. By reading the RTL, each
-  compare now has a sum of its own and every end the first range can take is
-  summed beside them, which costs about what the removed candidates saved.
+* Timing and area of the execute stages, from
+  ``make build/synth/otoe_sess_exec/timing.txt`` before layout at 8 sessions:
+  the worst path is 1.87 ns, under the 1.9 ns aim, from the count of lost
+  holes through pipe to the registered credit room in E3
+  (``u_sack.lost3_reg`` to ``u_sack.room_o_reg``). Listing the slowest path
+  to every endpoint with OpenSTA on that netlist, none arrives later than
+  1.88 ns (the credit room's top bits), the E3 request registers follow at up
+  to 1.88 ns (HighRxt) and every other endpoint is under 1.76 ns. The stages
+  have 51,316 cells and 8,065 flops, against the aim of 40,000 cells. By
+  reading the RTL, about half of the flops are the 1,335-bit record, which
+  the stage registers carry three times. The same target on the previous
+  design gave 2.17 ns, 53,050 cells and 8,418 flops, with 198 endpoints later
+  than 1.9 ns in two families: E2 from the ACK class through the union to the
+  held bytes, HighRxt's share of each range and the count of lost holes, and
+  E3 from the count of lost holes to the request registers. The union edges
+  are now decided in E1, the held bytes join pipe in E3, pipe and the compares
+  of cwnd less pipe are summed in carry-save form, and E2 marks the ranges
+  above NextSeg, as the Architecture describes under Loss recovery. At full
+  size (``make synth-full-otoe_sess_exec``) the previous design gave 2.07 ns
+  with 53,606 cells.
 * The scheduler's outcome handshake counts outcomes owed per session from
   the frame end at the MAC. It relies on a session's outcomes being written
   back in wire order, which the checker asserts.
