@@ -1,7 +1,7 @@
 // SACK scoreboard and loss recovery slice of the execute stages
 // E1 checks the incoming SACK blocks, turns them and the stored ranges into offsets
-// from snd_una and compares every pair of edges. E2 finds the edges of the union by
-// flags and ranks, keeps the lowest four ranges and already decides which holes are
+// from snd_una, compares the pairs of edges and finds the edges of the union. E2
+// ranks them, keeps the lowest four ranges and already decides which holes are
 // lost. E3 forms pipe and cwnd less pipe and requests up to two holes from NextSeg as
 // sequence ranges, for SACK recovery and after an RTO. pipe, HighRxt after a
 // request and the room left for new data are finished in the output cycle.
