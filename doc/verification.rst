@@ -1596,8 +1596,9 @@ noted.
   are now decided in E1, the held bytes join pipe in E3, pipe and the compares
   of cwnd less pipe are summed in carry-save form, and E2 marks the ranges
   above NextSeg, as the Architecture describes under Loss recovery. At full
-  size (``make synth-full-otoe_sess_exec``) the previous design gave 2.07 ns
-  with 53,606 cells.
+  size (``make synth-full-otoe_sess_exec``) the same RTL gives 1.88 ns on the
+  same path, 51,836 cells and 8,098 flops, with no endpoint under 512 ps of
+  slack, where the previous design gave 2.07 ns and 53,606 cells.
 * The scheduler's outcome handshake counts outcomes owed per session from
   the frame end at the MAC. It relies on a session's outcomes being written
   back in wire order, which the checker asserts.

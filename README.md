@@ -193,14 +193,12 @@ session table and the timer wheel, which were run on commit 58ca6e3. The full si
 and 256 templates, from `make synth-full-<unit>` on commit 58ca6e3, one unit
 after the other. The rows of the retransmission buffer and the host DMA come
 from both targets run on the tree of commit da74dc3, and the execute stage's
-from `make build/synth/otoe_sess_exec/timing.txt` on the tree of commit f50396d
-(re-pipelined SACK slice) and from `make synth-full-otoe_sess_exec` on the tree
-of commit 5e8a995 (batch retransmission request):
+from both targets on the tree of commit f50396d (re-pipelined SACK slice):
 
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
 | `otoe_fast_path` | 55,052 | 8,198 | 1.80 ns | 88,294 | 9,192 | 1.97 ns |
-| `otoe_sess_exec` | 51,316 | 8,065 | 1.87 ns (E3 pipe to the credit room) | 53,606 | 8,451 | 2.07 ns (E2 scoreboard count) |
+| `otoe_sess_exec` | 51,316 | 8,065 | 1.87 ns (E3 pipe to the credit room) | 51,836 | 8,098 | 1.88 ns (E3 pipe to the credit room) |
 | `otoe_rx_parse` | 38,763 | 5,525 | 1.54 ns | 57,675 | 9,311 | 1.52 ns |
 | `otoe_rtx_buf` | 38,734 | 4,727 | 1.75 ns | 109,589 | 10,606 | 1.87 ns |
 | `otoe_tx_sched` | 36,163 | 6,336 | 1.64 ns | 89,766 | 13,262 | 1.74 ns |
