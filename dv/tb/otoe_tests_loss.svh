@@ -8,6 +8,7 @@ int lb_max = -1;  // largest figure of the retransmission budget
 int lb_count = 0;
 int lb_covered = 0;  // loss points whose segment was ACKed before any resend
 int lb_early = 0;  // resends that came before the model's loss point
+int lb_rto = 0;  // loss points left to an RTO that struck before their resend
 
 // Retransmission budget for a resend r of a loss shown by the ACK that ended
 // in cycle d. Fast-path frames and other resends that start after d go
@@ -81,8 +82,10 @@ function automatic void measure_points(bit holes);
     bit             must = holes || p.why != "SACK hole";
     if (r != null) begin
       int lat;
-      if (dr25_mode && r.rto) lb_covered++;
-      else if (dr25_mode) begin
+      if (dr25_mode && r.rto) begin
+        lb_covered++;
+        lb_rto++;
+      end else if (dr25_mode) begin
         // The testbench keeps no pipe, so a hole that cwnd held back is
         // measured from the last ACK before its resend.
         longint d = p.why == "SACK hole" ? last_ack_in(p.session, p.cycle, r.f.present[0]) : p.cycle;
@@ -98,8 +101,14 @@ function automatic void measure_points(bit holes);
     end else if (resend_in(p.session, p.seq, p.cycle - 4000, p.cycle) != null) begin
       lb_early++;
       env.watch.points.delete(i);
-    end else if (seq_lt(p.seq, w.high_ack) || (env.rto_seen.exists(p.session) && (!must || dr25_mode))) begin
+    end else if (seq_lt(p.seq, w.high_ack)) begin
       lb_covered++;
+      env.watch.points.delete(i);
+    end else if (dr25_mode ? w.after_rto : env.rto_seen.exists(p.session) && !must) begin
+      // With the rule for every lost segment, only an RTO that struck while
+      // the point waited excuses it. An RTO earlier in the session does not.
+      lb_covered++;
+      lb_rto++;
       env.watch.points.delete(i);
     end else if (env.cycle > p.cycle + 4000) begin
       if (must)
@@ -1092,7 +1101,7 @@ endfunction
 // data together, until the channel has dropped LOSS_SCALE_DROPS frames each way
 localparam int LOSS_SCALE_DROPS = 300;
 localparam int LOSS_SCALE_MEASURED = 100;  // fast and SACK resends that must be measured
-localparam int LOSS_SCALE_QUEUED = 40;  // SENDs submitted and not yet completed
+localparam int LOSS_SCALE_QUEUED = 64;  // SENDs submitted and not yet completed
 
 task automatic t_loss_scale();
   otoe_rng      rng = new(64'(seed));
@@ -1118,8 +1127,9 @@ task automatic t_loss_scale();
   env.to_peer.delay_max   = 40;
   env.to_engine.delay_max = 40;
 
-  // Bursts of 6 to 12 messages on one session keep the port busy, and a loss
-  // in a burst usually has three or more segments behind it.
+  // Bursts of 12 to 24 messages on one session keep the port busy, and a
+  // loss in a burst usually has three or more segments behind it, so that
+  // the third duplicate ACK comes well before the RTO.
   t0   = env.cycle;
   stop = env.cycle + 3000000;
   while (env.cycle < stop &&
@@ -1129,7 +1139,7 @@ task automatic t_loss_scale();
     while (queued.size() != 0 && queued[0].completions != 0) void'(queued.pop_front());
     if (queued.size() < LOSS_SCALE_QUEUED && sent < 60000) begin
       int s = rng.range(0, sessions - 1);
-      int n = 6 + rng.range(0, 6);
+      int n = 12 + rng.range(0, 12);
       for (int k = 0; k < n; k++) begin
         otoe_sq_entry e = env.host.submit(OP_SEND, s, random_bytes(rng, scale_len(rng)));
         e.exp_status = 0;
@@ -1164,9 +1174,9 @@ task automatic t_loss_scale();
     if (scale_wrap(s) && env.trig.ms[s].wire_nxt < env.trig.ms[s].iss) wrapped++;
   $display("loss_scale: %0d host messages in %0d bursts, %0d orders, %0d peer messages, %0d resends all explained by the channel, %0d RTO resends, %0d of %0d wrap sessions past 2^32",
            sent, bursts, fired, peer_msgs, env.explained_resends, rto_total(), wrapped, sessions / 8);
-  $display("loss_scale: rtx_bound max %0d cycles against a bound of %0d (%0d resends measured, %0d over the rule, largest excess %0d, at most %0d frames ahead, %0d loss points ACKed or after an RTO, %0d resends ahead of the model, %0d recovery entries)",
+  $display("loss_scale: rtx_bound max %0d cycles against a bound of %0d (%0d resends measured, %0d over the rule, largest excess %0d, at most %0d frames ahead, %0d loss points ACKed or after an RTO, %0d of them after an RTO, %0d resends ahead of the model, %0d recovery entries)",
            dr25_max, dr25_max_bound, dr25_count, dr25_over, dr25_excess, dr25_ahead_max, lb_covered,
-           lb_early, env.watch.entries);
+           lb_rto, lb_early, env.watch.entries);
   if (env.explained_resends == 0) fail_now("no resend in the whole run");
   if (dr25_count < LOSS_SCALE_MEASURED)
     fail_now($sformatf("%0d fast and SACK resends measured against the rule, %0d wanted", dr25_count,
