@@ -183,7 +183,9 @@ the three lost segments are all measured from the one ACK that reveals
 them. The testbench keeps no pipe, so in ``loss_scale`` a SACK hole that
 cwnd may have held back is measured from the last ACK of its session before
 its resend, and fast retransmissions and partial-ACK resends from their loss
-point. Resends after an RTO are not measured there.
+point. Resends after an RTO are not measured there. A loss point is left out
+only when an RTO strikes while it waits for its resend, so an RTO earlier in
+the same session does not excuse the session's later fast retransmissions.
 
 A segment that lies wholly below the peer's cumulative ACK must not be resent
 after that ACK has been processed. The ports do not show when the pipeline has
@@ -856,9 +858,10 @@ files are named the same way in ``build/top/run/``. A single test runs as
        every fourth without SACK (NewReno), every eighth with the peer's
        window scale 14 and an ISS 2,000 to 7,800 bytes below 2^32, so that
        most of its losses fall after the wrap. Host messages come in bursts
-       of 6 to 12 on one session, so that a lost segment usually has three or
-       more behind it. Most are 40 to 200 bytes long, which keeps the frame
-       count high, and one in twenty is 1,448 bytes. The host keeps 40 SENDs
+       of 12 to 24 on one session, so that a lost segment usually has three or
+       more behind it and the third duplicate ACK arrives well before the RTO.
+       Most are 40 to 200 bytes long, which keeps the frame
+       count high, and one in twenty is 1,448 bytes. The host keeps 64 SENDs
        waiting for completion. Fast-path orders and peer data run alongside
        at 1% loss, 1% duplication and up to 40 cycles of delay both ways
        until the channel has dropped 300 frames in each direction, and the
@@ -1453,13 +1456,20 @@ fail, each on the list with its figures:
   rule. At seed 1 (885,955 cycles, 23 minutes of wall clock on a loaded
   machine) the channel dropped 315 segments towards the peer and 300 towards
   the engine, every stream was exact and all 285 resends were explained by
-  the channel, but 184 losses were still recovered by the RTO, so only 21
-  resends were measured, and 3 of them were over the rule, the largest 234
-  cycles after its ACK against a bound of 35 (session 60). In each of the
-  three a builder frame of another session started 2 to 4 cycles after the
-  ACK. The cause has not been traced. The pcap check flags 19 frames, the
-  first a duplicate ACK, and which of them are the engine's has not been
-  traced either.
+  the channel, but only 21 resends were measured, and 3 of them were over
+  the rule, the largest 234 cycles after its ACK against a bound of 35
+  (session 60). In each of the three a builder frame of another session
+  started 2 to 4 cycles after the ACK. The cause has not been traced. The
+  other 184 loss points of the sender model were left out as ACKed or after
+  an RTO, and the test counted a loss point as after an RTO when its session
+  had seen an RTO at any earlier time. With 64 sessions and a tail loss now
+  and then, most sessions have had one early in the run, so most fast and
+  SACK resends were never measured. The test now leaves a loss point out
+  only when an RTO strikes while it waits for its resend, and it sends
+  bursts of 12 to 24 messages with 64 SENDs waiting. The changed test has
+  not been run yet, so the figures above are those of the earlier version.
+  The pcap check flags 19 frames, the first a duplicate ACK, and which of
+  them are the engine's has not been traced either.
 * Covergroups sampled by a clocking event (``cover_sampling``). With a
   clocking event, Verilator tests a covergroup's ``iff`` condition before the
   clock edge's updates but reads its coverpoints after them. This made
