@@ -53,4 +53,5 @@ rtl/otoe_tx_builder.v
 rtl/otoe_tx_out.v
 rtl/otoe_tx_sched.v
 rtl/otoe_tx_stream.v
+rtl/otoe_tx_hold.v
 rtl/otoe_tx_tbucket.v

@@ -34,6 +34,14 @@ module otoe_rx_parse #(
     rxh_valid,
     rxh_session,
     rxh_seq,
+    rxa_look,
+    rxa_look_session,
+    rxa_valid,
+    rxa_ack,
+    rxa_doff,
+    rxa_pure,
+    rxa_ended,
+    rxa_end,
     pb_frame_start,
     pbw_valid,
     pbw_data,
@@ -77,6 +85,14 @@ module otoe_rx_parse #(
   output wire rxh_valid;
   output wire [SID_W-1:0] rxh_session;
   output wire [SEQ_W-1:0] rxh_seq;
+  output wire rxa_look;
+  output wire [SID_W-1:0] rxa_look_session;
+  output wire rxa_valid;
+  output wire [SEQ_W-1:0] rxa_ack;
+  output wire [3:0] rxa_doff;
+  output wire rxa_pure;
+  output wire rxa_ended;
+  output wire rxa_end;
   output wire pb_frame_start;
   output wire pbw_valid;
   output wire [63:0] pbw_data;
@@ -442,6 +458,44 @@ module otoe_rx_parse #(
       .ev_push        (ev_push),
       .push_here      (push_here)
   );
+
+  // ACK preview for the transmit scheduler
+  // The session is looked up with the second TCP header word, and the ACK number, data
+  // offset and payload length follow a cycle later. We also say whether that frame's last
+  // beat has already been taken, and mark the cycle in which it is.
+  reg rxa_valid_reg;
+  reg [FTAGS-1:0] last_seen_reg;
+  reg [FTAGS-1:0] last_seen_next;
+  wire r1_end = r1_valid_reg && r1_last_reg;
+
+  always @* begin
+    last_seen_next = last_seen_reg;
+    if (r1_first) begin
+      last_seen_next[r1_tag_reg] = 1'b0;
+    end
+    if (r1_end) begin
+      last_seen_next[r1_tag_reg] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rxa_valid_reg <= 1'b0;
+      last_seen_reg <= {FTAGS{1'b0}};
+    end else begin
+      rxa_valid_reg <= rxa_look;
+      last_seen_reg <= last_seen_next;
+    end
+  end
+
+  assign rxa_look = hdr_word1 && cand_now && !len_bad_now;
+  assign rxa_look_session = cam_sid;
+  assign rxa_valid = rxa_valid_reg;
+  assign rxa_ack = ack_reg;
+  assign rxa_doff = doff_reg;
+  assign rxa_pure = da_reg[tcp_tag_reg*DA_W+DA_PLEN+:16] == 16'd0;
+  assign rxa_end = r1_end && (r1_tag_reg == tcp_tag_reg);
+  assign rxa_ended = last_seen_reg[tcp_tag_reg] || rxa_end;
 
   // Delayed raw beats and the stream to rx deliver
   otoe_rx_cut #(

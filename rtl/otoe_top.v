@@ -351,6 +351,14 @@ module otoe_top #(
   wire                           rr_stale;
   wire                           rr_abort;
   wire                           rxd_valid;
+  wire                           rxa_look;
+  wire [              SID_W-1:0] rxa_look_session;
+  wire                           rxa_valid;
+  wire [              SEQ_W-1:0] rxa_ack;
+  wire [                    3:0] rxa_doff;
+  wire                           rxa_pure;
+  wire                           rxa_ended;
+  wire                           rxa_end;
   wire                           rxh_valid;
   wire [              SID_W-1:0] rxh_session;
   wire [                   31:0] rxh_seq;
@@ -640,6 +648,14 @@ module otoe_top #(
       .rxh_valid       (rxh_valid),
       .rxh_session     (rxh_session),
       .rxh_seq         (rxh_seq),
+      .rxa_look        (rxa_look),
+      .rxa_look_session(rxa_look_session),
+      .rxa_valid       (rxa_valid),
+      .rxa_ack         (rxa_ack),
+      .rxa_doff        (rxa_doff),
+      .rxa_pure        (rxa_pure),
+      .rxa_ended       (rxa_ended),
+      .rxa_end         (rxa_end),
       .pb_frame_start  (pb_frame_start),
       .pbw_valid       (pbw_valid),
       .pbw_data        (pbw_data),
@@ -864,6 +880,18 @@ module otoe_top #(
       .lk_valid       (lk_valid),
       .lk_session     (lk_session),
       .lk_seq         (lk_seq),
+      .rxa_look       (rxa_look),
+      .rxa_look_session(rxa_look_session),
+      .rxa_valid      (rxa_valid),
+      .rxa_ack        (rxa_ack),
+      .rxa_doff       (rxa_doff),
+      .rxa_pure       (rxa_pure),
+      .rxa_ended      (rxa_ended),
+      .rxa_end        (rxa_end),
+      .ex_out_valid   (ex_out_valid),
+      .ex_out_session (ex_out_session),
+      .ex_out_rec_wr  (ex_out_rec_wr),
+      .ex_out_rec     (ex_out_rec),
       .sess_busy      (sess_busy),
       .tb_ok          (tb_ok),
       .tb_take_valid  (tb_take_valid),

@@ -49,6 +49,18 @@ module otoe_tx_sched #(
     lk_valid,
     lk_session,
     lk_seq,
+    rxa_look,
+    rxa_look_session,
+    rxa_valid,
+    rxa_ack,
+    rxa_doff,
+    rxa_pure,
+    rxa_ended,
+    rxa_end,
+    ex_out_valid,
+    ex_out_session,
+    ex_out_rec_wr,
+    ex_out_rec,
     sess_busy,
     tb_ok,
     tb_take_valid,
@@ -123,6 +135,7 @@ module otoe_tx_sched #(
   // Shared constants, most of them used by other units
   /* verilator lint_off UNUSEDPARAM */
   `include "otoe_defs.vh"
+  `include "otoe_rec.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SID_W = $clog2(SESSIONS);
@@ -196,6 +209,20 @@ module otoe_tx_sched #(
   output wire lk_valid;
   output wire [SID_W-1:0] lk_session;
   output wire [SEQ_W-1:0] lk_seq;
+
+  // ACK preview from rx parse and the execute output, for the builder hold
+  input wire rxa_look;
+  input wire [SID_W-1:0] rxa_look_session;
+  input wire rxa_valid;
+  input wire [SEQ_W-1:0] rxa_ack;
+  input wire [3:0] rxa_doff;
+  input wire rxa_pure;
+  input wire rxa_ended;
+  input wire rxa_end;
+  input wire ex_out_valid;
+  input wire [SID_W-1:0] ex_out_session;
+  input wire ex_out_rec_wr;
+  input wire [REC_W-1:0] ex_out_rec;
 
   // Fast path
   input wire [SESSIONS-1:0] sess_busy;
@@ -804,6 +831,38 @@ module otoe_tx_sched #(
     tail_session_reg <= tail_session_next;
   end
 
+  // Builder hold
+  // While an ACK that may reveal a loss is on its way to the execute output, no builder
+  // frame but a retransmission is offered, so that its resend finds the frame unstarted
+  // and displaces it. A frame already taken goes on.
+  wire bhold;
+  wire bld_valid;
+  wire bld_held = bhold && bf_kind != TXK_RTX;
+
+  assign bf_valid = bld_valid && !bld_held;
+
+  otoe_tx_hold #(
+      .SESSIONS(SESSIONS)
+  ) u_hold (
+      .clk             (clk),
+      .rst             (rst),
+      .rxa_look        (rxa_look),
+      .rxa_look_session(rxa_look_session),
+      .rxa_valid       (rxa_valid),
+      .rxa_ack         (rxa_ack),
+      .rxa_doff        (rxa_doff),
+      .rxa_pure        (rxa_pure),
+      .rxa_ended       (rxa_ended),
+      .rxa_end         (rxa_end),
+      .ex_out_valid    (ex_out_valid),
+      .ex_out_session  (ex_out_session),
+      .ex_out_rec_wr   (ex_out_rec_wr),
+      .ex_out_rec      (ex_out_rec),
+      .bld_offer       (bld_valid && bf_kind != TXK_RTX),
+      .bld_start       (bf_valid && bf_take && bf_kind != TXK_RTX),
+      .bhold           (bhold)
+  );
+
   otoe_tx_tbucket #(
       .SESSIONS(SESSIONS)
   ) u_tbucket (
@@ -889,7 +948,7 @@ module otoe_tx_sched #(
       .hd_valid      (hd_valid),
       .hd_ready      (hd_ready),
       .hd_data       (hd_data),
-      .bf_valid      (bf_valid),
+      .bf_valid      (bld_valid),
       .bf_take       (bf_take),
       .bf_kind       (bf_kind),
       .bf_raw        (bf_raw),

@@ -78,7 +78,8 @@ module otoe_tx_sched_chk #(
     input logic                        drain_take,
     input logic                        drain_end,
     input logic                        srel_valid,
-    input logic [$clog2(SESSIONS)-1:0] srel_session
+    input logic [$clog2(SESSIONS)-1:0] srel_session,
+    input logic                        bhold
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -128,8 +129,27 @@ module otoe_tx_sched_chk #(
       rtx_wait
   )) || (srel_valid && srel_session == $past(
       bf_session
-  )))
-  else $error("bf_valid fell without bf_take, a busy session, a stale read, a waiting retransmission or a release");
+  )) || (bhold && $past(
+      bf_kind
+  ) != TXK_RTX))
+  else $error("bf_valid fell without bf_take, a busy session, a stale read, a waiting retransmission, a release or the builder hold");
+
+  // Builder hold
+  localparam int HOLD_MAX = 64;
+  int hold_run;
+
+  always_ff @(posedge clk) begin
+    if (rst || !bhold) hold_run <= 0;
+    else hold_run <= hold_run + 1;
+  end
+
+  a_hold_no_start :
+  assert property (bhold |-> !(bf_valid && bf_take && bf_kind != TXK_RTX))
+  else $error("a builder frame other than a retransmission started during the builder hold");
+
+  a_hold_bound :
+  assert property (bhold |-> hold_run < HOLD_MAX)
+  else $error("builder hold longer than %0d cycles", HOLD_MAX);
 
   // A waiting retransmission displaces an offered frame that is not taken
   a_rtx_displaces :

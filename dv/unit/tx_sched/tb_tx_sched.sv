@@ -5,6 +5,7 @@ module tb_tx_sched;
 
   /* verilator lint_off UNUSEDPARAM */
 `include "otoe_defs.vh"
+`include "otoe_rec.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   parameter int SESSIONS = 8;
@@ -74,6 +75,62 @@ module tb_tx_sched;
   logic clk = 1'b0;
   logic rst = 1'b1;
   always #1.28 clk = ~clk;
+
+  // Builder hold stimulus (+hold=1)
+  // Random ACK previews against rows written with random send state, in bursts
+  // that keep the hold up past its length limit now and then. The scheduler's
+  // checker asserts that nothing but a retransmission starts during the hold and
+  // that the hold ends in time, and the traffic checks below still apply.
+  logic rxa_look = 1'b0;
+  logic [SID_W-1:0] rxa_look_session = '0;
+  logic rxa_valid = 1'b0;
+  logic [31:0] rxa_ack = '0;
+  logic [3:0] rxa_doff = '0;
+  logic rxa_pure = 1'b0;
+  logic rxa_ended = 1'b0;
+  logic rxa_end = 1'b0;
+  logic ex_out_valid = 1'b0;
+  logic [SID_W-1:0] ex_out_session = '0;
+  logic [REC_W-1:0] ex_out_rec = '0;
+  int hold_on = 0;
+  bit hold_active = 0;
+  int bhold_up = 0;
+  int hold_lifts = 0;
+  int hold_gap = 40;
+
+  always @(posedge clk) begin
+    rxa_look <= 1'b0;
+    rxa_valid <= rxa_look;
+    rxa_end <= 1'b0;
+    ex_out_valid <= 1'b0;
+    // Every frame ends, also after the stimulus stops
+    if ($urandom_range(0, 3) == 0) rxa_end <= 1'b1;
+    if (hold_active && !rst) begin
+      if ($urandom_range(0, 15) == 0) begin
+        ex_out_valid <= 1'b1;
+        ex_out_session <= SID_W'($urandom);
+        ex_out_rec <= '0;
+        ex_out_rec[REC_SND_UNA+:32] <= 32'($urandom_range(0, 3));
+        ex_out_rec[REC_SND_NXT+:32] <= 32'($urandom_range(0, 3));
+        ex_out_rec[REC_IN_RECOVERY] <= $urandom_range(0, 3) == 0;
+        ex_out_rec[REC_SACK_OK] <= $urandom_range(0, 1);
+        ex_out_rec[REC_TS_OK] <= $urandom_range(0, 1);
+      end
+      if ($urandom_range(0, 4999) == 0) hold_gap <= (hold_gap == 40) ? 8 : 40;
+      if ($urandom_range(0, hold_gap - 1) == 0) begin
+        rxa_look <= 1'b1;
+        rxa_look_session <= SID_W'($urandom);
+      end
+      if (rxa_look) begin
+        rxa_ack <= 32'($urandom_range(0, 3));
+        rxa_doff <= 4'($urandom_range(5, 15));
+        rxa_pure <= $urandom_range(0, 3) != 0;
+        rxa_ended <= $urandom_range(0, 1);
+      end
+      if (u_dut.bhold) bhold_up++;
+      if (u_dut.bhold && u_dut.u_hold.run_reg == 63) hold_lifts++;
+    end
+  end
 
   // DUT ports
   logic init_done;
@@ -212,6 +269,18 @@ module tb_tx_sched;
       .lk_valid       (lk_valid),
       .lk_session     (lk_session),
       .lk_seq         (lk_seq),
+      .rxa_look       (rxa_look),
+      .rxa_look_session(rxa_look_session),
+      .rxa_valid      (rxa_valid),
+      .rxa_ack        (rxa_ack),
+      .rxa_doff       (rxa_doff),
+      .rxa_pure       (rxa_pure),
+      .rxa_ended      (rxa_ended),
+      .rxa_end        (rxa_end),
+      .ex_out_valid   (ex_out_valid),
+      .ex_out_session (ex_out_session),
+      .ex_out_rec_wr  (ex_out_valid),
+      .ex_out_rec     (ex_out_rec),
       .sess_busy      (sess_busy),
       .tb_ok          (tb_ok),
       .tb_take_valid  (tb_take_valid),
@@ -1497,6 +1566,7 @@ module tb_tx_sched;
              rtq_ranges, rtq_lookups, hints_used, rtq_max_depth);
     name = $sformatf("tx_sched_s%0d", SESSIONS);
     if (cfg_vlan_en) name = {name, "_vlan"};
+    if (hold_on != 0) name = {name, "_hold"};
     if (errors == 0) $display("PASS %s", name);
     else $display("FAIL %s: %s (%0d errors)", name, first_error, errors);
     $finish;
@@ -1898,6 +1968,7 @@ module tb_tx_sched;
   task automatic run_test();
     int vlan = 0;
     void'($value$plusargs("vlan=%d", vlan));
+    void'($value$plusargs("hold=%d", hold_on));
     trace = $value$plusargs("trace=%d", trace_until);
     void'($value$plusargs("trace_s=%d", trace_s));
     void'($value$plusargs("trace_from=%d", trace_from));
@@ -2088,9 +2159,15 @@ module tb_tx_sched;
 
     // Random traffic, then drain
     gen_on = 1;
+    hold_active = hold_on != 0;
     repeat (CYCLES) @(posedge clk);
     gen_on = 0;
+    hold_active = 0;
     wait_quiet("random traffic", DRAIN_CYCLES);
+    if (hold_on != 0) begin
+      $display("builder hold: up for %0d cycles, lifted at the length limit %0d times", bhold_up, hold_lifts);
+      if (bhold_up == 0 || hold_lifts == 0) fail("hold case: the hold or its length limit was never reached");
+    end
 
     // Token buckets: session 0 takes greedily at 300 cycles a token with a burst of 3
     begin
