@@ -1356,6 +1356,54 @@ another frame when session 5's third duplicate ACK arrives goes out after the
 resend, with the same sequence number and a fresh ACK number and TSval.
 A frame that the output stage has already taken is not set aside.
 
+A resend can only displace a frame once its request has reached the scheduler,
+and that is up to about 20 cycles after the ACK's last beat. A builder frame
+that starts in between would go out ahead of the resend, which the
+retransmission timing rule does not allow. So the scheduler holds builder
+frames (``otoe_tx_hold``) while an ACK that may reveal a loss is on its way.
+rx parse previews every matched segment on ``rxa_*``. In the cycle of the
+second TCP header word it gives the session, and in the next cycle the ACK
+number, the data offset, whether the segment has payload, and whether its last
+beat has been taken. The hold keeps one 1R1W row per session with snd_una,
+whether data is outstanding, whether the session is in recovery or go-back-N,
+and its SACK and timestamp bits. The row is written from the execute output
+(``ex_out_*``) whenever the record is written. A segment is a candidate when it
+is a pure ACK whose ACK number equals snd_una with data outstanding, when its
+data offset is larger than the timestamp layout needs on a SACK session, or when
+its session is in recovery.
+
+A candidate raises the hold in the cycle after the preview, and a timer keeps
+it up for ``HOLD_CYCLES`` (20) cycles from the segment's last beat. That is the
+14 cycles in which the receive event is surely accepted (Receive parser, event
+queue bound), two cycles to the execute stages, ``EXEC_LAT`` cycles to the
+execute output, by which every request of the event has left, and one spare.
+A segment with payload holds nothing until its last beat, because a frame that
+starts before then is on the wire at the ACK. While the hold is up the
+scheduler masks ``bf_valid`` for every frame but a retransmission, and the
+prepared frame stays in the builder. The resend request then sets it aside as
+described above, so a host message keeps its reservation and goes out after
+the resend. If no request comes, the frame is offered again when the hold
+ends. For example, session 1's keepalive is prepared 3 cycles after the third
+duplicate ACK of session 0 ends. It is not offered, the resend request of
+session 0 arrives about 8 cycles later and displaces it, and the keepalive is
+picked again from the mirror after the resend has started.
+
+We time the hold rather than follow each candidate through the pipeline, so
+that it needs nothing from inside the execute stages and its length follows
+from fixed bounds. A change of ``EXEC_LAT`` carries over through the include
+file. The row follows the execute output and can be a few events old, which
+does no harm for duplicate ACKs, because none of them moves snd_una. A hold
+that has lasted ``HOLD_MAX`` (64) cycles in a row is lifted until the builder
+has started the frame it offers, or offers none, so a stream of candidates
+cannot stop the builder. The checker asserts that no builder frame but a
+retransmission is taken while the hold is up and that it never lasts more than
+64 cycles.
+
+Note that the hold starts only once the segment's session is known, which for
+a short pure ACK is about the cycle of its last beat. A builder frame that the
+output stage took a cycle or two before that still presents its first beat
+after the last beat of the ACK, and the hold does not cover it.
+
 Some rules are easy to miss. A prepared frame whose session became busy with a
 fast-path frame is dropped and its request comes back, except a host message,
 which has already left the host queue and is rebuilt once the session is free.

@@ -266,6 +266,22 @@ in the order in which they were requested, across sessions, and each starts no
 later than 3 cycles after the last beat of the frame before it. No resend
 waits for the transmit outcome of an earlier one.
 
+Builder hold. While an ACK that may reveal a loss is processed, the engine
+starts no new frame other than a resend or a fast-path frame. Such an ACK is a
+segment without payload whose ACK number equals snd_una while data is
+outstanding, a segment with SACK blocks on a session that agreed to SACK, or
+any segment of a session in loss recovery. Host messages, pure ACKs, probes,
+keepalives, SYN, FIN, RST and raw frames are held from the cycle after the
+segment's session and ACK number are parsed until 20 cycles after its last
+beat, and a segment with payload holds them only from its last beat. A frame
+that has presented its first beat is never held. A held frame that a resend
+request finds waiting is set aside, and it goes out after the resend, a host
+message with its reservation. If no resend is requested, the frame starts when
+the hold ends. A hold never lasts more than 64 cycles in a row. When it
+reaches 64 cycles it is lifted until one held frame has started, so a stream of
+such ACKs delays the other frames but never stops them, and the frame that
+starts then counts as a frame ahead of any resend its ACK reveals.
+
 Late fields. Each template has up to four late fields (index 0 to 3). Byte
 ``i`` of a late field is ``s_late_data[8*i+7:8*i]``, and the field's width (1
 to 8 bytes) comes from the template descriptor. A late field whose first byte
