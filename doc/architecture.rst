@@ -1399,10 +1399,12 @@ cannot stop the builder. The checker asserts that no builder frame but a
 retransmission is taken while the hold is up and that it never lasts more than
 64 cycles.
 
-Note that the hold starts only once the segment's session is known, which for
-a short pure ACK is about the cycle of its last beat. A builder frame that the
-output stage took a cycle or two before that still presents its first beat
-after the last beat of the ACK, and the hold does not cover it.
+Note that the hold starts only once the segment's session and ACK number are
+known. For a pure ACK with timestamps the preview comes one cycle after its last
+beat and the hold two cycles after it, and without options a cycle later still.
+A builder frame that the output stage took in the few cycles before that
+presents its first beat after the last beat of the ACK, and the hold does not
+cover it. A pure ACK with SACK blocks is previewed before its last beat.
 
 Some rules are easy to miss. A prepared frame whose session became busy with a
 fast-path frame is dropped and its request comes back, except a host message,
