@@ -1372,12 +1372,13 @@ is a pure ACK whose ACK number equals snd_una with data outstanding, when its
 data offset is larger than the timestamp layout needs on a SACK session, or when
 its session is in recovery.
 
-A candidate raises the hold in the cycle after the preview, and a timer keeps
+Every preview holds builder frames in its own cycle, while the row is
+compared, and a candidate keeps the hold up from the next cycle. A timer keeps
 it up for ``HOLD_CYCLES`` (20) cycles from the segment's last beat. That is the
 14 cycles in which the receive event is surely accepted (Receive parser, event
 queue bound), two cycles to the execute stages, ``EXEC_LAT`` cycles to the
 execute output, by which every request of the event has left, and one spare.
-A segment with payload holds nothing until its last beat, because a frame that
+Apart from its preview, a segment with payload holds nothing until its last beat, because a frame that
 starts before then is on the wire at the ACK. While the hold is up the
 scheduler masks ``bf_valid`` for every frame but a retransmission, and the
 prepared frame stays in the builder. The resend request then sets it aside as
@@ -1401,7 +1402,7 @@ retransmission is taken while the hold is up and that it never lasts more than
 
 Note that the hold starts only once the segment's session and ACK number are
 known. For a pure ACK with timestamps the preview comes one cycle after its last
-beat and the hold two cycles after it, and without options a cycle later still.
+beat, which is when the hold starts, and without options a cycle later.
 A builder frame that the output stage took in the few cycles before that
 presents its first beat after the last beat of the ACK, and the hold does not
 cover it. A pure ACK with SACK blocks is previewed before its last beat.
