@@ -1378,9 +1378,9 @@ it up for ``HOLD_CYCLES`` (20) cycles from the segment's last beat. That is the
 14 cycles in which the receive event is surely accepted (Receive parser, event
 queue bound), two cycles to the execute stages, ``EXEC_LAT`` cycles to the
 execute output, by which every request of the event has left, and one spare.
-Apart from its preview, a segment with payload holds nothing until its last beat, because a frame that
-starts before then is on the wire at the ACK. While the hold is up the
-scheduler masks ``bf_valid`` for every frame but a retransmission, and the
+Apart from its preview, a segment with payload holds nothing until its last
+beat, because a frame that starts before then is on the wire at the ACK. While
+the hold is up the scheduler masks ``bf_valid`` for every frame but a retransmission, and the
 prepared frame stays in the builder. The resend request then sets it aside as
 described above, so a host message keeps its reservation and goes out after
 the resend. If no request comes, the frame is offered again when the hold
