@@ -9,6 +9,7 @@
 // so a session waits exactly as long as its last outcome takes. At a session's
 // release, the frames of the old connection that are still requested, picked or
 // prepared are dropped, and its granted host messages are drained and handed back.
+// While an ACK that may reveal a loss is processed, only retransmissions are offered.
 module otoe_tx_sched #(
     parameter SESSIONS = 64
 ) (
