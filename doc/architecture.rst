@@ -1384,10 +1384,11 @@ the hold is up the scheduler masks ``bf_valid`` for every frame but a retransmis
 prepared frame stays in the builder. The resend request then sets it aside as
 described above, so a host message keeps its reservation and goes out after
 the resend. If no request comes, the frame is offered again when the hold
-ends. For example, session 1's keepalive is prepared 3 cycles after the third
-duplicate ACK of session 0 ends. It is not offered, the resend request of
-session 0 arrives about 8 cycles later and displaces it, and the keepalive is
-picked again from the mirror after the resend has started.
+ends.
+For example, a keepalive of session 1 that is prepared two cycles after the
+last beat of session 0's third duplicate ACK is not offered. Session 0's
+resend request arrives a few cycles later and sets the keepalive aside, and the
+keepalive is picked again from the mirror after the resend.
 
 We time the hold rather than follow each candidate through the pipeline, so
 that it needs nothing from inside the execute stages and its length follows

@@ -296,11 +296,19 @@ requirements and the changed plan.
        own session. The loss is decided by E3, the index lookup runs beside
        the execute stages from a hint, and lookups have the metadata port
        first. A segment without payload reaches the pipeline 2 cycles after
-       its last beat.
+       its last beat. While an ACK that may reveal a loss is processed, no
+       builder frame but a resend starts, so a keepalive that falls due just
+       before the third duplicate ACK goes out after the resend.
      - session table unit test (holds with other sessions passing, at most 3
        cycles of wait for a receive event), pipeline model (``make model``),
-       top-level tests ``rtx_latency`` and ``rtx_hold``
-     - ``rtx_hold`` passes (all 80 resends within 16 cycles), but the timer expiry of the case was not reached in the run, only the outcome and the register read
+       scheduler unit test (``+hold=1`` run), top-level tests ``rtx_latency``
+       and ``rtx_hold`` (keepalive trials for the timer case)
+     - ``rtx_hold`` fails at seeds 1 and 2 and is a known issue. Its 80
+       outcome and status-read trials are within the rule at both seeds, and
+       the timer case is reached. In the keepalive trials 4 of 76 resends at
+       each seed are over 16 cycles. Three at each seed take 17 cycles with no
+       builder frame after the ACK, and one at each seed (22 and 23 cycles)
+       follows a keepalive that the output stage took before the hold started
    * - DR-20
      - A retransmission of session 3 is looked up and then loses the final
        choice to a fast-path frame. A reordered ACK covering the segment
@@ -436,9 +444,13 @@ its release.
        frame ahead (Interface specification, Retransmission timing). The
        queue raises ``rtq_afull`` early enough that no request is lost, and
        the checker asserts that none is dropped, overwritten or overtaken.
+       Builder frames of every session are held while an ACK that may reveal
+       a loss is processed, so a resend does not wait behind a builder frame
+       that started after its ACK (Interface specification, Builder hold).
      - scheduler unit test (request order case, one-session and
-       four-session bursts, queue full case), ``dr22_holes`` (every resend
-       ahead counted in the bound), ``loss_scale`` (64 sessions, outside CI)
+       four-session bursts, queue full case, ``+hold=1`` run), ``dr22_holes``
+       (every resend ahead counted in the bound), ``rtx_hold``,
+       ``loss_scale`` (64 sessions, outside CI)
      - scheduler unit test passes at 8 and 64 sessions, and ``dr22_holes``
        and ``loss_1pct`` pass at both seeds. ``loss_scale`` was not run on
        this change, and its last run measured no resend against the rule
