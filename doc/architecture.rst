@@ -1380,15 +1380,14 @@ queue bound), two cycles to the execute stages, ``EXEC_LAT`` cycles to the
 execute output, by which every request of the event has left, and one spare.
 Apart from its preview, a segment with payload holds nothing until its last
 beat, because a frame that starts before then is on the wire at the ACK. While
-the hold is up the scheduler masks ``bf_valid`` for every frame but a retransmission, and the
-prepared frame stays in the builder. The resend request then sets it aside as
-described above, so a host message keeps its reservation and goes out after
-the resend. If no request comes, the frame is offered again when the hold
-ends.
-For example, a keepalive of session 1 that is prepared two cycles after the
-last beat of session 0's third duplicate ACK is not offered. Session 0's
-resend request arrives a few cycles later and sets the keepalive aside, and the
-keepalive is picked again from the mirror after the resend.
+the hold is up the scheduler masks ``bf_valid`` for every frame but a
+retransmission, and the prepared frame stays in the builder. The resend request
+then sets it aside as described above, so a host message keeps its reservation
+and goes out after the resend. If no request comes, the frame is offered again
+when the hold ends. For example, a keepalive of session 1 that is prepared two
+cycles after the last beat of session 0's third duplicate ACK is not offered.
+Session 0's resend request arrives a few cycles later and sets the keepalive
+aside, and the keepalive is picked again from the mirror after the resend.
 
 We time the hold rather than follow each candidate through the pipeline, so
 that it needs nothing from inside the execute stages and its length follows
