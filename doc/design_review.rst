@@ -451,6 +451,8 @@ its release.
        four-session bursts, queue full case, ``+hold=1`` run), ``dr22_holes``
        (every resend ahead counted in the bound), ``rtx_hold``,
        ``loss_scale`` (64 sessions, outside CI)
-     - scheduler unit test passes at 8 and 64 sessions, and ``dr22_holes``
-       and ``loss_1pct`` pass at both seeds. ``loss_scale`` was not run on
-       this change, and its last run measured no resend against the rule
+     - scheduler unit test passes at 8 and 64 sessions and with the hold
+       stimulus, and ``dr22_holes`` and ``loss_1pct`` pass at both seeds.
+       ``loss_scale`` at seed 1 measured 33 resends, the largest 219 cycles
+       against a bound of 235, and one broke the 3-cycle gap after the frame
+       ahead of it (9 cycles). It is a known issue, as is ``rtx_hold``
