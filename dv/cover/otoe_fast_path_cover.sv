@@ -113,9 +113,9 @@ module otoe_fast_path_cover #(
   c_decide_closed: cover property (@(posedge clk) disable iff (rst) dec_live != 2'b00 && dec_hit == 2'b00);
 
   // Refusal reasons of a trigger
-  covergroup cg_trig_refusal @(posedge clk iff (!rst && s_trig_valid && !s_trig_accept));
+  covergroup cg_trig_refusal with function sample (logic [3:0] reason);
     option.per_instance = 0;
-    cp_reason: coverpoint s_trig_reason {
+    cp_reason: coverpoint reason {
       bins not_ready = {4'd1};
       bins not_established = {4'd2};
       bins no_window = {4'd3};
@@ -127,6 +127,11 @@ module otoe_fast_path_cover #(
     }
   endgroup
   cg_trig_refusal u_refusal = new;
+
+  // The covergroups below are sampled from clocked blocks with their values as
+  // arguments. With a clocking event Verilator tests the iff condition before
+  // the edge but reads the coverpoints after it.
+  always_ff @(posedge clk) if (!rst && s_trig_valid && !s_trig_accept) u_refusal.sample(s_trig_reason);
 
   // A strategy abort at every beat of a 128-byte order (25 beats). It is
   // sampled with the beat as the argument, because with a clocking event the
@@ -142,19 +147,25 @@ module otoe_fast_path_cover #(
     if (!rst && wire_abort && fresh_fp && wire_len == 8'd128) u_abort_beat.sample(beat_reg);
 
   // Aborts, late misses and missing decisions on every session
-  covergroup cg_outcome_abort_session @(posedge clk iff (!rst && outcome_valid && outcome_status == 4'd1));
+  covergroup cg_outcome_abort_session with function sample (logic [$clog2(SESSIONS)-1:0] session);
     option.per_instance = 0;
-    cp_session: coverpoint outcome_session {bins session[] = {[0:SESSIONS-1]};}
+    cp_session: coverpoint session {bins session[] = {[0:SESSIONS-1]};}
   endgroup
-  covergroup cg_outcome_late_session @(posedge clk iff (!rst && outcome_valid && outcome_status == 4'd2));
+  covergroup cg_outcome_late_session with function sample (logic [$clog2(SESSIONS)-1:0] session);
     option.per_instance = 0;
-    cp_session: coverpoint outcome_session {bins session[] = {[0:SESSIONS-1]};}
+    cp_session: coverpoint session {bins session[] = {[0:SESSIONS-1]};}
   endgroup
-  covergroup cg_outcome_nodec_session @(posedge clk iff (!rst && outcome_valid && outcome_status == 4'd3));
+  covergroup cg_outcome_nodec_session with function sample (logic [$clog2(SESSIONS)-1:0] session);
     option.per_instance = 0;
-    cp_session: coverpoint outcome_session {bins session[] = {[0:SESSIONS-1]};}
+    cp_session: coverpoint session {bins session[] = {[0:SESSIONS-1]};}
   endgroup
   cg_outcome_abort_session u_abort_session = new;
   cg_outcome_late_session u_late_session = new;
   cg_outcome_nodec_session u_nodec_session = new;
+
+  always_ff @(posedge clk) begin
+    if (!rst && outcome_valid && outcome_status == 4'd1) u_abort_session.sample(outcome_session);
+    if (!rst && outcome_valid && outcome_status == 4'd2) u_late_session.sample(outcome_session);
+    if (!rst && outcome_valid && outcome_status == 4'd3) u_nodec_session.sample(outcome_session);
+  end
 endmodule

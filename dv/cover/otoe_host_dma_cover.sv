@@ -39,9 +39,10 @@ module otoe_host_dma_cover (
   c_irq_count: cover property (@(posedge clk) disable iff (rst) irq_fire && !timer_fire);
   c_irq_timer: cover property (@(posedge clk) disable iff (rst) irq_fire && timer_fire);
 
-  covergroup cg_completion_status @(posedge clk iff (!rst && header_write && header[7:0] == REC_CPL));
+  // Sampled from a clocked block with the status as the argument
+  covergroup cg_completion_status with function sample (logic [3:0] status);
     option.per_instance = 0;
-    cp_status: coverpoint header[27:24] {
+    cp_status: coverpoint status {
       bins ok = {4'd0};
       bins bad_state = {4'd1};
       bins too_long = {4'd2};
@@ -51,4 +52,6 @@ module otoe_host_dma_cover (
     }
   endgroup
   cg_completion_status u_status = new;
+
+  always_ff @(posedge clk) if (!rst && header_write && header[7:0] == REC_CPL) u_status.sample(header[27:24]);
 endmodule

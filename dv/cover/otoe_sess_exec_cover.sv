@@ -102,7 +102,7 @@ module otoe_sess_exec_cover (
   // RST below, at, inside and above the window in the synchronized states
   wire [1:0] rst_state = state == ST_ESTABLISHED ? 2'd0 : (state == ST_FIN_WAIT_2 ? 2'd1 :
                                                          (state == ST_TIME_WAIT ? 2'd2 : 2'd3));
-  covergroup cg_rst_window @(posedge clk iff (!rst && rx && flags[TCPF_RST] && rst_state != 2'd3));
+  covergroup cg_rst_window with function sample (logic [1:0] rst_state, logic [1:0] position);
     option.per_instance = 0;
     cp_state: coverpoint rst_state {
       bins established = {2'd0};
@@ -118,6 +118,9 @@ module otoe_sess_exec_cover (
     x_state_position: cross cp_state, cp_position;
   endgroup
   cg_rst_window u_rst_window = new;
+
+  always_ff @(posedge clk)
+    if (!rst && rx && flags[TCPF_RST] && rst_state != 2'd3) u_rst_window.sample(rst_state, position);
 
   // RST in SYN_SENT, with and without the ACK of the SYN
   c_rst_syn_sent_acked:

@@ -37,9 +37,9 @@ module otoe_tx_out_cover #(
   end
 
   // Trigger 0 to 8 cycles before, or 1 to 5 cycles after, the last beat of a host frame
-  covergroup cg_trig_before_host_end @(posedge clk iff (!rst && host_end));
+  covergroup cg_trig_before_host_end with function sample (logic [3:0] age);
     option.per_instance = 0;
-    cp_cycles: coverpoint trig_age {
+    cp_cycles: coverpoint age {
       bins ahead_0 = {4'd0};
       bins ahead_1 = {4'd1};
       bins ahead_2 = {4'd2};
@@ -52,9 +52,9 @@ module otoe_tx_out_cover #(
     }
   endgroup
 
-  covergroup cg_trig_after_host_end @(posedge clk iff (!rst && trig_accept));
+  covergroup cg_trig_after_host_end with function sample (logic [3:0] age);
     option.per_instance = 0;
-    cp_cycles: coverpoint host_age_reg {
+    cp_cycles: coverpoint age {
       bins behind_1 = {4'd1};
       bins behind_2 = {4'd2};
       bins behind_3 = {4'd3};
@@ -64,9 +64,9 @@ module otoe_tx_out_cover #(
   endgroup
 
   // The same around the last beat of a pure ACK, 5 before to 5 after
-  covergroup cg_trig_before_ack_end @(posedge clk iff (!rst && ack_end));
+  covergroup cg_trig_before_ack_end with function sample (logic [3:0] age);
     option.per_instance = 0;
-    cp_cycles: coverpoint trig_age {
+    cp_cycles: coverpoint age {
       bins ahead_0 = {4'd0};
       bins ahead_1 = {4'd1};
       bins ahead_2 = {4'd2};
@@ -76,9 +76,9 @@ module otoe_tx_out_cover #(
     }
   endgroup
 
-  covergroup cg_trig_after_ack_end @(posedge clk iff (!rst && trig_accept));
+  covergroup cg_trig_after_ack_end with function sample (logic [3:0] age);
     option.per_instance = 0;
-    cp_cycles: coverpoint ack_age_reg {
+    cp_cycles: coverpoint age {
       bins behind_1 = {4'd1};
       bins behind_2 = {4'd2};
       bins behind_3 = {4'd3};
@@ -91,4 +91,12 @@ module otoe_tx_out_cover #(
   cg_trig_after_host_end u_after_host = new;
   cg_trig_before_ack_end u_before_ack = new;
   cg_trig_after_ack_end u_after_ack = new;
+
+  // Sampled with the ages as arguments, read before the edge's updates
+  always_ff @(posedge clk) begin
+    if (!rst && host_end) u_before_host.sample(trig_age);
+    if (!rst && trig_accept) u_after_host.sample(host_age_reg);
+    if (!rst && ack_end) u_before_ack.sample(trig_age);
+    if (!rst && trig_accept) u_after_ack.sample(ack_age_reg);
+  end
 endmodule

@@ -24,6 +24,7 @@ class otoe_env;
   otoe_channel to_engine;
   otoe_peer peer;
   otoe_trig_drv trig;
+  otoe_tally tally;
   bit loss_mode = 0;
   bit dupack_ok = 0;  // the test provokes duplicate ACKs from the engine
   bit [31:0] last_ack[int];
@@ -83,6 +84,7 @@ class otoe_env;
     to_engine   = new(seed + 5);
     peer        = new(mac_rx, to_engine);
     trig        = new(vif);
+    tally       = new(vif);
     mac_rx.pcap = pcap;
   endfunction
 
@@ -201,6 +203,19 @@ class otoe_env;
     if (!f.bad) to_peer.put(f.bytes, is_data, cycle);
     trig.frames.push_back(f);
     if (trig.frames.size() > 32) void'(trig.frames.pop_front());
+  endfunction
+
+  // A builder frame that ended in this cycle: new data of a session or a pure ACK
+  function void tally_step(otoe_tx_frame ended);
+    otoe_tx_rec rec = tx_hist.size() != 0 ? tx_hist[$] : null;
+    bit         host_end = 0;
+    bit         ack_end = 0;
+    if (ended != null && ended.last_xfer == cycle && rec != null && rec.f == ended && rec.session >= 0 &&
+        !trig.frame_fast.exists(ended.index) && !(rec.flags & (TCP_SYN | TCP_RST))) begin
+      host_end = rec.len != 0 && !rec.resend;
+      ack_end  = rec.len == 0 && !ended.bad && !(rec.flags & TCP_FIN);
+    end
+    tally.step(cycle, host_end, ack_end);
   endfunction
 
   // The engine forgets everything at reset, and so do the models.
@@ -366,6 +381,7 @@ class otoe_env;
         trig.outcome(cycle, (ended != null && ended.last_xfer == cycle) ? ended : null);
     end
     trig.drive(cycle + 1);
+    tally_step(ended);
 
     // peer and channels
     peer.step(cycle);

@@ -142,6 +142,7 @@ class otoe_host;
   otoe_sq_entry entries[int];  // by tag
   otoe_rq_record records[$];
   int send_bytes[int];  // payload bytes of SENDs completed with status 0, by session
+  int completion_codes[int];  // completion records read, by status, over the whole run
   int next_tag = 1;
   int poll_interval = 64;
   longint next_poll = 0;
@@ -296,6 +297,7 @@ class otoe_host;
       if (r.kind > REC_COMPLETION) otoe_log::error($sformatf("host: record type %0d", r.kind));
       rq_ci += 32'(8 + ((len + 7) / 8) * 8);
       if (r.kind == REC_COMPLETION) begin
+        otoe_tally::bump(completion_codes, int'(r.code));
         if (!entries.exists(r.tag))
           otoe_log::error($sformatf("host: completion of unknown tag %0d", r.tag));
         else begin

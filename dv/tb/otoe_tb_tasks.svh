@@ -493,6 +493,7 @@ task automatic finish_test();
   finished = 1;
   name = pcap_name;
   if (pcap_name != "") env.pcap.close({pcap_name, ".expect"});
+  env.tally.print(env.host.completion_codes);
   if (sess_cnt_result == "")
     sess_cnt_result = $sformatf("FAIL sesscnt_%s: the test ended before its final checks", test_name);
   $display("%s", sess_cnt_result);

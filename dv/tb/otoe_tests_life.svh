@@ -642,6 +642,7 @@ task automatic rst_window_cases(int s, string where, bit with_syn);
       ) != RST_CHALLENGE)
     fail_now("test bug: RST verdicts");
 
+  $display("tally rst_window %s below above within at", where);
   peer_rst(s, nxt - 1, TCP_RST | TCP_ACK, done);
   wait_cycles(3000);
   if (seen_count(s, done) != 0) fail_now($sformatf("%s: answer to an RST below the window", where));
