@@ -959,7 +959,11 @@ read low before each command. A word write (command 1) to a template that an
 accepted trigger's frame still uses is held until that frame's outcome has
 been given, and TPL_BUSY stays high until the word is stored. The frame
 therefore goes out with the old bytes. With no such frame the word is stored
-a few cycles after the command. After
+a few cycles after the command. An accepted trigger also keeps the
+descriptor its template had at the accept (length, late fields, compensation
+and message-length fields), so a descriptor command (2) to an invalidated
+template whose frame is still queued or on the wire changes only the frames
+of later triggers. After
 a valid command (2), TPL_BUSY stays high while the template's sums are
 computed, and the template can be triggered once TPL_BUSY reads low.
 

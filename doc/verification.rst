@@ -938,6 +938,36 @@ files are named the same way in ``build/top/run/``. A single test runs as
        the order's commit reaches the retransmission buffer. No order may be
        resent in the 200 ticks that follow, and the quota of 32 cells must
        then be filled exactly
+   * - ``dr21_top``
+     - the four ways a resend ends (DR-21), on a session with a quota of 32
+       cells. The first data segment of four is lost, and after three
+       duplicate ACKs the resend must go out whole. Twice it is held back
+       behind a committed order of another session that waits on the port
+       with ``tready`` low, while the lost segment reaches the peer 0 or 60
+       cycles after the third duplicate ACK and its ACK covers it. Then it is
+       held the same way while the session is released by an ABORT and by the
+       peer's RST. In these four cases no resend may follow once ``tready``
+       is released, and after the ABORT only its RST at the next new byte.
+       Last, an RST at ``rcv_nxt`` goes in as the resend's first beat is
+       presented, with ``tready`` high, and the resend must end with
+       ``tuser`` within 21 cycles of the RST's last beat. ``FAST_RTX`` must
+       count the request in every case. Each case prints the ending it
+       reached and fails when that is not the one it drives. After each,
+       the session (reopened after a release) must take exactly 32 one-cell
+       orders with ACKs held, and refuse the 33rd with reason 8
+   * - ``tpl_rewrite``
+     - eight rewrites of a template while a committed frame of it waits on
+       the port at its first beat or is queued behind an order of another
+       session that holds the port. While the template is valid, a word write
+       and a descriptor command must be refused. After the invalidate, a
+       trigger of it is refused with reason 7. In four rounds a word write
+       follows, ``TPL_BUSY`` must read high while the frame is held, a
+       descriptor command in that time must be refused, and no ``STATUS``
+       read before the frame's outcome may show ``TPL_BUSY`` low. In the
+       other four only a new descriptor (length, late fields and
+       compensation field) is marked valid at once. The frame's late fields
+       arrive after the rewrite, and the frame must carry the old bytes and
+       descriptor. The next trigger must carry the new template
 
 Cover points
 ------------
@@ -1826,8 +1856,6 @@ Not built yet
   generation and frees its cells, so no cell or index entry is lost, but the
   peer of the old connection can receive that segment before the RST. No test
   puts a builder frame of the released session on the wire at the release.
-* Top-level tests of the four ways a resend ends (DR-21). The retransmission
-  buffer's unit test covers them at the buffer's ports.
 * Formal proofs of the retransmission buffer's cell free list (a tracked cell
   taken from the spare, held by its frame's chain, and spliced back once on
   abort or by the walker) and of the room's reservation counts
@@ -1846,7 +1874,6 @@ Not built yet
   bound from an accepted trigger to its one outcome (only the outcome's wait
   at the session table is proved, by ``sess_table_wait``) and of the lookup
   latency of the retransmission buffer.
-* A top-level test that rewrites a template while a frame uses it.
 
 Open questions
 --------------

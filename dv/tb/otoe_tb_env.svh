@@ -45,6 +45,7 @@ class otoe_env;
   otoe_rx_item rx_log[$];  // recent peer frames handed to the receive MAC
   bit aborted[int];  // sessions whose connection the host aborted
   bit rst_expected[int];  // sessions whose RSTs a lifecycle test expects
+  bit rtx_tuser_ok[int];  // sessions whose resend a test expects to end with tuser
   int inject_port = -1;  // peer port whose frames follow a segment a test injected
   longint inject_until = 0;
 
@@ -106,7 +107,8 @@ class otoe_env;
         otoe_peer_sess bs = peer.find_ports(dp, sp);
         if (bs != null) rec.session = bs.index;
         rec.seq = sq;
-        if (bs != null && trig.ms.exists(bs.index) && sq != trig.ms[bs.index].wire_nxt)
+        if (bs != null && trig.ms.exists(bs.index) && sq != trig.ms[bs.index].wire_nxt &&
+            !rtx_tuser_ok.exists(bs.index))
           otoe_log::error($sformatf(
                           "tx: aborted frame of session %0d at seq %0d, next new byte %0d",
                           bs.index,
@@ -435,7 +437,7 @@ class otoe_env;
     while (off < ps.stream.size()) begin
       if (at_off.exists(off)) begin
         otoe_trig t = at_off[off];
-        otoe_tpl  p = trig.tpls[t.tpl];
+        otoe_tpl  p = trig.template_of(t);
         for (int j = 0; j < p.len; j++) begin
           if (prefix && off + j >= ps.stream.size()) return;
           if (off + j >= ps.stream.size() || ps.stream[off+j] != t.seg.payload[j]) begin

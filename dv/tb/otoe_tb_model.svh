@@ -77,6 +77,7 @@ class otoe_trig;
   longint              outcome_cycle;
   otoe_tx_frame        frame;
   otoe_seg             seg;
+  otoe_tpl             tpl_used;  // the template as it was at the accept
 endclass
 
 class otoe_action;
@@ -253,6 +254,7 @@ class otoe_trig_drv;
         if (tag_live(t.tag))
           otoe_log::error($sformatf("trig %0d: tag %0d is already live", t.id, t.tag));
         outstanding.push_back(t);
+        if (tpls.exists(t.tpl)) t.tpl_used = tpls[t.tpl];
       end else refused++;
       if (t.expect_reason >= 0) begin
         if (t.reason != t.expect_reason || t.accepted != (t.expect_reason == 0))
@@ -352,7 +354,7 @@ class otoe_trig_drv;
   // does not predict (the compensation field, checked through the checksum).
   function void expected_payload(otoe_trig t, otoe_tx_frame f, output bytes_t pay, output bit miss,
                                  output longint miss_cycle, output bit comp[$]);
-    otoe_tpl p = tpls[t.tpl];
+    otoe_tpl p = template_of(t);
     pay        = {};
     comp       = {};
     miss       = 0;
@@ -420,6 +422,12 @@ class otoe_trig_drv;
     end else check_unstarted(t, cycle);
   endfunction
 
+  // A trigger keeps the bytes and descriptor its template had when it was
+  // accepted, also when the template is rewritten before its outcome.
+  function otoe_tpl template_of(otoe_trig t);
+    return t.tpl_used != null ? t.tpl_used : tpls[t.tpl];
+  endfunction
+
   // Whether a frame that ended with the outcome can be the trigger's own.
   function bit frame_of(otoe_tx_frame f, otoe_trig t);
     otoe_seg g = new();
@@ -428,7 +436,7 @@ class otoe_trig_drv;
     bit [31:0] sq;
     if (!f.bad) begin
       if (!g.parse(f.bytes)) return 0;
-      return g.src_port == 16'(10000 + t.session) && g.payload.size() == tpls[t.tpl].len;
+      return g.src_port == 16'(10000 + t.session) && g.payload.size() == template_of(t).len;
     end
     if (!otoe_peek_seq(f.bytes, sp, dp, sq)) return 1;
     return sp == 16'(10000 + t.session);
@@ -461,7 +469,7 @@ class otoe_trig_drv;
     longint       last_present = f.present[f.present.size()-1];
     int           exp_status;
     bit           either = 0;
-    otoe_tpl      p = tpls[t.tpl];
+    otoe_tpl      p = template_of(t);
 
     check_latency(t);
 

@@ -854,6 +854,8 @@ endtask
 `include "otoe_tests_rxstall.svh"
 `include "otoe_tests_release.svh"
 `include "otoe_tests_close.svh"
+`include "otoe_tests_dr21.svh"
+`include "otoe_tests_tpl.svh"
 
 // Each test runs in a process of its own, so that the generated C++ has one
 // function per test rather than one function holding every test.
@@ -926,5 +928,7 @@ endtask
 `OTOE_TEST("life_rst_commit", t_life_rst_commit())
 `OTOE_TEST("life_open_after_fail", t_life_open_after_fail())
 `OTOE_TEST("life_commit_una", t_life_commit_una())
+`OTOE_TEST("dr21_top", t_dr21_top())
+`OTOE_TEST("tpl_rewrite", t_tpl_rewrite())
 
 `undef OTOE_TEST
