@@ -354,7 +354,10 @@ its release.
        each), and the buffer checker's ``a_pin_in_read`` and
        ``a_pin_not_after_abort``. Top-level ``dr15_sack``, ``wrap_ws14`` and
        ``dr22_holes``, where two or three resends of one ACK wait in the
-       scheduler's queue together
+       scheduler's queue together, and ``dr21_top``, which drives each
+       ending from the ports (sent whole, dropped after a covering ACK,
+       dropped at an ABORT and at the peer's RST, ended with ``tuser`` by an
+       RST on the wire) and fills the session's cell quota after each
      - unit test passes. By reading the scheduler, the resends that one ACK
        requests wait in its queue as ranges and hold no pin until the builder
        opens the read of the head's segment, and the three top-level tests
@@ -362,7 +365,7 @@ its release.
        when it reaches the head of the queue, and a resend picked but not
        started is held back in the release cycle and dropped as stale after
        it. No builder frame is ended early on the wire at a release (it is
-       sent whole), and there is no top-level test of the four endings
+       sent whole). ``dr21_top`` has not been run yet
    * - DR-22
      - S2, S3 and S6 are lost, and one ACK SACKs S4 to S5 and S7 to S10. With
        one request per hole, S2 and S6 are sent. If HighRxt moves past S6,

@@ -1490,16 +1490,26 @@ fail, each on the list with its figures:
   ACK. The cause has not been traced. The pcap check flags 19 frames, the
   first a duplicate ACK, and which of them are the engine's has not been
   traced either.
-* Covergroups sampled by a clocking event (``cover_sampling``). With a
-  clocking event, Verilator tests a covergroup's ``iff`` condition before the
-  clock edge's updates but reads its coverpoints after them. This made
-  ``cg_lifecycle`` pair a written state with the next cycle's values and
-  ``cg_abort_beat_128`` count aborts at beat 0, so eight of their bins were
-  missed in the clean-clone run of the previous release. Both are now sampled
-  from a clocked block with their values as arguments, ``abort_streams`` aims
-  one abort at each beat as it is first shown, and every bin of both was hit
-  in the clean-clone run of this release. The other covergroups still use a
-  clocking event and may record a bin with the next cycle's values.
+* Covergroup sampling (``cover_sampling``). With a clocking event,
+  Verilator tests a covergroup's ``iff`` condition before the clock edge's
+  updates but reads its coverpoints after them. This made ``cg_lifecycle``
+  pair a written state with the next cycle's values and
+  ``cg_abort_beat_128`` count aborts at beat 0. Every covergroup in
+  ``dv/cover`` is now sampled from a clocked block with its values as
+  arguments, the condition of its former clocking event in front of the
+  ``sample()`` call. The instrumented runs of every unit test after the
+  change hit every bin of ``cg_trig_refusal``, ``cg_completion_status``,
+  ``cg_rst_window`` and the four ``cg_trig_*_end`` groups. No instrumented
+  top-level run has been made since, so the bins that only the top-level
+  tests reach (the three ``cg_outcome_*_session`` groups and
+  ``cg_abort_beat_128`` among them) are not confirmed, and neither is the
+  comparison of each group's bin counts with the testbench's own counts.
+  For that comparison the testbench prints ``tally`` lines at the end of
+  every test (refusal reasons, outcome statuses 1 to 3 by session,
+  completion statuses, trigger ages around the ends of host frames and
+  pure ACKs, all taken from the ports, and the RST cases that
+  ``life_rst_states`` sends), and ``dv/scripts/cover_tally.py`` compares
+  them with the bins of one run's coverage data file.
 
 ``rel_rounds`` timed out in its first round at seeds 1 and 2 for a fault of
 the test. Its other session's host messages were still leaving when
