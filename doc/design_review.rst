@@ -365,7 +365,9 @@ its release.
        when it reaches the head of the queue, and a resend picked but not
        started is held back in the release cycle and dropped as stale after
        it. No builder frame is ended early on the wire at a release (it is
-       sent whole). ``dr21_top`` has not been run yet
+       sent whole), and ``dr21_top`` fails on that case at both seeds. Its
+       other endings were reached at both seeds, with the cell quota filled
+       exactly after each of the first four
    * - DR-22
      - S2, S3 and S6 are lost, and one ACK SACKs S4 to S5 and S7 to S10. With
        one request per hole, S2 and S6 are sent. If HighRxt moves past S6,

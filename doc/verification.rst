@@ -1490,6 +1490,18 @@ fail, each on the list with its figures:
   ACK. The cause has not been traced. The pcap check flags 19 frames, the
   first a duplicate ACK, and which of them are the engine's has not been
   traced either.
+* ``dr21_top`` at seeds 1 and 2: a resend that is on the wire when the
+  peer's RST at ``rcv_nxt`` is accepted is sent whole instead of ending
+  with ``tuser`` within 21 cycles. At seed 1 its first beat came in cycle
+  96,399 and the RST's last beat in 96,408, so ``tuser`` was due by
+  96,429, and the resend ended whole in 96,467 (seed 2: 97,210, 97,219 and
+  97,274). This is the builder-frame case of the release rule listed under
+  Weaknesses. The other five cases reached their endings at both seeds,
+  ``FAST_RTX`` counted each request, and after the first four the session
+  took exactly 32 one-cell orders. In that run the test also timed out
+  waiting for a quiet port before its last two cases, because its wait
+  counted the old connection's SEND bytes after a reopen. The wait is
+  fixed in the test, and the fixed test has not been run.
 * Covergroup sampling (``cover_sampling``). With a clocking event,
   Verilator tests a covergroup's ``iff`` condition before the clock edge's
   updates but reads its coverpoints after them. This made ``cg_lifecycle``

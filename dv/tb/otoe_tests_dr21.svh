@@ -36,7 +36,9 @@ endtask
 task automatic dr21_burst(otoe_rng rng, int n, int len, bit keep, string what,
                           output bit [31:0] seq, output int fast_rtx);
   otoe_peer_sess ps = env.peer.by_index(DR21_S);
-  `OTOE_WAIT(trial_idle(), 40000, {what, ": quiet before the loss:", not_settled()})
+  // trial_idle() would wait for the old connection's SEND bytes after a reopen
+  `OTOE_WAIT(env.trig.pending() == 0 && all_complete() && life_settled() && !env.mac_tx.busy(), 40000,
+             {what, ": quiet before the loss:", not_settled()})
   read_count(C_FAST_RTX, fast_rtx);
   ps.hold_dupacks        = 1;
   ps.dupacks_owed        = 0;

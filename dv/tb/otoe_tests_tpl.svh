@@ -4,6 +4,7 @@ localparam int TPLR_ID = 1;  // the template that is rewritten
 localparam int TPLR_OTHER = 2;  // template of the order that holds the port
 
 int tplr_busy_reads = 0;  // TPL_BUSY reads taken while a held word write waited
+byte unsigned tplr_ram[128];  // the template's words as last written
 
 task automatic tpl_command(int cmd, output bit refused);
   bit [31:0] v;
@@ -71,16 +72,15 @@ task automatic tpl_round(otoe_rng rng, bit on_wire, bit word_write);
   int                busy_reads = 0;
 
   // a new length and new late fields; without a word write the bytes stay
-  // Without a word write the new length stays within the words last written,
-  // whose bytes past the old length are zero.
+  // Without a word write the payload is the words as last written, also
+  // past the old length
   if (word_write) begin
     do new_p = make_template(rng, TPLR_ID, 64 + rng.range(0, 63), 1 + rng.range(0, 1));
     while (new_p.len == old_p.len);
   end else begin
-    int words_end = 32 * ((old_p.len + 31) / 32);
-    do new_p = make_template(rng, TPLR_ID, 40 + rng.range(0, words_end - 40), 1 + rng.range(0, 1));
+    do new_p = make_template(rng, TPLR_ID, 40 + rng.range(0, 87), 1 + rng.range(0, 1));
     while (new_p.len == old_p.len);
-    for (int j = 0; j < 128; j++) new_p.data[j] = j < new_p.len ? old_p.data[j] : 8'h00;
+    for (int j = 0; j < 128; j++) new_p.data[j] = j < new_p.len ? tplr_ram[j] : 8'h00;
   end
 
   `OTOE_WAIT(env.trig.pending() == 0 && !env.mac_tx.busy(), 20000, {what, ": quiet"})
@@ -157,6 +157,7 @@ task automatic tpl_round(otoe_rng rng, bit on_wire, bit word_write);
     tpl_stage_desc(new_p);
     tpl_command(2, refused);
     tpl_expect({what, ", new descriptor"}, 2, refused, 0);
+    for (int j = 0; j < 32 * ((new_p.len + 31) / 32); j++) tplr_ram[j] = new_p.data[j];
   end
   tpl_wait_idle(5000, low_at);
   if (low_at < 0) fail_now({what, ": TPL_BUSY stuck after the new descriptor"});
@@ -178,6 +179,7 @@ task automatic t_tpl_rewrite();
   otoe_rng rng = new(64'(seed) + 31);
   bring_up(2);
   load_template(make_template(rng, TPLR_ID, 128, 2));
+  foreach (tplr_ram[j]) tplr_ram[j] = env.trig.tpls[TPLR_ID].data[j];
   load_template(make_template(rng, TPLR_OTHER, 64, 0));
   for (int k = 0; k < 8; k++) tpl_round(rng, k % 2 == 0, k % 4 < 2);
   wait_quiet();
