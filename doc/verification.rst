@@ -1496,7 +1496,7 @@ fail, each on the list with its figures:
   96,399 and the RST's last beat in 96,408, so ``tuser`` was due by
   96,429, and the resend ended whole in 96,467 (seed 2: 97,210, 97,219 and
   97,274). This is the builder-frame case of the release rule listed under
-  Weaknesses. The other five cases reached their endings at both seeds,
+  Not built yet. The other five cases reached their endings at both seeds,
   ``FAST_RTX`` counted each request, and after the first four the session
   took exactly 32 one-cell orders. In that run the test also timed out
   waiting for a quiet port before its last two cases, because its wait
@@ -1876,8 +1876,9 @@ Not built yet
   scheduler and builder): a builder frame already on the wire at a release is
   sent whole instead of being ended with ``tuser``. Its commit finds an old
   generation and frees its cells, so no cell or index entry is lost, but the
-  peer of the old connection can receive that segment before the RST. No test
-  puts a builder frame of the released session on the wire at the release.
+  peer of the old connection can receive that segment before the RST. Only
+  ``dr21_top`` puts one on the wire at a release, a resend, and it fails
+  there (Known issues).
 * Formal proofs of the retransmission buffer's cell free list (a tracked cell
   taken from the spare, held by its frame's chain, and spliced back once on
   abort or by the walker) and of the room's reservation counts
