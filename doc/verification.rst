@@ -1523,6 +1523,12 @@ fail, each on the list with its figures:
   ``life_rst_states`` sends), and ``dv/scripts/cover_tally.py`` compares
   them with the bins of one run's coverage data file.
 
+``tpl_rewrite`` passed at seed 2 and failed at seed 1 for a fault of the
+test. In a round that changed only the descriptor, the model took the bytes
+past the old length as zero, while the template held the bytes of an earlier
+word write there (payload byte 50 read 27 against 0). The model now keeps
+the template's words as last written. The corrected test has not been run.
+
 ``rel_rounds`` timed out in its first round at seeds 1 and 2 for a fault of
 the test. Its other session's host messages were still leaving when
 ``tready`` was held, so one of them stopped part-way through, and the test
