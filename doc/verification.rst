@@ -949,6 +949,36 @@ files are named the same way in ``build/top/run/``. A single test runs as
        the order's commit reaches the retransmission buffer. No order may be
        resent in the 200 ticks that follow, and the quota of 32 cells must
        then be filled exactly
+   * - ``dr21_top``
+     - the four ways a resend ends (DR-21), on a session with a quota of 32
+       cells. The first data segment of four is lost, and after three
+       duplicate ACKs the resend must go out whole. Twice it is held back
+       behind a committed order of another session that waits on the port
+       with ``tready`` low, while the lost segment reaches the peer 0 or 60
+       cycles after the third duplicate ACK and its ACK covers it. Then it is
+       held the same way while the session is released by an ABORT and by the
+       peer's RST. In these four cases no resend may follow once ``tready``
+       is released, and after the ABORT only its RST at the next new byte.
+       Last, an RST at ``rcv_nxt`` goes in as the resend's first beat is
+       presented, with ``tready`` high, and the resend must end with
+       ``tuser`` within 21 cycles of the RST's last beat. ``FAST_RTX`` must
+       count the request in every case. Each case prints the ending it
+       reached and fails when that is not the one it drives. After each,
+       the session (reopened after a release) must take exactly 32 one-cell
+       orders with ACKs held, and refuse the 33rd with reason 8
+   * - ``tpl_rewrite``
+     - eight rewrites of a template while a committed frame of it waits on
+       the port at its first beat or is queued behind an order of another
+       session that holds the port. While the template is valid, a word write
+       and a descriptor command must be refused. After the invalidate, a
+       trigger of it is refused with reason 7. In four rounds a word write
+       follows, ``TPL_BUSY`` must read high while the frame is held, a
+       descriptor command in that time must be refused, and no ``STATUS``
+       read before the frame's outcome may show ``TPL_BUSY`` low. In the
+       other four only a new descriptor (length, late fields and
+       compensation field) is marked valid at once. The frame's late fields
+       arrive after the rewrite, and the frame must carry the old bytes and
+       descriptor. The next trigger must carry the new template
 
 Cover points
 ------------
@@ -1565,16 +1595,44 @@ fail, each on the list with its figures:
   not been run yet, so the figures above are those of the earlier version.
   The pcap check flags 19 frames, the first a duplicate ACK, and which of
   them are the engine's has not been traced either.
-* Covergroups sampled by a clocking event (``cover_sampling``). With a
-  clocking event, Verilator tests a covergroup's ``iff`` condition before the
-  clock edge's updates but reads its coverpoints after them. This made
-  ``cg_lifecycle`` pair a written state with the next cycle's values and
-  ``cg_abort_beat_128`` count aborts at beat 0, so eight of their bins were
-  missed in the clean-clone run of the previous release. Both are now sampled
-  from a clocked block with their values as arguments, ``abort_streams`` aims
-  one abort at each beat as it is first shown, and every bin of both was hit
-  in the clean-clone run of this release. The other covergroups still use a
-  clocking event and may record a bin with the next cycle's values.
+* ``dr21_top`` at seeds 1 and 2: a resend that is on the wire when the
+  peer's RST at ``rcv_nxt`` is accepted is sent whole instead of ending
+  with ``tuser`` within 21 cycles. At seed 1 its first beat came in cycle
+  96,399 and the RST's last beat in 96,408, so ``tuser`` was due by
+  96,429, and the resend ended whole in 96,467 (seed 2: 97,210, 97,219 and
+  97,274). This is the builder-frame case of the release rule listed under
+  Not built yet. The other five cases reached their endings at both seeds,
+  ``FAST_RTX`` counted each request, and after the first four the session
+  took exactly 32 one-cell orders. In that run the test also timed out
+  waiting for a quiet port before its last two cases, because its wait
+  counted the old connection's SEND bytes after a reopen. The wait is
+  fixed in the test, and the fixed test has not been run.
+* Covergroup sampling (``cover_sampling``). With a clocking event,
+  Verilator tests a covergroup's ``iff`` condition before the clock edge's
+  updates but reads its coverpoints after them. This made ``cg_lifecycle``
+  pair a written state with the next cycle's values and
+  ``cg_abort_beat_128`` count aborts at beat 0. Every covergroup in
+  ``dv/cover`` is now sampled from a clocked block with its values as
+  arguments, the condition of its former clocking event in front of the
+  ``sample()`` call. The instrumented runs of every unit test after the
+  change hit every bin of ``cg_trig_refusal``, ``cg_completion_status``,
+  ``cg_rst_window`` and the four ``cg_trig_*_end`` groups. No instrumented
+  top-level run has been made since, so the bins that only the top-level
+  tests reach (the three ``cg_outcome_*_session`` groups and
+  ``cg_abort_beat_128`` among them) are not confirmed, and neither is the
+  comparison of each group's bin counts with the testbench's own counts.
+  For that comparison the testbench prints ``tally`` lines at the end of
+  every test (refusal reasons, outcome statuses 1 to 3 by session,
+  completion statuses, trigger ages around the ends of host frames and
+  pure ACKs, all taken from the ports, and the RST cases that
+  ``life_rst_states`` sends), and ``dv/scripts/cover_tally.py`` compares
+  them with the bins of one run's coverage data file.
+
+``tpl_rewrite`` passed at seed 2 and failed at seed 1 for a fault of the
+test. In a round that changed only the descriptor, the model took the bytes
+past the old length as zero, while the template held the bytes of an earlier
+word write there (payload byte 50 read 27 against 0). The model now keeps
+the template's words as last written. The corrected test has not been run.
 
 ``rel_rounds`` timed out in its first round at seeds 1 and 2 for a fault of
 the test. Its other session's host messages were still leaving when
@@ -1919,10 +1977,9 @@ Not built yet
   scheduler and builder): a builder frame already on the wire at a release is
   sent whole instead of being ended with ``tuser``. Its commit finds an old
   generation and frees its cells, so no cell or index entry is lost, but the
-  peer of the old connection can receive that segment before the RST. No test
-  puts a builder frame of the released session on the wire at the release.
-* Top-level tests of the four ways a resend ends (DR-21). The retransmission
-  buffer's unit test covers them at the buffer's ports.
+  peer of the old connection can receive that segment before the RST. Only
+  ``dr21_top`` puts one on the wire at a release, a resend, and it fails
+  there (Known issues).
 * A formal proof of the retransmission buffer's cell free list (a tracked
   cell taken from the spare, held by its frame's chain, and spliced back once
   on abort or by the walker, ``otoe_rtx_buf``). The free list and the chains
@@ -1940,7 +1997,6 @@ Not built yet
   bound from an accepted trigger to its one outcome (only the outcome's wait
   at the session table is proved, by ``sess_table_wait``) and of the lookup
   latency of the retransmission buffer.
-* A top-level test that rewrites a template while a frame uses it.
 
 Open questions
 --------------

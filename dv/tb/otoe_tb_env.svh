@@ -24,6 +24,7 @@ class otoe_env;
   otoe_channel to_engine;
   otoe_peer peer;
   otoe_trig_drv trig;
+  otoe_tally tally;
   bit loss_mode = 0;
   bit dupack_ok = 0;  // the test provokes duplicate ACKs from the engine
   bit [31:0] last_ack[int];
@@ -44,6 +45,7 @@ class otoe_env;
   otoe_rx_item rx_log[$];  // recent peer frames handed to the receive MAC
   bit aborted[int];  // sessions whose connection the host aborted
   bit rst_expected[int];  // sessions whose RSTs a lifecycle test expects
+  bit rtx_tuser_ok[int];  // sessions whose resend a test expects to end with tuser
   int inject_port = -1;  // peer port whose frames follow a segment a test injected
   longint inject_until = 0;
 
@@ -83,6 +85,7 @@ class otoe_env;
     to_engine   = new(seed + 5);
     peer        = new(mac_rx, to_engine);
     trig        = new(vif);
+    tally       = new(vif);
     mac_rx.pcap = pcap;
   endfunction
 
@@ -104,7 +107,8 @@ class otoe_env;
         otoe_peer_sess bs = peer.find_ports(dp, sp);
         if (bs != null) rec.session = bs.index;
         rec.seq = sq;
-        if (bs != null && trig.ms.exists(bs.index) && sq != trig.ms[bs.index].wire_nxt)
+        if (bs != null && trig.ms.exists(bs.index) && sq != trig.ms[bs.index].wire_nxt &&
+            !rtx_tuser_ok.exists(bs.index))
           otoe_log::error($sformatf(
                           "tx: aborted frame of session %0d at seq %0d, next new byte %0d",
                           bs.index,
@@ -201,6 +205,19 @@ class otoe_env;
     if (!f.bad) to_peer.put(f.bytes, is_data, cycle);
     trig.frames.push_back(f);
     if (trig.frames.size() > 32) void'(trig.frames.pop_front());
+  endfunction
+
+  // A builder frame that ended in this cycle: new data of a session or a pure ACK
+  function void tally_step(otoe_tx_frame ended);
+    otoe_tx_rec rec = tx_hist.size() != 0 ? tx_hist[$] : null;
+    bit         host_end = 0;
+    bit         ack_end = 0;
+    if (ended != null && ended.last_xfer == cycle && rec != null && rec.f == ended && rec.session >= 0 &&
+        !trig.frame_fast.exists(ended.index) && !(rec.flags & (TCP_SYN | TCP_RST))) begin
+      host_end = rec.len != 0 && !rec.resend;
+      ack_end  = rec.len == 0 && !ended.bad && !(rec.flags & TCP_FIN);
+    end
+    tally.step(cycle, host_end, ack_end);
   endfunction
 
   // The engine forgets everything at reset, and so do the models.
@@ -366,6 +383,7 @@ class otoe_env;
         trig.outcome(cycle, (ended != null && ended.last_xfer == cycle) ? ended : null);
     end
     trig.drive(cycle + 1);
+    tally_step(ended);
 
     // peer and channels
     peer.step(cycle);
@@ -419,7 +437,7 @@ class otoe_env;
     while (off < ps.stream.size()) begin
       if (at_off.exists(off)) begin
         otoe_trig t = at_off[off];
-        otoe_tpl  p = trig.tpls[t.tpl];
+        otoe_tpl  p = trig.template_of(t);
         for (int j = 0; j < p.len; j++) begin
           if (prefix && off + j >= ps.stream.size()) return;
           if (off + j >= ps.stream.size() || ps.stream[off+j] != t.seg.payload[j]) begin
