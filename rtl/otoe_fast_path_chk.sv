@@ -1,6 +1,7 @@
 // Fast-path assertions
 module otoe_fast_path_chk #(
-    parameter SESSIONS = 64
+    parameter SESSIONS = 64,
+    parameter OUTCOME_BOUND = 52
 ) (
     input wire                        clk,
     input wire                        rst,
@@ -39,7 +40,22 @@ module otoe_fast_path_chk #(
     input wire                        tpl_busy,
     input wire                        act_valid_reg,
     input wire                        act_slot_reg,
-    input wire [                 1:0] occ_act_check
+    input wire [                 1:0] occ_act_check,
+    input wire [                 3:0] s_trig_tag,
+    input wire [$clog2(SESSIONS)-1:0] m_outcome_session,
+    input wire [                 2:0] slot0_gen,
+    input wire [                 2:0] slot1_gen,
+    input wire [                 2:0] slot0_phase,
+    input wire [                 2:0] slot1_phase,
+    input wire [                 7:0] slot0_len,
+    input wire [                 7:0] slot1_len,
+    input wire [$clog2(SESSIONS)-1:0] rsv_rel_session,
+    input wire [                15:0] rsv_rel_len,
+    input wire [                15:0] add_len,
+    input wire                        tx_ready,
+    input wire [                 1:0] feed,
+    input wire                        out_valid,
+    input wire                        out_fp
 );
 
   // Trigger and host answers
@@ -100,6 +116,117 @@ module otoe_fast_path_chk #(
   assert property (@(posedge clk) disable iff (rst) !(tw_valid && tw_pending && !tw_write));
   a_td_idle :
   assert property (@(posedge clk) disable iff (rst) td_valid && td_set_valid |-> !tpl_busy);
+
+  // Slot ownership
+  localparam [2:0] PH_LOAD = 3'd2;
+  localparam [2:0] PH_DRAIN = 3'd3;
+  localparam [1:0] FEED_BF = 2'd2;
+  localparam [1:0] FEED_DROP = 2'd3;
+
+  logic [2:0] slot_gen[2];
+  logic [2:0] slot_phase[2];
+  logic [7:0] slot_len[2];
+  logic [$clog2(SESSIONS)-1:0] slot_session[2];
+  logic [1:0] unsent;
+  logic [1:0] owned;
+  logic out_slot;
+
+  assign slot_gen[0] = slot0_gen;
+  assign slot_gen[1] = slot1_gen;
+  assign slot_phase[0] = slot0_phase;
+  assign slot_phase[1] = slot1_phase;
+  assign slot_len[0] = slot0_len;
+  assign slot_len[1] = slot1_len;
+  assign slot_session[0] = slot0_session;
+  assign slot_session[1] = slot1_session;
+  assign out_slot = m_outcome_tag[0];
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      unsent[k] = occ_reg[k] && slot_phase[k] != PH_LOAD && slot_phase[k] != PH_DRAIN;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      owned <= 2'b00;
+    end else begin
+      if (m_outcome_valid) owned[out_slot] <= 1'b0;
+      if (s_trig_accept) owned[s_trig_tag[0]] <= 1'b1;
+    end
+  end
+
+  a_accept_free :
+  assert property (@(posedge clk) disable iff (rst) s_trig_accept |-> !occ_reg[s_trig_tag[0]]);
+  a_slot_owned :
+  assert property (@(posedge clk) disable iff (rst) occ_reg == owned);
+  a_outcome_frame :
+  assert property (@(posedge clk) disable iff (rst)
+      m_outcome_valid |-> m_outcome_tag[3:1] == slot_gen[out_slot] &&
+      m_outcome_session == slot_session[out_slot]);
+  a_outcome_frees :
+  assert property (@(posedge clk) disable iff (rst) m_outcome_valid |=> !occ_reg[$past(out_slot)]);
+
+  // A frame that never reached the wire hands its bytes back with its outcome
+  a_rsv_rel_unsent :
+  assert property (@(posedge clk) disable iff (rst)
+      m_outcome_valid |-> rsv_rel_valid == unsent[out_slot]);
+  a_rsv_rel_frame :
+  assert property (@(posedge clk) disable iff (rst)
+      rsv_rel_valid |-> rsv_rel_session == slot_session[out_slot] &&
+      rsv_rel_len == {8'd0, slot_len[out_slot]});
+
+  // The counters hold at least the bytes of every unsent frame
+  logic held_counted;
+
+  always_comb begin
+    held_counted = 1'b1;
+    for (int s = 0; s < SESSIONS; s++) begin
+      automatic logic [18:0] held = '0;
+      automatic logic [18:0] counted = {2'b0, reserved_reg[s*17+:17]};
+      for (int k = 0; k < 2; k++) begin
+        if (unsent[k] && int'(slot_session[k]) == s) held += slot_len[k];
+      end
+      if (add_valid && int'(add_session) == s) counted += add_len;
+      if (held > counted) held_counted = 1'b0;
+    end
+  end
+
+  a_held_counted :
+  assert property (@(posedge clk) disable iff (rst) held_counted);
+
+  // Outcome bound. An accepted trigger's outcome comes within OUTCOME_BOUND cycles in which
+  // the MAC is ready and the output stage neither feeds nor holds a builder frame.
+  logic port_ours;
+  logic [7:0] age[2];
+  int worst;
+
+  assign port_ours = tx_ready && feed != FEED_BF && feed != FEED_DROP && !(out_valid && !out_fp);
+
+  always_ff @(posedge clk) begin
+    if (!rst && m_outcome_valid && int'(age[out_slot]) + 1 > worst) begin
+      worst <= int'(age[out_slot]) + 1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (rst || (s_trig_accept && s_trig_tag[0] == k[0])) begin
+        age[k] <= 8'd0;
+      end else if (occ_reg[k] && port_ours && age[k] != 8'hff) begin
+        age[k] <= age[k] + 8'd1;
+      end
+    end
+  end
+
+  a_outcome_bound0 :
+  assert property (@(posedge clk) disable iff (rst) occ_reg[0] |-> age[0] < OUTCOME_BOUND);
+  a_outcome_bound1 :
+  assert property (@(posedge clk) disable iff (rst) occ_reg[1] |-> age[1] < OUTCOME_BOUND);
+
+  initial worst = 0;
+
+  final begin
+    $display("otoe_fast_path_chk %m: longest outcome wait %0d cycles, bound %0d", worst,
+             OUTCOME_BOUND);
+  end
 
   // The frame being loaded holds a slot
   a_act_slot :
