@@ -345,6 +345,17 @@ outcome fits in a cycle and a started frame's outcome goes first.
      - aborted because the session was reset or closed
      - as for 1
 
+Outcome bound. The outcome of a trigger accepted in cycle ``t`` comes no later
+than cycle ``t+52``, not counting the cycles in which ``m_axis_tx_tready`` is
+low or the output stage takes, presents or drops a frame of the transmit
+builder. The longest fast-path frame has 25 beats (70 header bytes and 128
+payload bytes), and the frame of the other slot can go first, so the bound is
+two such frames, one cycle before the first of them starts and one more when
+the frame ahead ends by an abort. Decisions do not extend it, because a frame
+without one goes out by its last beat (status 3). The outcome has no
+backpressure, so the session table's wait for the transmit outcome does not
+enter it.
+
 Sequence numbers. The session's next frame after an abort reuses the aborted
 frame's sequence number. A frame queued behind an undecided frame of the same
 session takes its sequence number when the first frame's last beat transfers.

@@ -1366,6 +1366,42 @@ Those lemmas are what lets induction close after one to four steps.
      - ``smtbmc`` with bitwuzla, 1-induction. yices gave no answer in 10
        minutes on the same problem
      - proved
+   * - ``fp_slot_own``
+     - ``otoe_fast_path``
+     - A trigger is accepted only into a free slot, and the slot then belongs
+       to that trigger alone until its outcome. Every outcome carries the tag
+       and session of the frame that holds its slot, and the slot is free from
+       the next cycle, so an accepted trigger never gets a second outcome. A
+       frame that never presented a beat hands its template length back with
+       its outcome, to its session's reserved-byte count and on ``rsv_rel_*``,
+       and a frame that started leaves its bytes to the pipeline
+     - The template store, its reader and the beat assembly are cut out, so
+       template lengths (1 to 128), valid bits, descriptors, beats and payload
+       offsets are free, and a frame's last beat may come at any beat from 1
+       to 24. Builder frames, mirrors, releases, late fields, decisions,
+       ``m_axis_tx_tready`` and ``txo_ready`` are free inputs
+     - ``smtbmc`` with yices, k-induction of depth 4
+     - proved
+   * - ``fp_outcome_bound``
+     - ``otoe_fast_path``
+     - For any accepted trigger the solver picks, the outcome comes within 52
+       cycles, not counting cycles in which ``m_axis_tx_tready`` is low or the
+       output stage takes, presents or drops a builder frame (Interface
+       specification, Trigger, late fields, decision and outcome, Outcome
+       bound)
+     - as ``fp_slot_own``. The session table's ready for transmit outcomes is
+       free, because the outcome pulse does not wait for it
+     - ``smtbmc`` with yices, k-induction of depth 4
+     - proved
+   * - ``fp_slot_reach``
+     - ``otoe_fast_path``
+     - Cover points of the same harness: both slots held, a frame dropped
+       before it started with its bytes handed back, a frame committed and
+       sent, a slot taken again in the cycle after its outcome, and the picked
+       trigger's outcome
+     - as ``fp_slot_own``
+     - ``smtbmc`` with yices, cover to depth 14
+     - all five reached (steps 3, 3, 5, 4 and 3)
 
 The writer proof shows that index entries leave in the order their frames
 started, each with its own start sequence. That each entry lies above the
@@ -1380,6 +1416,37 @@ The cover points of ``rtx_index_rows`` were checked once with
 waits in the free list (step 34), and the picked row is taken again from the
 free list (step 37). That run took 621 seconds, so it is not in
 ``make formal``.
+
+The fast-path harness (``dv/formal/fp_slot_own.sv``, shared by
+``fp_slot_own``, ``fp_outcome_bound`` and ``fp_slot_reach``) keeps a shadow of
+the two frame slots. A slot's bit is
+set at the accept and cleared at the outcome, and the shadow is compared with
+the design's occupancy and with the generation, session and length of every
+held slot. Lemmas tie each held slot's phase to the frame being loaded, the
+beat counter and the output stage's feed and output register. For the bound
+the harness follows one trigger that the solver picks, and its age counts only
+the cycles that the rule counts. Further lemmas bound that age by the work
+still ahead of the frame: the beats of the other slot's frame while it waits,
+and its own beats once it is taken. The cut-out beat assembly is replaced by
+what the Interface specification gives, which is a last beat no later than
+beat 24, so the proofs also cover frames shorter than the real ones. Late
+fields, decisions and releases are free, so every abort that they can cause is
+covered. Whether a trigger can wait the full 52 cycles was not checked. A
+bounded run of this harness reached 15 steps in about 100 seconds, and such a
+wait needs more than 52. The unit test's longest wait was 48 cycles (see
+below).
+
+The same properties run in simulation as concurrent assertions of
+``otoe_fast_path_chk``: ``a_accept_free``, ``a_slot_owned``,
+``a_outcome_frame``, ``a_outcome_frees``, ``a_rsv_rel_unsent``,
+``a_rsv_rel_frame``, ``a_outcome_bound0`` and ``a_outcome_bound1``. The
+checker also asserts ``a_held_counted``, that every session's reserved-byte
+count, with the reservation still in flight, covers the bytes of its frames
+that have not started, so the hand-back of a dropped frame never takes the
+count below zero. It prints the longest outcome wait it saw, counted as the
+rule counts. ``make unit-fast_path`` passed with them (10 of 10), and the
+longest waits were 42 to 48 cycles in the random runs and 30 in the two
+directed ones.
 
 The three credit proofs together cover the send limit from the record to the
 grant. The execute stages never publish a credit beyond the window or the
@@ -1408,9 +1475,21 @@ descriptor that names the first cell as the last stopped the test on
 it on ``a_grp_free_owned``. The test stops at the first failed assertion, so
 that run does not show whether ``a_row_free_owner`` fires as well.
 
-The latest ``make formal`` took 170 seconds of wall clock on two cores, and all
-eight passed. The longest proof, ``rtx_writer_commit``, took 112 seconds when
-run alone.
+The fast-path proofs were run once each on a copy of the RTL with a planted
+fault. A fast path that puts every trigger into slot 0 fails ``fp_slot_own`` in
+its base case, with a trigger accepted into a held slot at step 2. A dropped
+frame whose bytes are taken from the length of the head slot instead of the
+slot that ends fails its induction, and bounded checking to depth 10 gave a
+trace at step 4 in which the length handed back is another frame's. A head choice
+that lets the newer of two queued frames go first fails the induction of
+``fp_outcome_bound`` on the age lemmas. Bounded checking was not run on that
+copy.
+
+The latest ``make formal`` took 210 seconds of wall clock on two cores while
+other proofs shared the machine, and all eleven passed. The longest proof,
+``rtx_writer_commit``, took 169 seconds in that run and 112 seconds in an
+earlier run on its own. The three slot proofs took 6, 6 and 11 seconds when
+run one at a time.
 
 Proofs not built yet are listed under Not built yet below.
 
@@ -1842,10 +1921,15 @@ Not built yet
   and induction fails. The earlier harnesses of the room's counts and of the
   writer's commit order gave no answer in 5 minutes either. None of these is
   in ``make formal``.
-* Formal proofs of exclusive frame-slot ownership in the fast path, of the
-  bound from an accepted trigger to its one outcome (only the outcome's wait
-  at the session table is proved, by ``sess_table_wait``) and of the lookup
-  latency of the retransmission buffer.
+* A formal proof that a session's reserved-byte count always covers its fast-path
+  frames that have not started (``a_held_counted`` asserts it in simulation).
+  A harness that took the slot facts of ``fp_slot_own`` as given and cut out
+  the output stage gave no answer to 1-induction in 5 minutes with yices or
+  with bitwuzla, nor ``abc pdr`` in 400 seconds, so it is not in
+  ``make formal``. The proofs of host reservations stop at the count
+  (``fp_decide_credit``). That each host grant is sent or handed back once is
+  asserted by the host DMA checker only.
+* A formal proof of the lookup latency of the retransmission buffer.
 * A top-level test that rewrites a template while a frame uses it.
 
 Open questions

@@ -90,9 +90,11 @@ so does a SEND of a session that enters CLOSED before it starts. No frame of
 the old connection starts after the release except the release's own RST.
 
 Not built yet: ending a builder frame that is already on the wire at a
-release with `tuser` (it is sent whole), and formal proofs of the
-retransmission buffer's cell free list and room counts. The layout flow runs
-unit by unit, and only `otoe_regs` has finished detailed routing. The full
+release with `tuser` (it is sent whole), formal proofs of the retransmission
+buffer's cell free list and room counts, and a formal proof that a session's
+reserved-byte count covers its fast-path frames that have not started. The
+layout flow runs unit by unit, and only `otoe_regs` has finished detailed
+routing. The full
 list, with every failing or missing test, is in the known-issues and
 not-built sections of `doc/verification.rst`.
 
@@ -123,7 +125,7 @@ the models.
 | `make top-build` | the top-level testbench, compiled on every core |
 | `make test` | every unit test and the top-level tests, ending with a pass and fail count |
 | `make test-unit` | the unit tests alone |
-| `make formal` | SymbiYosys proofs at 4 sessions and 16 cells, two at a time: same-session forwarding, the bounded wait of receive events and transmit outcomes, the send credit through the execute stages, the mirror write-back and the trigger and host decision, the commit order of the retransmission buffer's writer and the ownership of its group rows (about three minutes, see Formal proofs) |
+| `make formal` | SymbiYosys proofs at 4 sessions and 16 cells, two at a time: same-session forwarding, the bounded wait of receive events and transmit outcomes, the send credit through the execute stages, the mirror write-back and the trigger and host decision, the commit order of the retransmission buffer's writer and the ownership of its group rows, and the fast path's frame-slot ownership, outcome bound and hand-back of a dropped frame's bytes (about three minutes, see Formal proofs) |
 | `make mutants` | every row of the mutant table |
 | `make coverage` | the unit and top-level tests on instrumented builds, then line and branch coverage of the RTL per unit and the hits of every cover point (`make coverage-report` reads the data of the last run) |
 | `make model` | the Murphi models (outside CI) |
@@ -169,9 +171,11 @@ The top-level testbench build runs at a higher priority than the other phases.
 
 Each proof runs at 4 sessions and 16 cells and is one `dv/formal/<proof>.sby`,
 run by `make formal` unless the table says otherwise. Time is the wall clock of
-each proof from one `FORMAL_JOBS=1 make formal` run, one proof at a time. The
-same run with two at a time took 170 s. The harnesses, assumptions
-and planted-fault runs are described in Top-level verification, Formal proofs.
+each proof from one `FORMAL_JOBS=1 make formal` run, one proof at a time (the
+three fast-path slot proofs from a run of those three alone). The latest
+`make formal` of all eleven, two at a time, took 210 s with other proofs
+sharing the machine. The harnesses, assumptions and planted-fault runs are
+described in Top-level verification, Formal proofs.
 
 | Proof | Property | Method | Result | Time |
 |---|---|---|---|---|
@@ -183,6 +187,9 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 | `rtx_writer_commit` | a picked frame is entered in the index once, in start order, at its start sequence and first cell, with its descriptor written first, and an aborted frame never | k-induction, depth 4 | proved | 112 s |
 | `rtx_writer_reach` | the writer proof's cover points: a commit behind another frame, an aborted and a stale frame dropped | cover, depth 16 | all reached | 8 s |
 | `rtx_index_rows` | a picked group row is taken only as the spare and returned only by the ring that holds it, and rows are conserved | 1-induction (bitwuzla) | proved | 26 s |
+| `fp_slot_own` | a trigger takes only a free slot and holds it alone until its one outcome, and a frame that never started hands its bytes back with that outcome | k-induction, depth 4 | proved | 6 s |
+| `fp_outcome_bound` | a picked trigger's outcome comes within 52 cycles, not counting cycles with `tready` low or a builder frame at the output stage | k-induction, depth 4 | proved | 6 s |
+| `fp_slot_reach` | the slot proofs' cover points: both slots held, a drop before the start, a frame sent, a slot taken in the cycle after its outcome, the picked trigger's outcome | cover, depth 14 | all reached | 11 s |
 | `rtx_index_reach` (not in `make formal`) | the row proof's cover points: another row taken while the picked one waits in the free list, and the picked one taken again from it | cover, depth 44 | both reached | 621 s |
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
