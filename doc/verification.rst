@@ -1419,10 +1419,9 @@ free list (step 37). That run took 621 seconds, so it is not in
 
 The fast-path harness (``dv/formal/fp_slot_own.sv``, shared by
 ``fp_slot_own``, ``fp_outcome_bound`` and ``fp_slot_reach``) keeps a shadow of
-the two frame slots. A slot's bit is
-set at the accept and cleared at the outcome, and the shadow is compared with
-the design's occupancy and with the generation, session and length of every
-held slot. Lemmas tie each held slot's phase to the frame being loaded, the
+the two frame slots. A slot's bit is set at the accept and cleared at the
+outcome, and the shadow is compared with the design's occupancy and with the
+generation, session and length of every held slot. Lemmas tie each held slot's phase to the frame being loaded, the
 beat counter and the output stage's feed and output register. For the bound
 the harness follows one trigger that the solver picks, and its age counts only
 the cycles that the rule counts. Further lemmas bound that age by the work
@@ -1432,8 +1431,8 @@ what the Interface specification gives, which is a last beat no later than
 beat 24, so the proofs also cover frames shorter than the real ones. Late
 fields, decisions and releases are free, so every abort that they can cause is
 covered. Whether a trigger can wait the full 52 cycles was not checked. A
-bounded run of this harness reached 15 steps in about 100 seconds, and such a
-wait needs more than 52. The unit test's longest wait was 48 cycles (see
+bounded run of an earlier form of this harness reached 15 steps in about 100
+seconds, and such a wait needs more than 52 steps. The unit test's longest wait was 48 cycles (see
 below).
 
 The same properties run in simulation as concurrent assertions of
@@ -1480,9 +1479,9 @@ fault. A fast path that puts every trigger into slot 0 fails ``fp_slot_own`` in
 its base case, with a trigger accepted into a held slot at step 2. A dropped
 frame whose bytes are taken from the length of the head slot instead of the
 slot that ends fails its induction, and bounded checking to depth 10 gave a
-trace at step 4 in which the length handed back is another frame's. A head choice
-that lets the newer of two queued frames go first fails the induction of
-``fp_outcome_bound`` on the age lemmas. Bounded checking was not run on that
+trace at step 4 in which the length handed back is another frame's. A head
+choice that lets the newer of two queued frames go first fails the induction
+of ``fp_outcome_bound`` on the age lemmas. Bounded checking was not run on that
 copy.
 
 The latest ``make formal`` took 210 seconds of wall clock on two cores while
@@ -1921,12 +1920,12 @@ Not built yet
   and induction fails. The earlier harnesses of the room's counts and of the
   writer's commit order gave no answer in 5 minutes either. None of these is
   in ``make formal``.
-* A formal proof that a session's reserved-byte count always covers its fast-path
-  frames that have not started (``a_held_counted`` asserts it in simulation).
-  A harness that took the slot facts of ``fp_slot_own`` as given and cut out
-  the output stage gave no answer to 1-induction in 5 minutes with yices or
-  with bitwuzla, nor ``abc pdr`` in 400 seconds, so it is not in
-  ``make formal``. The proofs of host reservations stop at the count
+* A formal proof that a session's reserved-byte count always covers its
+  fast-path frames that have not started (``a_held_counted`` asserts it in
+  simulation). A harness that took the slot facts of ``fp_slot_own`` as given
+  and cut out the output stage gave no answer to 1-induction in 5 minutes with
+  yices or with bitwuzla, and ``abc pdr`` gave none in 400 seconds on an
+  earlier form of it, so it is not in ``make formal``. The proofs of host reservations stop at the count
   (``fp_decide_credit``). That each host grant is sent or handed back once is
   asserted by the host DMA checker only.
 * A formal proof of the lookup latency of the retransmission buffer.
