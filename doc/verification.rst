@@ -1374,7 +1374,8 @@ Those lemmas are what lets induction close after one to four steps.
        the next cycle, so an accepted trigger never gets a second outcome. A
        frame that never presented a beat hands its template length back with
        its outcome, to its session's reserved-byte count and on ``rsv_rel_*``,
-       and a frame that started leaves its bytes to the pipeline
+       and a frame that started stays started and leaves its bytes to the
+       pipeline
      - The template store, its reader and the beat assembly are cut out, so
        template lengths (1 to 128), valid bits, descriptors, beats and payload
        offsets are free, and a frame's last beat may come at any beat from 1
@@ -1484,10 +1485,10 @@ choice that lets the newer of two queued frames go first fails the induction
 of ``fp_outcome_bound`` on the age lemmas. Bounded checking was not run on that
 copy.
 
-The latest ``make formal`` took 210 seconds of wall clock on two cores while
+The latest ``make formal`` took 217 seconds of wall clock on two cores while
 other proofs shared the machine, and all eleven passed. The longest proof,
-``rtx_writer_commit``, took 169 seconds in that run and 112 seconds in an
-earlier run on its own. The three slot proofs took 6, 6 and 11 seconds when
+``rtx_writer_commit``, took 168 seconds in that run and 112 seconds in an
+earlier run on its own. The three slot proofs took 6, 6 and 12 seconds when
 run one at a time.
 
 Proofs not built yet are listed under Not built yet below.
@@ -1925,7 +1926,9 @@ Not built yet
   simulation). A harness that took the slot facts of ``fp_slot_own`` as given
   and cut out the output stage gave no answer to 1-induction in 5 minutes with
   yices or with bitwuzla, and ``abc pdr`` gave none in 400 seconds on an
-  earlier form of it, so it is not in ``make formal``. The proofs of host reservations stop at the count
+  earlier form of it. Neither did a harness of ``otoe_fp_decide`` alone with a
+  model of the two slots (5 minutes with yices and with bitwuzla). None of
+  these is in ``make formal``. The proofs of host reservations stop at the count
   (``fp_decide_credit``). That each host grant is sent or handed back once is
   asserted by the host DMA checker only.
 * A formal proof of the lookup latency of the retransmission buffer.

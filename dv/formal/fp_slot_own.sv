@@ -233,6 +233,7 @@ module fp_slot_own #(
   logic [2:0] own_gen[2];
   logic [SID_W-1:0] own_session[2];
   logic [7:0] own_len[2];
+  logic [1:0] unsent;
   logic accept_slot;
   logic outcome_slot;
 
@@ -243,6 +244,7 @@ module fp_slot_own #(
   logic accepted_slot_q;
   logic outcome_q;
   logic outcome_slot_q;
+  logic [1:0] sent_q;
 
   always_ff @(posedge clk) begin
     first_cycle <= 1'b0;
@@ -250,6 +252,7 @@ module fp_slot_own #(
     accepted_slot_q <= accept_slot;
     outcome_q <= !rst && m_outcome_valid;
     outcome_slot_q <= outcome_slot;
+    sent_q <= own & ~unsent;
     if (rst) begin
       own <= 2'b00;
       own_gen[0] <= 3'd0;
@@ -287,8 +290,6 @@ module fp_slot_own #(
   assign tx_out_fp    = dut.u_tx_out.out_fp_reg;
   assign tx_out_last  = dut.u_tx_out.out_last_reg;
   assign tx_out_fresh = dut.u_tx_out.out_fresh_reg;
-
-  logic [1:0] unsent;
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
@@ -416,6 +417,9 @@ module fp_slot_own #(
         assert (rsv_rel_len == {8'd0, own_len[outcome_slot]});
       end
       if (m_outcome_valid && unsent[outcome_slot]) assert (rsv_rel_valid);
+      for (int k = 0; k < 2; k++) begin
+        if (sent_q[k] && own[k] && !(accepted_q && accepted_slot_q == k)) assert (!unsent[k]);
+      end
       assert (dut.u_decide.drop_valid == rsv_rel_valid);
       if (rsv_rel_valid) begin
         assert (dut.u_decide.drop_session == own_session[outcome_slot]);

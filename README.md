@@ -173,7 +173,7 @@ Each proof runs at 4 sessions and 16 cells and is one `dv/formal/<proof>.sby`,
 run by `make formal` unless the table says otherwise. Time is the wall clock of
 each proof from one `FORMAL_JOBS=1 make formal` run, one proof at a time (the
 three fast-path slot proofs from a run of those three alone). The latest
-`make formal` of all eleven, two at a time, took 210 s with other proofs
+`make formal` of all eleven, two at a time, took 217 s with other proofs
 sharing the machine. The harnesses, assumptions and planted-fault runs are
 described in Top-level verification, Formal proofs.
 
@@ -189,7 +189,7 @@ described in Top-level verification, Formal proofs.
 | `rtx_index_rows` | a picked group row is taken only as the spare and returned only by the ring that holds it, and rows are conserved | 1-induction (bitwuzla) | proved | 26 s |
 | `fp_slot_own` | a trigger takes only a free slot and holds it alone until its one outcome, and a frame that never started hands its bytes back with that outcome | k-induction, depth 4 | proved | 6 s |
 | `fp_outcome_bound` | a picked trigger's outcome comes within 52 cycles, not counting cycles with `tready` low or a builder frame at the output stage | k-induction, depth 4 | proved | 6 s |
-| `fp_slot_reach` | the slot proofs' cover points: both slots held, a drop before the start, a frame sent, a slot taken in the cycle after its outcome, the picked trigger's outcome | cover, depth 14 | all reached | 11 s |
+| `fp_slot_reach` | the slot proofs' cover points: both slots held, a drop before the start, a frame sent, a slot taken in the cycle after its outcome, the picked trigger's outcome | cover, depth 14 | all reached | 12 s |
 | `rtx_index_reach` (not in `make formal`) | the row proof's cover points: another row taken while the picked one waits in the free list, and the picked one taken again from it | cover, depth 44 | both reached | 621 s |
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
