@@ -90,9 +90,11 @@ so does a SEND of a session that enters CLOSED before it starts. No frame of
 the old connection starts after the release except the release's own RST.
 
 Not built yet: ending a builder frame that is already on the wire at a
-release with `tuser` (it is sent whole), and formal proofs of the
-retransmission buffer's cell free list and room counts. The layout flow runs
-unit by unit, and only `otoe_regs` has finished detailed routing. The full
+release with `tuser` (it is sent whole), formal proofs of the retransmission
+buffer's cell free list and room counts, and a formal proof that a session's
+reserved-byte count covers its fast-path frames that have not started. The
+layout flow runs unit by unit, and only `otoe_regs` has finished detailed
+routing. The full
 list, with every failing or missing test, is in the known-issues and
 not-built sections of `doc/verification.rst`.
 
@@ -123,7 +125,7 @@ the models.
 | `make top-build` | the top-level testbench, compiled on every core |
 | `make test` | every unit test and the top-level tests, ending with a pass and fail count |
 | `make test-unit` | the unit tests alone |
-| `make formal` | SymbiYosys proofs at 4 sessions and 16 cells, two at a time: same-session forwarding, the bounded wait of receive events and transmit outcomes, the send credit through the execute stages, the mirror write-back and the trigger and host decision, the commit order of the retransmission buffer's writer, the ownership of its group rows and the room's reservation counts and their bounds (about five minutes, see Formal proofs) |
+| `make formal` | SymbiYosys proofs at 4 sessions and 16 cells, two at a time: same-session forwarding, the bounded wait of receive events and transmit outcomes, the send credit through the execute stages, the mirror write-back and the trigger and host decision, the commit order of the retransmission buffer's writer, the ownership of its group rows and the room's reservation counts and their bounds, and the fast path's frame-slot ownership, outcome bound and hand-back of a dropped frame's bytes (about five minutes, see Formal proofs) |
 | `make mutants` | every row of the mutant table |
 | `make coverage` | the unit and top-level tests on instrumented builds, then line and branch coverage of the RTL per unit and the hits of every cover point (`make coverage-report` reads the data of the last run) |
 | `make model` | the Murphi models (outside CI) |
@@ -171,9 +173,9 @@ The top-level testbench build runs at a higher priority than the other phases.
 Each proof runs at 4 sessions and 16 cells and is one `dv/formal/<proof>.sby`,
 run by `make formal` unless the table says otherwise. Time is the wall clock of
 each proof from one `FORMAL_JOBS=1 make formal` run, one proof at a time. The
-same run with two at a time took 170 s. The three room proofs were timed in the
-two-at-a-time `make formal` run that added them, which took 306 s for all
-eleven on a loaded machine. The harnesses, assumptions
+three room proofs were timed in the two-at-a-time `make formal` run that added
+them, which took 306 s for eleven proofs on a loaded machine, and the three
+fast-path slot proofs in a run of those three alone. The harnesses, assumptions
 and planted-fault runs are described in Top-level verification, Formal proofs.
 
 | Proof | Property | Method | Result | Time |
@@ -189,6 +191,9 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 | `rtx_room_counts` | every grant, hand-back, end return, cell taken and splice enters the room's counts exactly once and in its cycle, modulo the width of each count | 1-induction (bitwuzla) | proved | 140 s |
 | `rtx_room_bound` | under the upstream release rules the same ledgers stay between zero and the 16 cells and add up to them, so the room's cell counts never go below zero or above the buffer (frame entries and slots not bounded) | 1-induction (bitwuzla) | proved | 75 s |
 | `rtx_room_reach` | the room proof's cover points: a frame that took two cells ends, and a splice returns two stored cells | cover, depth 12 | both reached | 4 s |
+| `fp_slot_own` | a trigger takes only a free slot and holds it alone until its one outcome, and a frame that never started hands its bytes back with that outcome | k-induction, depth 4 | proved | 6 s |
+| `fp_outcome_bound` | a picked trigger's outcome comes within 52 cycles, not counting cycles with `tready` low or a builder frame at the output stage | k-induction, depth 4 | proved | 6 s |
+| `fp_slot_reach` | the slot proofs' cover points: both slots held, a drop before the start, a frame sent, a slot taken in the cycle after its outcome, the picked trigger's outcome | cover, depth 14 | all reached | 12 s |
 | `rtx_index_reach` (not in `make formal`) | the row proof's cover points: another row taken while the picked one waits in the free list, and the picked one taken again from it | cover, depth 44 | both reached | 621 s |
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
