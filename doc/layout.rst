@@ -127,8 +127,17 @@ after global routing, and ``otoe_regs`` passed: 27,671 cells, 3,536 um2 at
 at BC, hold slack +105 ps at WC and +31 ps at BC. Detailed routing took 130
 minutes at 7.8 GB, and the whole run 174 minutes on three cores of a busy
 machine. The hold buffers are about a sixth of the unit's cells, so a smaller
-margin may do for the larger units. The units after
-it in ``make pnr`` are, in this order, ``otoe_sess_table`` (20% utilisation
+margin may do for the larger units.
+
+``otoe_timer_wheel`` (8 sessions) passed on the RTL of commit ``1284da5`` with
+the same flow: 10,195 cells, 1,352 um2 at 46.1%, no DRC violation, no
+unrouted net, setup slack +678 ps at WC and +952 ps at BC, hold slack +85 ps
+at WC and +34 ps at BC. Most of its cells are hold buffers and the filler of
+a core sized for its ports, since the unit synthesizes to under 1,000 cells.
+Detailed routing took 67 minutes at 3.6 GB, and the whole run about 130
+minutes on three cores of a machine loaded with other builds.
+
+The units after ``otoe_regs`` in ``make pnr`` are, in this order, ``otoe_sess_table`` (20% utilisation
 for its 6,537 port bits), ``otoe_timer_wheel``, ``otoe_rx_deliver``,
 ``otoe_host_dma``, ``otoe_tx_sched``, ``otoe_rtx_buf``, ``otoe_rx_parse``,
 ``otoe_sess_exec`` and ``otoe_fast_path``.

@@ -293,19 +293,21 @@ them.
 ### Layout
 
 `make pnr` lays out each unit at 8 sessions, 256 cells and 256 templates in
-the OpenROAD flow (ASAP7, corners WC and BC), one unit after the other. One
-unit has passed (`make pnr-report`, on the RTL of commit 031dc0f with the hold
-margin of this release):
+the OpenROAD flow (ASAP7, corners WC and BC), one unit after the other. Two
+units have passed (`make pnr-report`, `otoe_regs` on the RTL of commit 031dc0f
+and `otoe_timer_wheel` on commit 1284da5, both with the 60 ps hold margin):
 
 | Unit | Cells | Area | Utilisation | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted | Result |
 |---|---|---|---|---|---|---|---|---|
 | `otoe_regs` | 27,671 | 3,536 um2 | 49.0% | +200 ps / +595 ps | +105 ps / +31 ps | 0 | 0 | pass |
+| `otoe_timer_wheel` | 10,195 | 1,352 um2 | 46.1% | +678 ps / +952 ps | +85 ps / +34 ps | 0 | 0 | pass |
 
 The first run of `otoe_regs` repaired hold to zero slack and ended 22 ps short
 at BC (22,003 cells, hold -22 ps at BC). The flow now repairs hold to a 60 ps
 margin, which took 4,470 hold buffers and 174 minutes on 3 cores of a shared
-machine, 130 of them in detailed routing, with the router at 7.8 GB. No other
-unit has finished. The method, the constraints and the stage figures are in
+machine, 130 of them in detailed routing, with the router at 7.8 GB. The timer
+wheel run took about 130 minutes on a heavily loaded machine, 67 of them in
+detailed routing at 3.6 GB. The other eight units have not been laid out. The method, the constraints and the stage figures are in
 `doc/layout.rst`.
 
 The gate-level checks ran on commit 031dc0f at the layout size (figures in
