@@ -132,8 +132,9 @@ margin may do for the larger units.
 ``otoe_timer_wheel`` (8 sessions) passed on the RTL of commit ``1284da5`` with
 the same flow: 10,195 cells, 1,352 um2 at 46.1%, no DRC violation, no
 unrouted net, setup slack +678 ps at WC and +952 ps at BC, hold slack +85 ps
-at WC and +34 ps at BC. Most of its cells are hold buffers and the filler of
-a core sized for its ports, since the unit synthesizes to under 1,000 cells.
+at WC and +34 ps at BC. The flow's own synthesis, without ABC, gives
+far more cells than the 940 of ``make synth``, and hold repair inserted
+1,781 buffers.
 Detailed routing took 67 minutes at 3.6 GB, and the whole run about 130
 minutes on three cores of a machine loaded with other builds.
 
