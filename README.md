@@ -175,7 +175,8 @@ run by `make formal` unless the table says otherwise. Time is the wall clock of
 each proof from one `FORMAL_JOBS=1 make formal` run, one proof at a time. The
 three room proofs were timed in the two-at-a-time `make formal` run that added
 them, which took 306 s for eleven proofs on a loaded machine, and the three
-fast-path slot proofs in a run of those three alone. The harnesses, assumptions
+fast-path slot proofs in a run of those three alone. The latest `make formal`
+of all fourteen, two at a time on a loaded machine, passed in 413 s. The harnesses, assumptions
 and planted-fault runs are described in Top-level verification, Formal proofs.
 
 | Proof | Property | Method | Result | Time |
