@@ -125,7 +125,7 @@ the models.
 | `make top-build` | the top-level testbench, compiled on every core |
 | `make test` | every unit test and the top-level tests, ending with a pass and fail count |
 | `make test-unit` | the unit tests alone |
-| `make formal` | SymbiYosys proofs at 4 sessions and 16 cells, two at a time: same-session forwarding, the bounded wait of receive events and transmit outcomes, the send credit through the execute stages, the mirror write-back and the trigger and host decision, the commit order of the retransmission buffer's writer, the ownership of its group rows and the room's reservation counts and their bounds, and the fast path's frame-slot ownership, outcome bound and hand-back of a dropped frame's bytes (about five minutes, see Formal proofs) |
+| `make formal` | SymbiYosys proofs at 4 sessions and 16 cells, two at a time: same-session forwarding, the bounded wait of receive events and transmit outcomes, the send credit through the execute stages, the mirror write-back and the trigger and host decision, the commit order of the retransmission buffer's writer, the ownership of its group rows and the room's reservation counts and their bounds, and the fast path's frame-slot ownership, outcome bound and hand-back of a dropped frame's bytes (about seven minutes, see Formal proofs) |
 | `make mutants` | every row of the mutant table |
 | `make coverage` | the unit and top-level tests on instrumented builds, then line and branch coverage of the RTL per unit and the hits of every cover point (`make coverage-report` reads the data of the last run) |
 | `make model` | the Murphi models (outside CI) |
