@@ -7,6 +7,7 @@ module otoe_rtx_buf_chk #(
     parameter int CCNT_W = 12,
     parameter int FC_W = 11,
     parameter int ACC_W = 14,
+    parameter int META_W = 78,
     // The buffer's own testbench reserves frames before a release and starts them after it,
     // which the scheduler's release rule keeps from happening in the engine
     parameter bit PARK_REACHABLE = 0
@@ -37,6 +38,10 @@ module otoe_rtx_buf_chk #(
     input logic [               CID_W-1:0] wf_first_reg,
     input logic [               CID_W-1:0] spare_reg,
     input logic                            spare_valid_reg,
+    input logic [               CID_W-1:0] free_head_reg,
+    input logic                            pop_grant,
+    input logic                            pop_d1_reg,
+    input logic [              META_W-1:0] meta_rdata,
     input logic [              CCNT_W-1:0] avail_reg,
     input logic [              CCNT_W-1:0] cells_avail,
     input logic [              CCNT_W-1:0] rsv_total_reg,
@@ -156,6 +161,26 @@ module otoe_rtx_buf_chk #(
     end
   end
 
+  // Cells on the free list. A pop takes the head, and a splice puts a whole segment back.
+  logic [CELLS-1:0] cell_free;
+  logic [CID_W-1:0] free_head_now;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cell_free <= '0;
+    end else begin
+      if (pop_grant) cell_free[free_head_reg] <= 1'b0;
+      if (splice_valid) begin
+        for (int c = 0; c < CELLS; c++) begin
+          if (cell_owned[c] && cell_head[c] == splice_first) cell_free[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The popped cell's next pointer is the head in the cycle after a pop
+  assign free_head_now = pop_d1_reg ? meta_rdata[CID_W-1:0] : free_head_reg;
+
   // Read bookkeeping: one answer per request, words only after a found answer
   logic rsp_owed;
   logic data_open;
@@ -208,6 +233,10 @@ module otoe_rtx_buf_chk #(
   a_splice_head: assert property (splice_valid |-> cell_owned[splice_first] &&
                                   cell_head[splice_first] == splice_first);
   a_splice_whole: assert property (splice_valid |-> seg_cells[splice_first] == int'(splice_cells));
+  a_pop_free_cell: assert property (pop_grant |-> cell_free[free_head_reg] && !cell_owned[free_head_reg]);
+  a_free_not_owned: assert property ((cell_free & cell_owned) == '0);
+  a_free_count: assert property ($countones(cell_free) == int'(free_cnt_reg));
+  a_free_head_listed: assert property (free_cnt_reg != '0 |-> cell_free[free_head_now]);
   a_splice_unpinned: assert property (splice_valid && pin_valid |-> splice_first != pin_cell);
   a_pin_owned: assert property (pin_valid |-> cell_owned[pin_cell] && cell_head[pin_cell] == pin_cell);
 

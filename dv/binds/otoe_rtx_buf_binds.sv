@@ -12,6 +12,7 @@ bind otoe_rtx_buf otoe_rtx_buf_chk #(
     .CCNT_W  (CCNT_W),
     .FC_W    (FC_W),
     .ACC_W   (ACC_W),
+    .META_W  (META_W),
     .PARK_REACHABLE(`OTOE_BIND_RTX_PARK_REACHABLE)
 ) u_chk (.*);
 
