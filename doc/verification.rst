@@ -1474,6 +1474,60 @@ host hand-back into the room. A copy that leaves the fast path's hand-back
 (``rsv_rel_*``) out of the load stopped that unit test on ``a_load_total``
 at 3,782,000.
 
+The cell free list has a harness, ``rtx_cells_free``, that is not in
+``make formal`` because its induction has not closed at 16 cells. It
+instantiates the whole buffer and cuts the outputs of the writer, the walker,
+the index, the reader and the room in the Yosys script (``cutpoint``), so only
+the harness's assumptions hold them. The metadata RAM is replaced by a model
+with its rows in one vector. The harness keeps a map of every cell, which is
+never used, the spare, free, in the writer's open frame or in a closed chain
+(a frame waiting for its commit or drop, or a stored segment). Each cell also
+has a place, its distance from the free head or from its chain's head, and a
+closed chain keeps its head cell and its length.
+
+The assertions say that a pop takes the free head and that this cell is free,
+and that the free head is the free cell at place 0. In the cycle after a pop
+the popped cell's next pointer stands for the head, because ``free_head_reg``
+is loaded from it only then. Every free cell's next pointer names the free cell
+one place further on, free cells have distinct places below ``free_cnt_reg``,
+and the open frame and every closed chain are linked the same way except for
+the one link still pending. The never-used cells, the spare, the free count,
+the open frame and the lengths of the closed chains add up to the 16 cells.
+Together these say that the walk from the free head over ``free_cnt_reg``
+cells visits every free cell exactly once and no other cell.
+
+The assumptions are the rules of the cut units. The writer takes the spare
+only with no link pending and not in the cycle of its frame's end, and it
+names its own frame's length and last cell. A descriptor write goes to a
+closed chain's head and carries the chain's second cell as its next pointer.
+A drop or a walker splice names a whole closed chain by its head, its last
+cell and its length. That a segment is returned once, and only while it is
+held, is therefore assumed by this harness and not proved. The buffer's
+checker asserts it in simulation (``a_splice_head``, ``a_splice_whole``),
+together with the free list itself: a pop takes a cell that is on the list
+and owned by no frame (``a_pop_free_cell``), no owned cell is on the list
+(``a_free_not_owned``), the list holds exactly ``free_cnt_reg`` cells
+(``a_free_count``), and the head, or the popped cell's next pointer in the
+cycle after a pop, is on the list (``a_free_head_listed``). All 34 runs of
+``make unit-rtx_buf`` pass with these assertions bound.
+
+Run with the cell count set to 4 (task ``cells4`` of the same script), the
+harness is proved by 1-induction in 8 seconds with bitwuzla. At 16 cells
+(task ``cells16``) bitwuzla gave no result after 12 minutes, boolector after
+15 minutes, yices after 2 minutes and ``abc pdr`` after 3 minutes, and at
+8 cells yices gave no result after 290 seconds. Earlier forms of the harness,
+which tied the free count and the chain lengths to counts of cells in the map
+instead of the sum, gave no result at 16 cells after 10 minutes with
+bitwuzla or 5 minutes with yices. Without the distinct places, 8 cells gave
+no result after 2 minutes either.
+
+A copy of the buffer that leaves the free head on the popped cell, instead
+of loading the popped cell's next pointer, stopped the buffer's unit test
+(random, seed 1, 4 sessions and 16 cells) on ``a_free_head_listed`` at
+498,000. On the same copy the ``cells4`` task failed its induction on the
+assertion that the head is the free cell at place 0. Bounded checking was not
+run on that copy.
+
 The three credit proofs together cover the send limit from the record to the
 grant. The execute stages never publish a credit beyond the window or the
 congestion limit, the session table moves the mirror and releases the
@@ -1923,15 +1977,13 @@ Not built yet
   puts a builder frame of the released session on the wire at the release.
 * Top-level tests of the four ways a resend ends (DR-21). The retransmission
   buffer's unit test covers them at the buffer's ports.
-* A formal proof of the retransmission buffer's cell free list (a tracked
-  cell taken from the spare, held by its frame's chain, and spliced back once
-  on abort or by the walker, ``otoe_rtx_buf``). The free list and the chains
-  are next pointers in the metadata RAM, and a splice moves a whole chain at
-  once, so a harness must tie the tracked cell's depth in the list and its
-  place in its chain to RAM rows, with the writer, the index and the walker
-  abstracted. No harness was written. The buffer's checker asserts the
-  property in every test that binds it (``a_alloc_free_cell``,
-  ``a_splice_head``, ``a_splice_whole``, ``a_owned_split``).
+* A formal proof of the retransmission buffer's cell free list at 16 cells.
+  The harness ``rtx_cells_free`` (Formal proofs above) is proved at 4 cells
+  only, and it assumes that the writer and the walker return each segment
+  once. The buffer's checker asserts the free list and the single return in
+  every test that binds it (``a_alloc_free_cell``, ``a_splice_head``,
+  ``a_splice_whole``, ``a_owned_split``, ``a_pop_free_cell``,
+  ``a_free_not_owned``, ``a_free_count``, ``a_free_head_listed``).
 * A formal proof that a session's frame entries and index slots stay within
   its 256 index entries. ``rtx_room_counts`` compares them with their
   ledgers modulo 1,024 only, and ``a_entries_bound`` asserts in simulation

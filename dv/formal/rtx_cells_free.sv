@@ -274,8 +274,7 @@ module rtx_cells_free #(
   logic [CID_W-1:0] head_now;
   assign head_now = pop_d1 ? meta_rdata[M_NEXT+:CID_W] : free_head;
 
-  // Every cell is never used, the spare, free, in the open frame or in a closed chain. The sum
-  // keeps the counts from wrapping without the solver counting cells.
+  // Cells by owner, with the closed chains summed by their lengths
   logic [8:0] held_sum;
   logic [8:0] cell_sum;
 
@@ -301,8 +300,10 @@ module rtx_cells_free #(
         assert (owner[q] <= CLOSED);
       end
 
-      // Free list: the head and then each next pointer in place order, every free cell once
+      // Cells accounted for
       assert (cell_sum == 9'(CELLS));
+
+      // Free list: the head and then each next pointer in place order, every free cell once
       if (free_cnt != '0) assert (owner[head_now] == FREE && place[head_now] == '0);
       for (int q = 0; q < CELLS; q++) begin
         if (owner[q] == FREE) begin

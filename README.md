@@ -189,6 +189,7 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 | `rtx_room_bound` | under the upstream release rules the same ledgers stay between zero and the 16 cells and add up to them, so the room's cell counts never go below zero or above the buffer (frame entries and slots not bounded) | 1-induction (bitwuzla) | proved | 75 s |
 | `rtx_room_reach` | the room proof's cover points: a frame that took two cells ends, and a splice returns two stored cells | cover, depth 12 | both reached | 4 s |
 | `rtx_index_reach` (not in `make formal`) | the row proof's cover points: another row taken while the picked one waits in the free list, and the picked one taken again from it | cover, depth 44 | both reached | 621 s |
+| `rtx_cells_free` (not in `make formal`) | the free head and the metadata next pointers walk every free cell exactly once and no other cell, a pop takes a free cell, and the cell states add up to the cells, with the writer and the walker assumed to return each segment once | 1-induction (bitwuzla) | proved at 4 cells (task `cells4`), no result at 16 cells after 12 minutes | 8 s at 4 cells |
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
