@@ -196,6 +196,7 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 | `fp_outcome_bound` | a picked trigger's outcome comes within 52 cycles, not counting cycles with `tready` low or a builder frame at the output stage | k-induction, depth 4 | proved | 6 s |
 | `fp_slot_reach` | the slot proofs' cover points: both slots held, a drop before the start, a frame sent, a slot taken in the cycle after its outcome, the picked trigger's outcome | cover, depth 14 | all reached | 12 s |
 | `rtx_index_reach` (not in `make formal`) | the row proof's cover points: another row taken while the picked one waits in the free list, and the picked one taken again from it | cover, depth 44 | both reached | 621 s |
+| `rtx_cells_free` (not in `make formal`) | the free head and the metadata next pointers walk every free cell exactly once and no other cell, a pop takes a free cell, and the cell states add up to the cells, with the writer and the walker assumed to return each segment once | 1-induction (bitwuzla) | proved at 4 cells (task `cells4`), no result at 16 cells after 12 minutes | 8 s at 4 cells |
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
