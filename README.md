@@ -150,12 +150,12 @@ The top-level testbench build runs at a higher priority than the other phases.
 |---|---|---|---|
 | Trigger to first beat, idle port | 3 cycles on every trigger checked | 3 cycles | `make test` (`trig_latency`) |
 | Trigger to first beat behind a frame on the wire | within 3 cycles of its last beat on every trigger checked, 10,000 random triggers a seed with no order overtaken | 3 cycles | `make test` (`trig_latency`, `trig_10k`) |
-| Fast retransmission, third duplicate ACK or partial ACK to first beat | all within the rule in `rtx_latency` (53), `rtx_hold` (80), `newreno_two` and `newreno_stream`; largest 14 cycles on an idle port, 20 with a frame ahead | 16 cycles | `make test` |
+| Fast retransmission, third duplicate ACK or partial ACK to first beat | all within the rule in `rtx_latency` (53), `rtx_hold` (80), `newreno_two` and `newreno_stream`; largest 14 cycles on an idle port, 20 with a frame ahead; 4 of the 76 keepalive trials of `rtx_hold` at each seed take 17 to 23 cycles (known issue) | 16 cycles | `make test` |
 | SACK retransmission, ACK that reveals the hole to first beat | every hole within the rule, a second hole of the same ACK counting the resend ahead of it (`dr15_sack`, `wrap_ws14`) | 16 cycles plus the frames ahead | `make test` |
 | Beat fill with 16 sessions sending | 99.3% with 64-byte messages, 100.0% with 64 to 1,448 bytes and with 1,460 bytes | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`) |
 | Back-to-back 64-byte frames received | 10,294 frames at 10.5 cycles a frame, none dropped | no drop | `make test` (`rx_linerate`) |
 | 1% loss both ways, 8 sessions | every stream exact and every resend within its budget at both seeds | exact streams | `make test` (`loss_1pct`) |
-| 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seed 1: 315 and 300 segments dropped, every stream exact, all 285 resends explained by the channel; 21 fast and SACK resends measured against the rule (100 wanted), 3 over it, largest 234 cycles against 35 (known issue) | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
+| 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seed 1, with the builder hold and the earlier traffic and measurement: 316 and 300 segments dropped, every stream exact, all 318 resends explained by the channel; 33 fast and SACK resends measured against the rule (100 wanted), 1 over it (9 cycles after the frame ahead against 3); the changed traffic and measurement not yet run (known issue) | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
 | Top-level tests (57 tests on 116 seed lines, each run with a tshark check and most with a session-counter check) | 316 result lines pass; every failing line is a known issue of `doc/verification.rst` | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
@@ -319,4 +319,4 @@ synthesis with the units kept as modules, and its pcap file equals the RTL
 run's at the same size and seed. Both testbenches were built with the
 commands of `make gate-e2e`, but the target has not yet run from start to end.
 
-Not measured yet: timing after layout of any unit other than `otoe_regs`, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
+Not measured yet: timing after layout of any unit other than `otoe_regs` and `otoe_timer_wheel`, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
