@@ -459,6 +459,7 @@ module otoe_tx_builder #(
   // The slot frees in this cycle, whether its frame is taken or displaced, so a loss report
   // that arrives now is picked in its own cycle, as with an idle builder
   wire yield = rtx_wait && ps_reg != PS_IDLE && ps_reg != PS_DRAIN && !pr_rtx;
+  wire drain_load = pick_valid && pick_dead && (ps_reg == PS_IDLE || yield);
 
   integer i;
 
@@ -586,13 +587,7 @@ module otoe_tx_builder #(
 
     case (ps_reg)
       PS_IDLE: begin
-        if (pick_valid && pick_dead) begin
-          pr_type_next    = FT_HOST;
-          pr_session_next = pick_session;
-          pr_raw_next     = 1'b0;
-          pr_hm_len_next  = hm_len;
-          ps_next         = PS_DRAIN;
-        end else if (pick_valid) begin
+        if (pick_valid && !pick_dead) begin
           pr_type_next    = pick_type;
           pr_session_next = pick_session;
           pr_req_seq_next = pick_seq;
@@ -606,7 +601,7 @@ module otoe_tx_builder #(
             rr_req_valid_next = 1'b1;
             rsp_done_next     = 1'b0;
           end
-        end else if (park_valid_reg && !rtx_wait) begin
+        end else if (!pick_valid && park_valid_reg && !rtx_wait) begin
           pr_type_next    = FT_HOST;
           pr_session_next = park_session_reg;
           pr_raw_next     = park_raw_reg;
@@ -842,7 +837,8 @@ module otoe_tx_builder #(
     if (displace) begin
       ps_next = PS_IDLE;
     end
-    if (yield && pick_valid && pick_dead) begin
+    // A pick of a released session, in an idle or a freed slot, is drained
+    if (drain_load) begin
       pr_type_next    = FT_HOST;
       pr_session_next = pick_session;
       pr_raw_next     = 1'b0;
