@@ -51,6 +51,10 @@ module otoe_dma_desc #(
     input wire [$clog2(SESSIONS)-1:0] msg_done_session,
     input wire [        SESSIONS-1:0] sess_drained,
 
+    input  wire                        srel_valid,
+    input  wire [$clog2(SESSIONS)-1:0] srel_session,
+    output wire [        SESSIONS-1:0] sends_dead,
+
     input wire                        hev_valid,
     input wire [$clog2(SESSIONS)-1:0] hev_session,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -285,6 +289,27 @@ module otoe_dma_desc #(
     end
   end
 
+  // Sessions released while granted SENDs were still open. Those SENDs complete with a bad
+  // state, and the session's next SEND waits until they have left staging, so that no SEND of
+  // a new connection is taken for one of the old.
+  reg [SESSIONS-1:0] sends_dead_reg;
+  reg [SESSIONS-1:0] sends_dead_next;
+  integer d;
+  always @* begin
+    for (d = 0; d < SESSIONS; d = d + 1) begin
+      sends_dead_next[d] = (sends_dead_reg[d] || (srel_valid && srel_session == d[SID_W-1:0])) &&
+          (sends_open_next[d*OPEN_W+:OPEN_W] != {OPEN_W{1'b0}});
+    end
+  end
+  always @(posedge clk) begin
+    if (rst) begin
+      sends_dead_reg <= {SESSIONS{1'b0}};
+    end else begin
+      sends_dead_reg <= sends_dead_next;
+    end
+  end
+  assign sends_dead = sends_dead_reg;
+
   // Commands handed on and not yet completed, one per session. The session's next
   // entry waits for the completion, which leaves the pipeline in the cycle that
   // the established mirror changes, so a SEND behind a CLOSE or ABORT is refused
@@ -341,7 +366,8 @@ module otoe_dma_desc #(
               || (sends_open_reg[(l%SESSIONS)*OPEN_W+:OPEN_W] == {OPEN_W{1'b0}}))
           && ((kind_reg[l*2+:2] != KIND_CMD) || (l >= SESSIONS) || !len_reg[l*16+CMD_OPEN_BIT]
               || sess_drained[l%SESSIONS])
-          && ((l >= SESSIONS) || !cmd_wait_reg[l%SESSIONS]);
+          && ((l >= SESSIONS) || !cmd_wait_reg[l%SESSIONS])
+          && ((l >= SESSIONS) || !sends_dead_reg[l%SESSIONS]);
       pick_upper[l] = eligible[l] && (l[LIST_W-1:0] >= rr_reg);
     end
     pick_valid = |eligible;

@@ -57,6 +57,8 @@ module otoe_dma_send #(
     output wire [$clog2(SESSIONS)-1:0] hrel_session,
     output wire [                15:0] hrel_len,
 
+    input wire [SESSIONS-1:0] sends_dead,
+
     output wire                        msg_done_valid,
     output wire [$clog2(SESSIONS)-1:0] msg_done_session
 );
@@ -418,7 +420,8 @@ module otoe_dma_send #(
   wire [MSG_W-1:0] done_msg = {e3_msg_reg[MSG_W-1-:WORD_W+16], e3_sum, e3_msg_reg[9:0]};
   wire             done_error = e3_msg_reg[0];
   wire [      7:0] done_session = e3_msg_reg[9:2];
-  wire [      3:0] done_status = done_error ? CPL_DMA_ERROR : CPL_OK;
+  wire             done_dead = !e3_msg_reg[1] && sends_dead[done_session[SID_W-1:0]];
+  wire [      3:0] done_status = done_error ? CPL_DMA_ERROR : done_dead ? CPL_BAD_STATE : CPL_OK;
 
   assign fc_push = e3_valid_reg;
   assign payload_error = e3_valid_reg && done_error;

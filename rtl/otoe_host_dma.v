@@ -65,6 +65,8 @@ module otoe_host_dma #(
     input wire [15:0] cfg_irq_mod_count,
     input wire [31:0] cfg_irq_mod_time,
     input wire [SESSIONS-1:0] sess_drained,
+    input wire                        srel_valid,
+    input wire [$clog2(SESSIONS)-1:0] srel_session,
 
     output wire [15:0] dma_sq_ci,
     output wire [31:0] dma_rq_pi,
@@ -161,6 +163,7 @@ module otoe_host_dma #(
   wire [15:0] fj_len;
   wire [15:0] fj_tag;
   wire [63:0] fj_addr;
+  wire [SESSIONS-1:0] sends_dead;
   wire        lc_valid;
   wire        lc_ready;
   wire [63:0] lc_data;
@@ -297,6 +300,9 @@ module otoe_host_dma #(
       .msg_done_valid  (msg_done_valid),
       .msg_done_session(msg_done_session),
       .sess_drained    (sess_drained),
+      .srel_valid      (srel_valid),
+      .srel_session    (srel_session),
+      .sends_dead      (sends_dead),
       .hev_valid       (hev_valid),
       .hev_session     (hev_session),
       .hev_data        (hev_data)
@@ -338,6 +344,7 @@ module otoe_host_dma #(
       .hd_keep        (hd_keep),
       .hd_last        (hd_last),
       .payload_error  (payload_error),
+      .sends_dead     (sends_dead),
       .msg_done_valid (msg_done_valid),
       .msg_done_session(msg_done_session),
       .hrel_valid     (hrel_valid),

@@ -178,6 +178,8 @@ module tb_host_dma;
   logic rxr_last;
   logic [3:0] cnt_dma;
   logic [SESSIONS-1:0] sess_drained = '1;
+  logic srel_valid = 1'b0;
+  logic [$clog2(SESSIONS)-1:0] srel_session = '0;
 
   otoe_host_dma #(.SESSIONS(SESSIONS)) dut (.*);
 
