@@ -105,7 +105,6 @@ module otoe_fast_path #(
     bf_len,
     bf_rel,
     bf_ack,
-    bf_win,
     bf_pure,
     bf_tsval,
     bf_fin,
@@ -117,6 +116,7 @@ module otoe_fast_path #(
     bf_beat_keep,
     bf_beat_last,
     bf_drop,
+    tx_end,
     cw_start_valid,
     cw_start_session,
     cw_start_seq,
@@ -252,7 +252,6 @@ module otoe_fast_path #(
   input wire [LEN_W-1:0] bf_len;
   input wire [LEN_W-1:0] bf_rel;
   input wire [SEQ_W-1:0] bf_ack;
-  input wire [15:0] bf_win;
   input wire bf_pure;
   input wire [TS_W-1:0] bf_tsval;
   input wire bf_fin;
@@ -264,6 +263,9 @@ module otoe_fast_path #(
   input wire [7:0] bf_beat_keep;
   input wire bf_beat_last;
   output wire bf_drop;
+
+  // Frame end on the MAC, in the order of the transmit outcomes
+  output wire tx_end;
 
   // Cell writes and transmit outcomes
   output wire cw_start_valid;
@@ -1083,7 +1085,6 @@ module otoe_fast_path #(
       .bf_len          (bf_len),
       .bf_rel          (bf_rel),
       .bf_ack          (bf_ack),
-      .bf_win          (bf_win),
       .bf_pure         (bf_pure),
       .bf_tsval        (bf_tsval),
       .bf_fin          (bf_fin),
@@ -1143,6 +1144,7 @@ module otoe_fast_path #(
   assign m_outcome_status  = out_status;
   assign m_outcome_seq     = out_seq;
   assign m_outcome_session = out_session;
+  assign tx_end            = tx_frame;
   assign cnt_fp            = {cnt[CNT_FP_STALE_TAG2], tx_frame, cnt[CNT_FP_STALE_TAG:0]};
 
   // Fields of the shared bundles that the fast path has no use for

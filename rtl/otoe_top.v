@@ -262,7 +262,7 @@ module otoe_top #(
   wire                           tb_take_valid;
   wire [              SID_W-1:0] tb_take_session;
   wire [           SESSIONS-1:0] sess_busy;
-  wire                           tx_end = m_axis_tx_tvalid && m_axis_tx_tready && m_axis_tx_tlast;
+  wire                           tx_end;
   wire [             CCNT_W-1:0] cells_avail;
   wire [    SESSIONS*CCNT_W-1:0] cells_room;
   wire [           SESSIONS-1:0] sess_drained;
@@ -310,7 +310,6 @@ module otoe_top #(
   wire [              LEN_W-1:0] bf_len;
   wire [              LEN_W-1:0] bf_rel;
   wire [              SEQ_W-1:0] bf_ack;
-  wire [                   15:0] bf_win;
   wire                           bf_pure;
   wire                           bf_drop;
   wire [               TS_W-1:0] bf_tsval;
@@ -796,7 +795,6 @@ module otoe_top #(
       .bf_len           (bf_len),
       .bf_rel           (bf_rel),
       .bf_ack           (bf_ack),
-      .bf_win           (bf_win),
       .bf_pure          (bf_pure),
       .bf_tsval         (bf_tsval),
       .bf_fin           (bf_fin),
@@ -808,6 +806,7 @@ module otoe_top #(
       .bf_beat_keep     (bf_beat_keep),
       .bf_beat_last     (bf_beat_last),
       .bf_drop          (bf_drop),
+      .tx_end           (tx_end),
       .cw_start_valid   (cw_start_valid),
       .cw_start_session (cw_start_session),
       .cw_start_seq     (cw_start_seq),
@@ -922,7 +921,10 @@ module otoe_top #(
       .bf_len         (bf_len),
       .bf_rel         (bf_rel),
       .bf_ack         (bf_ack),
-      .bf_win         (bf_win),
+      // The prepared frame's window only goes into its header
+      /* verilator lint_off PINCONNECTEMPTY */
+      .bf_win         (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .bf_pure        (bf_pure),
       .bf_tsval       (bf_tsval),
       .bf_fin         (bf_fin),
@@ -1000,6 +1002,8 @@ module otoe_top #(
       .rst              (rst),
       .init_done        (init_done),
       .sess_drained     (sess_drained),
+      .srel_valid       (srel_valid),
+      .srel_session     (srel_session),
       .m_axi_awvalid    (m_axi_awvalid),
       .m_axi_awready    (m_axi_awready),
       .m_axi_awid       (m_axi_awid),

@@ -50,7 +50,6 @@ module otoe_tx_out #(
     bf_len,
     bf_rel,
     bf_ack,
-    bf_win,
     bf_pure,
     bf_tsval,
     bf_fin,
@@ -110,9 +109,6 @@ module otoe_tx_out #(
   // Lanes of the TCP checksum in its beat, untagged and tagged
   localparam CSUM_LANE = TCP_CSUM_OFF % 8;
   localparam CSUM_LANE_VLAN = (TCP_CSUM_OFF + VLAN_TAG_BYTES) % 8;
-  localparam WIN_BEAT = TCP_WIN_OFF / 8;
-  localparam WIN_LANE = TCP_WIN_OFF % 8;
-  localparam WIN_LANE_VLAN = (TCP_WIN_OFF + VLAN_TAG_BYTES) % 8;
 
   input wire clk;
   input wire rst;
@@ -162,7 +158,6 @@ module otoe_tx_out #(
   input wire [LEN_W-1:0] bf_len;
   input wire [LEN_W-1:0] bf_rel;
   input wire [SEQ_W-1:0] bf_ack;
-  input wire [15:0] bf_win;
   input wire bf_pure;
   input wire [TS_W-1:0] bf_tsval;
   input wire bf_fin;
@@ -315,7 +310,7 @@ module otoe_tx_out #(
   localparam BF_FIN_BIT = 8;
   localparam BF_TSVAL_LSB = BF_FIN_BIT + 1;
   localparam BF_ACK_LSB = BF_TSVAL_LSB + TS_W;
-  localparam BF_LEN_LSB = BF_TSVAL_LSB + TS_W + SEQ_W + LEN_W;
+  localparam BF_LEN_LSB = BF_ACK_LSB + SEQ_W + LEN_W;
   localparam BF_SEQ_LSB = BF_LEN_LSB + LEN_W;
   localparam BF_SESSION_LSB = BF_SEQ_LSB + SEQ_W;
   localparam BF_RAW_BIT = BF_SESSION_LSB + SID_W;
@@ -328,27 +323,25 @@ module otoe_tx_out #(
   wire                                               bf_projected;
   wire                                               held_first;
 
-  // Pure ACK of the taken frame, and what the fast-path frames that passed it carried
-  reg     [                                    15:0] feed_win_reg;
+  // Pure ACK of the taken frame, and whether a committed fast-path frame passed it
   reg                                                feed_pure_reg;
-  reg     [                                    15:0] wire_win_reg;
-  reg                                                wire_pure_reg;
-  reg     [                                    15:0] fp_win_reg;
   reg                                                pass_ack_hit_reg;
   reg                                                pass_ack_hit_next;
-  reg     [                               SEQ_W-1:0] pass_ack_reg;
-  reg     [                               SEQ_W-1:0] pass_ack_next;
-  reg     [                                    15:0] pass_win_reg;
-  reg     [                                    15:0] pass_win_next;
-  reg     [                                    15:0] fp_win_now;
-  reg     [                               SEQ_W-1:0] last_ack;
-  reg     [                                    15:0] last_win;
   reg                                                last_hit;
   wire                                               bf_keep_w;
   reg                                                feed_dead_reg;
   wire                                               feed_dead;
   wire                                               drop_now;
   wire                                               drop_last;
+
+  // Builder frame on the wire at its session's release
+  reg                                                cut_reg;
+  reg                                                cut_next;
+  reg                                                cut_held_reg;
+  wire                                               cut_now;
+  wire                                               cut_end;
+  wire                                               cut_hold;
+  wire                                               end_report;
 
   // Header refresh of a builder frame passed by a fast-path frame of its session
   reg                                                pass_hit_reg;
@@ -366,15 +359,6 @@ module otoe_tx_out #(
   reg     [                                TS_W-1:0] fix_tsval_next;
   reg     [                               SEQ_W-1:0] old_seq_reg;
   reg     [                                TS_W-1:0] old_tsval_reg;
-  reg     [                               SEQ_W-1:0] fix_ack_reg;
-  reg     [                               SEQ_W-1:0] fix_ack_next;
-  reg     [                                    15:0] fix_win_reg;
-  reg     [                                    15:0] fix_win_next;
-  reg     [                               SEQ_W-1:0] old_ack_reg;
-  reg     [                                    15:0] old_win_reg;
-  reg                                                fix_aw_reg;
-  reg     [                                    17:0] delta_ack_reg;
-  reg     [                                    16:0] delta_win_reg;
   reg     [                                    17:0] delta_seq_reg;
   reg     [                                    17:0] delta_ts_reg;
   reg     [                                    19:0] delta_sum_reg;
@@ -468,30 +452,32 @@ module otoe_tx_out #(
   assign bf_resume = choose_ok && bf_held_reg && ((!fp_valid && !fp_accept) || held_first);
   assign take_bf = choose_ok && !fp_valid && !fp_accept && bf_valid && !bf_held_reg;
 
-  // A pure ACK passed by a committed fast-path frame of its session that carried the same ACK
-  // number and window is dropped at its first beat, and the rest of its beats are taken
-  // without loading. The pass in the cycle of that beat counts, because the frame that passed
-  // it usually ends in the same cycle.
+  // A pure ACK passed by a committed fast-path frame of its session is dropped at its first beat,
+  // and the rest of its beats are taken without loading. That frame started after the ACK was
+  // prepared, so it carried the ACK number and window that the ACK would leave with. The pass in
+  // the cycle of that beat counts, because the frame that passed it usually ends in that cycle.
   always @* begin
-    fp_win_now = fp_win_reg;
-    if (transfer && out_fp_reg && wbeat_reg == WIN_BEAT) begin
-      fp_win_now = (w_pay_off == PAYLOAD_OFF_VLAN || w_pay_off == PAYLOAD_OFF_VLAN_TS) ?
-          {out_data_reg[WIN_LANE_VLAN*8+:8], out_data_reg[WIN_LANE_VLAN*8+8+:8]} :
-          {out_data_reg[WIN_LANE*8+:8], out_data_reg[WIN_LANE*8+8+:8]};
-    end
     last_hit = pass_ack_hit_reg || (pass_now && fp_end_commit);
-    last_ack = (pass_now && fp_end_commit) ? fp_wire_ack : pass_ack_reg;
-    last_win = (pass_now && fp_end_commit) ? fp_win_now : pass_win_reg;
   end
 
   // A taken builder frame of a released session that has not presented its first beat is
   // dropped the same way, also when the release comes in the cycle of that beat
   assign feed_dead = feed_dead_reg || (srel_valid && srel_session == feed_bf_reg[BF_SESSION_LSB+:SID_W]);
   assign drop_now = bf_load_w && feed_first_reg &&
-                    (feed_dead || (feed_pure_reg && last_hit && last_ack == feed_bf_reg[BF_ACK_LSB+:SEQ_W] &&
-                                   last_win == feed_win_reg));
+                    (feed_dead || (feed_pure_reg && last_hit));
   assign drop_last = feed_reg == FEED_DROP && bf_beat_valid && bf_beat_last;
   assign bf_keep_w = bf_load_w && !drop_now;
+
+  // A builder frame that has started on the wire when its session is released ends with tuser
+  // at its next beat, and the rest of its beats are taken without loading. Its end is reported
+  // to the scheduler and the outcome FIFO only once the builder has let go of the frame, a cycle
+  // after its last beat, because the scheduler pairs the builder's last beat with the next frame
+  // end. The release's own RST and raw frames are left whole.
+  assign cut_now = feed_reg == FEED_BF && !feed_first_reg && feed_dead && !feed_bf_reg[BF_RAW_BIT] &&
+                   feed_bf_reg[BF_KIND_LSB+:TXK_W] != TXK_RST;
+  assign cut_end = frame_end && !out_fp_reg && tuser_w;
+  assign cut_hold = cut_end && cut_reg;
+  assign end_report = (frame_end && !cut_hold) || (cut_held_reg && !cut_reg);
 
   assign {w_kind, w_raw, w_session, w_seq, w_len, w_rel, w_ack, w_tsval, w_fin, w_store, w_pay_off} =
       out_fp_reg ? {TXK_DATA, 1'b0, fp_wire_session, fp_wire_seq, fp_wire_len, fp_wire_len,
@@ -509,6 +495,8 @@ module otoe_tx_out #(
       bf_held_reg    <= 1'b0;
       pass_hit_reg   <= 1'b0;
       pass_ack_hit_reg <= 1'b0;
+      cut_reg        <= 1'b0;
+      cut_held_reg   <= 1'b0;
       fix_start_reg  <= 1'b0;
       fix_on_reg     <= 1'b0;
       adj_valid_reg  <= 1'b0;
@@ -536,6 +524,8 @@ module otoe_tx_out #(
       feed_first_reg <= feed_first_next;
       bf_held_reg    <= bf_held_next;
       pass_hit_reg   <= pass_hit_next;
+      cut_reg        <= cut_next;
+      cut_held_reg   <= cut_hold || (cut_held_reg && cut_reg);
       fix_start_reg  <= bf_keep_w && feed_first_reg;
       pass_ack_hit_reg <= pass_ack_hit_next;
       fix_on_reg     <= fix_on_next;
@@ -566,40 +556,25 @@ module otoe_tx_out #(
     bbeat_reg       <= bbeat_next;
     fix_seq_reg     <= fix_seq_next;
     fix_tsval_reg   <= fix_tsval_next;
-    fix_ack_reg     <= fix_ack_next;
-    fix_win_reg     <= fix_win_next;
-    pass_ack_reg    <= pass_ack_next;
-    pass_win_reg    <= pass_win_next;
-    fp_win_reg      <= fp_win_now;
     if (take_bf) begin
-      feed_win_reg  <= bf_win;
       feed_pure_reg <= bf_pure;
     end
     if (rst) begin
       feed_dead_reg <= 1'b0;
     end else if (take_bf) begin
       feed_dead_reg <= 1'b0;
-    end else if ((bf_held_reg || (feed_reg == FEED_BF && feed_first_reg)) && feed_dead) begin
+    end else if ((bf_held_reg || feed_reg == FEED_BF) && feed_dead) begin
       feed_dead_reg <= 1'b1;
-    end
-    if (bf_keep_w && feed_first_reg) begin
-      wire_win_reg  <= feed_win_reg;
-      wire_pure_reg <= feed_pure_reg;
     end
     if (fix_start_reg) begin
       fix_vlan_reg  <= w_pay_off == PAYLOAD_OFF_VLAN || w_pay_off == PAYLOAD_OFF_VLAN_TS;
       fix_ts_reg    <= w_pay_off == PAYLOAD_OFF_TS || w_pay_off == PAYLOAD_OFF_VLAN_TS;
       old_seq_reg   <= w_seq;
       old_tsval_reg <= w_tsval;
-      old_ack_reg   <= w_ack;
-      old_win_reg   <= wire_win_reg;
-      fix_aw_reg    <= wire_pure_reg && pass_ack_hit_reg;
     end
     delta_seq_reg   <= csum_diff32(old_seq_reg, fix_seq_reg);
     delta_ts_reg    <= csum_diff32(old_tsval_reg, fix_tsval_reg);
-    delta_ack_reg   <= csum_diff32(old_ack_reg, fix_ack_reg);
-    delta_win_reg   <= {1'b0, ~old_win_reg} + {1'b0, fix_win_reg};
-    delta_sum_reg   <= {2'd0, delta_seq_reg} + {2'd0, delta_ts_reg} + {2'd0, delta_ack_reg} + {3'd0, delta_win_reg};
+    delta_sum_reg   <= {2'd0, delta_seq_reg} + {2'd0, delta_ts_reg};
     delta_reg       <= csum_fold({2'd0, delta_sum_reg});
     bs_first_reg    <= bs_first_next;
     bs_swap_reg     <= bs_swap_next;
@@ -637,7 +612,6 @@ module otoe_tx_out #(
     if (fix_start_reg && fix_on_next) begin
       wire_bf_next[BF_SEQ_LSB+:SEQ_W]  = fix_seq_next;
       wire_bf_next[BF_TSVAL_LSB+:TS_W] = fix_tsval_next;
-      wire_bf_next[BF_ACK_LSB+:SEQ_W]  = fix_ack_next;
     end
 
     if (fp_load_w || bf_keep_w) begin
@@ -671,8 +645,19 @@ module otoe_tx_out #(
       feed_next       = bf_beat_last ? FEED_NONE : FEED_DROP;
       feed_first_next = 1'b0;
     end
+
+    // Truncation at a release
+    cut_next = cut_reg;
+    if (bf_load_w && cut_now) begin
+      out_last_next = 1'b1;
+      out_user_next = 1'b1;
+      feed_next     = bf_beat_last ? FEED_NONE : FEED_DROP;
+      cut_next      = !bf_beat_last;
+    end
+
     if (drop_last) begin
       feed_next = FEED_NONE;
+      cut_next  = 1'b0;
     end
 
     if (take_fp) begin
@@ -718,10 +703,6 @@ module otoe_tx_out #(
     pass_hit_next  = pass_hit_reg || pass_now;
     pass_add_next  = pass_add_reg;
     pass_ack_hit_next = last_hit;
-    pass_ack_next  = last_ack;
-    pass_win_next  = last_win;
-    fix_ack_next   = fix_ack_reg;
-    fix_win_next   = fix_win_reg;
     fix_on_next    = fix_on_reg;
     fix_seq_next   = fix_seq_reg;
     fix_tsval_next = fix_tsval_reg;
@@ -741,9 +722,6 @@ module otoe_tx_out #(
       fix_on_next    = pass_hit_reg && !w_raw && w_kind != TXK_SYN;
       fix_seq_next   = w_seq + (bf_seq_fix ? pass_add_reg : {SEQ_W{1'b0}});
       fix_tsval_next = (w_pay_off == PAYLOAD_OFF_TS || w_pay_off == PAYLOAD_OFF_VLAN_TS) ? ts_now : w_tsval;
-      // A pure ACK that is not dropped takes the ACK number and window of the last frame that passed it
-      fix_ack_next   = (wire_pure_reg && pass_ack_hit_reg) ? pass_ack_reg : w_ack;
-      fix_win_next   = (wire_pure_reg && pass_ack_hit_reg) ? pass_win_reg : wire_win_reg;
     end
 
     if (take_bf || bf_resume) begin
@@ -770,12 +748,6 @@ module otoe_tx_out #(
       end
       if (fix_on_reg && fix_ts_reg && hdr_byte >= TCP_TSVAL_OFF && hdr_byte < TCP_TSVAL_OFF + 4) begin
         bf_data_fixed[lane*8+:8] = fix_tsval_reg[(TCP_TSVAL_OFF+3-hdr_byte)*8+:8];
-      end
-      if (fix_on_reg && fix_aw_reg && hdr_byte >= TCP_ACK_OFF && hdr_byte < TCP_ACK_OFF + 4) begin
-        bf_data_fixed[lane*8+:8] = fix_ack_reg[(TCP_ACK_OFF+3-hdr_byte)*8+:8];
-      end
-      if (fix_on_reg && fix_aw_reg && hdr_byte >= TCP_WIN_OFF && hdr_byte < TCP_WIN_OFF + 2) begin
-        bf_data_fixed[lane*8+:8] = fix_win_reg[(TCP_WIN_OFF+1-hdr_byte)*8+:8];
       end
     end
   end
@@ -957,8 +929,8 @@ module otoe_tx_out #(
     txe                  = {TXE_W{1'b0}};
     adv_valid            = 1'b0;
     adv_len              = w_len;
-    push                 = frame_end && !w_raw;
-    txe[TXE_KIND+:TXK_W] = out_fp_reg ? (tuser_w ? TXK_DATA_ABORT : TXK_DATA) : w_kind;
+    push                 = end_report && !w_raw;
+    txe[TXE_KIND+:TXK_W] = (tuser_w || cut_held_reg) ? TXK_DATA_ABORT : out_fp_reg ? TXK_DATA : w_kind;
     txe[TXE_SEQ+:SEQ_W]  = w_seq;
     txe[TXE_LEN+:LEN_W]  = w_len;
     txe[TXE_REL+:LEN_W]  = w_rel;
@@ -1002,7 +974,7 @@ module otoe_tx_out #(
   assign fp_room = feed_reg == FEED_FP && load_ok;
   assign bf_take = take_bf;
   assign bf_beat_ready = (feed_reg == FEED_BF && load_ok) || feed_reg == FEED_DROP;
-  assign bf_drop = (drop_now || feed_reg == FEED_DROP) && bf_beat_valid && bf_beat_last;
+  assign bf_drop = (drop_now || (feed_reg == FEED_DROP && !cut_reg)) && bf_beat_valid && bf_beat_last;
   assign out_fresh = out_fresh_reg;
   assign out_fp = out_fp_reg;
   assign out_last = out_last_reg;
@@ -1023,7 +995,7 @@ module otoe_tx_out #(
   assign nsq_adv_valid = adv_valid;
   assign nsq_adv_session = w_session;
   assign nsq_adv_len = adv_len;
-  assign tx_frame = frame_end;
+  assign tx_frame = end_report;
 
   assign nsq_adv_fp = out_fp_reg;
   assign proj_adj_valid = adj_valid_reg;

@@ -53,7 +53,6 @@ module otoe_tx_out_chk #(
     input wire        fix_start,
     input wire        fix_on,
     input wire [31:0] bf_ack,
-    input wire [15:0] bf_win,
     input wire        bf_pure,
     input wire        drop_now,
     input wire        bf_drop,
@@ -64,6 +63,7 @@ module otoe_tx_out_chk #(
 
   localparam logic [2:0] TXK_SYN = 3'd3;
   localparam logic [2:0] TXK_RTX = 3'd6;
+  localparam logic [2:0] TXK_RST = 3'd7;
   localparam int CSUM_BEAT = 6;
   localparam logic [6:0] PAY_OFF_TS = 7'd66;
   localparam logic [6:0] PAY_OFF_VLAN_TS = 7'd70;
@@ -87,62 +87,37 @@ module otoe_tx_out_chk #(
   logic [31:0] wire_pass_tsval;
   int load_age;
 
-  // Window of each fast-path frame as it leaves, by byte position, and what the committed
-  // frames that passed the waiting frame carried
-  int mac_byte;
-  logic [15:0] fp_win;
-  logic [15:0] win_now;
+  // Pure ACK of the waiting frame and whether a committed frame of its session passed it
   logic wait_pure;
   logic [31:0] wait_ack;
-  logic [15:0] wait_win;
   logic ack_passed;
-  logic [31:0] ack_pass_ack;
-  logic [15:0] ack_pass_win;
   logic expect_drop;
   logic wait_dead;
   logic dead_now;
-  logic wire_ack_passed;
-  logic [31:0] wire_ack_pass;
+  logic [31:0] wire_ack;
   logic wire_pure;
   logic dropping;
-  int win_off;
 
   wire first_load = waiting && bf_beat_valid && bf_beat_ready;
   wire pass_now = waiting && fp_end && fp_wire_session == wait_session;
   wire mac_xfer = m_axis_tx_tvalid && m_axis_tx_tready;
 
   always_comb begin
-    win_off = (w_pay_off == 7'd58 || w_pay_off == 7'd70) ? 52 : 48;
-    win_now = fp_win;
-    for (int b = 0; b < 8; b++) begin
-      if (mac_xfer && out_fp && mac_byte + b == win_off) win_now[15:8] = m_axis_tx_tdata[b*8+:8];
-      if (mac_xfer && out_fp && mac_byte + b == win_off + 1) win_now[7:0] = m_axis_tx_tdata[b*8+:8];
-    end
     dead_now = wait_dead || (srel_valid && srel_session == wait_session);
-    expect_drop = dead_now || (wait_pure && (ack_passed || (pass_now && fp_end_commit)) &&
-        ((pass_now && fp_end_commit) ? (fp_wire_ack == wait_ack && win_now == wait_win) :
-                                       (ack_pass_ack == wait_ack && ack_pass_win == wait_win)));
+    expect_drop = dead_now || (wait_pure && (ack_passed || (pass_now && fp_end_commit)));
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      mac_byte   <= 0;
       ack_passed <= 1'b0;
       dropping   <= 1'b0;
       wait_dead  <= 1'b0;
     end else begin
-      if (mac_xfer) mac_byte <= m_axis_tx_tlast ? 0 : mac_byte + 8;
-      fp_win <= win_now;
-      if (pass_now && fp_end_commit) begin
-        ack_passed   <= 1'b1;
-        ack_pass_ack <= fp_wire_ack;
-        ack_pass_win <= win_now;
-      end
+      if (pass_now && fp_end_commit) ack_passed <= 1'b1;
       if (first_load) begin
-        wire_ack_passed <= ack_passed || (pass_now && fp_end_commit);
-        wire_ack_pass   <= (pass_now && fp_end_commit) ? fp_wire_ack : ack_pass_ack;
-        wire_pure       <= wait_pure;
-        dropping        <= drop_now;
+        wire_ack  <= wait_ack;
+        wire_pure <= wait_pure;
+        dropping  <= drop_now;
       end
       if (bf_drop) dropping <= 1'b0;
       if (waiting && srel_valid && srel_session == wait_session) wait_dead <= 1'b1;
@@ -151,7 +126,6 @@ module otoe_tx_out_chk #(
         ack_passed <= 1'b0;
         wait_pure  <= bf_pure;
         wait_ack   <= bf_ack;
-        wait_win   <= bf_win;
       end
     end
   end
@@ -250,11 +224,10 @@ module otoe_tx_out_chk #(
       push && !out_fp && wire_passed && txe_kind != TXK_SYN && (w_pay_off == PAY_OFF_TS || w_pay_off == PAY_OFF_VLAN_TS) |->
       txe_tsval - wire_pass_tsval < 32'h8000_0000);
 
-  // A pure ACK is dropped exactly when a committed frame of its session that passed it carried
-  // its ACK number and window, and any taken frame is dropped when its session was released
-  // before its first beat loaded, or in that beat's cycle. A dropped frame ends without a frame
-  // end, and one that is not dropped leaves with the ACK number of the last committed frame
-  // that passed it.
+  // A pure ACK is dropped exactly when a committed frame of its session passed it, and any taken
+  // frame is dropped when its session was released before its first beat loaded, or in that
+  // beat's cycle. A dropped frame ends without a frame end, and a pure ACK that is not dropped
+  // leaves with the ACK number it was taken with.
   a_drop_iff_same :
   assert property (@(posedge clk) disable iff (rst) first_load |-> drop_now == expect_drop);
   a_drop_only_first :
@@ -263,9 +236,43 @@ module otoe_tx_out_chk #(
   assert property (@(posedge clk) disable iff (rst) dropping |-> !bf_load);
   a_drop_end :
   assert property (@(posedge clk) disable iff (rst) bf_drop |-> dropping || drop_now);
-  a_refresh_ack :
+  a_pure_ack_own :
+  assert property (@(posedge clk) disable iff (rst) push && !out_fp && wire_pure |-> txe_ack == wire_ack);
+
+  // A builder frame on the wire at its session's release presents its next new beat with tlast
+  // and tuser, unless it is the release's RST or a raw frame, or its last beat is already shown
+  logic bwire;
+  logic [SID_W-1:0] bwire_session;
+  logic bwire_exempt;
+  logic cut_due;
+  logic mac_held;
+  wire mac_fresh = m_axis_tx_tvalid && !mac_held;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      bwire    <= 1'b0;
+      cut_due  <= 1'b0;
+      mac_held <= 1'b0;
+    end else begin
+      mac_held <= m_axis_tx_tvalid && !m_axis_tx_tready;
+      if (first_load && !drop_now) begin
+        bwire         <= 1'b1;
+        bwire_session <= wait_session;
+        bwire_exempt  <= wait_raw || wait_kind == TXK_RST;
+      end else if (mac_xfer && m_axis_tx_tlast && !out_fp) begin
+        bwire <= 1'b0;
+      end
+      if (bwire && !bwire_exempt && srel_valid && srel_session == bwire_session &&
+          !(m_axis_tx_tvalid && m_axis_tx_tlast && !out_fp))
+        cut_due <= 1'b1;
+      else if (mac_fresh && !out_fp)
+        cut_due <= 1'b0;
+    end
+  end
+
+  a_rel_cut :
   assert property (@(posedge clk) disable iff (rst)
-      push && !out_fp && wire_pure && wire_ack_passed |-> txe_ack == wire_ack_pass);
+      cut_due && mac_fresh && !out_fp |-> m_axis_tx_tlast && m_axis_tx_tuser);
 
   // A SYN never goes ahead of a queued fast-path frame of its own session
   a_syn_after_fp :

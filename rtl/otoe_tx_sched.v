@@ -722,12 +722,13 @@ module otoe_tx_sched #(
         fp_mark_next[s] = owed_next[s];
       end
 
-      // Builder frames are never aborted at the output, so the advance always comes
+      // A builder frame is aborted at the output only at its session's release, which clears
+      // the wait below, so otherwise the advance always comes
       if (nsq_adv_valid && !nsq_adv_fp && nsq_adv_session == s[SID_W-1:0]) begin
         adv_wait_next[s] = 1'b0;
       end
-      // A taken frame of a released session may be dropped at its first beat, and then its
-      // advance never comes
+      // A taken frame of a released session is dropped at its first beat or cut on the wire,
+      // and then its advance never comes
       if (rel_mask[s]) begin
         adv_wait_next[s] = 1'b0;
       end

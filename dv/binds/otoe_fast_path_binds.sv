@@ -100,7 +100,6 @@ bind otoe_tx_out otoe_tx_out_chk #(
     .fix_start       (fix_start_reg),
     .fix_on          (fix_on_reg),
     .bf_ack          (bf_ack),
-    .bf_win          (bf_win),
     .bf_pure         (bf_pure),
     .drop_now        (drop_now),
     .bf_drop         (bf_drop),

@@ -56,6 +56,8 @@ class bf_frame;
   int unsigned pass_add;
   longint take_cyc;
   longint start_cyc;
+  // on the wire when its session was released, so cut short with tuser
+  bit cut;
 endclass
 
 // A frame whose payload goes to cells
@@ -184,6 +186,7 @@ module otoe_fast_path_tb;
   logic [15:0] bf_win = '0;
   logic bf_pure = 1'b0;
   logic bf_drop;
+  logic tx_end;
   logic [TS_W-1:0] bf_tsval;
   logic bf_fin;
   logic bf_store;
@@ -338,6 +341,7 @@ module otoe_fast_path_tb;
   int cov_status[8];
   int cov_cut, cov_held, cov_prestart, cov_idle_lat, cov_busy_lat, cov_bf, cov_bf_store;
   int cov_bf_pass;
+  int cov_bf_cut;
   int cov_srel;
   int cov_stale_late, cov_comp;
   bit [31:0] cov_end_beat;
@@ -1185,6 +1189,10 @@ module otoe_fast_path_tb;
           if (frame_is_fp && wire_rec != null) wire_rec.pres.push_back(cycle);
           frame_pres.push_back(cycle);
         end
+        // A builder frame on the wire at its session's release ends at its next beat
+        if (srel_valid && !frame_is_fp && wire_bf != null && in_frame && !m_axis_tx_tlast &&
+            wire_bf.session == int'(srel_session) && !wire_bf.raw && wire_bf.kind != TXK_RST)
+          wire_bf.cut = 1;
         if (m_axis_tx_tready) begin
           if (frame_is_fp && wire_rec != null) wire_rec.xfer.push_back(cycle);
           for (int l = 0; l < 8; l++) if (m_axis_tx_tkeep[l]) frame_bytes.push_back(m_axis_tx_tdata[l*8+:8]);
@@ -1213,10 +1221,17 @@ module otoe_fast_path_tb;
               int unsigned want_tsval;
               bf_refresh(wire_bf, frame_bytes, want, want_seq, want_tsval);
               if (wire_bf.passed) cov_bf_pass++;
-              if (frame_bytes != want) fail("builder frame changed on the way");
-              if (m_axis_tx_tuser) fail("builder frame with tuser");
-              if (!wire_bf.raw) begin
-                txo_kind_q.push_back(wire_bf.kind);
+              if (wire_bf.cut) begin
+                cov_bf_cut++;
+                if (!m_axis_tx_tuser) fail("builder frame on the wire at a release ended without tuser");
+                if (frame_bytes.size() > want.size()) fail("cut builder frame longer than the frame");
+                else
+                  foreach (frame_bytes[k])
+                  if (frame_bytes[k] != want[k]) begin
+                    fail("cut builder frame changed on the way");
+                    break;
+                  end
+                txo_kind_q.push_back(TXK_DATA_ABORT);
                 txo_sess_q.push_back(wire_bf.session);
                 txo_seq_q.push_back(want_seq);
                 txo_len_q.push_back(wire_bf.len);
@@ -1224,24 +1239,45 @@ module otoe_fast_path_tb;
                 txo_ack_q.push_back(wire_bf.ack);
                 txo_tsval_q.push_back(want_tsval);
                 txo_fin_q.push_back(wire_bf.fin);
-              end
-              if (!wire_bf.raw && (wire_bf.kind == TXK_DATA || wire_bf.kind == TXK_FIN)) begin
-                if (!nsq_adv_valid || nsq_adv_session != SID_W'(wire_bf.session) ||
-                    nsq_adv_len != 16'(wire_bf.len + wire_bf.fin))
-                  fail("builder data frame did not advance nsq");
-                nsq[wire_bf.session] <= nsq[wire_bf.session] + wire_bf.len + wire_bf.fin;
-              end else if (nsq_adv_valid) fail("nsq advanced by a builder control frame");
-              if (wire_bf.store && !wire_bf.raw) begin
-                if (wire_cw == null || wire_cw.fp) fail("builder frame lost its cell record");
-                else begin
-                  wire_cw.ended = 1;
-                  wire_cw.commit = 1;
-                  for (int k = wire_bf.pay_off; k < frame_bytes.size(); k++)
-                    wire_cw.payload.push_back(frame_bytes[k]);
+                if (nsq_adv_valid) fail("nsq advanced by a cut builder frame");
+                if (wire_bf.store) begin
+                  if (wire_cw == null || wire_cw.fp) fail("builder frame lost its cell record");
+                  else begin
+                    wire_cw.ended  = 1;
+                    wire_cw.commit = 0;
+                  end
                 end
+              end else begin
+                if (frame_bytes != want) fail("builder frame changed on the way");
+                if (m_axis_tx_tuser) fail("builder frame with tuser");
+                if (!wire_bf.raw) begin
+                  txo_kind_q.push_back(wire_bf.kind);
+                  txo_sess_q.push_back(wire_bf.session);
+                  txo_seq_q.push_back(want_seq);
+                  txo_len_q.push_back(wire_bf.len);
+                  txo_rel_q.push_back(wire_bf.rel);
+                  txo_ack_q.push_back(wire_bf.ack);
+                  txo_tsval_q.push_back(want_tsval);
+                  txo_fin_q.push_back(wire_bf.fin);
+                end
+                if (!wire_bf.raw && (wire_bf.kind == TXK_DATA || wire_bf.kind == TXK_FIN)) begin
+                  if (!nsq_adv_valid || nsq_adv_session != SID_W'(wire_bf.session) ||
+                      nsq_adv_len != 16'(wire_bf.len + wire_bf.fin))
+                    fail("builder data frame did not advance nsq");
+                  nsq[wire_bf.session] <= nsq[wire_bf.session] + wire_bf.len + wire_bf.fin;
+                end else if (nsq_adv_valid) fail("nsq advanced by a builder control frame");
+                if (wire_bf.store && !wire_bf.raw) begin
+                  if (wire_cw == null || wire_cw.fp) fail("builder frame lost its cell record");
+                  else begin
+                    wire_cw.ended = 1;
+                    wire_cw.commit = 1;
+                    for (int k = wire_bf.pay_off; k < frame_bytes.size(); k++)
+                      wire_cw.payload.push_back(frame_bytes[k]);
+                  end
+                end
+                cov_bf++;
+                if (wire_bf.store) cov_bf_store++;
               end
-              cov_bf++;
-              if (wire_bf.store) cov_bf_store++;
             end
           end
         end else begin
@@ -1677,7 +1713,11 @@ module otoe_fast_path_tb;
       end
       if (bf_beat_valid && bf_beat_ready) begin
         bf_stream[0].beat++;
-        if (bf_stream[0].beat * 8 >= bf_stream[0].bytes.size()) void'(bf_stream.pop_front());
+        // A frame cut at a release holds the port until its last beat is drained
+        if (bf_stream[0].beat * 8 >= bf_stream[0].bytes.size()) begin
+          if (bf_stream[0].cut && cycle > last_end_cyc) last_end_cyc = cycle;
+          void'(bf_stream.pop_front());
+        end
       end
       if (bf_offer == null && !quiet && !drain && cycle - base > 60 && $urandom % 25 == 0)
         bf_offer = make_bf();
@@ -1832,6 +1872,7 @@ module otoe_fast_path_tb;
     $display("template writes held %0d cycles, sum reads behind beat reads %0d", cov_tpl_wait,
              cov_eng_yield);
     $display("builder frames passed by a fast-path frame of their session %0d", cov_bf_pass);
+    $display("builder frames cut short by a release of their session %0d", cov_bf_cut);
     $display("session releases %0d", cov_srel);
     $display("cycles %0d accepted %0d refused %0d committed %0d aborted %0d (cut %0d held %0d before start %0d, ending beats %b) misses %0d no-decision %0d reset %0d stale %0d builder %0d idle starts %0d decision with late %0d",
              cycle, exp_accept, exp_refuse, exp_commit, exp_abort, cov_cut, cov_held,
