@@ -920,6 +920,7 @@ endtask
 `OTOE_TEST("rel_rto_limit", t_rel_rto_limit())
 `OTOE_TEST("rel_rounds", t_rel_rounds())
 `OTOE_TEST("dr23_top", t_dr23_top())
+`OTOE_TEST("rel_cut", t_rel_cut())
 `OTOE_TEST("life_fin_limit", t_life_fin_limit())
 `OTOE_TEST("life_fw2", t_life_fw2())
 `OTOE_TEST("life_keep_latency", t_life_keep_latency())

@@ -3,9 +3,6 @@
 // an ACK that overtakes a commit
 
 localparam bit [15:0] R_FW2_TICKS = 16'h004C;
-// Cycles from the last beat of an accepted RST to the last beat of the
-// session's frame on the wire, with tready high
-localparam int RST_ABORT_BOUND = 21;
 // Cycles a timer's frame (probe or keepalive) may take from the pipeline to
 // its first beat on an idle port, as for a retransmission
 localparam int TIMER_BUILD = 16;

@@ -11,6 +11,9 @@ localparam int REL_RTO_T = 40;  // RTO_MIN = RTO_MAX in ticks for the limit case
 localparam int REL_LIMIT = 2;
 localparam int REL_S = 0;  // the session that is released
 localparam int REL_O = 1;  // another session, whose frame holds the port
+// Cycles from the last beat of an accepted RST to the last beat of the
+// session's frame on the wire, with tready high
+localparam int RST_ABORT_BOUND = 21;
 
 bit [31:0] rel_iss = 32'h5A5A_0101;
 int        rel_rounds_done = 0;
@@ -323,4 +326,175 @@ task automatic t_rel_rounds();
     release_round(rng, k % 2 ? REL_RST : REL_ABORT, rng.range(0, 4), k % 4 == 3);
   end
   rel_final("rel_rounds");
+endtask
+
+// Builder frames cut at a release and SENDs whose payload fetch outlasts it
+
+localparam int REL_CUT_BYTES = 1400;
+localparam int REL_CUT_N = 0;  // the cut frame's last beat comes by the cycle of the order's abort outcome
+
+int rel_cut_frames = 0;
+int rel_cut_beats_left = 0;  // beats that the cut frames did not send, summed
+int rel_late_sends = 0;
+
+// Waits until a frame of the session has started on the port (the last byte
+// of the next-hop MAC names the session)
+task automatic wait_on_wire(int s, int limit, string what);
+  longint stop = env.cycle + limit;
+  while (env.cycle < stop &&
+         !(env.mac_tx.cur != null && env.mac_tx.cur.bytes.size() >= 8 && env.mac_tx.cur.bytes[5] == 8'(s)))
+    @(negedge clk);
+  if (env.cycle >= stop) fail_now({what, ": no frame of the session on the port"});
+endtask
+
+// The session is released while its frame of a long SEND is on the wire (kind
+// REL_ABORT or REL_RST), or while the payload of a SEND is still being read
+// (late_fetch, released by the peer's RST). The order placed just before the
+// release gives the release cycle on the ports as its abort outcome.
+task automatic rel_cut_round(otoe_rng rng, otoe_rel_e kind, bit late_fetch);
+  otoe_peer_sess ps = env.peer.by_index(REL_S);
+  otoe_trig      old_t;
+  otoe_sq_entry  send_e;
+  otoe_tx_rec    cut = null;
+  otoe_tx_rec    rst;
+  otoe_rx_item   rst_item = null;
+  bit     [31:0] nxt;
+  bit     [31:0] rcv;
+  bit     [31:0] iss_next = rel_iss + 32'h0777_0000;
+  longint        rel;
+  int            bursts;
+  int            lat_min = env.mem.lat_min;
+  int            lat_max = env.mem.lat_max;
+  string         what = $sformatf("%s%s round %0d", kind.name(), late_fetch ? " late fetch" : "", rel_rounds_done);
+
+  env.peer.ack_hold = 1;
+  `OTOE_WAIT(env.trig.pending() == 0 && all_complete() && !env.mac_tx.busy() && wire_drained(REL_S),
+             10000, {what, ": quiet before the SEND"})
+  nxt = env.trig.ms[REL_S].wire_nxt;
+  rcv = ps.snd_nxt;
+
+  if (late_fetch) begin
+    // The SQ entry read and then the payload read each take about 3,000 cycles
+    bursts = env.mem.read_bursts;
+    env.mem.lat_min = 3000;
+    env.mem.lat_max = 3000;
+    send_e = env.host.submit(OP_SEND, REL_S, random_bytes(rng, REL_CUT_BYTES));
+    send_e.exp_status = 1;
+    `OTOE_WAIT(env.mem.read_bursts >= bursts + 2, 10000, {what, ": payload read issued"})
+    env.mem.lat_min = lat_min;
+    env.mem.lat_max = lat_max;
+    wait_cycles(200);
+  end else begin
+    port_hold(0);
+    env.mac_tx.ready_pct = 100;
+    env.mac_tx.stall_pct = 0;
+    send_e = env.host.submit(OP_SEND, REL_S, random_bytes(rng, REL_CUT_BYTES));
+    wait_on_wire(REL_S, 10000, what);
+  end
+  old_t = env.trig.trigger(env.cycle + 2, REL_S, 0);
+  old_t.expect_reason = 0;
+  wait_cycles(4);
+
+  // the release
+  if (kind == REL_ABORT) begin
+    void'(host_cmd(OP_ABORT, REL_S));
+  end else begin
+    otoe_seg g = life.craft(env.peer, REL_S, TCP_RST | TCP_ACK, env.cycle);
+    g.seq = ps.snd_nxt;
+    rst_item = inject(g, "rst");
+    peer_forget(REL_S);
+    void'(lm.apply(REL_S, CAUSE_RST_EXACT));
+  end
+  env.aborted[REL_S] = 1;
+  env.trig.ms[REL_S].established = 0;
+  `OTOE_WAIT(old_t.outcome_seen, 5000, {what, ": outcome of the order placed before the release"})
+  rel = old_t.outcome_cycle;
+  if (old_t.status != 4) fail_now($sformatf("%s: order status %0d, expected 4", what, old_t.status));
+  `OTOE_WAIT(send_e.completions != 0, 10000, {what, ": completion of the SEND"})
+  if (late_fetch) begin
+    if (send_e.status != 1)
+      fail_now($sformatf("%s: SEND whose payload read ended after the release completed with status %0d",
+                         what, send_e.status));
+    else rel_late_sends++;
+  end else if (send_e.status != 0) begin
+    fail_now($sformatf("%s: SEND on the wire at the release completed with status %0d", what, send_e.status));
+  end
+
+  if (kind == REL_RST) begin
+    wait_event(REL_S, EV_RESET, 5000, {what, ": reset event"});
+    void'(host_cmd(OP_OPEN, REL_S, iss_next));
+    retire_connection(REL_S, 1);
+  end else begin
+    void'(host_cmd(OP_OPEN, REL_S, iss_next));
+    `OTOE_WAIT(seen_after(REL_S, rel, TCP_RST) != null, 5000, {what, ": the release's RST"})
+    check_rst(seen_after(REL_S, rel, TCP_RST), nxt, rcv, TCP_RST | TCP_ACK, what);
+    `OTOE_WAIT(ps.state == PEER_CLOSED, 100, {what, ": peer closed by the RST"})
+  end
+
+  // no byte of the SEND reached the peer
+  if (ps.rcv_nxt != nxt)
+    fail_now($sformatf("%s: the peer took bytes up to %0d past the release, the old connection ended at %0d",
+                       what, ps.rcv_nxt, nxt));
+  if (kind == REL_ABORT) retire_connection(REL_S, 1);
+  port_hold(0);
+
+  // the frame on the wire at the release, cut short with tuser
+  foreach (env.tx_hist[i]) begin
+    otoe_tx_rec o = env.tx_hist[i];
+    if (o.session == REL_S && o.f.bad && o.f.present[0] <= rel && o.f.last_xfer >= rel - 8) cut = o;
+  end
+  if (!late_fetch) begin
+    int beats = (REL_CUT_BYTES + 54 + 7) / 8;
+    if (cut == null) fail_now({what, ": no frame of the session ended with tuser at the release"});
+    else begin
+      longint last = cut.f.present[cut.f.present.size()-1];
+      if (cut.seq != nxt) fail_now($sformatf("%s: cut frame seq %0d, expected %0d", what, cut.seq, nxt));
+      if (cut.f.present.size() >= beats)
+        fail_now($sformatf("%s: cut frame sent %0d of its %0d beats", what, cut.f.present.size(), beats));
+      if (last > rel + REL_CUT_N)
+        fail_now($sformatf("%s: cut frame's last beat presented %0d cycles after the order's abort outcome, at most %0d",
+                           what, last - rel, REL_CUT_N));
+      if (rst_item != null && last > rst_item.end_cycle + RST_ABORT_BOUND)
+        fail_now($sformatf("%s: cut frame's last beat presented %0d cycles after the RST's last beat, at most %0d",
+                           what, last - rst_item.end_cycle, RST_ABORT_BOUND));
+      $display("%s: cut after %0d of %0d beats, last beat %0d cycles from the abort outcome%s", what,
+               cut.f.present.size(), beats, last - rel,
+               rst_item != null ? $sformatf(" and %0d from the RST's last beat", last - rst_item.end_cycle) : "");
+      env.trig.frame_fast[cut.f.index] = 1;
+      rel_cut_frames++;
+      rel_cut_beats_left += beats - cut.f.present.size();
+    end
+  end
+
+  env.peer.ack_hold = 0;
+  env.aborted.delete(REL_S);
+  ps = env.peer.by_index(REL_S);
+  void'(lm.apply(REL_S, CAUSE_SYNACK));
+  `OTOE_WAIT(has_event(REL_S, EV_ESTABLISHED) && ps.state == PEER_ESTABLISHED, 30000, {what, ": reopen"})
+  env.trig.ms[REL_S].established = 1;
+  env.trig.ms[REL_S].iss         = iss_next;
+  rst = rel_frames(what, rel, kind != REL_RST, iss_next);
+  if (kind != REL_RST && rst == null) fail_now({what, ": no RST on the transmit port"});
+  rel_iss = iss_next;
+
+  // every cell of the old connection is back
+  env.peer.ack_hold = 1;
+  fill_quota(rng, REL_S, REL_QUOTA / 2, what);
+  env.peer.ack_hold = 0;
+  life_quiet();
+  check_state(REL_S, {what, ": after the reopen"});
+  rel_rounds_done++;
+endtask
+
+task automatic t_rel_cut();
+  otoe_rng rng = new(64'(seed));
+  rel_setup();
+  for (int k = 0; k < 4; k++) rel_cut_round(rng, k % 2 ? REL_RST : REL_ABORT, 0);
+  rel_cut_round(rng, REL_RST, 1);
+  rel_cut_round(rng, REL_RST, 1);
+  $display("rel_cut: %0d frames cut at the release, %0d beats left unsent, %0d SENDs fetched after the release completed with status 1",
+           rel_cut_frames, rel_cut_beats_left, rel_late_sends);
+  if (rel_cut_frames != 4) fail_now($sformatf("%0d of 4 frames cut", rel_cut_frames));
+  if (rel_late_sends != 2) fail_now($sformatf("%0d of 2 late SENDs completed with status 1", rel_late_sends));
+  rel_final("rel_cut");
 endtask
