@@ -1198,15 +1198,17 @@ session 1 goes out leaves with sequence 1064.
 
 A pure ACK is treated more strictly, because a peer with data in flight counts
 a pure ACK that repeats the previous segment's ACK number and window as a
-duplicate ACK. If a committed fast-path frame of its session passed it and
-carried the same ACK number and window, the ACK is dropped at its first beat.
-Its remaining beats are taken from the builder without being loaded, and it
-produces no outcome. Otherwise it leaves with the ACK number and window of the
-last committed frame that passed it, which are the newest the stage has seen,
-and with the current sequence number and TSval. The window of each fast-path
-frame is taken from its beat 6 as it transfers. The pass in the cycle of the
-ACK's first beat counts, because the frame that passed it usually ends in that
-cycle. The stage finds the header layout
+duplicate ACK. If a committed fast-path frame of its session passed it, the
+ACK is dropped at its first beat. Its remaining beats are taken from the
+builder without being loaded, and it produces no outcome. We drop it whatever
+that frame carried. With the same ACK number and window the ACK would only
+repeat them, and an ACK refreshed from that frame would repeat them too. When
+the frame carried an older ACK number, the session's ``ACK_NOW`` stays set
+after the frame's outcome, so the scheduler asks for a new pure ACK, which
+takes the current values. A pure ACK that no committed frame passed leaves with
+its own ACK number and window and with the current sequence number and TSval.
+The pass in the cycle of the ACK's first beat counts, because the frame that
+passed it usually ends in that cycle. The stage finds the header layout
 from the payload offset (66 and 70 bytes carry the timestamp option, 58 and 70
 a VLAN tag) and each field from its byte offset in the shared include file
 (``TCP_SEQ_OFF``, ``TCP_CSUM_OFF``, ``TCP_TSVAL_OFF``), moved by the tag's 4
@@ -1425,7 +1427,14 @@ in that cycle and not offered. A retransmission is only held back in that
 cycle, because the buffer marks its read stale from the next one, and a raw
 frame is not part of the connection and stays. A frame that the output stage
 has taken but not started is dropped at its first beat, as a pure ACK is, and
-its beats are taken without loading.
+its beats are taken without loading. A builder frame that has started is cut
+short. The output stage loads its next beat with ``tlast`` and ``tuser`` set
+and takes the rest of its beats without loading. Its frame end and its
+outcome (``TXK_DATA_ABORT``, with the frame's reservation bytes) are reported
+only a cycle after its last beat leaves the builder, because the scheduler
+pairs the builder's last beat with the next frame end. The frame's cell write
+ends uncommitted, so its cells go back to the free list. The release's own
+RST and a raw frame are sent whole.
 
 A dropped host message has its payload in the 16-beat buffer or still on its
 way from staging, and granted messages of the session may still wait in

@@ -398,7 +398,9 @@ its release.
        random runs), top-level tests ``dr23_top``, ``rel_abort``, ``rel_rst``
        and ``rel_rto_limit`` (a release with a SEND and an undecided order of
        the session queued, the freed slot taken in the next cycle, and the
-       old order's late field and decision arriving after it)
+       old order's late field and decision arriving after it), ``rel_cut``
+       (an undecided order of the session ended by a release while the
+       session's SEND is on the wire)
      - unit test passes. ``rel_rst`` passes at seeds 1 and 2. ``dr23_top``,
        ``rel_abort`` and ``rel_rto_limit`` pass every check of the test, the
        counters and the pcap at seeds 1 and 2 when run past a scheduler
@@ -417,7 +419,9 @@ its release.
        frame picked or prepared before it is dropped.
      - top-level tests ``rel_abort``, ``rel_rto_limit`` and ``dr23_top``
        (the RST on the wire with the sequence number that the dropped SEND
-       would have taken, checked against the peer), ``life_rst_states`` and
+       would have taken, checked against the peer), ``rel_cut`` (the RST
+       after a SEND's frame cut short with ``tuser`` at the ABORT, at that
+       frame's sequence number), ``life_rst_states`` and
        ``abort_streams`` (the RST on the wire, checked by the peer model and
        the pcap check)
      - ``rel_abort``, ``rel_rto_limit`` and ``dr23_top`` find the RST with

@@ -249,7 +249,11 @@ cycle ``t+3``). A frame of the transmit builder whose first beat is presented
 in cycle ``t+1`` or ``t+2`` had already been chosen by the output stage, and it
 counts as a frame on the wire. When a frame is on the wire, the first beat is
 presented no later than 3 cycles after the cycle in which the last beat of that
-frame transfers. A queued fast-path frame always goes before any other frame.
+frame transfers. For a builder frame cut short at a release (Connection
+lifecycle, Release of the old connection) that is the cycle in which its last
+beat is taken from the builder, so the frame behind it starts no earlier than
+if the cut frame had been sent whole. A queued fast-path frame always goes
+before any other frame.
 The second slot's frame follows the first slot's frame.
 
 Retransmission timing. The rule covers every lost segment that one ACK
@@ -1482,6 +1486,18 @@ take that outcome as the latest release cycle. The RST is requested in the
 same write-back and goes out like any control frame once the session's dropped
 frames have left the builder.
 
+A builder frame of the old connection that is already on the wire at the
+release is cut short. Its next beat is presented with ``tlast`` and ``tuser``
+set, and the rest of its beats are taken from the builder and thrown away.
+With ``tready`` high that last beat is presented in the cycle after the
+release, so no later than the cycle of the status 4 outcome above. When the
+beat presented in the release cycle is held by ``tready``, the last beat
+follows it. A frame whose last beat is already presented in the release cycle
+ends as it is. This applies to every kind of builder frame except the
+release's own RST and a RAW frame. The port stays with the cut frame until
+its remaining beats have been taken from the builder, one a cycle (see Frame
+timing).
+
 Each frame of the session that exists at the release ends as follows:
 
 .. list-table::
@@ -1517,15 +1533,22 @@ Each frame of the session that exists at the release ends as follows:
    * - RAW frame naming the session
      - sent, it is not part of the connection
      - nothing
-   * - builder frame already on the wire
-     - sent whole. A data segment's commit finds an old generation and frees
-       its cells instead of entering them in the index
-     - its cells when the commit is applied
+   * - builder frame already on the wire (data, pure ACK, SYN, FIN, probe,
+       keepalive or retransmission)
+     - ends with ``tuser`` set at its next beat, and its outcome is an abort,
+       so ``snd_nxt`` does not move. A retransmission's buffer read runs to its
+       end on the thrown-away beats, and its pin is released then
+     - a SEND's bytes to the send credit with the outcome, its cells and index
+       entry when the frame ends. Its token is spent
 
 A SEND completes when its payload has been fetched, so one that was fetched
 before the release has already completed with status 0 and gets no second
 completion. One that is still in the descriptor store completes with status 1,
-because the session is no longer established. The hand-back of a dropped SEND
+because the session is no longer established. One whose payload read is in
+flight at the release also completes with status 1, when the read ends. Until
+every granted SEND of the old connection has left the staging buffer, a new
+SEND of the session waits in the descriptor store, so that it never completes
+with the old connection's status. The hand-back of a dropped SEND
 comes once its payload has passed through the builder's buffer, which takes one
 cycle a beat after any frame that was streaming. An OPEN of the session waits
 until every hand-back of the old connection has been applied, because it waits

@@ -440,7 +440,8 @@ stage's checker follows each taken builder frame to its first beat and asserts
 that it is refreshed exactly when a fast-path frame of its session passed it,
 that a refreshed frame leaves with a sequence number and TSval no older than
 those of the frames that passed it, that a pure ACK is dropped exactly when a
-committed frame that passed it carried its ACK number and window, that a SYN
+committed frame of its session passed it and otherwise leaves with its own
+ACK number (``a_drop_iff_same``, ``a_pure_ack_own``), that a SYN
 never goes ahead of a queued fast-path frame of its own session, and that the
 checksum difference is ready before beat 6 loads. The scheduler's checker
 asserts that an offered frame never stays ahead of a waiting retransmission
@@ -486,7 +487,10 @@ before the release or picked as a drain, and it hands back its own length
 exactly once, never while an earlier hand-back waits (``a_rel_drain_old``,
 ``a_rel_drain_len``, ``a_rel_hb_kept``). The output stage's checker asserts
 that a taken frame whose session is released before its first beat loads, or
-in that beat's cycle, is dropped at that beat (``a_drop_iff_same``). The
+in that beat's cycle, is dropped at that beat (``a_drop_iff_same``), and that
+a builder frame on the wire at its session's release, other than the
+release's RST and a raw frame, presents its next new beat with ``tlast`` and
+``tuser`` unless its last beat is already shown (``a_rel_cut``). The
 buffer checker asserts that a commit never parks for want of a row
 (``a_no_commit_park``). The buffer's own testbench turns this one off, because
 its ``ring`` case starts frames reserved before a release on purpose to
@@ -900,6 +904,19 @@ files are named the same way in ``build/top/run/``. A single test runs as
      - twenty releases and reopens of one session as above, by ABORT and RST
        in turn, every fourth with the session's own order on the wire, while
        the other session sends host messages and orders
+   * - ``rel_cut``
+     - four releases of one session, by ABORT and by an RST at ``rcv_nxt`` in
+       turn, while its 1,400-byte SEND is on the wire with ``tready`` high. An
+       undecided order of the session is placed a few cycles before the
+       release. The frame must end with ``tuser`` and fewer beats than the
+       whole frame, its last beat presented no later than the order's abort
+       outcome and, for the RST, within ``RST_ABORT_BOUND`` cycles of the
+       RST's last beat. The SEND must have completed with status 0, the peer
+       must have taken no byte of it, and after an ABORT the release's RST
+       must follow. Two more releases by RST come while a SEND's payload read
+       is held by a memory latency of 3,000 cycles, and that SEND must
+       complete with status 1. After each release the session reopens and its
+       quota of 32 cells must be filled exactly
    * - ``life_fin_limit``
      - with ``RTO_LIMIT`` 3 and the RTO at 40 ticks, a silent peer after a
        CLOSE in ESTABLISHED (FIN_WAIT_1) and after a CLOSE in CLOSE_WAIT
@@ -1642,14 +1659,9 @@ noted.
   longer be one, because the release aborts it before its first beat
   (``unit-fast_path``, case ``fast_path_wb``). Builder frames are not covered
   by that case.
-* A pure ACK passed by a fast-path frame of its session that carried a newer
-  ACK number or window leaves with that frame's values, so it repeats them,
-  and a peer with data in flight counts it as a duplicate ACK. The output
-  stage has no read of the header shadow, so the passing frame's values are
-  the newest it knows. No test has shown this case.
 * The fast-path unit testbench's builder model sends no pure ACK marked as
-  such, so the drop and the ACK and window refresh are exercised only by the
-  top-level tests (``outcome_hold``).
+  such, so the drop of a passed pure ACK is exercised only by the top-level
+  tests (``outcome_hold``).
 * A held SYN goes ahead of a queued fast-path frame of its own session. No
   trigger of a session in SYN_SENT can be accepted, so this is not reached,
   and the output stage's checker asserts it (``a_syn_after_fp``).
@@ -1820,12 +1832,6 @@ Not built yet
   wheel's checker asserts the expiry latency of the Interface specification
   (Connection lifecycle, Timer latency) for every deadline in every test that
   binds it, and prints the longest latency it saw.
-* The last part of the release rule of the Architecture document (Transmit
-  scheduler and builder): a builder frame already on the wire at a release is
-  sent whole instead of being ended with ``tuser``. Its commit finds an old
-  generation and frees its cells, so no cell or index entry is lost, but the
-  peer of the old connection can receive that segment before the RST. No test
-  puts a builder frame of the released session on the wire at the release.
 * Top-level tests of the four ways a resend ends (DR-21). The retransmission
   buffer's unit test covers them at the buffer's ports.
 * Formal proofs of the retransmission buffer's cell free list (a tracked cell
@@ -1881,7 +1887,9 @@ old reading, that is said.
    the reading the loss tests take.
 #. An RST aborts every frame of its session that has not ended, committed or
    not (Reset), and the frame ends within 21 cycles of the RST's last beat.
-   The design does not yet abort a committed frame (Weaknesses).
+   A committed order on the wire is checked by ``life_rst_commit``, and a
+   SEND's frame on the wire, which the release that the RST causes cuts
+   short, by ``rel_cut``.
 #. A session never committed since reset matches no four-tuple (Four-tuple
    check).
 #. A timer expiry is taken within ``SESSIONS`` + 1 cycles of falling due plus
