@@ -1453,17 +1453,15 @@ fail, each on the list with its figures:
   extra time. The 80 earlier trials pass at both seeds.
 * ``outcome_hold`` at seed 1: the pcap check flags one pure ACK of session
   1 as a duplicate ACK, sent right after the session's 64-byte fast-path frame
-  with the same ACK number and window. The ACK carries the sequence number that
-  follows the fast-path frame, so it was prepared after that frame's commit
-  and was not passed by it while it waited, which is the case the output stage
-  already drops. The earlier reading was that the session-table mirrors change
-  a cycle after the write-back while the scheduler frees the session in the
-  write-back cycle. In the RTL both the mirrors and the scheduler's owed count
-  take the write-back at the same clock edge, so that window is not there, and
-  the cause has not been found.
-  Freeing the session a cycle later closes the window, but the scheduler's
-  unit test then measures a FIN 10 cycles after its write-back against 8, so
-  that change is not in this release. It passed before the mirror change.
+  with the same ACK number and window. By reading the RTL we think the ACK was
+  taken by the output stage and then passed by that frame, which carried a
+  newer ACK number or window than the ACK. The output stage dropped a passed
+  ACK only when the values matched, and otherwise refreshed the ACK with the
+  passing frame's ACK number, window and sequence, so it went out as an exact
+  repeat of that frame. A passed pure ACK is now dropped whatever the passing
+  frame carried (Architecture document, Fast path, template store and output
+  stage). The top-level test has not been run on the change yet, so the entry
+  stays on the list.
 * ``loss_scale`` (outside CI, ``make test-loss-scale``): the test now sends
   host messages in bursts per session, starts its window-scale-14 sessions
   below 2^32 and requires 100 fast or SACK resends measured against the
