@@ -401,12 +401,10 @@ its release.
        old order's late field and decision arriving after it), ``rel_cut``
        (an undecided order of the session ended by a release while the
        session's SEND is on the wire)
-     - unit test passes. ``rel_rst`` passes at seeds 1 and 2. ``dr23_top``,
-       ``rel_abort`` and ``rel_rto_limit`` pass every check of the test, the
-       counters and the pcap at seeds 1 and 2 when run past a scheduler
-       checker assertion that took the release's RST for a second frame on the
-       stream. The checker is corrected and these three have not been run on a
-       build with it (known issue)
+     - unit test passes. ``rel_abort``, ``rel_rst``, ``rel_rto_limit``,
+       ``rel_rounds`` and ``dr23_top`` pass at seeds 1 and 2 with their
+       counters and pcap checks, on a build with the corrected scheduler
+       checker and the cut at a release. ``rel_cut`` fails (known issue)
    * - DR-24
      - A host ABORT enters CLOSED and asks for its RST in the same write-back.
        Under the release rule the RST is a frame of the old connection that
@@ -426,8 +424,12 @@ its release.
        the pcap check)
      - ``rel_abort``, ``rel_rto_limit`` and ``dr23_top`` find the RST with
        the right sequence number at seeds 1 and 2 when run past the checker
-       assertion given under DR-23. ``life_rst_states`` passes at seed 1
-       with the release rule. ``abort_streams`` has not been run with it
+       assertion given under DR-23, and again at seeds 1 and 2 with the cut
+       at a release, as does ``abort_streams``. ``life_rst_states`` fails at
+       seeds 1 and 2 since the cut, on its testbench's check of frames with
+       ``tuser`` (Verification plan, Known issues). ``rel_cut`` shows a gap: after an ABORT that cuts the session's SEND on
+       the wire, an OPEN submitted once the SEND has completed is applied
+       before the RST is picked, and the RST is never sent (known issue)
    * - DR-25
      - ACKs on sessions 3 and 9 arrive a few cycles apart and each reveals two
        holes. Round robin sends 3a, 9a, 3b, 9b, and 3b starts after 9a's last

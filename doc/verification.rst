@@ -1441,8 +1441,14 @@ the specification. On this release ``dr15_sack``, ``wrap_ws14``,
 ``dr22_holes``, ``life_fin_limit``, ``life_fw2``, ``life_rst_commit``,
 ``life_commit_una``, ``life_keep_latency``, ``rx_stall`` with its
 ``RX_RING_DROP`` check, the four release tests (``rel_abort``, ``rel_rst``,
-``rel_rto_limit``, ``rel_rounds``) and ``dr23_top`` pass at both seeds. These
-fail, each on the list with its figures:
+``rel_rto_limit``, ``rel_rounds``) and ``dr23_top`` pass at both seeds.
+``outcome_hold`` passes at seeds 1 to 3 with its pcap check, since a pure ACK
+passed by a committed fast-path frame of its session is dropped whatever that
+frame carried. At seed 1 a pure ACK of session 1 was taken with ACK number
+287526240 and passed 83 cycles later by the session's fast-path frame with
+287526246. The earlier rule kept it, refreshed it with that frame's ACK
+number, window and sequence and sent an exact repeat of the frame, which the
+pcap check flagged. These fail, each on the list with its figures:
 
 * ``rtx_hold``: in the keepalive trials, where a keepalive falls due just
   before the third duplicate ACK (DR-19), the resend starts 17 to 23 cycles
@@ -1451,17 +1457,23 @@ fail, each on the list with its figures:
   the 9 a builder frame started 1 to 7 cycles after the ACK, before the
   resend's request reached the scheduler, and the rule gives such a frame no
   extra time. The 80 earlier trials pass at both seeds.
-* ``outcome_hold`` at seed 1: the pcap check flags one pure ACK of session
-  1 as a duplicate ACK, sent right after the session's 64-byte fast-path frame
-  with the same ACK number and window. By reading the RTL we think the ACK was
-  taken by the output stage and then passed by that frame, which carried a
-  newer ACK number or window than the ACK. The output stage dropped a passed
-  ACK only when the values matched, and otherwise refreshed the ACK with the
-  passing frame's ACK number, window and sequence, so it went out as an exact
-  repeat of that frame. A passed pure ACK is now dropped whatever the passing
-  frame carried (Architecture document, Fast path, template store and output
-  stage). The top-level test has not been run on the change yet, so the entry
-  stays on the list.
+* ``rel_cut`` at seeds 1 and 2. The cut itself is seen at the ports: four
+  SEND frames per seed end with ``tuser`` after 24 to 48 of their 182 beats,
+  each last beat in the cycle of the order's abort outcome and, after the
+  peer's RST, 9 cycles after its last beat. The two SENDs whose payload read
+  outlasts the release complete with status 1. The test fails for two other
+  reasons. After an ABORT the release's RST is never sent, because the OPEN
+  that the test submits once the SEND has completed is applied first. At
+  seed 1 the reopen's SYN reaches the peer in cycle 1201, about 165 cycles
+  after the order's abort outcome, and the peer, still established, reports
+  a SYN in state 3. By reading the RTL, the cut frame's cells are freed at its
+  cut beat while its remaining beats still hold the session in the builder,
+  so the OPEN no longer waits behind the RST as it does behind a drained SEND.
+  This has not been traced. The testbench's trigger model also takes the cut
+  frame for the aborted frame of the order placed before the release, because
+  it takes every frame with ``tuser`` for a fast-path frame. The pcap check
+  flags the reopen's second SYN as a retransmission, which follows from the
+  lost RST.
 * ``loss_scale`` (outside CI, ``make test-loss-scale``): the test now sends
   host messages in bursts per session, starts its window-scale-14 sessions
   below 2^32 and requires 100 fast or SACK resends measured against the
@@ -1485,6 +1497,14 @@ fail, each on the list with its figures:
   one abort at each beat as it is first shown, and every bin of both was hit
   in the clean-clone run of this release. The other covergroups still use a
   clocking event and may record a bin with the next cycle's values.
+
+``life_rst_states`` and ``life_open_after_fail`` fail at seeds 1 and 2 and
+are not on the list, because they passed before the cut at a release. Their
+final check wants every frame that ends with ``tuser`` to be named by a
+trigger's outcome, and the builder frames that a release now cuts are named
+by none (two at seed 1 of ``life_rst_states``, one of them a 70-byte pure ACK, and
+one in ``life_open_after_fail``). The
+testbench's models do not know the cut yet.
 
 ``rel_rounds`` timed out in its first round at seeds 1 and 2 for a fault of
 the test. Its other session's host messages were still leaving when
