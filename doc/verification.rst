@@ -1504,7 +1504,10 @@ final check wants every frame that ends with ``tuser`` to be named by a
 trigger's outcome, and the builder frames that a release now cuts are named
 by none (two at seed 1 of ``life_rst_states``, one of them a 70-byte pure ACK, and
 one in ``life_open_after_fail``). The
-testbench's models do not know the cut yet.
+testbench's models do not know the cut yet. In the same run of the whole top
+list (every test at its listed seeds, 118 runs) the other failures were
+``rtx_hold`` at seeds 1 and 2 and ``rel_cut`` at seeds 1 and 2, both on the
+list.
 
 ``rel_rounds`` timed out in its first round at seeds 1 and 2 for a fault of
 the test. Its other session's host messages were still leaving when
