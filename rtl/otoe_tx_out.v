@@ -258,6 +258,11 @@ module otoe_tx_out #(
   reg     [                                     3:0] end_pipe_next;
   reg     [                                     3:0] commit_pipe_reg;
   reg     [                                     3:0] commit_pipe_next;
+  reg     [                                     3:0] hold_pipe_reg;
+  reg     [                                     3:0] hold_pipe_next;
+  reg                                                end_held_reg;
+  reg                                                end_held_next;
+  reg     [                                    15:0] end_held_sum_reg;
   reg     [                                    15:0] end_sum_reg;
   reg     [                                    15:0] end_sum_next;
   reg     [                                     3:0] start_pend_reg;
@@ -505,6 +510,8 @@ module otoe_tx_out #(
       dirty_reg      <= 1'b0;
       flush_pipe_reg <= 2'd0;
       end_pipe_reg   <= 4'd0;
+      hold_pipe_reg  <= 4'd0;
+      end_held_reg   <= 1'b0;
       start_pend_reg <= 4'd0;
       bs_valid_reg   <= 1'b0;
       word_pend_reg  <= 1'b0;
@@ -535,6 +542,8 @@ module otoe_tx_out #(
       dirty_reg      <= dirty_next;
       flush_pipe_reg <= flush_pipe_next;
       end_pipe_reg   <= end_pipe_next;
+      hold_pipe_reg  <= hold_pipe_next;
+      end_held_reg   <= end_held_next;
       start_pend_reg <= start_pend_next;
       bs_valid_reg   <= bs_valid_next;
       word_pend_reg  <= word_pend_next;
@@ -587,6 +596,9 @@ module otoe_tx_out #(
     swap_reg        <= swap_next;
     commit_pipe_reg <= commit_pipe_next;
     end_sum_reg     <= end_sum_next;
+    if (!end_held_reg) begin
+      end_held_sum_reg <= end_sum_reg;
+    end
     start_info_reg  <= start_info_next;
     word_data_reg   <= word_data_next;
     cwq_reg         <= cwq_next;
@@ -820,6 +832,7 @@ module otoe_tx_out #(
     flush_pipe_next  = {flush_pipe_reg[0], 1'b0};
     end_pipe_next    = {end_pipe_reg[2:0], 1'b0};
     commit_pipe_next = {commit_pipe_reg[2:0], 1'b0};
+    hold_pipe_next   = {hold_pipe_reg[2:0], 1'b0};
     start_pend_next  = {start_pend_reg[2:0], 1'b0};
     start_info_next  = {start_info_reg[0+:3*(SID_W+SEQ_W+LEN_W)], {(SID_W + SEQ_W + LEN_W) {1'b0}}};
     bs_valid_next    = 1'b0;
@@ -870,6 +883,7 @@ module otoe_tx_out #(
         flush_pipe_next[0]  = word_done ? wrote_high : (dirty_base || wrote_any);
         end_pipe_next[0]    = 1'b1;
         commit_pipe_next[0] = !tuser_w;
+        hold_pipe_next[0]   = cut_hold;
         wbeat_next          = 9'd0;
       end
     end else if (transfer && tlast_w) begin
@@ -900,9 +914,21 @@ module otoe_tx_out #(
     end else if (flush_pipe_reg[1]) begin
       cw_push_a  = 1'b1;
       cw_entry_a = {CW_WORD, word_reg};
-    end else if (end_pipe_reg[3]) begin
+    end else if (end_pipe_reg[3] && !(hold_pipe_reg[3] && cut_reg)) begin
       cw_push_a  = 1'b1;
       cw_entry_a = {CW_END, 239'd0, commit_pipe_reg[3], end_sum_reg};
+    end else if (end_held_reg && !cut_reg) begin
+      cw_push_a  = 1'b1;
+      cw_entry_a = {CW_END, 239'd0, 1'b0, end_held_sum_reg};
+    end
+
+    // A cut frame hands its cells back only once the builder has let go of it, because the
+    // session's next OPEN waits for those cells and must stay behind the release's RST
+    end_held_next = end_held_reg;
+    if (end_pipe_reg[3] && hold_pipe_reg[3] && cut_reg) begin
+      end_held_next = 1'b1;
+    end else if (end_held_reg && !cut_reg && !word_pend_reg && !flush_pipe_reg[1] && !end_pipe_reg[3]) begin
+      end_held_next = 1'b0;
     end
 
     cwq_next = cwq_reg;

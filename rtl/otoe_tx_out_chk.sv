@@ -32,6 +32,8 @@ module otoe_tx_out_chk #(
     input wire        word_pend,
     input wire        flush_pend,
     input wire        end_pend,
+    input wire        end_held,
+    input wire        cut_on,
     input wire [SID_W-1:0] bf_session,
     input wire [ 2:0] bf_kind,
     input wire        bf_raw,
@@ -287,5 +289,13 @@ module otoe_tx_out_chk #(
   // Words, tails and ends of frames never meet in one cycle
   a_cw_sources :
   assert property (@(posedge clk) disable iff (rst) $onehot0({word_pend, flush_pend, end_pend}));
+
+  // A cut frame's held cell-write end leaves in the cycle the builder lets go of the frame, and
+  // no later frame's start goes ahead of it
+  a_end_held_out :
+  assert property (@(posedge clk) disable iff (rst)
+      end_held && !cut_on |-> !(word_pend || flush_pend || end_pend));
+  a_end_held_first :
+  assert property (@(posedge clk) disable iff (rst) end_held |-> !cw_push_b);
 
 endmodule

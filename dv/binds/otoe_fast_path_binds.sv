@@ -79,6 +79,8 @@ bind otoe_tx_out otoe_tx_out_chk #(
     .word_pend       (word_pend_reg),
     .flush_pend      (flush_pipe_reg[1]),
     .end_pend        (end_pipe_reg[3]),
+    .end_held        (end_held_reg),
+    .cut_on          (cut_reg),
     .bf_session      (bf_session),
     .bf_kind         (bf_kind),
     .bf_raw          (bf_raw),
