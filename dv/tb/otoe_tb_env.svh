@@ -36,6 +36,11 @@ class otoe_env;
   int tx_frames = 0;
   int tx_aborted = 0;
   otoe_tx_frame bad_frames[$];
+  // tuser frames that may be builder frames cut at their session's release
+  int cut_sess[int];  // frame index to its session, from its ports
+  int cut_pending[int];  // session to its last tuser frame, until the session's next frame
+  bit cut_next_ok[int];  // frame index: the session's next frame was an RST or a SYN
+  bit cut_rst_after[int];  // frame index: the session's next frame was our RST
   bit rx_framing[int];
   int rx_msg_sess[$];  // messages the peer sends, in order
   int rx_msg_len[$];
@@ -195,12 +200,48 @@ class otoe_env;
       if ((g.flags & TCP_RST) && rst_expected.exists(ps.index)) kind = "rst";
       if (kind == "" && int'(ps.port) == inject_port && cycle < inject_until) kind = "inject";
     end
+
+    // next frame of a session after one of its tuser frames
+    if (rec.session >= 0 && cut_pending.exists(rec.session)) begin
+      int  prev = cut_pending[rec.session];
+      bit  ctrl = !f.bad && ps != null && (rec.flags & (TCP_RST | TCP_SYN)) != 0;
+      cut_next_ok[prev] = ctrl;
+      if (ctrl && (rec.flags & TCP_RST)) cut_rst_after[prev] = 1;
+      cut_pending.delete(rec.session);
+    end
+    if (f.bad && rec.session >= 0) begin
+      cut_sess[f.index] = rec.session;
+      cut_pending[rec.session] = f.index;
+    end
+
     tx_hist.push_back(rec);
     if (tx_hist.size() > 512) void'(tx_hist.pop_front());
     pcap.write(f.bytes, f.bad, cycle, kind);
     if (!f.bad) to_peer.put(f.bytes, is_data, cycle);
     trig.frames.push_back(f);
     if (trig.frames.size() > 32) void'(trig.frames.pop_front());
+  endfunction
+
+  // A tuser frame that no outcome names passes as a builder frame cut at its session's
+  // release only when the release shows at the ports. The session's next frame, if any, must
+  // be the release's RST or a new connection's SYN, since no other frame of the old connection
+  // may start after the release. And the connection must end after the cut, either with that
+  // RST (ABORT, RTO or keepalive limit) or with an event record that ends it (the peer's RST,
+  // the FIN_WAIT_2 timeout, a failed open).
+  function bit cut_at_release(otoe_tx_frame f);
+    int s;
+    if (!cut_sess.exists(f.index)) return 0;
+    s = cut_sess[f.index];
+    if (cut_next_ok.exists(f.index) && !cut_next_ok[f.index]) return 0;
+    if (cut_rst_after.exists(f.index)) return 1;
+    foreach (host.records[i]) begin
+      otoe_rq_record r = host.records[i];
+      if (r.kind == REC_EVENT && r.session == s && r.cycle >= f.last_xfer &&
+          (r.code == EV_RESET || r.code == EV_CLOSED || r.code == EV_OPEN_FAILED ||
+           r.code == EV_FW2_TIMEOUT))
+        return 1;
+    end
+    return 0;
   endfunction
 
   // The engine forgets everything at reset, and so do the models.
@@ -215,6 +256,10 @@ class otoe_env;
     host.records = {};
     host.send_bytes.delete();
     bad_frames = {};
+    cut_sess.delete();
+    cut_pending.delete();
+    cut_next_ok.delete();
+    cut_rst_after.delete();
     mac_rx.queue = {};
     to_peer.items = {};
     to_engine.items = {};

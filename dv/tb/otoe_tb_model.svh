@@ -420,18 +420,22 @@ class otoe_trig_drv;
     end else check_unstarted(t, cycle);
   endfunction
 
-  // Whether a frame that ended with the outcome can be the trigger's own.
+  // Whether a frame that ended with the outcome can be the trigger's own. A trigger's frame
+  // starts 3 or more cycles after the trigger, and an aborted one carries the outcome's
+  // sequence number, which is 0 for a frame that never started. A builder frame of the session
+  // cut at a release in the cycle of the outcome fails one or both.
   function bit frame_of(otoe_tx_frame f, otoe_trig t);
     otoe_seg g = new();
     bit [15:0] sp;
     bit [15:0] dp;
     bit [31:0] sq;
+    if (f.present[0] < t.cycle + 3) return 0;
     if (!f.bad) begin
       if (!g.parse(f.bytes)) return 0;
       return g.src_port == 16'(10000 + t.session) && g.payload.size() == tpls[t.tpl].len;
     end
-    if (!otoe_peek_seq(f.bytes, sp, dp, sq)) return 1;
-    return sp == 16'(10000 + t.session);
+    if (!otoe_peek_seq(f.bytes, sp, dp, sq)) return t.status != 4 || t.seq != 0;
+    return sp == 16'(10000 + t.session) && sq == t.seq;
   endfunction
 
   function void check_unstarted(otoe_trig t, longint cycle);

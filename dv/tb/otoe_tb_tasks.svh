@@ -460,7 +460,8 @@ task automatic final_checks(bit counters = 1);
       fail_now($sformatf("trig %0d (tag %0d) has no outcome", t.id, t.tag));
   end
   foreach (env.bad_frames[i])
-    if (!env.trig.frame_fast.exists(env.bad_frames[i].index))
+    if (!env.trig.frame_fast.exists(env.bad_frames[i].index) &&
+        !env.cut_at_release(env.bad_frames[i]))
       fail_now($sformatf(
                "frame %0d ended with tuser but no outcome names it", env.bad_frames[i].index));
   foreach (env.host.entries[tag])

@@ -460,7 +460,6 @@ task automatic rel_cut_round(otoe_rng rng, otoe_rel_e kind, bit late_fetch);
       $display("%s: cut after %0d of %0d beats, last beat %0d cycles from the abort outcome%s", what,
                cut.f.present.size(), beats, last - rel,
                rst_item != null ? $sformatf(" and %0d from the RST's last beat", last - rst_item.end_cycle) : "");
-      env.trig.frame_fast[cut.f.index] = 1;
       rel_cut_frames++;
       rel_cut_beats_left += beats - cut.f.present.size();
     end
