@@ -1433,7 +1433,10 @@ and takes the rest of its beats without loading. Its frame end and its
 outcome (``TXK_DATA_ABORT``, with the frame's reservation bytes) are reported
 only a cycle after its last beat leaves the builder, because the scheduler
 pairs the builder's last beat with the next frame end. The frame's cell write
-ends uncommitted, so its cells go back to the free list. The release's own
+ends uncommitted, so its cells go back to the free list. That end is held
+until the builder has let go of the frame, because the session's next OPEN
+waits for its cells and would otherwise be applied while the remaining beats
+still keep the release's RST from being picked. The release's own
 RST and a raw frame are sent whole.
 
 A dropped host message has its payload in the 16-beat buffer or still on its

@@ -1538,8 +1538,9 @@ Each frame of the session that exists at the release ends as follows:
      - ends with ``tuser`` set at its next beat, and its outcome is an abort,
        so ``snd_nxt`` does not move. A retransmission's buffer read runs to its
        end on the thrown-away beats, and its pin is released then
-     - a SEND's bytes to the send credit with the outcome, its cells and index
-       entry when the frame ends. Its token is spent
+     - a SEND's bytes to the send credit, and its cells and index entry, with
+       the outcome once its remaining beats have been taken from the builder.
+       Its token is spent
 
 A SEND completes when its payload has been fetched, so one that was fetched
 before the release has already completed with status 0 and gets no second
@@ -1552,7 +1553,10 @@ with the old connection's status. The hand-back of a dropped SEND
 comes once its payload has passed through the builder's buffer, which takes one
 cycle a beat after any frame that was streaming. An OPEN of the session waits
 until every hand-back of the old connection has been applied, because it waits
-for the session's cells and index entries (see TIME_WAIT below).
+for the session's cells and index entries (see TIME_WAIT below). A cut frame
+hands its cells back only when its remaining beats have been taken from the
+builder, as a frame sent whole does, so an OPEN submitted after an ABORT also
+waits for those beats and does not overtake the release's RST.
 
 As an example, take an ABORT of session 0 while the port is held by another
 session's order, a 300-byte SEND of session 0 waits in the builder and an

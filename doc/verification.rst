@@ -490,8 +490,11 @@ that a taken frame whose session is released before its first beat loads, or
 in that beat's cycle, is dropped at that beat (``a_drop_iff_same``), and that
 a builder frame on the wire at its session's release, other than the
 release's RST and a raw frame, presents its next new beat with ``tlast`` and
-``tuser`` unless its last beat is already shown (``a_rel_cut``). The
-buffer checker asserts that a commit never parks for want of a row
+``tuser`` unless its last beat is already shown (``a_rel_cut``). The cut
+frame's uncommitted cell-write end is held until the builder has let go of
+the frame, and the checker asserts that it then leaves in that cycle and that
+no later frame's start goes ahead of it (``a_end_held_out``,
+``a_end_held_first``). The buffer checker asserts that a commit never parks for want of a row
 (``a_no_commit_park``). The buffer's own testbench turns this one off, because
 its ``ring`` case starts frames reserved before a release on purpose to
 exercise the park.
@@ -1442,6 +1445,13 @@ the specification. On this release ``dr15_sack``, ``wrap_ws14``,
 ``life_commit_una``, ``life_keep_latency``, ``rx_stall`` with its
 ``RX_RING_DROP`` check, the four release tests (``rel_abort``, ``rel_rst``,
 ``rel_rto_limit``, ``rel_rounds``) and ``dr23_top`` pass at both seeds.
+With the cut frame's cells handed back at the end of its drain, ``rel_cut``,
+``life_rst_states``, ``life_open_after_fail``, ``rel_abort``, ``rel_rst``,
+``rel_rto_limit``, ``rel_rounds``, ``dr23_top``, ``outcome_hold``,
+``e2e_basic`` and ``abort_streams`` were run at their listed seeds (23 runs,
+``bash dv/scripts/run_top`` with the lines of ``dv/tests/top_tests.txt``),
+each with its pcap and counter checks. All passed but ``life_rst_states`` at
+seed 1 (below).
 ``outcome_hold`` passes at seeds 1 to 3 with its pcap check, since a pure ACK
 passed by a committed fast-path frame of its session is dropped whatever that
 frame carried. At seed 1 a pure ACK of session 1 was taken with ACK number
@@ -1457,23 +1467,6 @@ pcap check flagged. These fail, each on the list with its figures:
   the 9 a builder frame started 1 to 7 cycles after the ACK, before the
   resend's request reached the scheduler, and the rule gives such a frame no
   extra time. The 80 earlier trials pass at both seeds.
-* ``rel_cut`` at seeds 1 and 2. The cut itself is seen at the ports: four
-  SEND frames per seed end with ``tuser`` after 24 to 48 of their 182 beats,
-  each last beat in the cycle of the order's abort outcome and, after the
-  peer's RST, 9 cycles after its last beat. The two SENDs whose payload read
-  outlasts the release complete with status 1. The test fails for two other
-  reasons. After an ABORT the release's RST is never sent, because the OPEN
-  that the test submits once the SEND has completed is applied first. At
-  seed 1 the reopen's SYN reaches the peer in cycle 1201, about 165 cycles
-  after the order's abort outcome, and the peer, still established, reports
-  a SYN in state 3. By reading the RTL, the cut frame's cells are freed at its
-  cut beat while its remaining beats still hold the session in the builder,
-  so the OPEN no longer waits behind the RST as it does behind a drained SEND.
-  This has not been traced. The testbench's trigger model also takes the cut
-  frame for the aborted frame of the order placed before the release, because
-  it takes every frame with ``tuser`` for a fast-path frame. The pcap check
-  flags the reopen's second SYN as a retransmission, which follows from the
-  lost RST.
 * ``loss_scale`` (outside CI, ``make test-loss-scale``): the test now sends
   host messages in bursts per session, starts its window-scale-14 sessions
   below 2^32 and requires 100 fast or SACK resends measured against the
@@ -1498,16 +1491,36 @@ pcap check flagged. These fail, each on the list with its figures:
   in the clean-clone run of this release. The other covergroups still use a
   clocking event and may record a bin with the next cycle's values.
 
-``life_rst_states`` and ``life_open_after_fail`` fail at seeds 1 and 2 and
-are not on the list, because they passed before the cut at a release. Their
-final check wants every frame that ends with ``tuser`` to be named by a
-trigger's outcome, and the builder frames that a release now cuts are named
-by none (two at seed 1 of ``life_rst_states``, one of them a 70-byte pure ACK, and
-one in ``life_open_after_fail``). The
-testbench's models do not know the cut yet. In the same run of the whole top
-list (every test at its listed seeds, 118 runs) the other failures were
-``rtx_hold`` at seeds 1 and 2 and ``rel_cut`` at seeds 1 and 2, both on the
-list.
+``rel_cut`` passes at seeds 1 and 2 with its pcap and counter checks. At
+seed 1 the four SEND frames on the wire at a release end with ``tuser`` after
+45, 24, 39 and 24 of their 182 beats, each last beat in the cycle of the
+order's abort outcome and, after the peer's RST, 9 cycles after its last beat.
+It used to fail because the release's RST after an ABORT was never sent. The
+cut frame's cells came back at its cut beat, so the OPEN that the test submits
+once the SEND has completed no longer waited for the frame's remaining beats
+to leave the builder and was applied before the RST was picked. The cut frame
+now hands its cells back when the builder has let go of it. A trace of the
+first release at seed 1 shows the release in cycle 1034, the cut beat in 1035,
+the last thrown-away beat and the frame's outcome in 1174, its uncommitted
+cell-write end in 1175, the session's cells free in 1178, the RST picked in
+1184 and the reopen's SYN picked in 1207. The order between the RST and the
+OPEN rests on these few cycles of pipeline, as it does after a SEND sent
+whole. The run before the change was not traced.
+
+The testbench now tells a cut builder frame from a fast-path frame by the
+specification's rules. A trigger's frame starts 3 or more cycles after the
+trigger, and an aborted one carries the outcome's sequence number, which is 0
+for a frame that never started. A frame with ``tuser`` that no outcome names
+is accepted only as a builder frame cut at its session's release: the
+session's next frame, if any, must be the release's RST or a new connection's
+SYN, and the connection must end after the cut, with that RST or with an event
+record (2, 3, 4 or 7) of the session.
+
+``life_rst_states`` fails at seed 1 and is not on the list, because it passed
+before the cut at a release. Its frame 13, a 70-byte pure ACK cut after 5
+beats (40 bytes), ends before its TCP ports, so the final check cannot name
+its session and rejects it. ``life_open_after_fail`` passes at seeds 1 and 2
+and ``life_rst_states`` at seed 2.
 
 ``rel_rounds`` timed out in its first round at seeds 1 and 2 for a fault of
 the test. Its other session's host messages were still leaving when
