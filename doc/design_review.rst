@@ -404,7 +404,7 @@ its release.
      - unit test passes. ``rel_abort``, ``rel_rst``, ``rel_rto_limit``,
        ``rel_rounds`` and ``dr23_top`` pass at seeds 1 and 2 with their
        counters and pcap checks, on a build with the corrected scheduler
-       checker and the cut at a release. ``rel_cut`` fails (known issue)
+       checker and the cut at a release. ``rel_cut`` passes at seeds 1 and 2
    * - DR-24
      - A host ABORT enters CLOSED and asks for its RST in the same write-back.
        Under the release rule the RST is a frame of the old connection that
@@ -425,11 +425,12 @@ its release.
      - ``rel_abort``, ``rel_rto_limit`` and ``dr23_top`` find the RST with
        the right sequence number at seeds 1 and 2 when run past the checker
        assertion given under DR-23, and again at seeds 1 and 2 with the cut
-       at a release, as does ``abort_streams``. ``life_rst_states`` fails at
-       seeds 1 and 2 since the cut, on its testbench's check of frames with
-       ``tuser`` (Verification plan, Known issues). ``rel_cut`` shows a gap: after an ABORT that cuts the session's SEND on
-       the wire, an OPEN submitted once the SEND has completed is applied
-       before the RST is picked, and the RST is never sent (known issue)
+       at a release, as does ``abort_streams``. ``life_rst_states`` passes at
+       seed 2 and fails at seed 1 on its testbench's check of frames with
+       ``tuser`` (Verification plan, Known issues). ``rel_cut`` passes at
+       seeds 1 and 2 since the cut frame hands its cells back at the end of
+       its drain, so an OPEN submitted once the SEND has completed no longer
+       overtakes the RST
    * - DR-25
      - ACKs on sessions 3 and 9 arrive a few cycles apart and each reveals two
        holes. Round robin sends 3a, 9a, 3b, 9b, and 3b starts after 9a's last
