@@ -426,8 +426,8 @@ its release.
        the right sequence number at seeds 1 and 2 when run past the checker
        assertion given under DR-23, and again at seeds 1 and 2 with the cut
        at a release, as does ``abort_streams``. ``life_rst_states`` passes at
-       seed 2 and fails at seed 1 on its testbench's check of frames with
-       ``tuser`` (Verification plan, Known issues). ``rel_cut`` passes at
+       seeds 1 and 2 again with its testbench's check of frames with
+       ``tuser`` taught the cut (Verification plan, Known issues). ``rel_cut`` passes at
        seeds 1 and 2 since the cut frame hands its cells back at the end of
        its drain, so an OPEN submitted once the SEND has completed no longer
        overtakes the RST

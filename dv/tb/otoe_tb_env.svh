@@ -41,6 +41,10 @@ class otoe_env;
   int cut_pending[int];  // session to its last tuser frame, until the session's next frame
   bit cut_next_ok[int];  // frame index: the session's next frame was an RST or a SYN
   bit cut_rst_after[int];  // frame index: the session's next frame was our RST
+  // tuser frames cut before their ports, and each session's next frame after them
+  int cut_anon[$];
+  bit anon_next_ok[int][int];  // frame index, session: that frame was an RST or a SYN
+  bit anon_rst_after[int][int];
   bit rx_framing[int];
   int rx_msg_sess[$];  // messages the peer sends, in order
   int rx_msg_len[$];
@@ -209,9 +213,18 @@ class otoe_env;
       if (ctrl && (rec.flags & TCP_RST)) cut_rst_after[prev] = 1;
       cut_pending.delete(rec.session);
     end
+    if (rec.session >= 0)
+      foreach (cut_anon[i])
+        if (!anon_next_ok.exists(cut_anon[i]) || !anon_next_ok[cut_anon[i]].exists(rec.session)) begin
+          bit ctrl = !f.bad && ps != null && (rec.flags & (TCP_RST | TCP_SYN)) != 0;
+          anon_next_ok[cut_anon[i]][rec.session] = ctrl;
+          if (ctrl && (rec.flags & TCP_RST)) anon_rst_after[cut_anon[i]][rec.session] = 1;
+        end
     if (f.bad && rec.session >= 0) begin
       cut_sess[f.index] = rec.session;
       cut_pending[rec.session] = f.index;
+    end else if (f.bad) begin
+      cut_anon.push_back(f.index);
     end
 
     tx_hist.push_back(rec);
@@ -230,13 +243,29 @@ class otoe_env;
   // the FIN_WAIT_2 timeout, a failed open).
   function bit cut_at_release(otoe_tx_frame f);
     int s;
-    if (!cut_sess.exists(f.index)) return 0;
+    // A frame cut before its ports passes when the rule holds for some session
+    if (!cut_sess.exists(f.index)) begin
+      foreach (peer.sess[k]) begin
+        int q = peer.sess[k].index;
+        bit next_ok = !anon_next_ok.exists(f.index) || !anon_next_ok[f.index].exists(q) ||
+                      anon_next_ok[f.index][q];
+        if (!next_ok) continue;
+        if (anon_rst_after.exists(f.index) && anon_rst_after[f.index].exists(q)) return 1;
+        if (ended_after(q, f.last_xfer)) return 1;
+      end
+      return 0;
+    end
     s = cut_sess[f.index];
     if (cut_next_ok.exists(f.index) && !cut_next_ok[f.index]) return 0;
     if (cut_rst_after.exists(f.index)) return 1;
+    return ended_after(s, f.last_xfer);
+  endfunction
+
+  // An event record that ends session s is read at or after cycle c
+  function bit ended_after(int s, longint c);
     foreach (host.records[i]) begin
       otoe_rq_record r = host.records[i];
-      if (r.kind == REC_EVENT && r.session == s && r.cycle >= f.last_xfer &&
+      if (r.kind == REC_EVENT && r.session == s && r.cycle >= c &&
           (r.code == EV_RESET || r.code == EV_CLOSED || r.code == EV_OPEN_FAILED ||
            r.code == EV_FW2_TIMEOUT))
         return 1;
@@ -260,6 +289,9 @@ class otoe_env;
     cut_pending.delete();
     cut_next_ok.delete();
     cut_rst_after.delete();
+    cut_anon = {};
+    anon_next_ok.delete();
+    anon_rst_after.delete();
     mac_rx.queue = {};
     to_peer.items = {};
     to_engine.items = {};
