@@ -411,13 +411,13 @@ its release.
        random runs), top-level tests ``dr23_top``, ``rel_abort``, ``rel_rst``
        and ``rel_rto_limit`` (a release with a SEND and an undecided order of
        the session queued, the freed slot taken in the next cycle, and the
-       old order's late field and decision arriving after it)
-     - unit test passes. ``rel_rst`` passes at seeds 1 and 2. ``dr23_top``,
-       ``rel_abort`` and ``rel_rto_limit`` pass every check of the test, the
-       counters and the pcap at seeds 1 and 2 when run past a scheduler
-       checker assertion that took the release's RST for a second frame on the
-       stream. The checker is corrected and these three have not been run on a
-       build with it (known issue)
+       old order's late field and decision arriving after it), ``rel_cut``
+       (an undecided order of the session ended by a release while the
+       session's SEND is on the wire)
+     - unit test passes. ``rel_abort``, ``rel_rst``, ``rel_rto_limit``,
+       ``rel_rounds`` and ``dr23_top`` pass at seeds 1 and 2 with their
+       counters and pcap checks, on a build with the corrected scheduler
+       checker and the cut at a release. ``rel_cut`` passes at seeds 1 and 2
    * - DR-24
      - A host ABORT enters CLOSED and asks for its RST in the same write-back.
        Under the release rule the RST is a frame of the old connection that
@@ -430,13 +430,20 @@ its release.
        frame picked or prepared before it is dropped.
      - top-level tests ``rel_abort``, ``rel_rto_limit`` and ``dr23_top``
        (the RST on the wire with the sequence number that the dropped SEND
-       would have taken, checked against the peer), ``life_rst_states`` and
+       would have taken, checked against the peer), ``rel_cut`` (the RST
+       after a SEND's frame cut short with ``tuser`` at the ABORT, at that
+       frame's sequence number), ``life_rst_states`` and
        ``abort_streams`` (the RST on the wire, checked by the peer model and
        the pcap check)
      - ``rel_abort``, ``rel_rto_limit`` and ``dr23_top`` find the RST with
        the right sequence number at seeds 1 and 2 when run past the checker
-       assertion given under DR-23. ``life_rst_states`` passes at seed 1
-       with the release rule. ``abort_streams`` has not been run with it
+       assertion given under DR-23, and again at seeds 1 and 2 with the cut
+       at a release, as does ``abort_streams``. ``life_rst_states`` passes at
+       seeds 1 and 2 again with its testbench's check of frames with
+       ``tuser`` taught the cut (Verification plan, Known issues). ``rel_cut`` passes at
+       seeds 1 and 2 since the cut frame hands its cells back at the end of
+       its drain, so an OPEN submitted once the SEND has completed no longer
+       overtakes the RST
    * - DR-25
      - ACKs on sessions 3 and 9 arrive a few cycles apart and each reveals two
        holes. Round robin sends 3a, 9a, 3b, 9b, and 3b starts after 9a's last

@@ -450,7 +450,8 @@ stage's checker follows each taken builder frame to its first beat and asserts
 that it is refreshed exactly when a fast-path frame of its session passed it,
 that a refreshed frame leaves with a sequence number and TSval no older than
 those of the frames that passed it, that a pure ACK is dropped exactly when a
-committed frame that passed it carried its ACK number and window, that a SYN
+committed frame of its session passed it and otherwise leaves with its own
+ACK number (``a_drop_iff_same``, ``a_pure_ack_own``), that a SYN
 never goes ahead of a queued fast-path frame of its own session, and that the
 checksum difference is ready before beat 6 loads. The scheduler's checker
 asserts that an offered frame never stays ahead of a waiting retransmission
@@ -496,8 +497,14 @@ before the release or picked as a drain, and it hands back its own length
 exactly once, never while an earlier hand-back waits (``a_rel_drain_old``,
 ``a_rel_drain_len``, ``a_rel_hb_kept``). The output stage's checker asserts
 that a taken frame whose session is released before its first beat loads, or
-in that beat's cycle, is dropped at that beat (``a_drop_iff_same``). The
-buffer checker asserts that a commit never parks for want of a row
+in that beat's cycle, is dropped at that beat (``a_drop_iff_same``), and that
+a builder frame on the wire at its session's release, other than the
+release's RST and a raw frame, presents its next new beat with ``tlast`` and
+``tuser`` unless its last beat is already shown (``a_rel_cut``). The cut
+frame's uncommitted cell-write end is held until the builder has let go of
+the frame, and the checker asserts that it then leaves in that cycle and that
+no later frame's start goes ahead of it (``a_end_held_out``,
+``a_end_held_first``). The buffer checker asserts that a commit never parks for want of a row
 (``a_no_commit_park``). The buffer's own testbench turns this one off, because
 its ``ring`` case starts frames reserved before a release on purpose to
 exercise the park.
@@ -911,6 +918,19 @@ files are named the same way in ``build/top/run/``. A single test runs as
      - twenty releases and reopens of one session as above, by ABORT and RST
        in turn, every fourth with the session's own order on the wire, while
        the other session sends host messages and orders
+   * - ``rel_cut``
+     - four releases of one session, by ABORT and by an RST at ``rcv_nxt`` in
+       turn, while its 1,400-byte SEND is on the wire with ``tready`` high. An
+       undecided order of the session is placed a few cycles before the
+       release. The frame must end with ``tuser`` and fewer beats than the
+       whole frame, its last beat presented no later than the order's abort
+       outcome and, for the RST, within ``RST_ABORT_BOUND`` cycles of the
+       RST's last beat. The SEND must have completed with status 0, the peer
+       must have taken no byte of it, and after an ABORT the release's RST
+       must follow. Two more releases by RST come while a SEND's payload read
+       is held by a memory latency of 3,000 cycles, and that SEND must
+       complete with status 1. After each release the session reopens and its
+       quota of 32 cells must be filled exactly
    * - ``life_fin_limit``
      - with ``RTO_LIMIT`` 3 and the RTO at 40 ticks, a silent peer after a
        CLOSE in ESTABLISHED (FIN_WAIT_1) and after a CLOSE in CLOSE_WAIT
@@ -1683,8 +1703,24 @@ the specification. On this release ``dr15_sack``, ``wrap_ws14``,
 ``dr22_holes``, ``life_fin_limit``, ``life_fw2``, ``life_rst_commit``,
 ``life_commit_una``, ``life_keep_latency``, ``rx_stall`` with its
 ``RX_RING_DROP`` check, the four release tests (``rel_abort``, ``rel_rst``,
-``rel_rto_limit``, ``rel_rounds``) and ``dr23_top`` pass at both seeds. These
-fail, each on the list with its figures:
+``rel_rto_limit``, ``rel_rounds``) and ``dr23_top`` pass at both seeds.
+With the cut frame's cells handed back at the end of its drain, ``rel_cut``,
+``life_rst_states``, ``life_open_after_fail``, ``rel_abort``, ``rel_rst``,
+``rel_rto_limit``, ``rel_rounds``, ``dr23_top``, ``outcome_hold``,
+``e2e_basic`` and ``abort_streams`` were run at their listed seeds (23 runs,
+``bash dv/scripts/run_top`` with the lines of ``dv/tests/top_tests.txt``),
+each with its pcap and counter checks, and all passed but ``life_rst_states``
+at seed 1. After the final check learnt frames cut before their ports,
+``life_rst_states``, ``life_open_after_fail``, ``rel_cut`` and
+``abort_streams`` were run again at their listed seeds, and all passed. The
+other tests were not run again.
+``outcome_hold`` passes at seeds 1 to 3 with its pcap check, since a pure ACK
+passed by a committed fast-path frame of its session is dropped whatever that
+frame carried. At seed 1 a pure ACK of session 1 was taken with ACK number
+287526240 and passed 83 cycles later by the session's fast-path frame with
+287526246. The earlier rule kept it, refreshed it with that frame's ACK
+number, window and sequence and sent an exact repeat of the frame, which the
+pcap check flagged. These fail, each on the list with its figures:
 
 * ``rtx_hold``: in the keepalive trials, where a keepalive falls due just
   before the third duplicate ACK (DR-19), the resend starts 17 to 23 cycles
@@ -1693,19 +1729,6 @@ fail, each on the list with its figures:
   the 9 a builder frame started 1 to 7 cycles after the ACK, before the
   resend's request reached the scheduler, and the rule gives such a frame no
   extra time. The 80 earlier trials pass at both seeds.
-* ``outcome_hold`` at seed 1: the pcap check flags one pure ACK of session
-  1 as a duplicate ACK, sent right after the session's 64-byte fast-path frame
-  with the same ACK number and window. The ACK carries the sequence number that
-  follows the fast-path frame, so it was prepared after that frame's commit
-  and was not passed by it while it waited, which is the case the output stage
-  already drops. The earlier reading was that the session-table mirrors change
-  a cycle after the write-back while the scheduler frees the session in the
-  write-back cycle. In the RTL both the mirrors and the scheduler's owed count
-  take the write-back at the same clock edge, so that window is not there, and
-  the cause has not been found.
-  Freeing the session a cycle later closes the window, but the scheduler's
-  unit test then measures a FIN 10 cycles after its write-back against 8, so
-  that change is not in this release. It passed before the mirror change.
 * ``loss_scale`` (outside CI, ``make test-loss-scale``): the test now sends
   host messages in bursts per session, starts its window-scale-14 sessions
   below 2^32 and requires 100 fast or SACK resends measured against the
@@ -1764,6 +1787,34 @@ test. In a round that changed only the descriptor, the model took the bytes
 past the old length as zero, while the template held the bytes of an earlier
 word write there (payload byte 50 read 27 against 0). The model now keeps
 the template's words as last written. The corrected test has not been run.
+
+``rel_cut`` passes at seeds 1 and 2 with its pcap and counter checks. At
+seed 1 the four SEND frames on the wire at a release end with ``tuser`` after
+45, 24, 39 and 24 of their 182 beats, each last beat in the cycle of the
+order's abort outcome and, after the peer's RST, 9 cycles after its last beat.
+It used to fail because the release's RST after an ABORT was never sent. The
+cut frame's cells came back at its cut beat, so the OPEN that the test submits
+once the SEND has completed no longer waited for the frame's remaining beats
+to leave the builder and was applied before the RST was picked. The cut frame
+now hands its cells back when the builder has let go of it. A trace of the
+first release at seed 1 shows the release in cycle 1034, the cut beat in 1035,
+the last thrown-away beat and the frame's outcome in 1174, its uncommitted
+cell-write end in 1175, the session's cells free in 1178, the RST picked in
+1184 and the reopen's SYN picked in 1207. The order between the RST and the
+OPEN rests on these few cycles of pipeline, as it does after a SEND sent
+whole. The run before the change was not traced.
+
+The testbench now tells a cut builder frame from a fast-path frame by the
+specification's rules. A trigger's frame starts 3 or more cycles after the
+trigger, and an aborted one carries the outcome's sequence number, which is 0
+for a frame that never started. A frame with ``tuser`` that no outcome names
+is accepted only as a builder frame cut at its session's release: the
+session's next frame, if any, must be the release's RST or a new connection's
+SYN, and the connection must end after the cut, with that RST or with an event
+record (2, 3, 4 or 7) of the session. A frame cut before its TCP ports
+names no session, so it is accepted when this holds for any session. This is
+looser, and it was needed at seed 1 of ``life_rst_states``, whose frame 13, a
+70-byte pure ACK, was cut after 5 beats (40 bytes).
 
 ``rel_rounds`` timed out in its first round at seeds 1 and 2 for a fault of
 the test. Its other session's host messages were still leaving when
@@ -1926,14 +1977,9 @@ noted.
   longer be one, because the release aborts it before its first beat
   (``unit-fast_path``, case ``fast_path_wb``). Builder frames are not covered
   by that case.
-* A pure ACK passed by a fast-path frame of its session that carried a newer
-  ACK number or window leaves with that frame's values, so it repeats them,
-  and a peer with data in flight counts it as a duplicate ACK. The output
-  stage has no read of the header shadow, so the passing frame's values are
-  the newest it knows. No test has shown this case.
 * The fast-path unit testbench's builder model sends no pure ACK marked as
-  such, so the drop and the ACK and window refresh are exercised only by the
-  top-level tests (``outcome_hold``).
+  such, so the drop of a passed pure ACK is exercised only by the top-level
+  tests (``outcome_hold``).
 * A held SYN goes ahead of a queued fast-path frame of its own session. No
   trigger of a session in SYN_SENT can be accepted, so this is not reached,
   and the output stage's checker asserts it (``a_syn_after_fp``).
@@ -2104,13 +2150,6 @@ Not built yet
   wheel's checker asserts the expiry latency of the Interface specification
   (Connection lifecycle, Timer latency) for every deadline in every test that
   binds it, and prints the longest latency it saw.
-* The last part of the release rule of the Architecture document (Transmit
-  scheduler and builder): a builder frame already on the wire at a release is
-  sent whole instead of being ended with ``tuser``. Its commit finds an old
-  generation and frees its cells, so no cell or index entry is lost, but the
-  peer of the old connection can receive that segment before the RST. Only
-  ``dr21_top`` puts one on the wire at a release, a resend, and it fails
-  there (Known issues).
 * A formal proof of the retransmission buffer's cell free list at 16 cells.
   The harness ``rtx_cells_free`` (Formal proofs above) is proved at 4 cells
   only, and it assumes that the writer and the walker return each segment
@@ -2122,29 +2161,6 @@ Not built yet
   its 256 index entries. ``rtx_room_counts`` compares them with their
   ledgers modulo 1,024 only, and ``a_entries_bound`` asserts in simulation
   that each stays at most 256.
-* Formal proofs of exclusive frame-slot ownership in the fast path, of the
-  bound from an accepted trigger to its one outcome (only the outcome's wait
-  at the session table is proved, by ``sess_table_wait``) and of the lookup
-  latency of the retransmission buffer.
-
-  peer of the old connection can receive that segment before the RST. No test
-  puts a builder frame of the released session on the wire at the release.
-* Top-level tests of the four ways a resend ends (DR-21). The retransmission
-  buffer's unit test covers them at the buffer's ports.
-* Formal proofs of the retransmission buffer's cell free list (a tracked cell
-  taken from the spare, held by its frame's chain, and spliced back once on
-  abort or by the walker) and of the room's reservation counts
-  (``otoe_rtx_buf``, ``otoe_rtx_room``). The bound checkers assert both in
-  every test that binds them (``a_alloc_free_cell``, ``a_splice_head``,
-  ``a_splice_whole``, ``a_reserve_once``, ``a_load_no_underflow``). A harness
-  of the room's counts against a model of every session's reserved and stored
-  cells, frames and slots passed its base case, but 1-induction gave no answer
-  in 11 minutes with bitwuzla or in 4 minutes with yices. We think the sums
-  over all sessions are the hard part, since the model adds them in another
-  order than the room. Without them the per-session counts are not bounded,
-  and induction fails. The earlier harnesses of the room's counts and of the
-  writer's commit order gave no answer in 5 minutes either. None of these is
-  in ``make formal``.
 * A formal proof that a session's reserved-byte count always covers its
   fast-path frames that have not started (``a_held_counted`` asserts it in
   simulation). A harness that took the slot facts of ``fp_slot_own`` as given
@@ -2156,7 +2172,6 @@ Not built yet
   (``fp_decide_credit``). That each host grant is sent or handed back once is
   asserted by the host DMA checker only.
 * A formal proof of the lookup latency of the retransmission buffer.
-* A top-level test that rewrites a template while a frame uses it.
 
 Open questions
 --------------
@@ -2191,7 +2206,9 @@ old reading, that is said.
    the reading the loss tests take.
 #. An RST aborts every frame of its session that has not ended, committed or
    not (Reset), and the frame ends within 21 cycles of the RST's last beat.
-   The design does not yet abort a committed frame (Weaknesses).
+   A committed order on the wire is checked by ``life_rst_commit``, and a
+   SEND's frame on the wire, which the release that the RST causes cuts
+   short, by ``rel_cut``.
 #. A session never committed since reset matches no four-tuple (Four-tuple
    check).
 #. A timer expiry is taken within ``SESSIONS`` + 1 cycles of falling due plus
