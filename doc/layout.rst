@@ -138,6 +138,13 @@ far more cells than the 940 of ``make synth``, and hold repair inserted
 Detailed routing took 67 minutes at 3.6 GB, and the whole run about 130
 minutes on three cores of a machine loaded with other builds.
 
+``otoe_sess_table`` (8 sessions, 20% utilisation) failed in its first run, on
+the RTL of commit ``1284da5``, at clock tree synthesis. Hold repair stopped at
+the flow's buffer limit after 5,475 hold buffers with 251 ps of hold still
+missing at the register behind ``presp_rec`` and about 400 ns of total
+negative hold slack. The cause has not been traced, and the unit has not been
+run again.
+
 The units after ``otoe_regs`` in ``make pnr`` are, in this order, ``otoe_sess_table`` (20% utilisation
 for its 6,537 port bits), ``otoe_timer_wheel``, ``otoe_rx_deliver``,
 ``otoe_host_dma``, ``otoe_tx_sched``, ``otoe_rtx_buf``, ``otoe_rx_parse``,

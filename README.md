@@ -309,7 +309,10 @@ at BC (22,003 cells, hold -22 ps at BC). The flow now repairs hold to a 60 ps
 margin, which took 4,470 hold buffers and 174 minutes on 3 cores of a shared
 machine, 130 of them in detailed routing, with the router at 7.8 GB. The timer
 wheel run took about 130 minutes on a heavily loaded machine, 67 of them in
-detailed routing at 3.6 GB. The other eight units have not been laid out. The method, the constraints and the stage figures are in
+detailed routing at 3.6 GB. `otoe_sess_table` failed in its first run at clock
+tree synthesis, where hold repair reached the flow's buffer limit with 251 ps
+of hold still missing (see `doc/layout.rst`). The other seven units have not
+been laid out. The method, the constraints and the stage figures are in
 `doc/layout.rst`.
 
 The gate-level checks ran on commit 031dc0f at the layout size (figures in
