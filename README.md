@@ -206,16 +206,22 @@ session table and the timer wheel, which were run on commit 58ca6e3. The full si
 and 256 templates, from `make synth-full-<unit>` on commit 58ca6e3, one unit
 after the other. The rows of the retransmission buffer and the host DMA come
 from both targets run on the tree of commit da74dc3, and the execute stage's
-from both targets on the tree of commit f50396d (re-pipelined SACK slice):
+from both targets on the tree of commit f50396d (re-pipelined SACK slice).
+The 8-session columns of the scheduler and rx parse come from the tree of
+commit 41201cb (builder hold), and those of the fast path and the host DMA
+from the tree of commit 78f98a0 (cut at a release, before the test changes
+that followed it). Their 64-session columns are older. The scheduler's
+earlier row of 36,163 cells predated its 32-entry retransmission request
+queue, which is kept in flops:
 
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
-| `otoe_fast_path` | 55,052 | 8,198 | 1.80 ns | 88,294 | 9,192 | 1.97 ns |
+| `otoe_fast_path` | 55,656 | 8,206 | 1.80 ns | 88,294 | 9,192 | 1.97 ns |
 | `otoe_sess_exec` | 51,316 | 8,065 | 1.87 ns (E3 pipe to the credit room) | 51,836 | 8,098 | 1.88 ns (E3 pipe to the credit room) |
-| `otoe_rx_parse` | 38,763 | 5,525 | 1.54 ns | 57,675 | 9,311 | 1.52 ns |
+| `otoe_rx_parse` | 38,626 | 5,534 | 1.55 ns | 57,675 | 9,311 | 1.52 ns |
 | `otoe_rtx_buf` | 38,734 | 4,727 | 1.75 ns | 109,589 | 10,606 | 1.87 ns |
-| `otoe_tx_sched` | 36,163 | 6,336 | 1.64 ns | 89,766 | 13,262 | 1.74 ns |
-| `otoe_host_dma` | 29,825 | 5,885 | 1.54 ns | 47,509 | 8,727 | 2.02 ns |
+| `otoe_tx_sched` | 49,004 | 8,378 | 1.78 ns | 89,766 | 13,262 | 1.74 ns |
+| `otoe_host_dma` | 29,984 | 5,901 | 1.57 ns | 47,509 | 8,727 | 2.02 ns |
 | `otoe_rx_deliver` | 24,893 | 3,935 | 1.61 ns | 29,782 | 4,638 | 1.75 ns |
 | `otoe_regs` | 17,082 | 3,446 | 0.99 ns | 37,027 | 7,204 | 1.00 ns |
 | `otoe_sess_table` | 15,431 | 4,403 | 0.65 ns | 23,904 | 6,770 | 0.64 ns |
