@@ -211,8 +211,9 @@ The 8-session columns of the scheduler and rx parse come from the tree of
 commit 41201cb (builder hold), and those of the fast path and the host DMA
 from the tree of commit 78f98a0 (cut at a release, before the test changes
 that followed it). Their 64-session columns are older. The scheduler's
-earlier row of 36,163 cells predated its 32-entry retransmission request
-queue, which is kept in flops:
+earlier row (36,163 cells) came from an older tree. Its 32-entry
+retransmission request queue is now kept in flops, 1,024 of them for the
+sequence numbers alone, and the unit is over the 40,000-cell aim:
 
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
