@@ -1933,6 +1933,13 @@ noted.
   size (``make synth-full-otoe_sess_exec``) the same RTL gives 1.88 ns on the
   same path, 51,836 cells and 8,098 flops, with no endpoint under 512 ps of
   slack, where the previous design gave 2.07 ns and 53,606 cells.
+* Area of the transmit scheduler at 8 sessions
+  (``make build/synth/otoe_tx_sched/timing.txt``): 49,004 cells and 8,378
+  flops with the builder hold, against the aim of 40,000 cells for every unit
+  but the fast path. Without the hold the same target gave 48,903 cells. Its
+  32-entry retransmission request queue is kept in flops (1,024 endpoints of
+  ``rtxq_seq_mem`` alone in the synthesis report's path families). Moving the
+  queue's sequence numbers and ends into a RAM wrapper has not been tried.
 * The scheduler's outcome handshake counts outcomes owed per session from
   the frame end at the MAC. It relies on a session's outcomes being written
   back in wire order, which the checker asserts.
