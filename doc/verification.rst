@@ -1937,8 +1937,8 @@ noted.
   (``make build/synth/otoe_tx_sched/timing.txt``): 49,004 cells and 8,378
   flops with the builder hold, against the aim of 40,000 cells for every unit
   but the fast path. Without the hold the same target gave 48,903 cells. Its
-  32-entry retransmission request queue is kept in flops (1,024 endpoints of
-  ``rtxq_seq_mem`` alone in the synthesis report's path families). Moving the
+  32-entry retransmission request queue is kept in flops (``rtxq_seq_mem``
+  alone is 1,024 flops in the netlist). Moving the
   queue's sequence numbers and ends into a RAM wrapper has not been tried.
 * The scheduler's outcome handshake counts outcomes owed per session from
   the frame end at the MAC. It relies on a session's outcomes being written
