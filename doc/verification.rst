@@ -2224,11 +2224,11 @@ old reading, that is said.
 #. A lost hole never waits for the outcome of an earlier retransmission. Every
    lost segment that one ACK reveals has a bound of 16 cycles plus the frames
    ahead of it, resends requested before it included (Retransmission timing).
-   The design does not meet this for a second hole yet (Known issues).
+   ``dr15_sack``, ``wrap_ws14`` and ``dr22_holes`` check it for a second
+   hole.
 #. ``RX_PAYLOAD_FULL`` counts segments whose payload found no room, in order
    or not, and ``RX_RING_DROP`` only frames for the host that found no room
-   (counter table). ``RX_RING_DROP`` is still printed rather than checked in
-   ``rx_stall``, where it must stay 0.
+   (counter table). ``rx_stall`` checks that ``RX_RING_DROP`` stays 0.
 #. A new ``KEEP_TICKS`` applies from the next time a session's keepalive is
    armed, which is when a segment arrives (Connection lifecycle, Limits),
    so a session that has received nothing since the write keeps its old
