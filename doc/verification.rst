@@ -1713,7 +1713,11 @@ each with its pcap and counter checks, and all passed but ``life_rst_states``
 at seed 1. After the final check learnt frames cut before their ports,
 ``life_rst_states``, ``life_open_after_fail``, ``rel_cut`` and
 ``abort_streams`` were run again at their listed seeds, and all passed. The
-other tests were not run again.
+other tests were not run again there. In a clean-clone ``bash .ci/run`` of
+the merged tree every top-level test passed at its listed seeds, with its
+pcap and counter checks, except ``rtx_hold``, and ``dr21_top`` among them
+reached every one of its six endings, the resend cut with ``tuser`` by the
+peer's RST included, so it left the list by passing.
 ``outcome_hold`` passes at seeds 1 to 3 with its pcap check, since a pure ACK
 passed by a committed fast-path frame of its session is dropped whatever that
 frame carried. At seed 1 a pure ACK of session 1 was taken with ACK number
@@ -1749,18 +1753,6 @@ pcap check flagged. These fail, each on the list with its figures:
   not been run yet, so the figures above are those of the earlier version.
   The pcap check flags 19 frames, the first a duplicate ACK, and which of
   them are the engine's has not been traced either.
-* ``dr21_top`` at seeds 1 and 2: a resend that is on the wire when the
-  peer's RST at ``rcv_nxt`` is accepted is sent whole instead of ending
-  with ``tuser`` within 21 cycles. At seed 1 its first beat came in cycle
-  96,399 and the RST's last beat in 96,408, so ``tuser`` was due by
-  96,429, and the resend ended whole in 96,467 (seed 2: 97,210, 97,219 and
-  97,274). This is the builder-frame case of the release rule listed under
-  Not built yet. The other five cases reached their endings at both seeds,
-  ``FAST_RTX`` counted each request, and after the first four the session
-  took exactly 32 one-cell orders. In that run the test also timed out
-  waiting for a quiet port before its last two cases, because its wait
-  counted the old connection's SEND bytes after a reopen. The wait is
-  fixed in the test, and the fixed test has not been run.
 * Covergroup sampling (``cover_sampling``). With a clocking event,
   Verilator tests a covergroup's ``iff`` condition before the clock edge's
   updates but reads its coverpoints after them. This made ``cg_lifecycle``
