@@ -208,16 +208,16 @@ after the other. The rows of the retransmission buffer and the host DMA come
 from both targets run on the tree of commit da74dc3, and the execute stage's
 from both targets on the tree of commit f50396d (re-pipelined SACK slice).
 The 8-session columns of the scheduler and rx parse come from the tree of
-commit 41201cb (builder hold), and those of the fast path and the host DMA
-from the tree of commit 78f98a0 (cut at a release, before the test changes
-that followed it). Their 64-session columns are older. The scheduler's
+commit 41201cb (builder hold), the fast path's from the merged tree of
+commit fde93f8, and the host DMA's from the tree of commit 78f98a0 (cut at a
+release). Their 64-session columns are older. The scheduler's
 earlier row (36,163 cells) came from an older tree. Its 32-entry
 retransmission request queue is now kept in flops, 1,024 of them for the
 sequence numbers alone, and the unit is over the 40,000-cell aim:
 
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
-| `otoe_fast_path` | 55,656 | 8,206 | 1.80 ns | 88,294 | 9,192 | 1.97 ns |
+| `otoe_fast_path` | 55,570 | 8,227 | 1.79 ns | 88,294 | 9,192 | 1.97 ns |
 | `otoe_sess_exec` | 51,316 | 8,065 | 1.87 ns (E3 pipe to the credit room) | 51,836 | 8,098 | 1.88 ns (E3 pipe to the credit room) |
 | `otoe_rx_parse` | 38,626 | 5,534 | 1.55 ns | 57,675 | 9,311 | 1.52 ns |
 | `otoe_rtx_buf` | 38,734 | 4,727 | 1.75 ns | 109,589 | 10,606 | 1.87 ns |
