@@ -157,16 +157,16 @@ The top-level testbench build runs at a higher priority than the other phases.
 | 1% loss both ways, 8 sessions | every stream exact and every resend within its budget at both seeds | exact streams | `make test` (`loss_1pct`) |
 | 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seed 1, with the builder hold and the earlier traffic and measurement: 316 and 300 segments dropped, every stream exact, all 318 resends explained by the channel; 33 fast and SACK resends measured against the rule (100 wanted), 1 over it (9 cycles after the frame ahead against 3); the changed traffic and measurement not yet run (known issue) | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
-| Top-level tests (57 tests on 116 seed lines, each run with a tshark check and most with a session-counter check) | 316 result lines pass; every failing line is a known issue of `doc/verification.rst` | all pass | `make test` |
+| Top-level tests (60 tests on 122 seed lines, each run with a tshark check and most with a session-counter check) | 364 result lines pass; the 2 failing lines (`rtx_hold`) are a known issue of `doc/verification.rst` | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
-| RTL line and branch coverage over the unit and top-level tests | 99.4% of lines and 98.5% of branches over 215 instrumented runs of this release, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
-| Cover points of the test plan | all 334 hit in the clean-clone run of this release, every abort beat of a 128-byte order and every lifecycle transition included | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
+| RTL line and branch coverage over the unit and top-level tests | 99.5% of lines and 98.6% of branches over 222 instrumented runs of this release, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
+| Cover points of the test plan | all 334 hit in the clean-clone run of this release, every covergroup sampled from a clocked block | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
 | Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.31 ns, no failing endpoint, on commit 1284da5 | 2.56 ns, aim 2.3 ns | `make synth-full` |
 | Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles | every control output known | `make gate-reset` |
 | `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | passes at seed 1 with its tshark and session-counter checks, pcap equal to the RTL run's; 3.4 s run, about 70 minutes to build on a loaded machine, 7.3 GB peak | passes | `make gate-e2e` |
-| CI wall-clock time on this machine | 2,219 s in a clean-clone run of this release, with a layout and a long test sharing the machine for its first part (lint 241 s, elab 242 s, formal 203 s, unit tests 1,863 s, mutants 2,219 s, top-level build 688 s and tests 323 s, coverage report 6 s, side by side), 489 passed, 0 failed, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
+| CI wall-clock time on this machine | 2,932 s in a clean-clone run of this release's RTL and testbench (lint 278 s, elab 297 s, formal 374 s, top-level build 1,038 s and tests 342 s, unit tests 2,213 s, mutants 2,927 s, coverage report 6 s, side by side, with a synthesis sharing the machine at the start), 509 passed, 0 failed, mutants 30 of 30 killed; over the aim | 30 minutes | `bash .ci/run` |
 
 ## Formal proofs
 
