@@ -262,6 +262,7 @@ module otoe_tx_out #(
   reg     [                                     3:0] hold_pipe_next;
   reg                                                end_held_reg;
   reg                                                end_held_next;
+  reg                                                held_push;
   reg     [                                    15:0] end_held_sum_reg;
   reg     [                                    15:0] end_sum_reg;
   reg     [                                    15:0] end_sum_next;
@@ -903,6 +904,7 @@ module otoe_tx_out #(
   always @* begin
     cw_push_a = 1'b0;
     cw_entry_a = {CW_WORD, word_data_reg};
+    held_push = 1'b0;
     cw_push_b = start_pend_reg[3];
     cw_entry_b = {
       CW_START,
@@ -920,6 +922,7 @@ module otoe_tx_out #(
     end else if (end_held_reg && !cut_reg) begin
       cw_push_a  = 1'b1;
       cw_entry_a = {CW_END, 239'd0, 1'b0, end_held_sum_reg};
+      held_push  = 1'b1;
     end
 
     // A cut frame hands its cells back only once the builder has let go of it, because the
@@ -927,7 +930,7 @@ module otoe_tx_out #(
     end_held_next = end_held_reg;
     if (end_pipe_reg[3] && hold_pipe_reg[3] && cut_reg) begin
       end_held_next = 1'b1;
-    end else if (end_held_reg && !cut_reg && !word_pend_reg && !flush_pipe_reg[1] && !end_pipe_reg[3]) begin
+    end else if (held_push) begin
       end_held_next = 1'b0;
     end
 
