@@ -982,8 +982,9 @@ RX_PAYLOAD_FULL and RX_EVQ_DROP. By the bound above this happens only when
 the pipeline holds events back for longer than it ever does. A frame for another unicast MAC or with a VLAN mismatch is
 dropped and counted only in RX_FRAMES. A configured session's four-tuple
 matches whatever its state, so segments for a CLOSED session go to the
-pipeline and not to the host. The CAM assumes that no two sessions share a
-four-tuple, and the registers do not check it.
+pipeline and not to the host. The CAM never holds two sessions with one
+four-tuple, because the registers refuse a commit that would make a duplicate
+(Interface specification, Four-tuple check).
 
 Receive delivery
 ~~~~~~~~~~~~~~~~

@@ -67,8 +67,9 @@ Reset and initialization
 ------------------------
 
 While ``rst`` is high, and afterwards until the init sequence has cleared every
-session record, mirror, header-shadow row and timer row (about
-``SESSIONS + 8`` cycles), no port accepts a transfer. ``s_axis_rx_tready``,
+session record, mirror, header-shadow row and timer row (``SESSIONS + 1``
+cycles after ``rst`` falls, 65 at 64 sessions and 9 at 8), no port accepts a
+transfer. ``s_axis_rx_tready``,
 ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` stay low, the
 trigger is refused with reason 1 (not ready), late fields and decisions are
 ignored, the AXI4 manager issues nothing and ``m_axis_tx_tvalid`` is low. The
@@ -76,7 +77,9 @@ end of the init sequence is visible as ``STATUS.INIT_DONE``. Reset clears every
 register of the register map to its reset value, every session to CLOSED,
 every template to invalid and both ring indices to zero. A frame in flight on
 either MAC port when ``rst`` rises is cut off. The MAC is expected to be reset
-with the engine. A transfer offered in the first cycle after the init sequence
+with the engine. The AXI4 and AXI4-Lite interconnect must be reset with the
+engine too, as AXI requires of both ends of an interface, because a reset cuts
+a write burst whose address was accepted and abandons reads in flight. A transfer offered in the first cycle after the init sequence
 ends is accepted normally.
 
 There is one reset domain. The engine has no partial reset.
@@ -101,13 +104,22 @@ inserts an idle cycle inside a frame once its first beat has been presented
 payload bytes were never committed and its sequence space is reused by the
 session's next frame.
 
-The one exception to registered outputs is the abort path. ``tlast`` and
-``tuser`` of a fast-path frame are ORed with an abort that arrives in the first
+Two paths are not registered: the trigger's answer (``s_trig_accept``,
+``s_trig_reason`` and ``s_trig_tag`` follow the trigger in its own cycle) and
+the abort path. ``tlast`` and ``tuser`` of a fast-path frame are ORed with an abort that arrives in the first
 cycle in which a beat is presented, so an abort in cycle ``t`` ends the frame
 with the beat presented in cycle ``t`` if that beat was first presented in
 ``t``. If the beat in the output register has been waiting for ``tready`` since
 an earlier cycle, its ``tlast`` and ``tuser`` do not change and the frame ends
 with the next beat, which is presented with ``tlast`` and ``tuser`` set.
+
+Both paths are budgeted at the engine's ports. The strategy logic must drive
+``s_trig_*``, ``s_decide_*`` and ``s_late_*`` valid no later than 512 ps after
+the clock edge, and the engine presents ``s_trig_accept``, ``s_trig_reason``,
+``s_trig_tag``, ``m_axis_tx_tlast`` and ``m_axis_tx_tuser`` no later than
+512 ps before the next edge, which leaves the strategy logic and the MAC 512 ps
+of the cycle after them. The layout constraints time these ports with these
+figures and give every other port of the engine the same 512 ps outside it.
 
 MAC receive
 -----------
@@ -146,9 +158,10 @@ of buffer.
 This is safe because we acknowledge only bytes that are stored. A segment's
 payload is either written whole into the payload buffer, in which case it is
 delivered to the receive ring in order and never overwritten, or refused, in
-which case ``rcv_nxt`` does not move and no ACK covers it. No byte that the
-peer has seen acknowledged is ever lost, so a full buffer costs retransmissions
-and never data.
+which case ``rcv_nxt`` does not move and no ACK covers it. As long as the
+ring holds the largest record (``RQ_SIZE``), no byte that the peer has seen
+acknowledged is ever lost, so a full buffer costs retransmissions and never
+data.
 
 When the host stops reading the receive ring, things happen in this order:
 
@@ -213,7 +226,9 @@ A trigger names a session and a template. It is answered in the same cycle.
    * - 8
      - buffer full
      - fewer free retransmission cells than the frame needs, globally or within
-       the session's quota
+       the session's quota, or the session's segment index is full: it lists
+       at most 256 stored segments, acknowledged ones not yet freed included,
+       and up to 15 fewer while its oldest group row is partly freed
    * - 3
      - no window
      - the template is longer than the available credit and the peer's window
@@ -232,8 +247,10 @@ template's length of sequence space, one token and ``ceil(length/64)`` cells.
 
 ``s_trig_tag`` names the frame. Bit 0 is the frame slot (0 or 1) and bits 3:1
 are the slot's generation, which advances by one at every accept into that
-slot. A slot is free again from the cycle after its frame's outcome pulse, so
-a trigger in the cycle of an outcome still finds that slot occupied. Late
+slot. Both generations are 0 after reset, so the first accepts into slots 0
+and 1 return tags 2 and 3. A slot is free again from the cycle after its
+frame's outcome pulse, so a trigger in the cycle of an outcome still finds
+that slot occupied. Late
 fields and decisions carry the tag. One whose slot holds no frame,
 or holds a frame of another generation, is ignored and counted
 (``CNT_STALE_TAG``). A tag therefore stays unambiguous for seven further
@@ -392,7 +409,7 @@ Requests that meet
      - the trigger is decided first. The host message's reservation is
        refused in that cycle and retried later, so the trigger's frame goes
        first
-   * - abort and the last late field in one cycle
+   * - abort and the last late field, on time, in one cycle
      - the abort wins. The frame ends with ``tuser`` set, and the late field
        does not count as missed
    * - decision and engine abort (late field miss) in one cycle
@@ -433,8 +450,10 @@ Loss recovery
 
 A session that negotiated SACK recovers from loss as RFC 6675 describes, with
 DupThresh 3. A session without SACK uses NewReno (RFC 6582), and every session
-backs off its RTO as RFC 6298 describes. This section gives the rules that are
-visible on the wire and the choices that the RFCs leave open.
+backs off its RTO as RFC 6298 describes. The RTT is measured from timestamps,
+so a session without timestamps keeps RTO_INIT, backed off as RFC 6298
+describes. This section gives the rules that are visible on the wire and the
+choices that the RFCs leave open.
 
 The engine keeps a scoreboard of up to four SACKed ranges per session. Every
 ACK that passes the sequence checks and whose ACK number lies from snd_una to
@@ -461,7 +480,8 @@ the four ranges as they are, while a block for 100 to 200 drops 8000 to 8500.
 
 Loss recovery starts on the third duplicate ACK, or, with SACK, on any ACK
 that updates the scoreboard and leaves the first hole above snd_una lost, also
-one that advances snd_una. A hole counts as lost
+one that advances snd_una. For every session the third duplicate ACK is
+counted as RFC 5681 counts them (``DUP_ACKS``). A hole counts as lost
 (IsLost) when three ranges, or more than two SMSS of SACKed bytes, lie above
 it. On entry the segment at snd_una is resent, ssthresh becomes
 ``max(FlightSize/2, 2*SMSS)`` and the recovery point is snd_nxt. A SACK session
@@ -534,14 +554,17 @@ session's retransmission counter.
    * - Counter
      - Counts
    * - FAST_RTX
-     - retransmission requests from duplicate ACKs, partial ACKs and SACK
-       recovery
+     - events of a session, other than an RTO expiry, that ask for
+       retransmission, one per event however many ranges it asks for. A third
+       duplicate ACK or partial ACK counts also when the queue is too full for
+       its request
    * - RTO_EXPIRED
      - RTO expiries with data in flight, the resets by RTO_LIMIT included
    * - RECOVERIES
      - entries into loss recovery by duplicate ACKs or by SACK
    * - RTX_SEGMENTS
-     - retransmitted segments sent, all causes
+     - retransmitted data segments sent, all causes. Resent SYNs and FINs are
+       not counted
 
 Registers
 ---------
@@ -721,7 +744,9 @@ and WO registers read zero.
      - RQ_SIZE
      - RW
      - 0
-     - [4:0] log2 of the ring size in bytes, 6 to 20
+     - [4:0] log2 of the ring size in bytes, 6 to 20. The ring must hold
+       the largest record, a whole segment's payload plus 8 bytes (at least
+       11 for MSS 1,460), because a larger record is dropped with its data
    * - 0x008C
      - RQ_PI
      - RO
@@ -812,7 +837,8 @@ and WO registers read zero.
      - RW
      - 0
      - [15:0] cycles per token (0 = unlimited), [23:16] burst. A commit
-       fills the bucket to its burst
+       fills the bucket to its burst. A session earns at most one token
+       every SESSIONS cycles, so a smaller value acts as SESSIONS
    * - 0x012C
      - SESS_QUOTA
      - RW
@@ -958,6 +984,12 @@ The counters that are not obvious from their names count as follows.
    * - RX_FRAMES
      - every frame received on ``s_axis_rx``, those with a bad FCS and every
        other dropped frame included
+   * - RX_TO_HOST
+     - raw frames stored for the ring. A frame dropped for want of room counts
+       only in RX_RING_DROP
+   * - RX_MESSAGES
+     - MESSAGE records with the end flag and RAW FRAME records formed for the
+       ring, those it drops as larger than the ring included
    * - RX_PAYLOAD_FULL
      - segments with payload whose payload the payload buffer or its frame
        queue had no room for when the frame ended, in order or not, and
@@ -969,13 +1001,25 @@ The counters that are not obvious from their names count as follows.
        session included) that found no room in the payload buffer or its
        frame queue. Segments of a session never count here, and the
        peer-closed record of a FIN is never dropped
+   * - TRIG_REFUSE
+     - refused triggers from the end of reset, those refused with reason 1
+       during the init sequence included
    * - FP_COMMIT, FP_ABORT
      - outcomes with status 0, and outcomes with any other status (1 to 4)
    * - LATE_MISS, NO_DECISION
      - outcomes with status 2 and with status 3, one per frame
+   * - TX_FRAMES
+     - frames whose last beat transfers on ``m_axis_tx``, aborted frames
+       included
+   * - AXI_ERRORS
+     - error responses (SLVERR or DECERR), one per read data beat and one per
+       write response
    * - RQ_DROP
      - records that the receive ring never takes, as described under Receive
        ring
+
+FAST_RTX, RTO_EXPIRED, RECOVERIES and RTX_SEGMENTS count as given under Loss
+recovery.
 
 Session configuration is staged in the SESS registers and takes effect when 1
 is written to SESS_CMD while the session is CLOSED. A status read (2 written to
@@ -1111,7 +1155,10 @@ session that is not established completes with status 1. A SEND completes
 with status 0 when its payload has been fetched into the engine. A SEND waits
 in the descriptor store while the session lacks credit, a token or cells,
 without holding back other sessions' entries. A RAW entry carries a whole
-Ethernet frame without FCS and is sent as it is. OPEN completes when the
+Ethernet frame without FCS and is sent as it is, whatever its length, up to
+the staging buffer (16 KiB). A longer one completes with status 2. A SEND or
+RAW of 0 bytes completes with status 0 and sends nothing. An entry with a
+session number at or above ``SESSIONS`` completes with status 1. OPEN completes when the
 pipeline has taken it, and the session event ESTABLISHED follows when the
 handshake ends. CLOSE and ABORT are described under Connection lifecycle.
 

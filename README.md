@@ -89,14 +89,12 @@ A SEND whose payload read fails hands its bytes, token and cells back, and
 so does a SEND of a session that enters CLOSED before it starts. No frame of
 the old connection starts after the release except the release's own RST.
 
-Not built yet: ending a builder frame that is already on the wire at a
-release with `tuser` (it is sent whole), formal proofs of the retransmission
-buffer's cell free list and room counts, and a formal proof that a session's
+Not built yet: a formal proof of the retransmission buffer's cell free list
+at 16 cells (it is proved at 4), and a formal proof that a session's
 reserved-byte count covers its fast-path frames that have not started. The
-layout flow runs unit by unit, and only `otoe_regs` has finished detailed
-routing. The full
-list, with every failing or missing test, is in the known-issues and
-not-built sections of `doc/verification.rst`.
+layout flow runs unit by unit, and only `otoe_regs` and `otoe_timer_wheel`
+have passed it. The full list, with every failing or missing test, is in the
+known-issues and not-built sections of `doc/verification.rst`.
 
 ## Repository
 
