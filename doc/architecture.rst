@@ -185,7 +185,7 @@ W's registers and show the new values one cycle after W:
    * - ``hs_wr_*``
      - fast path, scheduler
      - dynamic header shadow row (``HS_*``): ACK number, window field,
-       TS.Recent, timestamps and SACK negotiated
+       TS.Recent, timestamps and SACK negotiated, the receive scale to offer
    * - ``tmw_*``
      - timer wheel
      - the session's deadlines and armed bits (``TMW_*``)
@@ -582,7 +582,11 @@ scheduler answers it with a pure ACK whose sequence is one below the next new
 byte.
 
 The connection manager does the active open. An OPEN in CLOSED moves to
-SYN_SENT, asks for a SYN and sets the next-sequence table (``nsw_*``). A SYN-ACK
+SYN_SENT, asks for a SYN and sets the next-sequence table (``nsw_*``). It also
+copies RCV_WSCALE into the record (``REC_CFG_WSCALE``), and that copy is the
+only one the connection uses. The builder offers it in every SYN through the
+header shadow (``HS_WSCALE``), and the SYN-ACK applies it as the receive scale
+when the peer agrees to window scaling. A SYN-ACK
 that acknowledges ISS + 1 establishes the session and fixes the options, and
 the effective MSS becomes ``max(min(peer MSS, SESS_MSS), 88)`` less 12 with
 timestamps, with 536 taken when the peer sent no MSS. There is no passive open.

@@ -608,7 +608,9 @@ and WO registers read zero.
      - RW
      - 0
      - [3:0] window scale offered in SYNs and used for the advertised window
-       (at most 14). It may only be changed while every session is CLOSED
+       (at most 14). A session reads it once, at its OPEN, and keeps that
+       value until it is CLOSED. It may only be changed while every session
+       is CLOSED
    * - 0x0028
      - TS_TICK
      - RW

@@ -232,8 +232,7 @@ localparam SCFG_REMOTE_PORT = SCFG_LOCAL_PORT + 16;
 localparam SCFG_REMOTE_IP   = SCFG_REMOTE_PORT + 16;
 localparam SCFG_NH_MAC      = SCFG_REMOTE_IP + 32;
 localparam SCFG_MSS         = SCFG_NH_MAC + 48;
-localparam SCFG_WSCALE      = SCFG_MSS + 16;
-localparam SCFG_OPT_TS      = SCFG_WSCALE + 4;
+localparam SCFG_OPT_TS      = SCFG_MSS + 16;
 localparam SCFG_OPT_SACK    = SCFG_OPT_TS + 1;
 localparam SCFG_OPT_WS      = SCFG_OPT_SACK + 1;
 localparam SCFG_FRAME_EN    = SCFG_OPT_WS + 1;
@@ -268,7 +267,8 @@ localparam HS_TSECR   = HS_WIN + 16;
 localparam HS_TS_OK   = HS_TSECR + TS_W;
 localparam HS_SACK_OK = HS_TS_OK + 1;
 localparam HS_AGAIN   = HS_SACK_OK + 1;
-localparam HS_W       = HS_AGAIN + 1;
+localparam HS_WSCALE  = HS_AGAIN + 1;
+localparam HS_W       = HS_WSCALE + 4;
 
 // Timer row, written at write-back
 localparam TMW_ARM     = 0;

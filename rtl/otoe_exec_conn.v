@@ -122,6 +122,10 @@ module otoe_exec_conn (
   wire [15:0] host_tag = body[HCE_TAG+:16];
   wire [SEQ_W-1:0] host_iss = body[HCE_ISS+:SEQ_W];
   wire open_ok = is_host && (host_op == HOP_OPEN) && closed;
+
+  // Receive scale of the connection, offered in its SYNs and applied once the
+  // SYN-ACK agrees. RCV_WSCALE is read here and nowhere else.
+  wire [3:0] open_scale = (cfg_rcv_wscale > SCALE_MAX) ? SCALE_MAX : cfg_rcv_wscale;
   wire abort_ok = is_host && (host_op == HOP_ABORT) && !closed;
   wire close_ok = is_host && (host_op == HOP_CLOSE) && can_send;
   reg [STATUS_W-1:0] host_status;
@@ -171,7 +175,7 @@ module otoe_exec_conn (
   wire sack_ok = cfg_opt[RCFG_SACK] && body[RXE_SACKP];
   wire [3:0] peer_scale = body[RXE_WS+:4];
   wire [3:0] snd_scale = !ws_ok ? 4'd0 : (peer_scale > SCALE_MAX) ? SCALE_MAX : peer_scale;
-  wire [3:0] rcv_scale = !ws_ok ? 4'd0 : (cfg_rcv_wscale > SCALE_MAX) ? SCALE_MAX : cfg_rcv_wscale;
+  wire [3:0] rcv_scale = ws_ok ? e1_rec[REC_CFG_WSCALE+:4] : 4'd0;
   wire [15:0] peer_mss = body[RXE_MSS_V] ? body[RXE_MSS+:16] : MSS_DEFAULT;
   wire [15:0] mss_base = (peer_mss < cfg_mss) ? peer_mss : cfg_mss;
   wire [15:0] mss_floor = (mss_base < MSS_FLOOR) ? MSS_FLOOR : mss_base;
@@ -268,8 +272,8 @@ module otoe_exec_conn (
   reg [15:0] tag_next;
   reg [15:0] cfg_mss_reg;
   reg [15:0] cfg_mss_next;
-  reg [3:0] cfg_scale_reg;
-  reg [3:0] cfg_scale_next;
+  reg [3:0] open_scale_reg;
+  reg [3:0] open_scale_next;
   reg [2:0] cfg_opt_reg;
   reg [2:0] cfg_opt_next;
   reg keep_on_reg;
@@ -355,7 +359,7 @@ module otoe_exec_conn (
     status_next = host_status;
     tag_next = host_tag;
     cfg_mss_next = scfg[SCFG_MSS+:16];
-    cfg_scale_next = scfg[SCFG_WSCALE+:4];
+    open_scale_next = open_scale;
     cfg_opt_next = {scfg[SCFG_OPT_WS], scfg[SCFG_OPT_SACK], scfg[SCFG_OPT_TS]};
   end
 
@@ -446,7 +450,7 @@ module otoe_exec_conn (
     status_reg <= status_next;
     tag_reg <= tag_next;
     cfg_mss_reg <= cfg_mss_next;
-    cfg_scale_reg <= cfg_scale_next;
+    open_scale_reg <= open_scale_next;
     cfg_opt_reg <= cfg_opt_next;
   end
 
@@ -471,7 +475,6 @@ module otoe_exec_conn (
     // Configuration
     if (cfg_ok_reg) begin
       e2_rec_out[REC_CFG_MSS+:16] = cfg_mss_reg;
-      e2_rec_out[REC_CFG_WSCALE+:4] = cfg_scale_reg;
       e2_rec_out[REC_CFG_OPT+:3] = cfg_opt_reg;
     end
 
@@ -490,6 +493,7 @@ module otoe_exec_conn (
       e2_rec_out[REC_FIN_RCVD] = 1'b0;
       e2_rec_out[REC_SND_SCALE+:4] = 4'd0;
       e2_rec_out[REC_RCV_SCALE+:4] = 4'd0;
+      e2_rec_out[REC_CFG_WSCALE+:4] = open_scale_reg;
       e2_rec_out[REC_DACK_SEGS+:2] = 2'd0;
       e2_rec_out[REC_PROBES+:4] = 4'd0;
       e2_rec_out[REC_CMD_TAG+:16] = tag_reg;

@@ -352,7 +352,6 @@ module otoe_regs (
       .write_data    (wdata),
       .read_addr     (raddr),
       .read_data     (sess_rdata),
-      .cfg_rcv_wscale(cfg_rcv_wscale),
       .preg_valid    (preg_valid),
       .preg_ready    (preg_ready),
       .preg_session  (preg_session),

@@ -13,7 +13,6 @@ module otoe_regs_sess (
     write_data,
     read_addr,
     read_data,
-    cfg_rcv_wscale,
     preg_valid,
     preg_ready,
     preg_session,
@@ -65,7 +64,6 @@ module otoe_regs_sess (
   input wire [31:0] write_data;
   input wire [AXIL_ADDR_W-1:0] read_addr;
   output reg [31:0] read_data;
-  input wire [3:0] cfg_rcv_wscale;
 
   output wire preg_valid;
   input wire preg_ready;
@@ -152,8 +150,6 @@ module otoe_regs_sess (
     sess_cfg[SCFG_REMOTE_IP+:32] = sess_remote_ip_reg;
     sess_cfg[SCFG_NH_MAC+:48] = sess_nh_mac_reg;
     sess_cfg[SCFG_MSS+:16] = sess_mss_reg;
-    // The SYN offers the port's receive scale, the one the pipeline negotiates with
-    sess_cfg[SCFG_WSCALE+:4] = cfg_rcv_wscale;
     sess_cfg[SCFG_OPT_TS] = sess_opt_reg[4];
     sess_cfg[SCFG_OPT_SACK] = sess_opt_reg[5];
     sess_cfg[SCFG_OPT_WS] = sess_opt_reg[6];

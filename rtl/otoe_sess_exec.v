@@ -539,6 +539,7 @@ module otoe_sess_exec #(
     fx[FX_HS+HS_TS_OK] = final_rec[REC_TS_OK];
     fx[FX_HS+HS_SACK_OK] = final_rec[REC_SACK_OK];
     fx[FX_HS+HS_AGAIN] = final_rec[REC_CTL_AGAIN];
+    fx[FX_HS+HS_WSCALE+:4] = final_rec[REC_CFG_WSCALE+:4];
     fx[FX_TMW_WR] = wr3_reg;
     fx[FX_TMW+:TMW_W] = final_rec[REC_TMW+:TMW_W];
     fx[FX_RBU_OP+:RBU_W] = rbu_op3_reg;

@@ -10,6 +10,7 @@ module otoe_tx_bld_hdr #(
     ts_now,
     static_row,
     dyn_ts_ok,
+    dyn_wscale,
     pr_syn,
     pr_rst,
     pr_host,
@@ -49,6 +50,7 @@ module otoe_tx_bld_hdr #(
   input wire [TS_W-1:0] ts_now;
   input wire [SS_W-1:0] static_row;
   input wire dyn_ts_ok;
+  input wire [3:0] dyn_wscale;
   input wire pr_syn;
   input wire pr_rst;
   input wire pr_host;
@@ -84,7 +86,7 @@ module otoe_tx_bld_hdr #(
   endfunction
 
   wire [15:0] wire_mss = static_row[SCFG_MSS+:16];
-  wire [3:0] wire_ws = static_row[SCFG_WSCALE+:4];
+  wire [3:0] wire_ws = dyn_wscale;
   wire opt_ts = static_row[SCFG_OPT_TS];
   wire opt_sack = static_row[SCFG_OPT_SACK];
   wire opt_ws = static_row[SCFG_OPT_WS];

@@ -489,6 +489,7 @@ module otoe_tx_builder #(
       .ts_now      (ts_now),
       .static_row  (static_rdata),
       .dyn_ts_ok   (dyn_row[HS_TS_OK]),
+      .dyn_wscale  (dyn_row[HS_WSCALE+:4]),
       .pr_syn      (pr_syn),
       .pr_rst      (pr_rst),
       .pr_host     (pr_host),

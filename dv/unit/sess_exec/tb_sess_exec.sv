@@ -630,7 +630,6 @@ module tb_sess_exec;
           rs_ok = 1;
           res.wr = 1;
           s.cfg_mss = c[SCFG_MSS+:16];
-          s.cfg_ws = c[SCFG_WSCALE+:4];
           s.cfg_opt = {c[SCFG_OPT_WS], c[SCFG_OPT_SACK], c[SCFG_OPT_TS]};
         end
       end
@@ -646,6 +645,7 @@ module tb_sess_exec;
             hev_status = CPL_OK;
             s.st = ST_SYN_SENT;
             s.iss = iss;
+            s.cfg_ws = (cfg_rcv_wscale > 14) ? 4'd14 : cfg_rcv_wscale;
             s.una = iss;
             s.nxt = iss;
             s.swnd = 0;
@@ -931,7 +931,7 @@ module tb_sess_exec;
             s.ts_ok = ts;
             s.sack_ok = s.cfg_opt[RCFG_SACK] && b[RXE_SACKP];
             s.sscale = ws ? ((b[RXE_WS+:4] > 14) ? 4'd14 : b[RXE_WS+:4]) : 4'd0;
-            s.rscale = ws ? ((cfg_rcv_wscale > 14) ? 4'd14 : cfg_rcv_wscale) : 4'd0;
+            s.rscale = ws ? s.cfg_ws : 4'd0;
             base = (peer_mss < s.cfg_mss) ? peer_mss : s.cfg_mss;
             if (base < 88) base = 88;
             s.mss = base - (ts ? 16'd12 : 16'd0);
@@ -1253,6 +1253,7 @@ module tb_sess_exec;
       res.fx[FX_HS+HS_TS_OK] = s.ts_ok;
       res.fx[FX_HS+HS_SACK_OK] = s.sack_ok;
       res.fx[FX_HS+HS_AGAIN] = s.again;
+      res.fx[FX_HS+HS_WSCALE+:4] = s.cfg_ws;
       res.fx[FX_TMW_WR] = res.wr;
       res.fx[FX_TMW+:TMW_W] = res.rec[REC_TMW+:TMW_W];
       res.fx[FX_RBU_OP+:RBU_W] = rbu_op;
@@ -1588,13 +1589,11 @@ module tb_sess_exec;
   // Event builders
   // ---------------------------------------------------------------------------
 
-  function automatic ev_t ev_reg(logic [1:0] op, logic [15:0] mss, logic [3:0] ws, bit ts, bit sack,
-                                 bit wsen);
+  function automatic ev_t ev_reg(logic [1:0] op, logic [15:0] mss, bit ts, bit sack, bit wsen);
     ev_t e = '0;
     e[EV_SRC+:EVS_W] = EVS_REG;
     e[EV_REG_OP+:ROP_W] = op;
     e[EV_REG_CFG+SCFG_MSS+:16] = mss;
-    e[EV_REG_CFG+SCFG_WSCALE+:4] = ws;
     e[EV_REG_CFG+SCFG_OPT_TS] = ts;
     e[EV_REG_CFG+SCFG_OPT_SACK] = sack;
     e[EV_REG_CFG+SCFG_OPT_WS] = wsen;
@@ -1684,7 +1683,7 @@ module tb_sess_exec;
     fx_t fx;
     ev_t e;
     rec = '0;
-    step(ev_reg(ROP_CONFIG, 16'd1460, 4'd7, ts, 1'b1, 1'b1), rec, fx);
+    step(ev_reg(ROP_CONFIG, 16'd1460, ts, 1'b1, 1'b1), rec, fx);
     step(ev_host(HOP_OPEN, 16'h00A5, iss), rec, fx);
     step(ev_tx(TXK_SYN, iss, 16'd0, 16'd0, 32'd0), rec, fx);
     e = ev_rx(irs, iss + 1, 16'd65535, F_SYNACK, 16'd0, ts, peer_ts, ts_now - 32'd5);
@@ -1707,7 +1706,7 @@ module tb_sess_exec;
     begin_case("sess_exec_handshake");
     ts_now = 32'd5000;
     rec = '0;
-    step(ev_reg(ROP_CONFIG, 16'd1460, 4'd7, 1'b1, 1'b1, 1'b1), rec, fx);
+    step(ev_reg(ROP_CONFIG, 16'd1460, 1'b1, 1'b1, 1'b1), rec, fx);
     expect_eq("config answer", {fx[FX_RS_VALID], fx[FX_RS_OK]}, 2'b11);
     step(ev_host(HOP_OPEN, 16'h0042, 32'hABCD_0000), rec, fx);
     expect_eq("state after open", rec[REC_STATE+:4], ST_SYN_SENT);
@@ -1890,6 +1889,38 @@ module tb_sess_exec;
     step(ev_timer(5'b00001), rec, fx);
     idle(2);
     expect_eq("stale hint ignored", rtq_seen, 0);
+    end_case();
+
+    // RCV_WSCALE is taken at the OPEN, and the SYN-ACK applies what the SYN offered
+    begin_case("sess_exec_wscale_at_open");
+    cfg_rcv_wnd = 32'd1 << 20;
+    for (int peer = 0; peer < 2; peer++) begin
+      ts_now = 32'd100;
+      rec = '0;
+      cfg_rcv_wscale = 4'd0;
+      step(ev_reg(ROP_CONFIG, 16'd1460, 1'b0, 1'b1, 1'b1), rec, fx);
+      cfg_rcv_wscale = 4'd9;
+      step(ev_host(HOP_OPEN, 16'h0051, 32'h0300_0000), rec, fx);
+      expect_eq("scale kept at the open", rec[REC_CFG_WSCALE+:4], 4'd9);
+      expect_eq("scale offered by the SYN", fx[FX_HS+HS_WSCALE+:4], 4'd9);
+      step(ev_tx(TXK_SYN, 32'h0300_0000, 16'd0, 16'd0, 32'd0), rec, fx);
+      cfg_rcv_wscale = 4'd2;
+      e = ev_rx(32'h0400_0000, 32'h0300_0001, 16'd1000, F_SYNACK, 16'd0, 1'b0, 32'd0, 32'd0);
+      e[EV_BODY+RXE_WS_V] = (peer == 1);
+      e[EV_BODY+RXE_WS+:4] = 4'd5;
+      e[EV_BODY+RXE_SACKP] = 1'b1;
+      step(e, rec, fx);
+      expect_eq("state", rec[REC_STATE+:4], ST_ESTABLISHED);
+      if (peer == 1) begin
+        expect_eq("receive scale is the one offered", rec[REC_RCV_SCALE+:4], 4'd9);
+        expect_eq("window field", fx[FX_HS+HS_WIN+:16], 16'd2048);
+      end else begin
+        expect_eq("no scaling without the peer's option", rec[REC_RCV_SCALE+:4], 4'd0);
+        expect_eq("window field saturated", fx[FX_HS+HS_WIN+:16], 16'hFFFF);
+      end
+    end
+    cfg_rcv_wscale = 4'd7;
+    cfg_rcv_wnd = 32'd262144;
     end_case();
   endtask
 
@@ -2399,7 +2430,7 @@ module tb_sess_exec;
     end else if (r < 95) begin
       e = ev_host(3'($urandom_range(0, 4)), 16'($urandom), $urandom);
     end else if (r < 99) begin
-      e = ev_reg(2'($urandom_range(0, 3)), 16'($urandom), 4'($urandom), $urandom_range(0, 1),
+      e = ev_reg(2'($urandom_range(0, 3)), 16'($urandom), $urandom_range(0, 1),
                  $urandom_range(0, 1), $urandom_range(0, 1));
     end else begin
       e[EV_SRC+:EVS_W] = 3'($urandom_range(5, 7));
@@ -2417,6 +2448,11 @@ module tb_sess_exec;
       else ts_now = ts_now + 32'($urandom_range(0, 3));
       if ($urandom_range(0, 4999) == 0) cfg_keep_ticks = $urandom_range(0, 1) ? 32'd0 : 32'd7200;
       if ($urandom_range(0, 999) == 0) cfg_rto_limit = 4'($urandom_range(0, 4));
+      // Idle first, so that no event in flight was modelled with the old scale
+      if ($urandom_range(0, 999) == 0) begin
+        idle(3);
+        cfg_rcv_wscale = 4'($urandom_range(0, 15));
+      end
       rec = random_rec(ts_now);
       if ($urandom_range(0, 999) < 3) begin
         int span = $urandom_range(1, 20);

@@ -592,6 +592,7 @@ module tb_tx_sched;
     row[HS_TSECR+:TS_W] = $urandom;
     row[HS_TS_OK] = sess_ts_ok[s];
     row[HS_SACK_OK] = $urandom_range(0, 1);
+    row[HS_WSCALE+:4] = st_ws[s];
     return row;
   endfunction
 
@@ -1632,7 +1633,6 @@ module tb_tx_sched;
       cfg[SCFG_REMOTE_IP+:32] = st_rip[s];
       cfg[SCFG_NH_MAC+:48] = st_mac[s];
       cfg[SCFG_MSS+:16] = st_mss[s];
-      cfg[SCFG_WSCALE+:4] = st_ws[s];
       cfg[SCFG_OPT_TS] = st_ots[s];
       cfg[SCFG_OPT_SACK] = st_osack[s];
       cfg[SCFG_OPT_WS] = st_ows[s];
