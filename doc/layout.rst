@@ -45,8 +45,35 @@ unit's netlist with zero port delays and record, for each port:
 
 ``syn/pnr/io_budget.py`` joins these figures through the port connections of
 ``otoe_top`` and writes ``syn/pnr/otoe_pnr.sdc`` (``make pnr-sdc``). Where a
-port has several peers, the worst figure is taken. The engine's own ports are
-given a fifth of the period (512 ps) outside for setup and nothing for hold.
+port has several peers, the worst figure is taken. The script follows the
+continuous assignments of the top, so a net that the top muxes or gates (the
+hand-back ``hrel_*`` from the host DMA and the scheduler's ``hb_*``, or the
+session release ``srel_*``) takes the worst figure of every unit behind it.
+The gates of that glue are not counted, like the wires. A port that is left
+open, tied to a constant, or not used by the unit on the other side gets 0 ps.
+
+The engine's own ports get the budget of the Interface specification: inputs
+are valid 512 ps after the clock edge and outputs are required 512 ps before
+the next edge, with 0 ps for hold. Two paths of the fast path run from engine
+port to engine port without a register, the trigger to its answer
+(``s_trig_*`` to ``s_trig_accept``, ``s_trig_reason`` and ``s_trig_tag``) and
+the abort (``s_decide_*`` and ``s_late_*`` to ``m_axis_tx_tlast`` and
+``m_axis_tx_tuser``). They are timed by the fast path's constraints from the
+input delay to the output delay, and ``make synth`` reports them for the top
+against the same budget (``port_path`` lines of ``timing.txt``).
+
+Both ``make pnr-sdc`` and ``make pnr`` fail when a port of a unit's RTL has no
+``-max`` and ``-min`` delay pair in the constraints, or when a net of the top
+has a driver or a load that the script cannot follow (an ``always`` block, a
+module that is not a unit, or a name that is not a net). ``make pnr`` runs
+this check (``make pnr-check-sdc``) before any flow run, so constraints that
+are older than the RTL stop the layout. The sign-off script of the flow runs
+OpenSTA's ``check_setup`` for ports without an input or output delay and for
+unconstrained endpoints, and a unit with any of them fails the flow and
+``make pnr-report`` (column ``no_delay``).
+
+The constraints in the repository come from ``make synth-units`` on the RTL of
+commit ``6fcb1e7``, which the header of the file names.
 
 The neighbours' registers hang on the same clock tree as the unit's own, so
 the port delays refer to two virtual clocks whose source latency is the
@@ -64,10 +91,9 @@ WC, where the slack is wide.
 
 The sum of the two sides of every connection fits in the period before any
 wire between the units is counted. The tightest pair is the fast path's
-``tb_take_session`` into the transmit scheduler, 1,419 ps of logic in the
-fast path after its register and 1,040 ps in the scheduler before its
-register, which leaves about 100 ps for the wire. The unit runs do not check
-those wires.
+``rsv_rel_len`` into the retransmission buffer, 1,093 ps of logic in the fast
+path after its register and 1,381 ps in the buffer before its register, which
+leaves about 90 ps for the wire. The unit runs do not check those wires.
 
 Pass criteria
 -------------
@@ -80,7 +106,11 @@ Results
 -------
 
 The figures below come from ``make pnr`` on the RTL of commit ``12af482``
-with the flow of commit ``1c82fe5``, three cores a run. One unit,
+with the flow of commit ``1c82fe5``, three cores a run. Those constraints
+were older than the RTL and gave 46 unit ports no delay at all
+(``cfg_fw2_ticks`` of ``otoe_regs`` among them), so the paths through those
+ports are missing from every slack figure below, and the sign-off had no
+check for them. One unit,
 ``otoe_regs``, has finished, and it failed on hold at the BC corner. A second
 run with a hold margin passed (below).
 

@@ -20,11 +20,11 @@ PNR_FAST_LIBS := $(foreach name,AO_RVT_FF_nldm_211120.lib.gz INVBUF_RVT_FF_nldm_
                    OA_RVT_FF_nldm_211120.lib.gz SIMPLE_RVT_FF_nldm_211120.lib.gz \
                    SEQ_RVT_FF_nldm_220123.lib,$(ASAP7_LIB)/asap7sc7p5t_$(name))
 
-.PHONY: pnr pnr-report pnr-sdc
+.PHONY: pnr pnr-report pnr-sdc pnr-check-sdc
 
 # One flow run a unit, one after another. A failed unit does not stop the
 # others, but fails the target.
-pnr:
+pnr: pnr-check-sdc
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory $(PNR_DIR)/$$unit/flow.done || failed="$$failed $$unit"; \
@@ -47,8 +47,14 @@ $(PNR_DIR)/%/flow.done: $(PNR_SDC) $(PNR_CONFIG) $(SYNTH_RTL)
 	else echo "pnr $*: flow failed, see $(@D)/flow.log" >&2; exit 1; fi
 
 # Layout constraints from the boundary figures of every unit's synthesis
-pnr-sdc: $(patsubst %,$(SYNTH_DIR)/%/io_figures.txt,$(PNR_UNITS))
-	$(PYTHON) syn/pnr/io_budget.py rtl/otoe_top.v $(SYNTH_DIR) $(PNR_SDC) $(PNR_UNITS)
+# Both targets fail when a unit port has no delay pair or a net of the top has
+# a driver or load that the script cannot follow.
+pnr-sdc: $(patsubst %,$(SYNTH_DIR)/%/io_figures.txt,$(SYNTH_UNITS))
+	$(PYTHON) syn/pnr/io_budget.py rtl/otoe_top.v $(SYNTH_DIR) $(PNR_SDC) $(SYNTH_UNITS)
+
+pnr-check-sdc:
+	@$(PYTHON) syn/pnr/io_budget.py --check rtl/otoe_top.v $(PNR_SDC) $(SYNTH_UNITS)
+	@echo "pnr-check-sdc: every unit port of the RTL has its delays in $(PNR_SDC)"
 
 $(SYNTH_DIR)/%/io_figures.txt: $(SYNTH_DIR)/%/timing.txt syn/pnr/io_figures.tcl
 	@rm -f $@

@@ -15,6 +15,8 @@ set rams [get_cells -hierarchical -filter "ref_name =~ otoe_rambb_*"]
 set cells [expr {[llength [get_cells -hierarchical *]] - [llength $rams]}]
 set flops [llength [all_registers -cells]]
 
+set period $::env(SYNTH_PERIOD_PS)
+
 # Slack
 set wns [worst_slack -max]
 set tns [total_negative_slack -max]
@@ -126,6 +128,38 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 3 -endpoin
 
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $out/paths.txt
+
+# Port-to-port paths of the top against the interface budget
+# The strategy logic's inputs are valid 512 ps after the edge and the answers
+# to it and to the MAC are due 512 ps before the next one. These paths have no
+# register, so a missing path is an error rather than a pass.
+if {[llength [get_ports -quiet s_trig_accept]] > 0} {
+  set budget_ps 512
+  set port_paths {
+    trig {s_trig_valid s_trig_session* s_trig_template*}
+         {s_trig_accept s_trig_reason* s_trig_tag*}
+    abort {s_decide_* s_late_*}
+          {m_axis_tx_tlast m_axis_tx_tuser}
+  }
+  foreach {name from to} $port_paths {
+    set from_ports [get_ports $from]
+    set to_ports [get_ports $to]
+    set_input_delay $budget_ps -clock clk $from_ports
+    set_output_delay $budget_ps -clock clk $to_ports
+    set path_ends [find_timing_paths -path_delay max -from $from_ports -to $to_ports \
+      -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $path_ends] == 0} {
+      error "no timed path from $from to $to"
+    }
+    set path_end [lindex $path_ends 0]
+    set arrival [get_property [lindex [get_property $path_end points] end] arrival]
+    lappend lines [format "port_path %s slack_ps %.1f delay_ps %.1f budget_ps %d start %s end %s" \
+      $name [get_property $path_end slack] [expr {$arrival - $budget_ps}] \
+      [expr {$period - 2 * $budget_ps}] \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+}
 
 # The result appears only when complete
 lappend lines "end"

@@ -5,6 +5,7 @@ set runs [lrange $argv 1 end]
 set table {}
 set paths {}
 set families {}
+set port_paths {}
 set missing {}
 set failing_runs {}
 
@@ -14,6 +15,7 @@ foreach run $runs {
   set values [dict create]
   set run_paths {}
   set run_families {}
+  set run_port_paths {}
   set complete 0
   if {[file exists $result]} {
     set fh [open $result r]
@@ -24,6 +26,8 @@ foreach run $runs {
         lappend run_paths $line
       } elseif {[string match "family *" $line]} {
         lappend run_families $line
+      } elseif {[string match "port_path *" $line]} {
+        lappend run_port_paths $line
       } elseif {[regexp {^(\w+) (\S+)$} $line -> key value]} {
         dict set values $key $value
       } elseif {$line ne ""} {
@@ -69,6 +73,21 @@ foreach run $runs {
       lappend missing "$run (unparsed path line)"
     }
   }
+  if {$run eq "otoe_top" && [llength $run_port_paths] != 2} {
+    lappend missing "$run (no port-to-port paths)"
+  }
+  foreach line $run_port_paths {
+    if {[regexp {^port_path (\w+) slack_ps (\S+) delay_ps (\S+) budget_ps (\d+) start (\S+) end (\S+)$} \
+      $line -> name slack delay budget start end]} {
+      lappend port_paths [format "%-18s %-6s %9.1f %9.1f %9d  %s -> %s" \
+        $run $name $slack $delay $budget $start $end]
+      if {$slack < 0 && [lsearch -exact $failing_runs $run] < 0} {
+        lappend failing_runs $run
+      }
+    } else {
+      lappend missing "$run (unparsed port path line)"
+    }
+  }
   foreach line $run_families {
     if {[regexp {^family (\d+) slack_ps (\S+) endpoints (\d+) start (\S+) end (\S+)$} \
       $line -> index slack count start end]} {
@@ -100,6 +119,12 @@ lappend out ""
 lappend out "Worst path families among the tight endpoints (registers without bit indices)"
 lappend out [format "%-18s %s %9s %9s  %s" run "#" slack_ps endpoints "start -> end"]
 lappend out {*}$families
+if {[llength $port_paths] > 0} {
+  lappend out ""
+  lappend out "Port-to-port paths, 512 ps outside on each side (the budget is what is left of the period)"
+  lappend out [format "%-18s %-6s %9s %9s %9s  %s" run path slack_ps delay_ps budget_ps "start -> end"]
+  lappend out {*}$port_paths
+}
 
 set fh [open [file join $dir summary.txt] w]
 puts $fh [join $out "\n"]

@@ -2,17 +2,20 @@
 """Write the layout SDC of every unit from the boundary figures of the synthesis runs.
 
 Usage: io_budget.py TOP_V SYNTH_DIR OUT_SDC UNIT...
+       io_budget.py --check TOP_V SDC UNIT...
 """
 
 import math
 import re
+import subprocess
 import sys
 
 PERIOD_PS = 2560
 
-# The engine's own ports are registered outside it. They get a fifth of the
-# period outside for setup, the margin the synthesis probe keeps, and none for
-# hold.
+# The engine's own ports, from the interface budget: inputs are valid 512 ps
+# after the edge and outputs are due 512 ps before the next one, nothing for
+# hold. These are given as they stand, without the rounding of the measured
+# figures.
 TOP_SETUP_PS = 512
 TOP_HOLD_PS = 0
 
@@ -24,6 +27,12 @@ CLOCK_BC_EARLY_PS = 139
 CLOCK_BC_LATE_PS = 176
 
 KEYWORDS = {"input", "output", "wire", "reg", "signed"}
+PORT_PATTERN = re.compile(
+    r"\b(input|output)\s+(?:wire\s+|reg\s+)?(?:signed\s+)?(?:\[[^\]]*\]\s*)?(\w+)")
+
+
+def fail(message):
+    raise SystemExit(f"io_budget: {message}")
 
 
 def read_figures(path):
@@ -36,7 +45,7 @@ def read_figures(path):
                 complete = True
                 break
             if len(words) != 4 or words[0] not in ("input", "output"):
-                raise SystemExit(f"io_budget: cannot parse '{line.strip()}' in {path}")
+                fail(f"cannot parse '{line.strip()}' in {path}")
             direction, name, setup, hold = words
             figures[name] = (
                 direction,
@@ -44,7 +53,7 @@ def read_figures(path):
                 None if hold == "-" else float(hold),
             )
     if not complete:
-        raise SystemExit(f"io_budget: {path} has no end line")
+        fail(f"{path} has no end line")
     return figures
 
 
@@ -54,57 +63,169 @@ def identifiers(expression):
     return [word for word in re.findall(r"[A-Za-z_]\w*", expression) if word not in KEYWORDS]
 
 
-def read_top(path, units):
-    text = open(path).read()
-    header = text[: text.index(");")]
-    top_ports = {}
-    for match in re.finditer(r"\b(input|output)\s+wire\s*(?:\[[^\]]*\])?\s*(\w+)", header):
-        top_ports[match.group(2)] = match.group(1)
-
-    # Instance connections, one port a line
-    connections = {}
-    pattern = re.compile(r"^\s*(otoe_\w+)\s*(?:#\s*\((.*?)^\s*\))?\s*(u_\w+)\s*\((.*?)^\s*\);",
-                         re.S | re.M)
-    for match in pattern.finditer(text):
-        module = match.group(1)
-        if module not in units:
-            continue
-        ports = {}
-        for port in re.finditer(r"\.(\w+)\s*\(([^()]*(?:\([^()]*\)[^()]*)*)\)", match.group(4)):
-            ports[port.group(1)] = identifiers(port.group(2))
-        connections[module] = ports
-    missing = [unit for unit in units if unit not in connections]
-    if missing:
-        raise SystemExit(f"io_budget: no instance of {' '.join(missing)} in {path}")
-    return top_ports, connections
+def module_ports(path):
+    """Port names and directions of the first module of a file, ANSI or not."""
+    text = re.sub(r"//[^\n]*", "", open(path).read())
+    start = re.search(r"\bmodule\s+\w+\s*(?:#\s*\((?:[^()]|\([^()]*\))*\)\s*)?\(", text)
+    if not start:
+        fail(f"no module header in {path}")
+    header = text[start.end(): text.index(");", start.end())]
+    if PORT_PATTERN.search(header):
+        return {match.group(2): match.group(1) for match in PORT_PATTERN.finditer(header)}
+    ports = {}
+    for name in re.findall(r"\w+", header):
+        declaration = re.search(rf"\b(input|output)\b[^;]*?\b{name}\s*[,;]", text)
+        if not declaration:
+            fail(f"no direction for port {name} in {path}")
+        ports[name] = declaration.group(1)
+    return ports
 
 
-def main():
-    top_v, synth_dir, out_sdc = sys.argv[1:4]
-    units = sys.argv[4:]
-    figures = {unit: read_figures(f"{synth_dir}/{unit}/io_figures.txt") for unit in units}
-    top_ports, connections = read_top(top_v, units)
+class Top:
+    """Nets of the top: who drives them and who reads them, through its glue."""
 
-    # Drivers and loads of every net of the top
-    drivers = {}
-    loads = {}
-    for name, direction in top_ports.items():
+    def __init__(self, path, units):
+        text = re.sub(r"//[^\n]*", "", open(path).read())
+        self.ports = module_ports(path)
+        self.nets = set(self.ports) | set(re.findall(r"^\s*wire\b[^;]*?(\w+)\s*;", text, re.M))
+
+        # Only instances of the units and continuous assignments can be followed
+        if re.search(r"\balways\b", text):
+            fail(f"{path} has an always block, whose drivers cannot be followed")
+        if re.search(r"^\s*wire\b[^;]*=", text, re.M):
+            fail(f"{path} assigns a net in its declaration, which cannot be followed")
+        instance = re.compile(r"^\s*(\w+)\s*(?:#\s*\((.*?)^\s*\))?\s*(u_\w+)\s*\((.*?)^\s*\);",
+                              re.S | re.M)
+        self.connections = {}
+        for match in instance.finditer(text):
+            module = match.group(1)
+            if module not in units:
+                fail(f"instance {match.group(3)} of {module} in {path} is not a unit")
+            ports = {}
+            for port in re.finditer(r"\.(\w+)\s*\(([^()]*(?:\([^()]*\)[^()]*)*)\)", match.group(4)):
+                ports[port.group(1)] = port.group(2).strip()
+            self.connections[module] = ports
+        missing = [unit for unit in units if unit not in self.connections]
+        if missing:
+            fail(f"no instance of {' '.join(missing)} in {path}")
+
+        # Glue: each assigned net and the nets it is computed from. Upper-case
+        # names are constants.
+        self.glue = {}
+        statements = re.findall(r"\bassign\b([^;]*);", text)
+        for statement in statements:
+            match = re.fullmatch(r"\s*(\w+)\s*=(.*)", statement, re.S)
+            if not match:
+                fail(f"cannot follow 'assign{statement};' in {path}")
+            sources = [name for name in identifiers(match.group(2)) if not name.isupper()]
+            for name in [match.group(1)] + sources:
+                if name not in self.nets:
+                    fail(f"'{name}' of 'assign{statement};' is not a net of {path}")
+            self.glue[match.group(1)] = sources
+
+        # Unit pins on each net
+        self.unit_drivers = {}
+        self.unit_loads = {}
+        for unit, ports in self.connections.items():
+            directions = module_ports(f"rtl/{unit}.v")
+            for port, expression in ports.items():
+                if port not in directions:
+                    fail(f"{unit} has no port {port}")
+                table = self.unit_drivers if directions[port] == "output" else self.unit_loads
+                for net in identifiers(expression):
+                    if net.isupper():
+                        continue
+                    if net not in self.nets:
+                        fail(f"{unit}.{port} is connected to '{net}', which is not a net of {path}")
+                    table.setdefault(net, []).append((unit, port))
+
+    def drivers(self, net, seen=()):
+        """Unit outputs and engine inputs behind a net, and whether glue is on the way."""
+        found = [(unit, port) for unit, port in self.unit_drivers.get(net, [])]
+        if self.ports.get(net) == "input":
+            found.append(("top", net))
+        through_glue = False
+        if net in self.glue:
+            if net in seen:
+                fail(f"combinational loop through the glue of the top at {net}")
+            through_glue = True
+            for source in self.glue[net]:
+                found.extend(self.drivers(source, seen + (net,))[0])
+        if not found:
+            fail(f"net {net} has no driver that the budget can follow")
+        if len(self.unit_drivers.get(net, [])) + (net in self.glue) + (self.ports.get(net) == "input") > 1:
+            fail(f"net {net} has more than one driver")
+        return found, through_glue
+
+    def loads(self, net, seen=()):
+        """Unit inputs and engine outputs that a net reaches, and whether through glue."""
+        found = list(self.unit_loads.get(net, []))
+        if self.ports.get(net) == "output":
+            found.append(("top", net))
+        through_glue = False
+        for target, sources in self.glue.items():
+            if net in sources:
+                if target in seen:
+                    fail(f"combinational loop through the glue of the top at {target}")
+                through_glue = True
+                found.extend(self.loads(target, seen + (target,))[0])
+        if not found:
+            fail(f"net {net} has no load that the budget can follow")
+        return found, through_glue
+
+
+def port_budget(top, figures, unit, port, direction):
+    """Delays of one unit port and the label of where they come from."""
+    expression = top.connections[unit].get(port)
+    if expression is None:
+        fail(f"{unit}.{port} is not connected in the top")
+    nets = [net for net in identifiers(expression) if not net.isupper()]
+    if not nets:
+        if direction == "output" and expression == "":
+            return 0, 0, "open in the top"
         if direction == "input":
-            drivers.setdefault(name, []).append(("top", name))
-        else:
-            loads.setdefault(name, []).append(("top", name))
-    for unit, ports in connections.items():
-        for port, nets in ports.items():
-            if port not in figures[unit]:
+            return 0, 0, "constant in the top"
+        fail(f"{unit}.{port} is connected to '{expression}', which the budget cannot follow")
+
+    setups = []
+    holds = []
+    peers = set()
+    muxed = False
+    for net in nets:
+        found, through_glue = top.drivers(net) if direction == "input" else top.loads(net)
+        muxed = muxed or through_glue
+        for peer, peer_port in found:
+            peers.add("engine ports" if peer == "top" else peer)
+            if peer == "top":
+                setups.append(TOP_SETUP_PS)
+                holds.append(TOP_HOLD_PS)
                 continue
-            direction = figures[unit][port][0]
-            for net in nets:
-                table = drivers if direction == "output" else loads
-                table.setdefault(net, []).append((unit, port))
+            if peer_port not in figures[peer]:
+                fail(f"no figure for {peer}.{peer_port}")
+            _, peer_setup, peer_hold = figures[peer][peer_port]
+            if peer_setup is None:
+                continue
+            setups.append(math.ceil(peer_setup / 10) * 10)
+            if peer_hold is not None:
+                holds.append(math.floor(peer_hold / 10) * 10)
+
+    label = ", ".join(sorted(peers))
+    if muxed:
+        label += " through the glue of the top"
+    if not setups:
+        state = "constant at" if direction == "input" else "unused by"
+        return 0, 0, f"{state} {label}"
+    return max(setups), min(holds) if holds else 0, ("from " if direction == "input" else "to ") + label
+
+
+def write_sdc(top_v, synth_dir, out_sdc, units, commit):
+    figures = {unit: read_figures(f"{synth_dir}/{unit}/io_figures.txt") for unit in units}
+    top = Top(top_v, units)
 
     lines = [
         "# Layout constraints of the units, written by syn/pnr/io_budget.py from the",
         "# boundary figures of make synth-units (syn/pnr/io_figures.tcl), do not edit",
+        f"# Syntheses of the RTL of commit {commit}",
         "",
         "# Engine clock, 390.625 MHz",
         f"set clk_period {PERIOD_PS}",
@@ -132,50 +253,30 @@ def main():
         "# corner) arrival that its driving unit showed at that output in its own",
         "# synthesis. An output is given the port-to-register time of the units it",
         "# feeds, with their setup (-max), and their shortest port-to-register path",
-        "# less their hold time (-min). Ports of the engine itself get",
-        f"# {TOP_SETUP_PS} ps for setup and {TOP_HOLD_PS} ps for hold outside. A port",
-        "# that is unused or constant on the other side gets 0 ps.",
+        "# less their hold time (-min). Where the top muxes or gates a net, every",
+        "# unit behind it counts and the worst figure is taken. Ports of the engine",
+        f"# itself get {TOP_SETUP_PS} ps outside for setup and {TOP_HOLD_PS} ps for hold. "
+        "A port that is",
+        "# open, constant or unused on the other side gets 0 ps, and so does the hold",
+        "# of an output whose loads have no hold check (RAM inputs).",
         "switch -- [current_design] {",
     ]
 
     for unit in units:
         groups = {}
         for port in sorted(figures[unit]):
-            direction, _, _ = figures[unit][port]
-            if port in ("clk",):
+            if port == "clk":
                 continue
-            nets = connections[unit].get(port, [])
-            setup_values = []
-            hold_values = []
-            sources = set()
-            peers = drivers if direction == "input" else loads
-            for net in nets:
-                for peer, peer_port in peers.get(net, []):
-                    if peer == unit:
-                        continue
-                    if peer == "top":
-                        setup_values.append(TOP_SETUP_PS)
-                        hold_values.append(TOP_HOLD_PS)
-                        sources.add("engine ports")
-                        continue
-                    _, peer_setup, peer_hold = figures[peer][peer_port]
-                    if peer_setup is not None:
-                        setup_values.append(peer_setup)
-                        sources.add(peer)
-                    if peer_hold is not None:
-                        hold_values.append(peer_hold)
-                        sources.add(peer)
-            setup = math.ceil(max(setup_values) / 10) * 10 if setup_values else 0
-            hold = math.floor(min(hold_values) / 10) * 10 if hold_values else 0
-            source = ", ".join(sorted(sources)) if sources else "unused or constant"
-            groups.setdefault((direction, source, setup, hold), []).append(port)
+            direction = figures[unit][port][0]
+            setup, hold, label = port_budget(top, figures, unit, port, direction)
+            groups.setdefault((direction, label, setup, hold), []).append(port)
 
         lines.append(f"  {unit} {{")
-        for (direction, source, setup, hold), ports in sorted(groups.items()):
+        for (direction, label, setup, hold), ports in sorted(groups.items()):
             command = "set_input_delay" if direction == "input" else "set_output_delay"
-            selection = "[get_ports {" + " ".join(ports) + "}]"
-            lines.append(f"    # {direction}s, {'from' if direction == 'input' else 'to'} {source}")
             clock = "clk_in" if direction == "input" else "clk_out"
+            selection = "[get_ports {" + " ".join(ports) + "}]"
+            lines.append(f"    # {direction}s, {label}")
             lines.append(f"    {command} -max {setup} -clock {clock} {selection}")
             lines.append(f"    {command} -min {hold} -clock {clock} {selection}")
         lines.append("  }")
@@ -187,6 +288,60 @@ def main():
 
     with open(out_sdc, "w") as handle:
         handle.write("\n".join(lines) + "\n")
+
+
+def check_sdc(top_v, sdc, units):
+    """Every port of every unit's RTL has a -max and a -min delay of its direction."""
+    top = Top(top_v, units)
+    for unit in units:
+        directions = module_ports(f"rtl/{unit}.v")
+        for port, expression in top.connections[unit].items():
+            for net in identifiers(expression):
+                if not net.isupper():
+                    top.drivers(net) if directions[port] == "input" else top.loads(net)
+    blocks = {}
+    unit = None
+    for line in open(sdc):
+        match = re.match(r"^  (otoe_\w+) \{", line)
+        if match:
+            unit = match.group(1)
+            blocks[unit] = {}
+            continue
+        match = re.match(r"^\s+set_(input|output)_delay -(max|min) -?\d+ -clock \w+ "
+                         r"\[get_ports \{([^}]*)\}\]$", line)
+        if match and unit:
+            for port in match.group(3).split():
+                blocks[unit].setdefault(port, set()).add((match.group(1), match.group(2)))
+    errors = []
+    for unit in units:
+        if unit not in blocks:
+            errors.append(f"{unit} has no block")
+            continue
+        for port, direction in sorted(module_ports(f"rtl/{unit}.v").items()):
+            if port == "clk":
+                continue
+            if blocks[unit].get(port) != {(direction, "max"), (direction, "min")}:
+                errors.append(f"{unit}.{port} has no {direction} delay pair")
+        for port in sorted(set(blocks[unit]) - set(module_ports(f"rtl/{unit}.v"))):
+            errors.append(f"{unit} has a delay on {port}, which is not a port")
+    if errors:
+        print("\n".join(f"io_budget: {sdc}: {error}" for error in errors), file=sys.stderr)
+        fail(f"{sdc} does not match the RTL, run make pnr-sdc")
+
+
+def main():
+    if sys.argv[1] == "--check":
+        top_v, sdc = sys.argv[2:4]
+        check_sdc(top_v, sdc, sys.argv[4:])
+        return
+    top_v, synth_dir, out_sdc = sys.argv[1:4]
+    commit = subprocess.run(["git", "log", "-1", "--format=%h", "--", "rtl"],
+                            capture_output=True, text=True, check=True).stdout.strip()
+    if subprocess.run(["git", "status", "--porcelain", "--", "rtl"],
+                      capture_output=True, text=True, check=True).stdout.strip():
+        commit += " with local changes"
+    write_sdc(top_v, synth_dir, out_sdc, sys.argv[4:], commit)
+    check_sdc(top_v, out_sdc, sys.argv[4:])
 
 
 if __name__ == "__main__":

@@ -34,17 +34,17 @@ proc unit_row {pnr_dir unit} {
   foreach line [split [read_file $path] "\n"] {
     if {[regexp {^slack (\w+) (setup|hold) (-?[\d.]+)$} $line -> corner check value]} {
       set slack($corner,$check) $value
-    } elseif {[regexp {^(cells|macros|unrouted_nets) (\d+)$} $line -> key value]} {
+    } elseif {[regexp {^(cells|macros|unrouted_nets|unconstrained) (\d+)$} $line -> key value]} {
       set figure($key) $value
     } elseif {[regexp {^(cell_area_um2|macro_area_um2|core_area_um2) ([\d.]+)$} $line -> key value]} {
       set figure($key) $value
     } elseif {$line eq "end"} {
       set complete 1
-    } elseif {![regexp {^path } $line] && $line ne ""} {
+    } elseif {![regexp {^(path|unconstrained_pin) } $line] && $line ne ""} {
       error "cannot parse '$line' in $path"
     }
   }
-  foreach key {cells macros unrouted_nets cell_area_um2 macro_area_um2 core_area_um2} {
+  foreach key {cells macros unrouted_nets unconstrained cell_area_um2 macro_area_um2 core_area_um2} {
     if {!$complete || ![info exists figure($key)]} {
       error "$path is incomplete"
     }
@@ -61,15 +61,16 @@ proc unit_row {pnr_dir unit} {
       lappend row [format %.0f $slack($corner,$check)]
     }
   }
-  lappend row $drc $unrouted
-  set pass [expr {$drc == 0 && $unrouted == 0 && $slack(WC,setup) >= 0 && $slack(WC,hold) >= 0 &&
+  lappend row $drc $unrouted $figure(unconstrained)
+  set pass [expr {$drc == 0 && $unrouted == 0 && $figure(unconstrained) == 0 &&
+                  $slack(WC,setup) >= 0 && $slack(WC,hold) >= 0 &&
                   $slack(BC,setup) >= 0 && $slack(BC,hold) >= 0}]
   lappend row [expr {$pass ? "pass" : "FAIL"}]
   return $row
 }
 
-set format "%-18s %10s %8s %6s %6s %9s %8s %9s %8s %5s %8s %s"
-puts [format $format unit area_um2 cells macros util% wc_setup wc_hold bc_setup bc_hold drc unrouted result]
+set format "%-18s %10s %8s %6s %6s %9s %8s %9s %8s %5s %8s %8s %s"
+puts [format $format unit area_um2 cells macros util% wc_setup wc_hold bc_setup bc_hold drc unrouted no_delay result]
 foreach unit $units {
   if {[catch {unit_row $pnr_dir $unit} row]} {
     puts [format "%-18s error: %s" $unit $row]
@@ -81,5 +82,6 @@ foreach unit $units {
     set failed 1
   }
 }
-puts "area of logic cells and macros in um2, utilisation of the core, slack in ps after detailed routing"
+puts "area of logic cells and macros in um2, utilisation of the core, slack in ps after detailed routing,"
+puts "no_delay counts the ports without an input or output delay and other unconstrained endpoints"
 exit $failed

@@ -27,6 +27,30 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Ports without a delay
+# OpenSTA leaves a path from an input without an input delay, or to an output
+# without an output delay, out of every slack figure, so such a port or any
+# other unconstrained endpoint fails the unit.
+set check_file $::env(REPORTS_DIR)/otoe_check_setup.txt
+check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints > $check_file
+set fh [open $check_file r]
+set text [string trim [read $fh]]
+close $fh
+set unconstrained {}
+foreach line [split $text "\n"] {
+  if {[regexp {^\s+(\S+)$} $line -> name]} {
+    lappend unconstrained $name
+  }
+}
+# Output in a form not listed above still fails
+if {$text ne "" && [llength $unconstrained] == 0} {
+  lappend unconstrained unparsed
+}
+lappend lines "unconstrained [llength $unconstrained]"
+foreach name [lrange $unconstrained 0 19] {
+  lappend lines "unconstrained_pin $name"
+}
+
 # Logic cells and macros, without fill, decap and tap cells
 set block [ord::get_db_block]
 set dbu [expr {double([$block getDbUnitsPerMicron])}]
@@ -70,3 +94,7 @@ lappend lines "end"
 set fh [open $::env(REPORTS_DIR)/otoe_signoff.txt w]
 puts $fh [join $lines "\n"]
 close $fh
+
+if {[llength $unconstrained] > 0} {
+  error "[llength $unconstrained] unconstrained ports or endpoints, see $check_file"
+}
