@@ -311,8 +311,9 @@ marked valid.
 Decision. A commit or abort may arrive any time after the accept and must
 arrive no later than the cycle in which the last beat of the frame is first
 presented. A commit is final only when the last beat transfers without an
-abort. An abort (or an engine abort) ends the frame as described under MAC
-transmit. An abort of a frame that has not started sends nothing. A frame with
+abort, so an abort after a commit still aborts the frame (status 1), and a
+second commit changes nothing. An abort (or an engine abort) ends the frame as
+described under MAC transmit. An abort of a frame that has not started sends nothing. A frame with
 no decision when its last beat is first presented goes out with ``tuser`` set
 (status 3, ``CNT_NO_DECISION``). A later decision with the same tag is ignored
 as stale. A CLOSE aborts the session's undecided frames (status 4), and a

@@ -628,7 +628,9 @@ module otoe_fast_path #(
       dec_live[k] = s_decide_valid && s_decide_tag[0] == k[0] && occ_reg[k] &&
                     s_decide_tag[3:1] == gen_reg[k];
       late_hit[k] = late_live[k] && open_reg[k];
-      dec_hit[k] = dec_live[k] && open_reg[k] && !decided_reg[k];
+      // A commit is final only at the last beat, so an abort after a commit
+      // still hits, and a second commit changes nothing
+      dec_hit[k] = dec_live[k] && open_reg[k];
 
       // A field whose first beat is loaded now or earlier has missed
       miss_off = late_desc_reg[k][s_late_index*TD_LATE_W+TD_LATE_OFF+:7];

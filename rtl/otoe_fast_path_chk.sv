@@ -7,6 +7,9 @@ module otoe_fast_path_chk #(
     input wire                        rst,
     input wire                        s_trig_valid,
     input wire                        s_trig_accept,
+    input wire                        s_decide_valid,
+    input wire [                 3:0] s_decide_tag,
+    input wire                        s_decide_commit,
     input wire [                 3:0] s_trig_reason,
     input wire                        hr_valid,
     input wire                        hr_grant,
@@ -110,7 +113,15 @@ module otoe_fast_path_chk #(
   assert property (@(posedge clk) disable iff (rst)
       srel_valid && occ_reg[1] && open_reg[1] && slot1_session == srel_session |=> !open_reg[1]);
 
-
+  // An abort closes an open frame, committed or not
+  a_abort_close0 :
+  assert property (@(posedge clk) disable iff (rst)
+      s_decide_valid && !s_decide_commit && s_decide_tag == {slot0_gen, 1'b0} && occ_reg[0] &&
+      open_reg[0] |=> !open_reg[0]);
+  a_abort_close1 :
+  assert property (@(posedge clk) disable iff (rst)
+      s_decide_valid && !s_decide_commit && s_decide_tag == {slot1_gen, 1'b1} && occ_reg[1] &&
+      open_reg[1] |=> !open_reg[1]);
   // Template writes and descriptors arrive at a pace the store can take
   a_tw_room :
   assert property (@(posedge clk) disable iff (rst) !(tw_valid && tw_pending && !tw_write));

@@ -517,7 +517,8 @@ module otoe_fast_path_tb;
     for (longint c = r.accept + 1; c <= upto && !closed; c++) begin
       bit strat = 0, commit = 0, miss = 0, rst_now = 0;
       for (int j = 0; j < r.dec_cyc.size(); j++) begin
-        if (r.dec_cyc[j] == c && !decided) begin
+        // A commit is final only at the last beat, so an abort after it still counts
+        if (r.dec_cyc[j] == c) begin
           if (r.dec_commit[j]) commit = 1;
           else strat = 1;
         end

@@ -1,4 +1,5 @@
-// Fast path directed cases: credit around a write-back, and session release
+// Fast path directed cases: credit around a write-back, session release, and a
+// decision after a commit
 `timescale 1ns / 1ps
 
 module otoe_fp_wb_tb;
@@ -196,10 +197,12 @@ module otoe_fp_wb_tb;
     longint cyc;
     int tag;
     int status;
+    longint seq;
   } out_t;
   out_t outs[$];
   longint out_cyc = -1;
   int out_status;
+  longint out_seq;
   longint cell_rel_cyc = -1;
   int cell_rel_sess;
   int cell_rel_len;
@@ -232,7 +235,8 @@ module otoe_fp_wb_tb;
           frame_bytes.delete();
         end
       end
-      if (m_outcome_valid) outs.push_back('{cycle, int'(m_outcome_tag), int'(m_outcome_status)});
+      if (m_outcome_valid)
+        outs.push_back('{cycle, int'(m_outcome_tag), int'(m_outcome_status), longint'(m_outcome_seq)});
       if (rsv_rel_valid) begin
         cell_rel_cyc = cycle;
         cell_rel_sess = int'(rsv_rel_session);
@@ -356,6 +360,7 @@ module otoe_fp_wb_tb;
           found = 1;
           out_cyc = outs[j].cyc;
           out_status = outs[j].status;
+          out_seq = outs[j].seq;
         end
       end
       if (!found) begin
@@ -553,6 +558,53 @@ module otoe_fp_wb_tb;
     quiet(10);
   endtask
 
+  // A frame of template P is committed in the cycle after its trigger, and a second
+  // decision follows after the given number of cycles. An abort is taken up to the
+  // cycle in which the last beat is first presented. Before the first beat nothing is
+  // sent, and later the frame ends with tuser at the beat presented in that cycle.
+  task automatic decide_after_commit(input int s, input int d, input bit again);
+    bit acc;
+    int reason, tag, beats, sent;
+    longint t0, t_dec;
+    string what;
+    what = $sformatf("%s %0d cycles after a commit", again ? "commit" : "abort", d);
+    mir_credit <= {SESSIONS{CREDIT_W'(20000)}};
+    quiet(3);
+    first_pres = -1;
+    last_end = -1;
+    t0 = cycle;
+    trigger(s, TPL_P, acc, reason, tag);
+    checks++;
+    if (!acc) begin
+      fail($sformatf("%s: refused, reason %0d", what, reason));
+      return;
+    end
+    decide(tag, 1'b1);
+    repeat (d - 1) next();
+    t_dec = cycle;
+    decide(tag, again);
+    beats = (54 + LEN_P + 7) / 8;
+    wait_outcome(tag, t0, (again || t_dec > t0 + 2 + beats) ? OUT_COMMITTED : OUT_ABORT_STRAT,
+                 what);
+    quiet(3);
+    checks++;
+    if (again || t_dec > t0 + 2 + beats) begin
+      if (last_end != out_cyc || last_user || last_frame.size() != 54 + LEN_P)
+        fail($sformatf("%s: the frame did not go out whole", what));
+    end else if (t_dec < t0 + 3) begin
+      if (first_pres >= 0) fail($sformatf("%s: a frame aborted before its start was sent", what));
+      else if (out_seq != 0 || out_cyc < t_dec + 1 || out_cyc > t_dec + 2)
+        fail($sformatf("%s: outcome in cycle %0d with sequence %0d", what, out_cyc - t_dec, out_seq));
+    end else begin
+      sent = 8 * int'(t_dec - first_pres + 1);
+      if (sent > 54 + LEN_P) sent = 54 + LEN_P;
+      if (last_end != t_dec || !last_user || last_frame.size() != sent)
+        fail($sformatf("%s: the frame did not end with tuser at the beat of the abort (end %0d, %0d bytes)",
+                       what, last_end - t_dec, last_frame.size()));
+    end
+    quiet(20);
+  endtask
+
   initial begin
     int seed = 1;
     int n;
@@ -592,6 +644,10 @@ module otoe_fp_wb_tb;
     release_queued();
     release_on_wire();
     release_same_cycle();
+    for (int d = 1; d <= 17; d++) begin
+      decide_after_commit(d % SESSIONS, d, 1'b0);
+      decide_after_commit(d % SESSIONS, d, 1'b1);
+    end
 
     if (errors == 0) $display("PASS fp_wb: %0d checks", checks);
     else $display("FAIL fp_wb: %0d errors, first: %s", errors, first_error);
