@@ -557,7 +557,9 @@ receive payload buffer fills, and payload that found the buffer full arrives
 with ``RXE_PAY_OK`` clear and is not taken.
 
 The congestion slice does slow start and congestion avoidance by byte
-counting, with an initial window of ``min(4*MSS, max(2*MSS, 4380))``. The third
+counting, with the initial window of RFC 5681 section 3.1 (``4*SMSS``,
+``3*SMSS`` above 1,095 bytes, ``2*SMSS`` above 2,190 bytes), or one SMSS when
+``REC_BACKOFF`` shows that the SYN was resent. The third
 duplicate ACK enters fast retransmit with ssthresh ``max(flight/2, 2*MSS)``.
 A session without SACK sets cwnd to ssthresh plus three MSS, adds one MSS for
 each further duplicate ACK, and on a partial ACK deflates cwnd and retransmits

@@ -437,6 +437,14 @@ DupThresh 3. A session without SACK uses NewReno (RFC 6582), and every session
 backs off its RTO as RFC 6298 describes. This section gives the rules that are
 visible on the wire and the choices that the RFCs leave open.
 
+Congestion control follows RFC 5681 with byte counting. The handshake sets
+cwnd to the initial window of RFC 5681 section 3.1, taken from the SMSS (the
+effective MSS, less 12 bytes with timestamps): 4*SMSS up to 1,095 bytes,
+3*SMSS up to 2,190 bytes and 2*SMSS above. A session whose SYN was resent
+before the SYN-ACK came, because the SYN or the SYN-ACK was lost, starts with
+one SMSS. As an example, SESS_MSS 1,460 with timestamps gives 4,344 bytes, or
+1,448 after a resent SYN.
+
 The engine keeps a scoreboard of up to four SACKed ranges per session. Every
 ACK that passes the sequence checks and whose ACK number lies from snd_una to
 snd_nxt updates it, whether or not it advances snd_una. A block is taken

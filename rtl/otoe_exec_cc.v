@@ -38,7 +38,8 @@ module otoe_exec_cc #(
 
   localparam SID_W = $clog2(SESSIONS);
   localparam SSTHRESH_INIT = 32'h3FFF_FFFF;
-  localparam IW_FLOOR = 18'd4380;
+  localparam [15:0] IW_THREE_MAX = 16'd2190;
+  localparam [15:0] IW_FOUR_MAX = 16'd1095;
 
   input wire clk;
   input wire rst;
@@ -154,6 +155,8 @@ module otoe_exec_cc #(
   reg [SEQ_W-1:0] seq_next;
   reg [15:0] mss_reg;
   reg [15:0] mss_next;
+  reg syn_again_reg;
+  reg syn_again_next;
   reg sack_reg;
   reg sack_next;
 
@@ -174,6 +177,7 @@ module otoe_exec_cc #(
     cut_next = ssthresh_cut;
     seq_next = e1_open ? body[HCE_ISS+:SEQ_W] : e1_rec[REC_ISS+:SEQ_W];
     mss_next = e1_mss;
+    syn_again_next = (e1_rec[REC_BACKOFF+:4] != 4'd0);
     sack_next = sack_on;
   end
 
@@ -207,6 +211,7 @@ module otoe_exec_cc #(
     cut_reg <= cut_next;
     seq_reg <= seq_next;
     mss_reg <= mss_next;
+    syn_again_reg <= syn_again_next;
     sack_reg <= sack_next;
   end
 
@@ -227,10 +232,15 @@ module otoe_exec_cc #(
   wire [SEQ_W-1:0] ba_over = bytes_acked2 + acked_reg - cwnd2;
   wire [SEQ_W-1:0] deflated = (gt_acked_reg ? cwnd2 - acked_reg : 32'd0) +
       (ge_smss_reg ? smss2 : 32'd0);
-  wire [17:0] iw_four = {mss_reg, 2'b00};
+
+  // Initial window of RFC 5681 section 3.1. A SYN that was resent means the SYN
+  // or the SYN-ACK was lost, and the window is then one segment.
+  wire [17:0] iw_one = {2'b00, mss_reg};
   wire [17:0] iw_two = {1'b0, mss_reg, 1'b0};
-  wire [17:0] iw_two_floor = (iw_two > IW_FLOOR) ? iw_two : IW_FLOOR;
-  wire [17:0] iw = (iw_four < iw_two_floor) ? iw_four : iw_two_floor;
+  wire [17:0] iw_three = iw_two + iw_one;
+  wire [17:0] iw_four = {mss_reg, 2'b00};
+  wire [17:0] iw = syn_again_reg ? iw_one : (mss_reg > IW_THREE_MAX) ? iw_two :
+      (mss_reg > IW_FOUR_MAX) ? iw_three : iw_four;
 
   always @* begin
     e2_rec_out = e2_rec;

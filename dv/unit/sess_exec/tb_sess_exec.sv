@@ -948,7 +948,11 @@ module tb_sess_exec;
             s.ctl = 0;
             s.again = 0;
             s.st = ST_ESTABLISHED;
-            iw = umin32(4 * 32'(s.mss), umax32(2 * 32'(s.mss), 32'd4380));
+            // RFC 5681 section 3.1, one segment after a resent SYN
+            if (s.backoff != 0) iw = 32'(s.mss);
+            else if (s.mss > 2190) iw = 2 * 32'(s.mss);
+            else if (s.mss > 1095) iw = 3 * 32'(s.mss);
+            else iw = 4 * 32'(s.mss);
             s.cwnd = iw;
             s.ssth = SSTHRESH_INIT;
             s.ba = 0;
@@ -1730,7 +1734,7 @@ module tb_sess_exec;
     expect_eq("established event", fx[FX_HEV_TYPE+:4], HEV_ESTABLISHED);
     expect_eq("rcv_nxt", rec[REC_RCV_NXT+:32], 32'h1000_0001);
     expect_eq("effective MSS", fx[FX_MIR_MSS+:16], 16'd1388);
-    expect_eq("initial cwnd", rec[REC_CWND+:32], 32'd4380);
+    expect_eq("initial cwnd", rec[REC_CWND+:32], 32'd4164);
     expect_eq("send window (SYN not scaled)", rec[REC_SND_WND+:32], 32'd1000);
     expect_eq("scales", {rec[REC_SND_SCALE+:4], rec[REC_RCV_SCALE+:4]}, {4'd9, 4'd7});
     expect_eq("ACK now", fx[FX_MIR_ACK_NOW], 1);
@@ -1747,17 +1751,17 @@ module tb_sess_exec;
     step(e, rec, fx);
     expect_eq("scaled window", rec[REC_SND_WND+:32], 32'd100 << 9);
     expect_eq("credit limited by cwnd", {fx[FX_MIR_CWND_LIM], fx[FX_MIR_CREDIT+:17]},
-              {1'b1, 17'd4380});
+              {1'b1, 17'd4164});
     step(ev_tx(TXK_DATA, 32'hABCD_0001, 16'd500, 16'd500, 32'h1000_0001), rec, fx);
     expect_eq("snd_nxt after data", rec[REC_SND_NXT+:32], 32'hABCD_0001 + 500);
     expect_eq("reservation release", {fx[FX_REL_VALID], fx[FX_REL_LEN+:16]}, {1'b1, 16'd500});
-    expect_eq("credit after data", fx[FX_MIR_CREDIT+:17], 17'd3880);
+    expect_eq("credit after data", fx[FX_MIR_CREDIT+:17], 17'd3664);
     ts_now = 32'd5050;
     e = ev_rx(32'h1000_0001, 32'hABCD_0001 + 500, 16'd100, F_ACK, 16'd0, 1'b1, 32'h7779, 32'd5030);
     step(e, rec, fx);
     expect_eq("snd_una", rec[REC_SND_UNA+:32], 32'hABCD_0001 + 500);
     expect_eq("buffer ACK", {fx[FX_RBU_OP+:2], fx[FX_RBU_SEQ+:32]}, {RBU_ACK, 32'hABCD_0001 + 500});
-    expect_eq("slow start cwnd", rec[REC_CWND+:32], 32'd4880);
+    expect_eq("slow start cwnd", rec[REC_CWND+:32], 32'd4664);
     end_case();
 
     // In-order segment, overlap trim, out-of-order
@@ -1921,6 +1925,40 @@ module tb_sess_exec;
     end
     cfg_rcv_wscale = 4'd7;
     cfg_rcv_wnd = 32'd262144;
+    end_case();
+
+    // Initial window of RFC 5681 section 3.1 at the SMSS bounds, and one segment
+    // when the SYN was resent
+    begin_case("sess_exec_initial_window");
+    begin
+      // SESS_MSS, timestamps, SYN resends, expected cwnd
+      int cases[][4] = '{'{1250, 1, 0, 3714}, '{1460, 1, 0, 4344}, '{1460, 0, 0, 4380},
+                         '{1095, 0, 0, 4380}, '{1096, 0, 0, 3288}, '{1107, 1, 0, 4380},
+                         '{2190, 0, 0, 6570}, '{2191, 0, 0, 4382}, '{9000, 1, 0, 17976},
+                         '{536, 0, 0, 2144}, '{1460, 1, 1, 1448}, '{1250, 0, 2, 1250},
+                         '{1000, 0, 1, 1000}};
+      foreach (cases[i]) begin
+        logic [31:0] iss = 32'h0500_0000 + 32'(i) * 32'h10000;
+        ts_now = 32'd100;
+        rec = '0;
+        step(ev_reg(ROP_CONFIG, 16'(cases[i][0]), cases[i][1][0], 1'b1, 1'b1), rec, fx);
+        step(ev_host(HOP_OPEN, 16'h0060, iss), rec, fx);
+        step(ev_tx(TXK_SYN, iss, 16'd0, 16'd0, 32'd0), rec, fx);
+        for (int r = 0; r < cases[i][2]; r++) begin
+          ts_now = ts_now + 32'd20000;
+          step(ev_timer(5'b00001), rec, fx);
+          step(ev_tx(TXK_SYN, iss, 16'd0, 16'd0, 32'd0), rec, fx);
+        end
+        e = ev_rx(32'h0600_0000, iss + 1, 16'd65535, F_SYNACK, 16'd0, cases[i][1][0], 32'h10,
+                  ts_now - 32'd1);
+        e[EV_BODY+RXE_MSS_V] = 1'b1;
+        e[EV_BODY+RXE_MSS+:16] = 16'(cases[i][0]);
+        step(e, rec, fx);
+        expect_eq($sformatf("state, SESS_MSS %0d", cases[i][0]), rec[REC_STATE+:4], ST_ESTABLISHED);
+        expect_eq($sformatf("initial cwnd, SESS_MSS %0d timestamps %0d resends %0d", cases[i][0],
+                            cases[i][1], cases[i][2]), rec[REC_CWND+:32], 32'(cases[i][3]));
+      end
+    end
     end_case();
   endtask
 
