@@ -328,8 +328,9 @@ marked valid.
 Decision. A commit or abort may arrive any time after the accept and must
 arrive no later than the cycle in which the last beat of the frame is first
 presented. A commit is final only when the last beat transfers without an
-abort. An abort (or an engine abort) ends the frame as described under MAC
-transmit. An abort of a frame that has not started sends nothing. A frame with
+abort, so an abort after a commit still aborts the frame (status 1), and a
+second commit changes nothing. An abort (or an engine abort) ends the frame as
+described under MAC transmit. An abort of a frame that has not started sends nothing. A frame with
 no decision when its last beat is first presented goes out with ``tuser`` set
 (status 3, ``CNT_NO_DECISION``). A later decision with the same tag is ignored
 as stale. A CLOSE aborts the session's undecided frames (status 4), and a
@@ -454,6 +455,14 @@ backs off its RTO as RFC 6298 describes. The RTT is measured from timestamps,
 so a session without timestamps keeps RTO_INIT, backed off as RFC 6298
 describes. This section gives the rules that are visible on the wire and the
 choices that the RFCs leave open.
+
+Congestion control follows RFC 5681 with byte counting. The handshake sets
+cwnd to the initial window of RFC 5681 section 3.1, taken from the SMSS (the
+effective MSS, less 12 bytes with timestamps): 4*SMSS up to 1,095 bytes,
+3*SMSS up to 2,190 bytes and 2*SMSS above. A session whose SYN was resent
+before the SYN-ACK came, because the SYN or the SYN-ACK was lost, starts with
+one SMSS. As an example, SESS_MSS 1,460 with timestamps gives 4,344 bytes, or
+1,448 after a resent SYN.
 
 The engine keeps a scoreboard of up to four SACKed ranges per session. Every
 ACK that passes the sequence checks and whose ACK number lies from snd_una to
