@@ -1002,15 +1002,28 @@ come back before the descriptor of the eighth frame after its own.
 
 A FIN without payload is the exception, because its verdict carries the
 peer-closed record. When the verdict with ``RXV_FIN`` is already there at the
-descriptor, the frame is queued with no rows. When it comes after the frame
-was discarded, which is the usual order for a pure FIN, the session number
-goes into a queue of late FINs, and each is added at the tail of the frame
-queue in a cycle without a descriptor once the frame queue has room. The queue
-has ``SESSIONS`` entries, one for each session's FIN of the current
-connection, so a full frame queue never loses a peer-closed record. The frames it passes in the queue hold no data
-of its session that could be delivered, because nothing after the FIN is
-taken. After a frame whose verdict has ``RXV_FIN`` the engine writes a SESSION
-EVENT record with code 6 (one header word).
+descriptor, the frame is queued with no rows if the frame queue has room.
+Otherwise, and when the verdict comes after the frame was discarded, which is
+the usual order for a pure FIN, the session number goes into a queue of late
+FINs. The oldest late FIN moves to the tail of the frame queue in any cycle in
+which the frame queue has room, and a frame that ends in the same cycle is
+written behind it. A frame is kept only when no late FIN would still be
+waiting after that cycle, so the frame queue holds entries in the order in
+which they arrived, a late FIN counting from its verdict or descriptor. The
+late queue has ``SESSIONS`` entries, one for each session's FIN of the current
+connection, so a full frame queue never loses a peer-closed record. After a
+frame whose verdict has ``RXV_FIN`` the engine writes a SESSION EVENT record
+with code 6 (one header word).
+
+rx deliver also gives the host DMA two free-running 12-bit counts
+(``ORD_W``) on which the receive ring writer orders host events. The entries
+count goes up for every frame kept and every late FIN queued. The done count
+goes up when the host DMA takes the last word of an entry's records, and for an
+entry without records (a frame whose verdict delivers nothing) when it leaves
+the frame queue. Such a frame leaves only while the output register holds no
+finished record that the host DMA has not taken, so entries are done in frame
+queue order and a done count of ``n`` means that the first ``n`` entries are
+done.
 
 .. list-table::
    :header-rows: 1
@@ -1737,7 +1750,12 @@ RAM, then slot metadata) serves every queue. A command goes to the pipeline on
 ``hce_*``. A SEND asks the fast path for a reservation, completes with an error
 if it is too long or the session is not established, and otherwise stays at
 the head of its queue until granted. This keeps SENDs of one session in ring
-order without holding back other sessions. An OPEN, CLOSE or ABORT holds its
+order without holding back other sessions. The store counts the ABORTs queued
+for each session, and a SEND that reaches the head while its session has one
+queued behind it completes with status 1 without asking the fast path. A SEND
+that waits for window or cwnd therefore never holds an ABORT back, because
+zero-window probing and an unanswered cwnd wait can last until the session
+ends. An OPEN, CLOSE or ABORT holds its
 session's queue from dispatch until its completion comes back on ``hev_*``. The
 completion leaves the pipeline in the cycle that the established mirror
 changes, so a SEND behind a CLOSE asks the fast path only after the mirror shows
@@ -1752,7 +1770,18 @@ beats, with the drain first.
 
 The receive ring writer (``otoe_dma_rq``) takes one record at a time from rx
 deliver, from host events, from completions decided in the store and from
-completions of fetched payloads. It waits until the record fits behind RQ_CI,
+completions of fetched payloads. It prefers host events, then the store's
+completions, then fetched completions, and takes rx deliver's stream last, but
+a host event may be taken only once it has been passed. Each event that enters
+the event queue gets a mark, rx deliver's entries count at the end of its push
+cycle, written one cycle later into a 1R1W RAM beside the queue. A walker reads
+the marks in queue order and passes an event when rx deliver's done count has
+reached its mark, one event every three cycles. Because the walker compares a
+mark from the cycle it reaches it, and events are passed in order, the two
+counts are never compared more than a few hundred apart, well inside half of
+their 4,096 range. The stream never waits for an event, so nothing deadlocks
+while the ring is halted or disabled, and a record that is too large for the
+ring is still read from rx deliver and counts as done. It waits until the record fits behind RQ_CI,
 writes a PAD record first when the record would run past the ring's end, and
 streams the record in bursts that never cross 4 KiB. RQ_PI moves only when the
 record's last write response is back. Interrupt moderation counts records and
@@ -1777,6 +1806,8 @@ length.
      - bursts of up to 32 beats, 8 bursts outstanding
    * - host event queue
      - 1R1W, 128 entries
+   * - ordering marks of the host events
+     - 1R1W, 128 entries of 12 bits
    * - commands in flight plus queued events at which commands wait
      - 4
 
@@ -1845,9 +1876,9 @@ write). Both have a read latency of one cycle and no initial contents.
    * - descriptor store free list, links and slot metadata
      - 1R1W
      - 256 rows each
-   * - host event queue
+   * - host event queue and its ordering marks
      - 1R1W
-     - 128 entries
+     - 128 entries each
 
 Some per-session state stays in flop arrays because more than one session is
 read in a cycle, or because the session is known only in the cycle of the read.
@@ -1879,6 +1910,12 @@ read in a cycle, or because the session is known only in the cycle of the read.
      - 320
      - the dispatch pick tests every session's count each cycle, and two
        sessions can change in one cycle
+   * - queued ABORT count
+     - ``otoe_dma_desc``
+     - 576
+     - an absorbed entry and the dispatch stage change two sessions' counts in
+       one cycle, and the dispatch stage needs its session's count in the
+       cycle after the pick names it
    * - token count
      - ``otoe_tx_tbucket``
      - 512

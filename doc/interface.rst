@@ -1120,9 +1120,13 @@ over the staging buffer complete without waiting for any session. A SEND or
 RAW completes when its payload has been read from host memory, after the SEND
 has waited for credit, so its completion time depends on the peer and on host
 memory. An OPEN, CLOSE or ABORT is free to go once it is the oldest entry of
-its session, every SEND before it has been taken by the transmit builder, the
-session's previous command has completed and, for an OPEN, the session's cells
-have been freed. From then on its completion is queued for the receive ring
+its session, every granted SEND before it has been taken by the transmit
+builder, the session's previous command has completed and, for an OPEN, the
+session's cells have been freed. An OPEN or CLOSE also waits until every SEND
+before it has left the descriptor store. A SEND with an ABORT of its session behind it is
+not granted. It completes with status 1 once it is the oldest entry of its
+session, as at a release, so a SEND that waits for window or cwnd never holds
+an ABORT back. From then on its completion is queued for the receive ring
 within ``SESSIONS`` + 18 cycles (82 at 64 sessions), plus every cycle in which
 one of these holds it back:
 
@@ -1202,15 +1206,29 @@ end of the ring, so the next record starts at the ring's first byte. The
 engine writes a PAD only when the space up to the end is free, and the host
 skips the PAD by its length like any other record.
 
+Records reach the ring from three sources. The received data (MESSAGE and RAW
+FRAME records) and the peer-closed events travel together through the receive
+payload buffer in the order the frames arrived. Session events other than 6 and
+the completions of OPEN, CLOSE and ABORT wait in a queue of 128 entries. The
+completions of the other entries wait in the descriptor store or, for a
+fetched payload, in the send staging. The ring writer takes a queued event or
+completion first, then a completion from the descriptor store, then one of a
+fetched payload, and received data last. It takes a queued event or completion
+only after every record of the frames that entered the payload buffer before
+the event was posted. So for every session, its MESSAGE records and event 6
+come in the order of its byte stream, and each of its queued events and
+completions follows every record of the data received before it was posted. In
+particular no MESSAGE record or event 6 follows events 2, 3 and 7 of the same
+connection.
+
 When the ring is full, received data waits in the receive payload buffer, and
 when that is full further payload is dropped and counted (``RX_PAYLOAD_FULL``)
 without advancing ``rcv_nxt``. Records are never overwritten. The same holds
 while ``DMA_CTRL.RQ_ENABLE`` is clear or the ring is halted: every record, raw
 frames included, waits for the ring, and the payload buffer fills as if the
-ring were full. Session events and completions wait in a queue of 128 entries,
-and OPEN, CLOSE and ABORT wait in the descriptor store while the commands in
-flight and the queued events number four or more. An event that finds that
-queue full, and a record larger than the ring, is dropped and counted in
+ring were full. OPEN, CLOSE and ABORT wait in the descriptor store while the
+commands in flight and the queued events number four or more. An event that finds the
+queue of 128 entries full, and a record larger than the ring, is dropped and counted in
 ``RQ_DROP``.
 
 An error response to a record's write loses that record and every record whose

@@ -333,6 +333,10 @@ localparam HEVB_STATUS = HEVB_TYPE + HEV_W;
 localparam HEVB_TAG    = HEVB_STATUS + STATUS_W;
 localparam HEVB_W      = HEVB_TAG + 16;
 
+// Counts of delivery-path entries that order host events behind received data. They
+// run free, and an entry never waits long enough for them to drift half their range.
+localparam ORD_W       = 12;
+
 // Global event counters, one pulse bit each
 localparam CNT_RXP_W          = 8;
 localparam CNT_RXP_FRAMES     = 0;

@@ -5,7 +5,8 @@
 // at once. The head of every queue is kept in flops, a round-robin pick sends
 // one head a cycle to the dispatch stage, and only that stage pops, so one
 // refill pipeline (link RAM, then meta RAM) suffices. A SEND head asks the fast
-// path for a reservation and stays queued when refused for lack of credit.
+// path for a reservation and stays queued when refused for lack of credit, unless
+// an ABORT of its session is queued behind it, in which case it completes at once.
 module otoe_dma_desc #(
     parameter SESSIONS      = 64,
     parameter STAGING_BYTES = 16384
@@ -85,8 +86,9 @@ module otoe_dma_desc #(
   localparam KIND_RAW = 2'd2;
   localparam KIND_NOW = 2'd3;
 
-  // An OPEN is marked in its slot metadata, whose length field a command does not use
+  // OPEN and ABORT are marked in the slot metadata, whose length field a command does not use
   localparam CMD_OPEN_BIT = 15;
+  localparam CMD_ABORT_BIT = 14;
 
   localparam JOB_FETCH = 2'd0;
   localparam JOB_CMD = 2'd1;
@@ -120,6 +122,7 @@ module otoe_dma_desc #(
         ap_list = ap_session[LIST_W-1:0];
         ap_kind = KIND_CMD;
         ap_meta_len[CMD_OPEN_BIT] = (ap_op == SQ_OP_OPEN);
+        ap_meta_len[CMD_ABORT_BIT] = (ap_op == SQ_OP_ABORT);
       end else if (ap_len != 16'd0) begin
         ap_list = ap_session[LIST_W-1:0];
         ap_kind = KIND_SEND;
@@ -242,8 +245,38 @@ module otoe_dma_desc #(
   wire [SLOT_W-1:0] link_rdata;
   wire [META_W-1:0] meta_rdata;
 
+  // ABORTs queued per session. A SEND ahead of one is not offered to the fast path but
+  // completes with a bad state, because the session will be released before it could
+  // go, and a SEND that waits for window or cwnd would otherwise hold the ABORT forever.
+  reg [SESSIONS*CNT_W-1:0] aborts_reg;
+  reg [SESSIONS*CNT_W-1:0] aborts_next;
+  reg [SESSIONS-1:0] abort_queued_reg;
+  reg [SESSIONS-1:0] abort_queued_next;
+  wire ap_abort = ap_valid && (ap_kind == KIND_CMD) && (ap_op == SQ_OP_ABORT);
+  wire q_abort = q_valid_reg && (q_kind_reg == KIND_CMD) && q_len_reg[CMD_ABORT_BIT];
+  integer a;
+  always @* begin
+    for (a = 0; a < SESSIONS; a = a + 1) begin
+      aborts_next[a*CNT_W+:CNT_W] = aborts_reg[a*CNT_W+:CNT_W]
+          + {{(CNT_W - 1) {1'b0}}, ap_abort && (ap_list == a[LIST_W-1:0])}
+          - {{(CNT_W - 1) {1'b0}}, q_abort && (q_list_reg == a[LIST_W-1:0])};
+      abort_queued_next[a] = aborts_next[a*CNT_W+:CNT_W] != {CNT_W{1'b0}};
+    end
+  end
+  always @(posedge clk) begin
+    if (rst) begin
+      aborts_reg       <= {(SESSIONS * CNT_W) {1'b0}};
+      abort_queued_reg <= {SESSIONS{1'b0}};
+    end else begin
+      aborts_reg       <= aborts_next;
+      abort_queued_reg <= abort_queued_next;
+    end
+  end
+
   // Dispatch outcome
-  wire q_send = q_valid_reg && (q_kind_reg == KIND_SEND);
+  wire q_send_head = q_valid_reg && (q_kind_reg == KIND_SEND);
+  wire q_cancel = q_send_head && abort_queued_reg[q_list_reg[SID_W-1:0]];
+  wire q_send = q_send_head && !q_cancel;
   wire                      q_refused_final = (hr_reason == RSN_TOO_LONG)
       || (hr_reason == RSN_NOT_EST) || (hr_reason == RSN_NOT_READY);
   wire q_pop = q_valid_reg && (!q_send || hr_grant || q_refused_final);
@@ -254,7 +287,9 @@ module otoe_dma_desc #(
     q_job_status = q_len_reg[STATUS_W-1:0];
     case (q_kind_reg)
       KIND_SEND: begin
-        if (hr_grant) begin
+        if (q_cancel) begin
+          q_job_status = CPL_BAD_STATE;
+        end else if (hr_grant) begin
           q_job_kind = JOB_FETCH;
         end else if (hr_reason == RSN_TOO_LONG) begin
           q_job_status = CPL_TOO_LONG;

@@ -6,7 +6,9 @@
 // the consumer index (writing a PAD record first when it would run past the
 // ring's end), and stream it on the write channel in bursts that never cross
 // 4 KiB. The producer index moves only when the last response of a record is
-// back, and several records can be waiting for responses.
+// back, and several records can be waiting for responses. A host event is
+// written only after every entry that rx deliver had taken in before it, so a
+// session's received data and peer-closed event always precede its later events.
 module otoe_dma_rq #(
     parameter SESSIONS  = 64,
     parameter HEV_DEPTH = 128
@@ -55,6 +57,8 @@ module otoe_dma_rq #(
     // The header length decides the record's end, and the checker compares it
     input  wire        rxr_last,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [11:0] rxd_entries_in,
+    input  wire [11:0] rxd_entries_done,
 
     input  wire        cmd_issued,
     output wire        cmd_allow,
@@ -155,8 +159,66 @@ module otoe_dma_rq #(
       .rdata(hev_fifo_data)
   );
 
-  assign hev_room       = hev_count_reg != HEV_DEPTH[HEV_CNT_W-1:0];
-  assign hev_fifo_valid = hev_out_reg;
+  assign hev_room = hev_count_reg != HEV_DEPTH[HEV_CNT_W-1:0];
+
+  // Ordering marks
+  // Each queued event gets the count of entries rx deliver had taken in by the end of its
+  // push cycle, so the mark is written one cycle later. A walker passes the events in
+  // queue order once rx deliver's done count reaches their marks, and only a passed event
+  // is written. The walker compares every mark from the cycle it reaches it, so the free
+  // running counts are never compared more than half their range apart.
+  reg                 mark_push_reg;
+  reg [HEV_PTR_W-1:0] mark_addr_reg;
+  reg [HEV_PTR_W-1:0] walk_ptr_reg;
+  reg [HEV_CNT_W-1:0] unpassed_reg;
+  reg [HEV_CNT_W-1:0] passed_reg;
+  reg                 walk_read_reg;
+  reg                 walk_have_reg;
+  reg [    ORD_W-1:0] walk_mark_reg;
+  wire [    ORD_W-1:0] mark_rdata;
+  wire [    ORD_W-1:0] walk_gap = walk_mark_reg - rxd_entries_done;
+  wire walk_pass = walk_have_reg && ((walk_gap == {ORD_W{1'b0}}) || walk_gap[ORD_W-1]);
+  wire walk_read = !walk_have_reg && !walk_read_reg && (unpassed_reg != {HEV_CNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    mark_addr_reg <= hev_wr_reg;
+    if (walk_read_reg) begin
+      walk_mark_reg <= mark_rdata;
+    end
+    if (rst) begin
+      mark_push_reg <= 1'b0;
+      walk_ptr_reg  <= {HEV_PTR_W{1'b0}};
+      unpassed_reg  <= {HEV_CNT_W{1'b0}};
+      passed_reg    <= {HEV_CNT_W{1'b0}};
+      walk_read_reg <= 1'b0;
+      walk_have_reg <= 1'b0;
+    end else begin
+      mark_push_reg <= hev_push;
+      walk_ptr_reg  <= walk_ptr_reg + {{(HEV_PTR_W - 1) {1'b0}}, walk_pass};
+      unpassed_reg  <= unpassed_reg + {{(HEV_CNT_W - 1) {1'b0}}, mark_push_reg}
+          - {{(HEV_CNT_W - 1) {1'b0}}, walk_pass};
+      passed_reg    <= passed_reg + {{(HEV_CNT_W - 1) {1'b0}}, walk_pass}
+          - {{(HEV_CNT_W - 1) {1'b0}}, hev_fifo_pop};
+      walk_read_reg <= walk_read;
+      walk_have_reg <= (walk_have_reg && !walk_pass) || walk_read_reg;
+    end
+  end
+
+  otoe_ram_1r1w #(
+      .DEPTH(HEV_DEPTH),
+      .WIDTH(ORD_W)
+  ) u_marks (
+      .clk  (clk),
+      .wen  (mark_push_reg),
+      .waddr(mark_addr_reg),
+      .wdata(rxd_entries_in),
+      .ren  (walk_read),
+      .raddr(walk_ptr_reg),
+      .rdata(mark_rdata)
+  );
+
+  // The oldest event is at the output, so it is passed whenever any event is
+  assign hev_fifo_valid = hev_out_reg && (passed_reg != {HEV_CNT_W{1'b0}});
 
   // Commands wait while events queue, so that at most CMD_SLACK completions and
   // the sessions' own state events can arrive while the ring is stalled

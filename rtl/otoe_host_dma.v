@@ -113,6 +113,8 @@ module otoe_host_dma #(
     output wire        rxr_ready,
     input  wire [63:0] rxr_data,
     input  wire        rxr_last,
+    input  wire [11:0] rxd_entries_in,
+    input  wire [11:0] rxd_entries_done,
 
     output wire [3:0] cnt_dma
 );
@@ -389,6 +391,8 @@ module otoe_host_dma #(
       .rxr_ready        (rxr_ready),
       .rxr_data         (rxr_data),
       .rxr_last         (rxr_last),
+      .rxd_entries_in   (rxd_entries_in),
+      .rxd_entries_done (rxd_entries_done),
       .cmd_issued       (hce_valid && hce_ready),
       .cmd_allow        (cmd_allow),
       .rq_pi            (dma_rq_pi),

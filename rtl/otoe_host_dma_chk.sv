@@ -63,7 +63,13 @@ module otoe_host_dma_chk #(
     input wire       stream_last,
     input wire       stream_end,
     input wire       write_resp,
-    input wire       write_resp_expected
+    input wire       write_resp_expected,
+
+    // Host events against rx deliver's entries
+    input wire [11:0] rxd_entries_in,
+    input wire [11:0] rxd_entries_done,
+    input wire        event_push,
+    input wire        event_write
 );
 
   // Nothing issued before init
@@ -211,5 +217,39 @@ module otoe_host_dma_chk #(
   assert property (@(posedge clk) disable iff (rst) stream_word |-> stream_last == stream_end);
   a_write_resp :
   assert property (@(posedge clk) disable iff (rst) write_resp |-> write_resp_expected);
+
+  // A host event is written only after every entry that rx deliver took in by its push
+  // cycle is done. The checker keeps its own marks, in push order.
+  int unsigned event_marks[$];
+  reg event_push_prev;
+  reg event_early;
+  reg entries_behind;
+  always @(posedge clk) begin
+    if (rst) begin
+      event_marks.delete();
+      event_push_prev <= 1'b0;
+      event_early <= 1'b0;
+    end else begin
+      event_push_prev <= event_push;
+      event_early <= 1'b0;
+      if (event_write) begin
+        if (event_marks.size() == 0) begin
+          event_early <= 1'b1;
+        end else begin
+          automatic logic [11:0] gap = 12'(event_marks.pop_front()) - rxd_entries_done;
+          if (gap != 12'd0 && !gap[11]) event_early <= 1'b1;
+        end
+      end
+      if (event_push_prev) event_marks.push_back(int'(rxd_entries_in));
+    end
+  end
+
+  a_event_behind_entries :
+  assert property (@(posedge clk) disable iff (rst) !event_early);
+
+  // Entries in the delivery path never approach half the counters' range
+  always @* entries_behind = 12'(rxd_entries_in - rxd_entries_done) < 12'd1024;
+  a_entries_bound :
+  assert property (@(posedge clk) disable iff (rst) entries_behind);
 
 endmodule

@@ -34,6 +34,8 @@ module otoe_rx_deliver #(
     rxr_ready,
     rxr_data,
     rxr_last,
+    entries_in,
+    entries_done,
     cnt_rxd
 );
 
@@ -72,6 +74,8 @@ module otoe_rx_deliver #(
   input wire rxr_ready;
   output wire [63:0] rxr_data;
   output wire rxr_last;
+  output wire [ORD_W-1:0] entries_in;
+  output wire [ORD_W-1:0] entries_done;
   output wire [CNT_RXD_W-1:0] cnt_rxd;
 
 
@@ -173,7 +177,8 @@ module otoe_rx_deliver #(
       .rx_tag_reg    (rx_tag_reg),
       .vq_set        (vq_set),
       .vq_set_slot   (vq_set_slot),
-      .vq_put        (vq_put)
+      .vq_put        (vq_put),
+      .entries_in    (entries_in)
   );
 
   otoe_rx_framing #(
@@ -267,6 +272,7 @@ module otoe_rx_deliver #(
       .rxr_ready     (rxr_ready),
       .rxr_data      (rxr_data),
       .rxr_last      (rxr_last),
+      .entries_done  (entries_done),
       .cnt_rxd       (cnt_rxd)
   );
 

@@ -3,7 +3,9 @@
 // buffer has a free cycle for reads between any two writes. Every frame starts on a
 // fresh row and is queued in arrival order. Verdicts come back in any order and are
 // paired with their frames by the receive tag, so a TCP frame at the head of the queue
-// carries its own verdict when the delivery engine takes it.
+// carries its own verdict when the delivery engine takes it. A peer FIN that finds no
+// room waits in a late-FIN queue, which goes into the frame queue ahead of any later
+// frame, so the frame queue always holds entries in the order they arrived.
 module otoe_rx_payload #(
     parameter SESSIONS = 64,
     parameter BUF_ROWS = 1024
@@ -41,7 +43,8 @@ module otoe_rx_payload #(
     rx_tag_reg,
     vq_set,
     vq_set_slot,
-    vq_put
+    vq_put,
+    entries_in
 );
 
   `include "otoe_defs.vh"
@@ -101,6 +104,7 @@ module otoe_rx_payload #(
   output reg vq_set;
   output reg [VQ_AW-1:0] vq_set_slot;
   output reg vq_put;
+  output reg [ORD_W-1:0] entries_in;
 
   // Buffer write side
   reg [ROW_AW:0] wp_next;
@@ -137,6 +141,9 @@ module otoe_rx_payload #(
   reg [RX_TAG_W-1:0] rx_tag_next;
   reg [4:0] oq_count_next;
   reg [RXV_W-1:0] vq_put_data;
+  reg late_put;
+  // Verdict of a late FIN, which is the FIN flag alone
+  wire [RXV_W-1:0] late_verdict = {1'b1, {(RXV_W - 1) {1'b0}}};
   // Late FINs waiting for a frame queue entry
   localparam FP_AW = SID_W;
   localparam FP_DEPTH = 1 << FP_AW;
@@ -149,15 +156,21 @@ module otoe_rx_payload #(
   reg [FP_AW:0] fin_count_reg;
   reg [FP_AW:0] fin_count_next;
   reg fin_push;
+  reg fin_push_now;
+  reg [FP_AW-1:0] fin_wr_now;
   reg fin_pop;
+  reg [FQ_AW-1:0] frame_slot;
+  reg [FQ_AW:0] fq_room_count;
+  reg [ORD_W-1:0] entries_in_next;
 
   wire pfd_tcp = pfd_valid && (pfd_kind == PFD_TCP);
   wire [RX_TAG_W-1:0] rxv_tag = rxv_data[RXV_TAG+:RX_TAG_W];
 
   // A FIN without payload still needs a queue entry for its peer-closed record. With
-  // its verdict already here the frame is kept with no rows. A verdict that comes after
-  // the frame was discarded queues a late entry for the tail. A session has at most one
-  // peer FIN per connection, so SESSIONS late entries are enough.
+  // its verdict already here the frame is kept with no rows, or queued as a late entry
+  // when the frame queue has no room for it. A verdict that comes after the frame was
+  // discarded also queues a late entry. A session has at most one peer FIN per
+  // connection, so SESSIONS late entries are enough.
   wire fin_now = rxv_valid && (rxv_tag == rx_tag_reg) && rxv_data[RXV_FIN];
   wire fin_early = (vt_state_reg[rx_tag_reg*2+:2] == VT_EARLY) &&
       vt_data_reg[rx_tag_reg*RXV_W+RXV_FIN];
@@ -182,20 +195,35 @@ module otoe_rx_payload #(
     rx_tag_next = rx_tag_reg;
     fin_sid_next = fin_sid_reg;
     fin_push = 1'b0;
-    fin_pop = 1'b0;
+    fin_push_now = 1'b0;
     vq_set = 1'b0;
     vq_set_slot = vt_slot_reg[rxv_tag*FQ_AW+:FQ_AW];
     vq_put = 1'b0;
     vq_put_data = rxv_data;
+    late_put = 1'b0;
     stored = 1'b0;
     keep_frame = 1'b0;
     drop_raw = 1'b0;
     used = wp_reg - free_reg;
     frame_fit = !ovf_reg && (!half_reg || (used < BUF_ROWS[ROW_AW:0]));
 
-    // Frame end: keep the frame or give its rows back
+    // Oldest late FIN into the frame queue
+    fin_pop = (fin_count_reg != {(FP_AW + 1) {1'b0}}) && (fq_count_reg < FQ_DEPTH[FQ_AW:0]);
+    if (fin_pop) begin
+      fq_next[fq_tail_reg*FQ_W+:FQ_W] = {
+        fin_sid_reg[fin_rd_reg*SID_W+:SID_W], {LEN_W{1'b0}}, base_reg, 1'b0
+      };
+      fq_tail_next = fq_tail_reg + 1'b1;
+    end
+    frame_slot = fq_tail_next;
+    fq_room_count = fq_count_reg + {{FQ_AW{1'b0}}, fin_pop};
+
+    // Frame end: keep the frame or give its rows back. A frame may not pass a late FIN
+    // that is still waiting.
     if (pfd_valid) begin
-      keep_frame = pfd_keeps && frame_fit && (fq_count_reg < FQ_DEPTH[FQ_AW:0]);
+      keep_frame = pfd_keeps && frame_fit && (fq_room_count < FQ_DEPTH[FQ_AW:0]) &&
+          ((fin_count_reg == {(FP_AW + 1) {1'b0}}) ||
+           (fin_pop && (fin_count_reg == {{FP_AW{1'b0}}, 1'b1})));
       stored = keep_frame || (pfd_tcp && (pfd_len == {LEN_W{1'b0}}));
       drop_raw = (pfd_kind == PFD_RAW) && !keep_frame;
       if (keep_frame) begin
@@ -203,8 +231,8 @@ module otoe_rx_payload #(
           wr_en   = 1'b1;
           wp_next = wp_reg + 1'b1;
         end
-        fq_next[fq_tail_reg*FQ_W+:FQ_W] = {pfd_session, pfd_len, base_reg, pfd_kind == PFD_RAW};
-        fq_tail_next = fq_tail_reg + 1'b1;
+        fq_next[frame_slot*FQ_W+:FQ_W] = {pfd_session, pfd_len, base_reg, pfd_kind == PFD_RAW};
+        fq_tail_next = frame_slot + 1'b1;
         base_next = wp_next;
       end else begin
         wp_next = base_reg;
@@ -269,36 +297,40 @@ module otoe_rx_payload #(
     if (pfd_valid) begin
       rx_tag_next = rx_tag_reg + 1'b1;
     end
+    // A FIN without payload that is not kept joins the late FINs, behind one pushed
+    // above in the same cycle
     if (pfd_tcp) begin
       if (rxv_valid && (rxv_tag == rx_tag_reg)) begin
         vq_put = keep_frame;
+        fin_push_now = !keep_frame && fin_now && (pfd_len == {LEN_W{1'b0}});
         vt_state_next[rx_tag_reg*2+:2] = VT_IDLE;
       end else if (vt_state_reg[rx_tag_reg*2+:2] == VT_EARLY) begin
         vq_put = keep_frame;
         vq_put_data = vt_data_reg[rx_tag_reg*RXV_W+:RXV_W];
+        fin_push_now = !keep_frame && fin_early && (pfd_len == {LEN_W{1'b0}});
         vt_state_next[rx_tag_reg*2+:2] = VT_IDLE;
       end else begin
         vt_state_next[rx_tag_reg*2+:2] = keep_frame ? VT_FRAME : VT_DISCARD;
-        vt_slot_next[rx_tag_reg*FQ_AW+:FQ_AW] = fq_tail_reg;
+        vt_slot_next[rx_tag_reg*FQ_AW+:FQ_AW] = frame_slot;
       end
     end
-
-    // Late FIN entry, in a cycle without a frame end
-    if ((fin_count_reg != {(FP_AW + 1) {1'b0}}) && !pfd_valid &&
-        (fq_count_reg < FQ_DEPTH[FQ_AW:0])) begin
-      fin_pop = 1'b1;
-      fq_next[fq_tail_reg*FQ_W+:FQ_W] = {
-        fin_sid_reg[fin_rd_reg*SID_W+:SID_W], {LEN_W{1'b0}}, base_reg, 1'b0
-      };
-      fq_tail_next = fq_tail_reg + 1'b1;
-      vq_put = 1'b1;
-      vq_put_data = {RXV_W{1'b0}};
-      vq_put_data[RXV_FIN] = 1'b1;
+    fin_wr_now = fin_wr_reg + {{(FP_AW - 1) {1'b0}}, fin_push};
+    if (fin_push_now) begin
+      fin_sid_next[fin_wr_now*SID_W+:SID_W] = pfd_session;
     end
 
-    fin_wr_next = fin_wr_reg + {{(FP_AW - 1) {1'b0}}, fin_push};
+    // The late FIN taken above carries a verdict of its own
+    late_put = fin_pop;
+
+    fin_wr_next = fin_wr_reg + {{(FP_AW - 1) {1'b0}}, fin_push} +
+        {{(FP_AW - 1) {1'b0}}, fin_push_now};
     fin_rd_next = fin_rd_reg + {{(FP_AW - 1) {1'b0}}, fin_pop};
-    fin_count_next = fin_count_reg + {{FP_AW{1'b0}}, fin_push} - {{FP_AW{1'b0}}, fin_pop};
+    fin_count_next = fin_count_reg + {{FP_AW{1'b0}}, fin_push} +
+        {{FP_AW{1'b0}}, fin_push_now} - {{FP_AW{1'b0}}, fin_pop};
+
+    // Entries that joined the delivery path, for the ring writer's ordering marks
+    entries_in_next = entries_in + {{(ORD_W - 1) {1'b0}}, keep_frame} +
+        {{(ORD_W - 1) {1'b0}}, fin_push} + {{(ORD_W - 1) {1'b0}}, fin_push_now};
 
     oq_count_next = 5'd0;
     for (v = 0; v < RX_TAGS; v = v + 1) begin
@@ -326,12 +358,16 @@ module otoe_rx_payload #(
       vq_valid_next[vq_set_slot] = 1'b1;
       vq_next[vq_set_slot*RXV_W+:RXV_W] = rxv_data;
     end
-    if (vq_put) begin
+    if (late_put) begin
       vq_valid_next[fq_tail_reg] = 1'b1;
-      vq_next[fq_tail_reg*RXV_W+:RXV_W] = vq_put_data;
+      vq_next[fq_tail_reg*RXV_W+:RXV_W] = late_verdict;
     end
-    vq_count_next = vq_count_reg + {{VQ_AW{1'b0}}, vq_set} + {{VQ_AW{1'b0}}, vq_put} -
-                    {{VQ_AW{1'b0}}, vq_pop};
+    if (vq_put) begin
+      vq_valid_next[frame_slot] = 1'b1;
+      vq_next[frame_slot*RXV_W+:RXV_W] = vq_put_data;
+    end
+    vq_count_next = vq_count_reg + {{VQ_AW{1'b0}}, vq_set} + {{VQ_AW{1'b0}}, vq_put} +
+                    {{VQ_AW{1'b0}}, late_put} - {{VQ_AW{1'b0}}, vq_pop};
   end
 
   always @(posedge clk) begin
@@ -351,6 +387,7 @@ module otoe_rx_payload #(
       fin_wr_reg <= {FP_AW{1'b0}};
       fin_rd_reg <= {FP_AW{1'b0}};
       fin_count_reg <= {(FP_AW + 1) {1'b0}};
+      entries_in <= {ORD_W{1'b0}};
     end else begin
       wp_reg <= wp_next;
       base_reg <= base_next;
@@ -367,6 +404,7 @@ module otoe_rx_payload #(
       fin_wr_reg <= fin_wr_next;
       fin_rd_reg <= fin_rd_next;
       fin_count_reg <= fin_count_next;
+      entries_in <= entries_in_next;
     end
     lo_reg <= lo_next;
     fq_reg <= fq_next;

@@ -3,6 +3,9 @@
 // there, trims it to the verdict's in-order span and walks it one record at a time.
 // With framing on it reads the message-length field ahead of a record when it has to,
 // and every record is streamed through a byte aligner to the host DMA behind its header.
+// We count a frame as done once the host DMA has taken the last word of its records, and
+// a frame without records once every frame ahead of it is done, so the count follows
+// the frame queue's order.
 module otoe_rx_records #(
     parameter SESSIONS  = 64,
     parameter TEMPLATES = 256,
@@ -57,6 +60,7 @@ module otoe_rx_records #(
     rxr_ready,
     rxr_data,
     rxr_last,
+    entries_done,
     cnt_rxd
 );
 
@@ -141,6 +145,7 @@ module otoe_rx_records #(
   input wire rxr_ready;
   output wire [63:0] rxr_data;
   output wire rxr_last;
+  output reg [ORD_W-1:0] entries_done;
   output wire [CNT_RXD_W-1:0] cnt_rxd;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -219,6 +224,9 @@ module otoe_rx_records #(
   reg [63:0] out_data_next;
   reg out_last_reg;
   reg out_last_next;
+  reg out_end_reg;
+  reg out_end_next;
+  reg quiet_done;
   reg [CNT_RXD_W-1:0] cnt_reg;
   reg [CNT_RXD_W-1:0] cnt_next;
 
@@ -228,6 +236,7 @@ module otoe_rx_records #(
   wire [15:0] head_len = fq_head[FQ_LEN+:16];
   wire [SID_W-1:0] head_sid = fq_head[FQ_SID+:SID_W];
   wire out_free = !out_valid_reg || rxr_ready;
+  wire head_delivers = vq_head[RXV_DELIVER] && (v_len != 16'd0) && (v_end <= {1'b0, head_len});
   wire ram_free = !wr_en;
 
   // Template fields of the current session
@@ -294,6 +303,8 @@ module otoe_rx_records #(
     out_valid_next = out_valid_reg && !rxr_ready;
     out_data_next = out_data_reg;
     out_last_next = out_last_reg;
+    out_end_next = out_end_reg;
+    quiet_done = 1'b0;
     cnt_next = {CNT_RXD_W{1'b0}};
     fq_pop = 1'b0;
     vq_pop = 1'b0;
@@ -337,14 +348,15 @@ module otoe_rx_records #(
           rec_flags_next = 2'b11;
           fen_next = 1'b0;
           state_next = D_HDR;
-        end else if (!fq_empty && vq_valid_reg[fq_head_reg]) begin
+        end else if (!fq_empty && vq_valid_reg[fq_head_reg] &&
+                     (head_delivers || vq_head[RXV_FIN] || out_free)) begin
           vq_pop = 1'b1;
           cur_base_next = fq_head[FQ_BASE+:ROW_AW+1];
           cur_len_next = head_len;
           cur_sid_next = head_sid;
           cur_raw_next = 1'b0;
           cur_fin_next = vq_head[RXV_FIN];
-          if (vq_head[RXV_DELIVER] && (v_len != 16'd0) && (v_end <= {1'b0, head_len})) begin
+          if (head_delivers) begin
             pos_next = {1'b0, v_trim};
             end_next = v_end;
             if (sess_fen_reg[head_sid]) begin
@@ -362,6 +374,8 @@ module otoe_rx_records #(
             free_next = fq_head[FQ_BASE+:ROW_AW+1] + rows_of(head_len);
             if (vq_head[RXV_FIN]) begin
               state_next = D_FIN;
+            end else begin
+              quiet_done = 1'b1;
             end
           end
         end
@@ -442,6 +456,7 @@ module otoe_rx_records #(
             cur_raw_reg ? RQ_REC_RAW : RQ_REC_MSG
           };
           out_last_next = 1'b0;
+          out_end_next = 1'b0;
           cnt_next[CNT_RXD_MESSAGES] = rec_flags_reg[1];
           out_left_next = rec_len_reg;
           state_next = D_DATA;
@@ -456,6 +471,7 @@ module otoe_rx_records #(
           out_valid_next = 1'b1;
           out_data_next = acc_reg[63:0] & emit_mask;
           out_last_next = (out_left_reg <= 16'd8);
+          out_end_next = 1'b0;
           out_left_next = out_left_reg - emit_bytes;
           acc_after = acc_reg >> 64;
           cnt_after = (acc_cnt_reg > 5'd8) ? acc_cnt_reg - 5'd8 : 5'd0;
@@ -479,6 +495,7 @@ module otoe_rx_records #(
           if ((pos_reg + {1'b0, rec_len_reg}) >= end_reg) begin
             fq_pop = 1'b1;
             free_next = cur_base_reg + rows_of(cur_len_reg);
+            out_end_next = cur_raw_reg || !cur_fin_reg;
             if (!cur_raw_reg && fen_reg) begin
               fs_wen   = 1'b1;
               fs_wdata = fs_next;
@@ -498,6 +515,7 @@ module otoe_rx_records #(
             16'd0, 16'd0, PEER_CLOSED_CODE, {{(8 - SID_W) {1'b0}}, cur_sid_reg}, 8'd0, RQ_REC_EVENT
           };
           out_last_next = 1'b1;
+          out_end_next = 1'b1;
           state_next = D_IDLE;
         end
       end
@@ -612,6 +630,7 @@ module otoe_rx_records #(
       out_valid_reg <= 1'b0;
       cnt_reg <= {CNT_RXD_W{1'b0}};
       cfg_hit_reg <= 1'b0;
+      entries_done <= {ORD_W{1'b0}};
     end else begin
       free_reg <= free_next;
       state_reg <= state_next;
@@ -628,6 +647,8 @@ module otoe_rx_records #(
       out_valid_reg <= out_valid_next;
       cnt_reg <= cnt_next;
       cfg_hit_reg <= cfg_hit_next;
+      entries_done <= entries_done + {{(ORD_W - 1) {1'b0}}, out_valid_reg && rxr_ready && out_end_reg}
+          + {{(ORD_W - 1) {1'b0}}, quiet_done};
     end
     cur_base_reg <= cur_base_next;
     cur_len_reg <= cur_len_next;
@@ -650,6 +671,7 @@ module otoe_rx_records #(
     skip_reg <= skip_next;
     out_data_reg <= out_data_next;
     out_last_reg <= out_last_next;
+    out_end_reg <= out_end_next;
   end
 
   assign rxr_valid = out_valid_reg;

@@ -381,6 +381,8 @@ module otoe_top #(
   wire                           rxr_ready;
   wire [                   63:0] rxr_data;
   wire                           rxr_last;
+  wire [                   11:0] rxd_entries_in;
+  wire [                   11:0] rxd_entries_done;
 
   // rx parse to rx deliver
   wire                           pbw_valid;
@@ -697,6 +699,8 @@ module otoe_top #(
       .rxr_ready     (rxr_ready),
       .rxr_data      (rxr_data),
       .rxr_last      (rxr_last),
+      .entries_in    (rxd_entries_in),
+      .entries_done  (rxd_entries_done),
       .cnt_rxd       (cnt_rxd)
   );
 
@@ -1113,6 +1117,8 @@ module otoe_top #(
       .rxr_ready        (rxr_ready),
       .rxr_data         (rxr_data),
       .rxr_last         (rxr_last),
+      .rxd_entries_in   (rxd_entries_in),
+      .rxd_entries_done (rxd_entries_done),
       .cnt_dma          (cnt_dma)
   );
 

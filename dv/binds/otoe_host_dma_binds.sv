@@ -21,7 +21,9 @@ bind otoe_host_dma otoe_host_dma_chk #(
     .stream_last        (u_rq.rxr_last),
     .stream_end         (u_rq.beat_reg == u_rq.size_beats - 1'b1),
     .write_resp         (m_axi_bvalid),
-    .write_resp_expected(u_rq.resp_valid)
+    .write_resp_expected(u_rq.resp_valid),
+    .event_push         (u_rq.hev_push),
+    .event_write        (u_rq.hev_fifo_pop)
 );
 
 `ifndef OTOE_BIND_DMA_DESC_PIPE_CYCLES

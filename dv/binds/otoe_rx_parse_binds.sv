@@ -77,10 +77,10 @@ bind otoe_rx_deliver otoe_rx_deliver_chk #(
     .vq_set     (vq_set),
     .vq_set_slot(vq_set_slot),
     .vq_put     (vq_put),
-    .vq_put_slot(fq_tail_reg),
+    .vq_put_slot(u_payload.frame_slot),
     .vq_pop     (vq_pop),
     .vq_pop_slot(fq_head_reg),
     .vq_valid   (vq_valid_reg),
-    .fin_push   (u_payload.fin_push),
-    .fin_count  (32'(u_payload.fin_count_reg))
+    .fin_push   (u_payload.fin_push || u_payload.fin_push_now),
+    .fin_count  (32'(u_payload.fin_count_reg) + 32'(u_payload.fin_push && u_payload.fin_push_now))
 );

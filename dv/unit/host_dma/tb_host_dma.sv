@@ -176,6 +176,7 @@ module tb_host_dma;
   logic rxr_valid, rxr_ready;
   logic [63:0] rxr_data;
   logic rxr_last;
+  logic [11:0] rxd_entries_in, rxd_entries_done;
   logic [3:0] cnt_dma;
   logic [SESSIONS-1:0] sess_drained = '1;
   logic srel_valid = 1'b0;
@@ -379,6 +380,7 @@ module tb_host_dma;
     int tag;
     longint unsigned addr;
     int iss;
+    bit doomed;
   } ent_t;
   // Only SEND order and command order within a session are checked
   ent_t sess_q[SESSIONS][$];
@@ -465,6 +467,21 @@ module tb_host_dma;
         refused_final++;
         cpl_status[e.tag] = (hr_reason == 9) ? 2 : 1;
       end else retried++;
+    end
+  end
+
+  // SENDs dropped ahead of an ABORT
+  int cancelled;
+  always @(posedge clk) begin
+    if (!rst && dut.u_desc.q_cancel) begin
+      automatic int s = int'(dut.u_desc.q_list_reg);
+      if (hr_valid) fail("SEND offered to the fast path and cancelled at once");
+      if (sess_q[s].size() == 0 || sess_q[s][0].op != OP_SEND || !sess_q[s][0].doomed)
+        fail($sformatf("SEND of session %0d cancelled without an ABORT behind it", s));
+      else begin
+        void'(sess_q[s].pop_front());
+        cancelled++;
+      end
     end
   end
 
@@ -601,8 +618,14 @@ module tb_host_dma;
   int rx_oversize, rx_oversize_cut, cnt_drops;
   bit rx_lenient;
   bit rx_big[$];
+  bit rx_end[$];
+  int rx_queued, stream_seen;
+  bit rx_pile;
   always @(posedge clk) begin
     if (rst) begin
+      rxd_entries_in <= '0;
+      rxd_entries_done <= '0;
+      rx_end.delete();
       // A reset drops the queued records. An oversize record not yet offered is never
       // counted, and one at the head may have been counted already.
       foreach (rx_big[i]) begin
@@ -616,8 +639,9 @@ module tb_host_dma;
       if (rxr_valid && rxr_ready) begin
         void'(rx_words.pop_front());
         void'(rx_big.pop_front());
+        if (rx_end.pop_front()) rxd_entries_done <= rxd_entries_done + 1'b1;
       end
-      if (rx_words.size() == 0 && rx_budget > 0 && $urandom_range(0, 15) == 0) begin
+      if ((rx_words.size() == 0 || rx_pile) && rx_budget > 0 && $urandom_range(0, 15) == 0) begin
         automatic int len;
         automatic bit raw;
         automatic longint unsigned h;
@@ -633,13 +657,18 @@ module tb_host_dma;
         rx_budget--;
         rx_words.push_back(h);
         rx_big.push_back(len >= rq_ring_bytes);
-        if (len < rq_ring_bytes) exp_rx.push_back(h);
-        else rx_oversize++;
+        rx_end.push_back(n == 1);
+        rxd_entries_in <= rxd_entries_in + 1'b1;
+        if (len < rq_ring_bytes) begin
+          exp_rx.push_back(h);
+          rx_queued++;
+        end else rx_oversize++;
         for (int i = 1; i < n; i++) begin
           automatic longint unsigned d = {$urandom, $urandom};
           if (i == n - 1 && (len % 8) != 0) d &= (64'h1 << (8 * (len % 8))) - 1;
           rx_words.push_back(d);
           rx_big.push_back(1'b0);
+          rx_end.push_back(i == n - 1);
           if (len < rq_ring_bytes) exp_rx.push_back(d);
         end
         if (len < rq_ring_bytes) exp_rx_len.push_back(n);
@@ -651,10 +680,11 @@ module tb_host_dma;
     // The head word leaves through non-blocking assignments, so that the design never
     // samples a queue already popped at the same edge
     rxr_data <= rx_words.size() > 0 ? rx_words[0] : 64'd0;
-    rxr_last <= rx_words.size() == 1;
+    rxr_last <= rx_end.size() > 0 && rx_end[0];
   end
 
   // Host consumer of the receive ring, with the interrupt moderation model
+  int order_sess = -1, order_mark, order_written;
   int irq_rq_seen, irq_rq_expected, mod_pending;
   longint mod_first;
   int consume_slow;
@@ -683,6 +713,13 @@ module tb_host_dma;
         break;
       end
       rec_count++;
+      if (typ == REC_MSG || typ == REC_RAW) stream_seen++;
+      if (typ == REC_EVENT && order_sess >= 0 && int'(h[23:16]) == order_sess) begin
+        order_written++;
+        if (stream_seen < order_mark)
+          fail($sformatf("event %0d of session %0d written after %0d of the %0d records queued before it",
+                         h[31:24], order_sess, stream_seen, order_mark));
+      end
       if (typ == REC_MSG || typ == REC_RAW) begin
         bit ok = 0;
         while (exp_rx_len.size() > 0) begin
@@ -787,6 +824,13 @@ module tb_host_dma;
     wr64(a + 16, {32'd0, 32'(e.iss)});
     wr64(a + 24, 0);
     cpl_sess[e.tag] = sess;
+    e.doomed = 0;
+    // A SEND still queued ahead of an ABORT completes with status 1 unless it is taken first
+    if (op == OP_ABORT && sess >= 0 && sess < SESSIONS)
+      foreach (sess_q[sess][i]) begin
+        sess_q[sess][i].doomed = 1;
+        cpl_status[sess_q[sess][i].tag] = 1;
+      end
     case (op)
       OP_SEND: sess_q[sess].push_back(e);
       OP_OPEN, OP_CLOSE, OP_ABORT: cmd_q[sess].push_back(e);
@@ -1099,6 +1143,58 @@ module tb_host_dma;
       if (rate < 0.90) fail($sformatf("payload rate %0.3f beats a cycle", rate));
       fast = 0;
       axi_slow = 12;
+    end
+
+    // An ABORT behind a SEND that waits for credit is not held back by it. The SEND
+    // completes with status 1 and the ABORT reaches the pipeline and completes with 0.
+    begin
+      automatic int abort_tag;
+      automatic int send_tag = next_tag;
+      automatic int t = 0;
+      automatic int cancelled_before = cancelled;
+      blocked_sess = 12;
+      wait_room();
+      submit(OP_SEND, 12, 100, new_payload(100));
+      wait_cycles(300);
+      if (sess_q[12].size() != 1) fail("blocked SEND left the store");
+      abort_tag = next_tag;
+      wait_room();
+      submit(OP_ABORT, 12, 0, 0);
+      while ((cmd_q[12].size() != 0 || cpl_status.exists(send_tag) || cpl_status.exists(abort_tag))
+             && t < 3000) begin
+        @(posedge clk);
+        t++;
+      end
+      if (cmd_q[12].size() != 0 || cpl_status.exists(abort_tag))
+        fail("ABORT held behind a SEND that waits for credit");
+      if (cpl_status.exists(send_tag)) fail("SEND ahead of an ABORT never completed");
+      if (cancelled != cancelled_before + 1) fail("SEND ahead of an ABORT not dropped by the store");
+      blocked_sess = -1;
+      drain(30000, "ABORT behind a waiting SEND");
+    end
+
+    // A session event waits behind the received data queued before it. The receive ring is
+    // off while records and then the event of a connection's end arrive.
+    begin
+      stream_seen = 0;
+      rx_queued = 0;
+      cfg_dma_en <= 2'b01;
+      rx_pile = 1;
+      rx_budget = 6;
+      while (rx_budget > 0) @(posedge clk);
+      rx_pile = 0;
+      wait_cycles(2);
+      order_sess = 11;
+      order_mark = rx_queued;
+      order_written = 0;
+      hevq.push_back('{cycle, 11, 3});
+      events[11*16+3]++;
+      wait_cycles(200);
+      cfg_dma_en <= 2'b11;
+      drain(30000, "event behind received data");
+      for (int t = 0; t < 5000 && order_written == 0; t++) @(posedge clk);
+      if (order_written != 1) fail("event behind received data never written");
+      order_sess = -1;
     end
 
     // Reset in the middle of transfers

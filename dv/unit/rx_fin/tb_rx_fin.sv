@@ -1,6 +1,7 @@
 // Peer-closed records of rx deliver: after the FIN segment's data, and for a FIN
-// without payload whose verdict comes before or after the frame's end, also while
-// the frame queue is full, and what RX_RING_DROP counts
+// without payload whose verdict comes before, with or after the frame's end, also
+// while the frame queue is full, what RX_RING_DROP counts, and the entry counts
+// that order host events behind the records
 module tb_rx_fin;
 
 `include "otoe_defs.vh"
@@ -32,6 +33,8 @@ module tb_rx_fin;
   logic [63:0] rxr_data;
   logic rxr_last;
   logic [CNT_RXD_W-1:0] cnt_rxd;
+  logic [ORD_W-1:0] entries_in;
+  logic [ORD_W-1:0] entries_done;
   logic rxr_ready = 1'b1;
 
   otoe_rx_deliver #(
@@ -64,6 +67,8 @@ module tb_rx_fin;
       .rxr_ready     (rxr_ready),
       .rxr_data      (rxr_data),
       .rxr_last      (rxr_last),
+      .entries_in    (entries_in),
+      .entries_done  (entries_done),
       .cnt_rxd       (cnt_rxd)
   );
 
@@ -105,6 +110,26 @@ module tb_rx_fin;
     pfd_len = LEN_W'(len);
     @(negedge clk);
     pfd_valid = 1'b0;
+  endtask
+
+  // FIN without payload whose verdict comes in the frame-end cycle
+  task automatic frame_with_fin(logic [SID_W-1:0] session, logic [RX_TAG_W-1:0] frame_tag);
+    @(negedge clk);
+    pb_frame_start = 1'b1;
+    @(negedge clk);
+    pb_frame_start = 1'b0;
+    pfd_valid = 1'b1;
+    pfd_kind = PFD_TCP;
+    pfd_session = session;
+    pfd_len = '0;
+    rxv_valid = 1'b1;
+    rxv_session = session;
+    rxv_data = '0;
+    rxv_data[RXV_TAG+:RX_TAG_W] = frame_tag;
+    rxv_data[RXV_FIN] = 1'b1;
+    @(negedge clk);
+    pfd_valid = 1'b0;
+    rxv_valid = 1'b0;
   endtask
 
   task automatic verdict(logic [SID_W-1:0] session, logic [RX_TAG_W-1:0] frame_tag, int len, bit fin);
@@ -209,6 +234,11 @@ module tb_rx_fin;
     frame(3, 0);
     verdict(3, tag, 0, 1);
     tag++;
+    verdict(6, tag, 0, 1);
+    frame(6, 0);
+    tag++;
+    frame_with_fin(7, tag);
+    tag++;
     frame(4, 30, PFD_RAW);
     tag++;
     frame(5, 8);
@@ -219,13 +249,30 @@ module tb_rx_fin;
     end
     tag++;
     repeat (20) @(negedge clk);
+
+    // Entries so far: five before the stall, the 32 frames and the four FINs. None of
+    // those behind the stall is done while the ring takes nothing.
+    checks++;
+    if (entries_in != ORD_W'(41) || entries_done != ORD_W'(5)) begin
+      errors++;
+      $display("ERROR entry counts at the stall: %0d in, %0d done, expected 41 and 5",
+               entries_in, entries_done);
+    end
     rxr_ready = 1'b1;
     repeat (FRAME_QUEUE * 12 + 100) @(negedge clk);
+    checks++;
+    if (entries_in != ORD_W'(41) || entries_done != ORD_W'(41)) begin
+      errors++;
+      $display("ERROR entry counts after the stall: %0d in, %0d done, expected 41", entries_in,
+               entries_done);
+    end
     for (int i = 0; i < FRAME_QUEUE; i++) begin
       expect_header("data queued before the FINs", RQ_REC_MSG, 8'd0, 1, 8);
     end
     expect_header("first late FIN at a full queue", RQ_REC_EVENT, 8'd6, 2, 0);
     expect_header("second late FIN at a full queue", RQ_REC_EVENT, 8'd6, 3, 0);
+    expect_header("FIN with an early verdict at a full queue", RQ_REC_EVENT, 8'd6, 6, 0);
+    expect_header("FIN with its verdict at a full queue", RQ_REC_EVENT, 8'd6, 7, 0);
     checks++;
     if (words.size() != 0) begin
       errors++;
