@@ -209,8 +209,9 @@ from both targets run on the tree of commit da74dc3, and the execute stage's
 from both targets on the tree of commit f50396d (re-pipelined SACK slice).
 The 8-session columns of the scheduler and rx parse come from the tree of
 commit 41201cb (builder hold), the fast path's from the merged tree of
-commit fde93f8, and the host DMA's from the tree of commit 78f98a0 (cut at a
-release). Their 64-session columns are older. The scheduler's
+commit fde93f8, and those of the host DMA and rx deliver from the tree of
+commit 3bc3c6e (host events ordered behind received data). Their 64-session
+columns are older. The scheduler's
 earlier row (36,163 cells) came from an older tree. Its 32-entry
 retransmission request queue is now kept in flops, 1,024 of them for the
 sequence numbers alone, and the unit is over the 40,000-cell aim:
@@ -222,8 +223,8 @@ sequence numbers alone, and the unit is over the 40,000-cell aim:
 | `otoe_rx_parse` | 38,626 | 5,534 | 1.55 ns | 57,675 | 9,311 | 1.52 ns |
 | `otoe_rtx_buf` | 38,734 | 4,727 | 1.75 ns | 109,589 | 10,606 | 1.87 ns |
 | `otoe_tx_sched` | 49,004 | 8,378 | 1.78 ns | 89,766 | 13,262 | 1.74 ns |
-| `otoe_host_dma` | 29,984 | 5,901 | 1.57 ns | 47,509 | 8,727 | 2.02 ns |
-| `otoe_rx_deliver` | 24,893 | 3,935 | 1.61 ns | 29,782 | 4,638 | 1.75 ns |
+| `otoe_host_dma` | 30,733 | 6,027 | 1.61 ns | 47,509 | 8,727 | 2.02 ns |
+| `otoe_rx_deliver` | 26,684 | 4,029 | 1.65 ns | 29,782 | 4,638 | 1.75 ns |
 | `otoe_regs` | 17,082 | 3,446 | 0.99 ns | 37,027 | 7,204 | 1.00 ns |
 | `otoe_sess_table` | 15,431 | 4,403 | 0.65 ns | 23,904 | 6,770 | 0.64 ns |
 | `otoe_timer_wheel` | 940 | 81 | 0.97 ns | 984 | 90 | 0.97 ns |
@@ -231,7 +232,7 @@ sequence numbers alone, and the unit is over the 40,000-cell aim:
 From 8 to 64 sessions the retransmission buffer grows by 70,855 cells (its
 cells grow eightfold as well), the scheduler by 53,603, the fast path by
 33,242, the registers by 19,945, rx parse by 18,912 and the host DMA by
-17,684, while the execute stage and the timer wheel barely change (the
+16,776, while the execute stage and the timer wheel barely change (the
 8-session figures of most units are older, so the differences also hold their
 later changes). By reading the RTL, the growth is per-session state kept in
 flops because a session named in the request's
