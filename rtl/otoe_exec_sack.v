@@ -777,11 +777,15 @@ module otoe_exec_sack #(
   reg next_any;
   reg hole_ok;
   reg pair_ok;
-  reg [OFF_W+2:0] short_sum[1:4];
+  reg [OFF_W+2:0] short_sum;
   reg [FIT_W-1:0] both_s[0:4];
   reg [FIT_W-1:0] both_c[0:4];
   reg [FIT_W-1:0] both_sum;
   reg both_fit;
+  reg [FIT_W-1:0] one_s[0:2];
+  reg [FIT_W-1:0] one_c[0:2];
+  reg [FIT_W-1:0] one_sum;
+  reg one_fit;
   reg [RANGES-1:0] above;
   reg found;
 
@@ -806,12 +810,15 @@ module otoe_exec_sack #(
     hole_ok = hole_end > start1;
     pair_ok = next_any && (next_right < next_left) && (next_left <= next_limit);
 
-    // The hole fits in k SMSS
-    short_sum[1] = {3'b000, smss_off} + {3'b000, start1} - {3'b000, hole_end};
-    short_sum[2] = {3'b000, smss_2} + {3'b000, start1} - {3'b000, hole_end};
-    short_sum[3] = {3'b000, smss_2} + {3'b000, smss_off} + {3'b000, start1} -
-        {3'b000, hole_end};
-    short_sum[4] = {3'b000, smss_4} + {3'b000, start1} - {3'b000, hole_end};
+    // The hole fits in one SMSS
+    short_sum = {3'b000, smss_off} + {3'b000, start1} - {3'b000, hole_end};
+
+    // The first hole fits in cwnd less pipe
+    {one_c[0], one_s[0]} = csa_fit(use_low, ~{{(FIT_W - OFF_W) {1'b0}}, hole_end}, start_fit, 1'b1);
+    {one_c[1], one_s[1]} = csa_fit(one_c[0], one_s[0], ~pipe_s_f, 1'b1);
+    {one_c[2], one_s[2]} = csa_fit(one_c[1], one_s[1], ~pipe_c_f, 1'b1);
+    one_sum = one_s[2] + one_c[2];
+    one_fit = use_big || !one_sum[FIT_W-1] || (pipe_wrap && (&one_sum[FIT_W-1:OFF_W]));
 
     // Both holes fit in cwnd less pipe. The terms known early are reduced
     // first, and the halves of pipe join in the last two levels.
@@ -830,13 +837,11 @@ module otoe_exec_sack #(
   wire [OFF_W-1:0] len2 = next_left - next_right;
   wire [OFF_W:0] both = {1'b0, len1} + {1'b0, len2};
 
-  // The hole goes whole when it fits in the SMSS cwnd less pipe allows. The
-  // room and the hole's fit both only grow with the count, so a hole that fits
-  // in k SMSS with room for k is enough, and the chain of allowances is skipped.
-  wire [4:1] hole_in = {!short_sum[4][OFF_W+2], !short_sum[3][OFF_W+2], !short_sum[2][OFF_W+2],
-                        !short_sum[1][OFF_W+2]};
-  wire whole1 = hole_ok && (hole_in[1] ||
-      (!one_seg && ((hole_in[2] && fit2) || (hole_in[3] && fit3) || (hole_in[4] && fit4))));
+  // The hole goes whole when it fits in cwnd less pipe, however many SMSS it
+  // holds. A hole of one SMSS or less also goes whole for a request that must
+  // go regardless.
+  wire hole_in1 = !short_sum[OFF_W+2];
+  wire whole1 = hole_ok && (hole_in1 || (!one_seg && one_fit));
   wire [OFF_W-1:0] allow = allow4 ? smss_4 : allow3 ? smss_2 + smss_off : allow2 ? smss_2 :
       smss_off;
   wire [OFF_W-1:0] take1 = whole1 ? len1 : allow;

@@ -410,8 +410,9 @@ module tb_sess_exec;
   } req_t;
 
   // Scoreboard, pipe, NextSeg and the requests on the final record. A request
-  // covers whole holes while cwnd less pipe holds them, the first hole cut to
-  // whole SMSS (at most four) otherwise, and nothing is asked while held.
+  // covers whole holes while cwnd less pipe holds them, however long, the first
+  // hole cut to whole SMSS (at most four) otherwise, and nothing is asked while
+  // held.
   function automatic void loss_recovery(inout sess_t s, input sess_t s0,
                                         input logic [EV_BODY_W-1:0] b, input lr_in_t f,
                                         input bit wr, input bit hold, output bit pipe_on,
@@ -507,7 +508,7 @@ module tb_sess_exec;
     else allow = smss;
     allow &= OFF_MASK;
     len1 = (hole_end - start) & OFF_MASK;
-    whole1 = hole_end > start && len1 <= allow;
+    whole1 = hole_end > start && (len1 <= smss || (!one_seg && longint'(len1) <= room_req));
     end1 = whole1 ? hole_end : (start + allow) & OFF_MASK;
     take1 = whole1 ? len1 : allow;
     len2 = (k1 >= 0) ? (left2 - right2) & OFF_MASK : 0;
@@ -2155,6 +2156,27 @@ module tb_sess_exec;
     idle(2);
     expect_eq("no room left", rtq_seen, 2);
     expect_eq("HighRxt", rec[REC_HIGH_RXT+:32], una + 6 * 1460);
+    end_case();
+
+    // A hole longer than four SMSS that fits in cwnd less pipe goes whole: 30
+    // segments of 1000 bytes, the second half SACKed. Entry sets cwnd to 15,000
+    // with pipe 0, so one range covers the 15 lost segments.
+    begin_case("sess_exec_long_hole_whole");
+    ts_now = 32'd850;
+    sack_session(rec, 1'b1, 30, 1000, una, rnxt);
+    rtq_seen = 0;
+    rtq_log = {};
+    step(ev_sack(rnxt, una, una, 1, 15000, 30000), rec, fx);
+    idle(2);
+    expect_eq("entry", rec[REC_IN_RECOVERY], 1);
+    expect_eq("cwnd", rec[REC_CWND+:32], 32'd15000);
+    expect_eq("one range", rtq_seen, 1);
+    if (rtq_log.size() == 1) expect_eq("S1 to S15", {rtq_log[0].seq, rtq_log[0].fin}, {una, una + 15000});
+    expect_eq("HighRxt at the hole's end", rec[REC_HIGH_RXT+:32], una + 15000);
+    expect_eq("pipe", rec[REC_PIPE+:32], 32'd15000);
+    step(ev_sack(rnxt, una, una, 1, 15000, 30000), rec, fx);
+    idle(2);
+    expect_eq("nothing asked again", rtq_seen, 1);
     end_case();
 
     // rtq_afull holds the request back: recovery starts, HighRxt stays at
