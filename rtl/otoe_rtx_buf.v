@@ -53,6 +53,7 @@ module otoe_rtx_buf #(
     rr_req_seq,
     rr_rsp_valid,
     rr_rsp_found,
+    rr_rsp_skip,
     rr_rsp_seq,
     rr_rsp_len,
     rr_rsp_sum,
@@ -133,6 +134,7 @@ module otoe_rtx_buf #(
   input wire [SEQ_W-1:0] rr_req_seq;
   output wire rr_rsp_valid;
   output wire rr_rsp_found;
+  output wire rr_rsp_skip;
   output wire [SEQ_W-1:0] rr_rsp_seq;
   output wire [LEN_W-1:0] rr_rsp_len;
   output wire [15:0] rr_rsp_sum;
@@ -717,6 +719,7 @@ module otoe_rtx_buf #(
       .rr_req_seq    (rr_req_seq),
       .rr_rsp_valid  (rr_rsp_valid),
       .rr_rsp_found  (rr_rsp_found),
+      .rr_rsp_skip   (rr_rsp_skip),
       .rr_rsp_seq    (rr_rsp_seq),
       .rr_rsp_len    (rr_rsp_len),
       .rr_rsp_sum    (rr_rsp_sum),

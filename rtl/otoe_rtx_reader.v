@@ -20,6 +20,7 @@ module otoe_rtx_reader #(
     rr_req_seq,
     rr_rsp_valid,
     rr_rsp_found,
+    rr_rsp_skip,
     rr_rsp_seq,
     rr_rsp_len,
     rr_rsp_sum,
@@ -94,6 +95,7 @@ module otoe_rtx_reader #(
   input wire [SEQ_W-1:0] rr_req_seq;
   output wire rr_rsp_valid;
   output wire rr_rsp_found;
+  output wire rr_rsp_skip;
   output wire [SEQ_W-1:0] rr_rsp_seq;
   output wire [LEN_W-1:0] rr_rsp_len;
   output wire [15:0] rr_rsp_sum;
@@ -189,6 +191,8 @@ module otoe_rtx_reader #(
   reg rsp_valid_next;
   reg rsp_found_reg;
   reg rsp_found_next;
+  reg rsp_skip_reg;
+  reg rsp_skip_next;
   reg [15:0] rsp_sum_reg;
   reg [15:0] rsp_sum_next;
 
@@ -244,6 +248,17 @@ module otoe_rtx_reader #(
       res_desc_reg[M_GEN+:GEN_W] == gen[session_reg*GEN_W+:GEN_W];
   wire d_found = res_hit_reg && d_ours && d_within && !d_below;
 
+  // Where a range goes on. A found segment that starts below the requested sequence is
+  // marked unless the request is at snd_una, because the range before ended inside it and
+  // sent it whole. A read that finds nothing answers at snd_una when an ACK has passed the
+  // sequence, and at the sequence otherwise.
+  wire [SEQ_W-1:0] d_ack = ack[session_reg*SEQ_W+:SEQ_W];
+  wire [SEQ_W-1:0] d_una_gap = d_ack - seq_reg;
+  wire d_at_una = acked[session_reg] && (d_una_gap == {SEQ_W{1'b0}});
+  wire d_una_above = acked[session_reg] && !d_una_gap[SEQ_W-1] && !d_at_una;
+  wire d_skip = (d_off != {SEQ_W{1'b0}}) && !d_at_una;
+  wire [SEQ_W-1:0] d_resume = d_una_above ? d_ack : seq_reg;
+
   // An ACK covering the segment or a release, from the decision on, makes the answer stale
   wire [SEQ_W-1:0] s_seq = state_reg == R_DEC ? d_seq : seg_seq_reg;
   wire [LEN_W-1:0] s_len = state_reg == R_DEC ? d_len : seg_len_reg;
@@ -282,6 +297,7 @@ module otoe_rtx_reader #(
     seg_head_next      = seg_head_reg;
     rsp_valid_next     = 1'b0;
     rsp_found_next     = rsp_found_reg;
+    rsp_skip_next      = rsp_skip_reg;
     rsp_sum_next       = rsp_sum_reg;
     cell_next          = cell_reg;
     wsel_next          = wsel_reg;
@@ -342,8 +358,9 @@ module otoe_rtx_reader #(
       R_DEC: begin
         rsp_valid_next = 1'b1;
         rsp_found_next = d_found;
-        seg_seq_next   = d_seq;
-        seg_len_next   = d_len;
+        rsp_skip_next  = d_found && d_skip;
+        seg_seq_next   = d_found ? d_seq : d_resume;
+        seg_len_next   = d_found ? d_len : {LEN_W{1'b0}};
         rsp_sum_next   = res_desc_reg[M_SUM+:16];
         if (d_found) begin
           pin_next      = 1'b1;
@@ -494,6 +511,7 @@ module otoe_rtx_reader #(
   assign rr_data_last  = out_data[WORD256_W];
   assign rr_rsp_valid  = rsp_valid_reg;
   assign rr_rsp_found  = rsp_found_reg;
+  assign rr_rsp_skip   = rsp_skip_reg;
   assign rr_rsp_seq    = seg_seq_reg;
   assign rr_rsp_len    = seg_len_reg;
   assign rr_rsp_sum    = rsp_sum_reg;
@@ -532,6 +550,7 @@ module otoe_rtx_reader #(
       watch_reg      <= 1'b0;
       rsp_valid_reg  <= 1'b0;
       rsp_found_reg  <= 1'b0;
+      rsp_skip_reg   <= 1'b0;
       nxt_wait_reg   <= 1'b0;
       issue_d1_reg   <= 1'b0;
     end else begin
@@ -545,6 +564,7 @@ module otoe_rtx_reader #(
       watch_reg      <= watch_next;
       rsp_valid_reg  <= rsp_valid_next;
       rsp_found_reg  <= rsp_found_next;
+      rsp_skip_reg   <= rsp_skip_next;
       nxt_wait_reg   <= nxt_wait_next;
       issue_d1_reg   <= issue_d1_next;
     end

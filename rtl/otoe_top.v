@@ -340,6 +340,7 @@ module otoe_top #(
   wire [              SEQ_W-1:0] rr_req_seq;
   wire                           rr_rsp_valid;
   wire                           rr_rsp_found;
+  wire                           rr_rsp_skip;
   wire [              SEQ_W-1:0] rr_rsp_seq;
   wire [              LEN_W-1:0] rr_rsp_len;
   wire [                   15:0] rr_rsp_sum;
@@ -920,6 +921,7 @@ module otoe_top #(
       .rr_req_seq     (rr_req_seq),
       .rr_rsp_valid   (rr_rsp_valid),
       .rr_rsp_found   (rr_rsp_found),
+      .rr_rsp_skip    (rr_rsp_skip),
       .rr_rsp_seq     (rr_rsp_seq),
       .rr_rsp_len     (rr_rsp_len),
       .rr_rsp_sum     (rr_rsp_sum),
@@ -1012,6 +1014,7 @@ module otoe_top #(
       .rr_req_seq      (rr_req_seq),
       .rr_rsp_valid    (rr_rsp_valid),
       .rr_rsp_found    (rr_rsp_found),
+      .rr_rsp_skip     (rr_rsp_skip),
       .rr_rsp_seq      (rr_rsp_seq),
       .rr_rsp_len      (rr_rsp_len),
       .rr_rsp_sum      (rr_rsp_sum),

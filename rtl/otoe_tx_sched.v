@@ -91,6 +91,7 @@ module otoe_tx_sched #(
     rr_req_seq,
     rr_rsp_valid,
     rr_rsp_found,
+    rr_rsp_skip,
     rr_rsp_seq,
     rr_rsp_len,
     rr_rsp_sum,
@@ -261,6 +262,7 @@ module otoe_tx_sched #(
   output wire [SEQ_W-1:0] rr_req_seq;
   input wire rr_rsp_valid;
   input wire rr_rsp_found;
+  input wire rr_rsp_skip;
   input wire [SEQ_W-1:0] rr_rsp_seq;
   input wire [LEN_W-1:0] rr_rsp_len;
   input wire [15:0] rr_rsp_sum;
@@ -582,14 +584,31 @@ module otoe_tx_sched #(
   wire [SEQ_W-1:0] bpick_seq = pick_valid_reg ? pick_seq_reg : rtq_seq;
 
   // The head's read answers while the builder holds its frame. The next
-  // segment of the range starts where the found one ends. A head whose frame
-  // the builder dropped before the answer is served as well.
+  // segment of the range starts where the found one ends. A read that finds
+  // nothing names where the range resumes (past a segment already resent, or
+  // at snd_una past acknowledged ones), and the range goes on from there if
+  // that is above the head. A head whose frame the builder dropped before the
+  // answer is served as well.
   wire rtxq_rsp = rtxq_busy_reg && rr_rsp_valid && slot_valid;
   wire rtxq_lost = rtxq_busy_reg && !rr_rsp_valid && !slot_valid && !pick_valid_reg;
   wire [SEQ_W-1:0] rsp_next = rr_rsp_seq + {{(SEQ_W - LEN_W) {1'b0}}, rr_rsp_len};
   wire [SEQ_W-1:0] rsp_left = head_end - rsp_next;
-  wire rsp_more = rr_rsp_found && (rr_rsp_len != {LEN_W{1'b0}}) && !rsp_left[SEQ_W-1] &&
-      (rsp_left != {SEQ_W{1'b0}});
+  wire rsp_on = rr_rsp_found ? (rr_rsp_len != {LEN_W{1'b0}}) : (rr_rsp_seq != head_seq);
+  wire rsp_more = rsp_on && !rsp_left[SEQ_W-1] && (rsp_left != {SEQ_W{1'b0}});
+
+  // A range that starts inside a segment follows a range that ended inside it and sent it
+  // whole. The buffer marks such a segment, and the builder drops it the next cycle as it
+  // drops a stale read, while the range goes on from the segment's end.
+  wire seg_skip_next = rtxq_rsp && rr_rsp_found && rr_rsp_skip;
+  reg seg_skip_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      seg_skip_reg <= 1'b0;
+    end else begin
+      seg_skip_reg <= seg_skip_next;
+    end
+  end
 
   always @* begin
     rtxq_pop = (rtxq_rsp && !rsp_more) || rtxq_lost || rtxq_skip;
@@ -941,7 +960,7 @@ module otoe_tx_sched #(
       .rr_data_ready (rr_data_ready),
       .rr_data       (rr_data),
       .rr_data_last  (rr_data_last),
-      .rr_stale      (rr_stale),
+      .rr_stale      (rr_stale || seg_skip_reg),
       .rr_abort      (rr_abort),
       .hm_ready      (hm_ready),
       .hm_len        (hm_len),

@@ -187,6 +187,7 @@ module tb_tx_sched;
   logic [SEQ_W-1:0] rr_req_seq;
   logic rr_rsp_valid;
   logic rr_rsp_found;
+  logic rr_rsp_skip;
   logic [SEQ_W-1:0] rr_rsp_seq;
   logic [LEN_W-1:0] rr_rsp_len;
   logic [15:0] rr_rsp_sum;
@@ -310,6 +311,7 @@ module tb_tx_sched;
       .rr_req_seq     (rr_req_seq),
       .rr_rsp_valid   (rr_rsp_valid),
       .rr_rsp_found   (rr_rsp_found),
+      .rr_rsp_skip    (rr_rsp_skip),
       .rr_rsp_seq     (rr_rsp_seq),
       .rr_rsp_len     (rr_rsp_len),
       .rr_rsp_sum     (rr_rsp_sum),
@@ -483,6 +485,10 @@ module tb_tx_sched;
   localparam int STALE_PCT = 8;
   bit hold_take = 0;
   int rtx_not_found = 0;
+  int rtx_skipped = 0;
+  bit rr_skip = 0;
+  logic [31:0] rr_una = '0;
+  logic [31:0] rr_req_at = '0;
   longint rtq_cyc[SESSIONS];
   longint rtx_lat_max = 0;
   longint rtx_lat_sum = 0;
@@ -668,6 +674,10 @@ module tb_tx_sched;
     end else begin
       seq = segs[s][0].seq - 32'($urandom_range(100, 5000));
       fin = seq + 1;
+      if ($urandom_range(0, 1) == 1) begin
+        seg_c g = segs[s][$urandom_range(0, segs[s].size() - 1)];
+        fin = g.seq + 32'($urandom_range(1, g.len));
+      end
     end
     rtq_valid <= 1'b1;
     rtq_session <= SID_W'(s);
@@ -1326,6 +1336,11 @@ module tb_tx_sched;
       foreach (segs[s][i]) begin
         if (rr_req_seq - segs[s][i].seq < 32'(segs[s][i].len)) found = segs[s][i];
       end
+      // The stored segments start at snd_una. A found segment that starts below a
+      // request not at snd_una is marked, and the builder must drop it.
+      rr_skip = found != null && rr_req_seq != found.seq && rr_req_seq != segs[s][0].seq;
+      rr_una = segs[s][0].seq;
+      rr_req_at = rr_req_seq;
 
       // The last hint, if it is for this session and sequence, lets the
       // answer come sooner
@@ -1343,11 +1358,12 @@ module tb_tx_sched;
       read_stale_drop = 0;
       rr_stale <= 1'b0;
       stale_at = -1;
-      if (found != null) begin
+      if (found != null && !rr_skip) begin
         rtx_exp.push_back(found);
         rtx_exp_session.push_back(s);
         if (gen_on && $urandom_range(0, 99) < STALE_PCT) stale_at = rr_due + $urandom_range(0, 30);
-      end else rtx_not_found++;
+      end else if (found != null) rtx_skipped++;
+      else rtx_not_found++;
     end
 
     // Every hint names the next lookup of the head request
@@ -1361,12 +1377,16 @@ module tb_tx_sched;
     end
 
     // Response, which may come in the cycle after the request. The head's
-    // range goes on from the end of the segment found, or the head is served.
+    // range goes on from the end of the segment found, from snd_una when
+    // nothing was found below it, or the head is served.
     if (rr_state == 1 && rr_due <= cyc) begin
+      logic [31:0] una_gap = rr_una - rr_req_at;
+      logic [31:0] resume = (una_gap != 0 && !una_gap[31]) ? rr_una : rr_req_at;
       if (req_q.size() != 0) begin
-        logic [31:0] nxt = (rr_seg != null) ? rr_seg.seq + 32'(rr_seg.len) : 32'd0;
+        logic [31:0] nxt = (rr_seg != null) ? rr_seg.seq + 32'(rr_seg.len) : resume;
         logic [31:0] left = req_q[0].fin - nxt;
-        if (rr_seg != null && rr_seg.len != 0 && !left[31] && left != 0) head_cur = nxt;
+        bit on = (rr_seg != null) ? rr_seg.len != 0 : resume != rr_req_at;
+        if (on && !left[31] && left != 0) head_cur = nxt;
         else begin
           void'(req_q.pop_front());
           if (req_q.size() != 0) head_cur = req_q[0].seq;
@@ -1374,6 +1394,7 @@ module tb_tx_sched;
       end
       rr_rsp_valid <= 1'b1;
       rr_rsp_found <= rr_seg != null;
+      rr_rsp_skip <= rr_seg != null && rr_skip;
       if (rr_seg != null) begin
         rr_rsp_seq <= rr_seg.seq;
         rr_rsp_len <= 16'(rr_seg.len);
@@ -1382,9 +1403,13 @@ module tb_tx_sched;
         rr_state = 2;
         read_rsp = 1;
         rr_gap = fast ? 1 : ($urandom_range(0, 1) == 1) ? $urandom_range(1, 40) : 0;
+        if (rr_skip) begin
+          read_stale_drop = 1;
+          read_stale_cyc = cyc;
+        end
       end else begin
-        rr_rsp_seq <= $urandom;
-        rr_rsp_len <= $urandom;
+        rr_rsp_seq <= resume;
+        rr_rsp_len <= '0;
         rr_rsp_sum <= $urandom;
         rr_state = 0;
       end
@@ -1556,8 +1581,8 @@ module tb_tx_sched;
     $display("frames: data %0d rtx %0d syn %0d fin %0d rst %0d ack %0d raw %0d", frames_by_kind[TXK_DATA],
              frames_by_kind[TXK_RTX], frames_by_kind[TXK_SYN], frames_by_kind[TXK_FIN], frames_by_kind[TXK_RST],
              frames_by_kind[TXK_ACK], frames_raw);
-    $display("withdrawn offers %0d, rtx not found %0d, fast-path commits %0d aborts %0d", withdrawn, rtx_not_found,
-             fp_commits, fp_aborts);
+    $display("withdrawn offers %0d, rtx not found %0d, skipped %0d, fast-path commits %0d aborts %0d", withdrawn,
+             rtx_not_found, rtx_skipped, fp_commits, fp_aborts);
     $display("rtx request to take: max %0d mean %0d cycles, longest request wait %0d", rtx_lat_max,
              rtx_lat_n > 0 ? rtx_lat_sum / rtx_lat_n : 0, max_wait);
     $display("stale reads: %0d dropped before the take, %0d aborted, %0d after the take", stale_drops, stale_aborts,
@@ -1825,7 +1850,7 @@ module tb_tx_sched;
     int from = rtx_log_session.size();
     int want_s[$];
     logic [31:0] want_seq[$];
-    dir_request(a, segs[a][1].seq + 32'(segs[a][1].len - 1), segs[a][3].seq + 1);
+    dir_request(a, segs[a][1].seq, segs[a][3].seq + 1);
     dir_request(b, segs[b][2].seq, segs[b][2].seq + 1);
     dir_request(a, segs[a][0].seq, segs[a][0].seq + 1);
     for (int k = 1; k <= 3; k++) begin
@@ -1850,6 +1875,32 @@ module tb_tx_sched;
       end
     end
     $display("request order case: %0d resends", rtx_log_session.size() - from);
+  endtask
+
+  // Ranges that resume. The first starts below snd_una, where nothing is stored,
+  // and must go on from snd_una with segments 0 and 1. The second starts inside
+  // segment 1, which the range before it sent whole, and must resend segments 2
+  // and 3 only.
+  task automatic resume_case(int s);
+    int from = rtx_log_session.size();
+    logic [31:0] want_seq[$];
+    dir_request(s, segs[s][0].seq - 32'd300, segs[s][1].seq + 1);
+    dir_request(s, segs[s][1].seq + 32'd5, segs[s][3].seq + 1);
+    for (int k = 0; k <= 3; k++) want_seq.push_back(segs[s][k].seq);
+    wait_quiet("the range resume case", 6000);
+    if (rtx_log_session.size() - from != want_seq.size()) begin
+      fail($sformatf("range resume case: %0d resends, expected %0d", rtx_log_session.size() - from, want_seq.size()));
+      for (int i = from; i < rtx_log_session.size(); i++)
+        $display("  resend s%0d %08x", rtx_log_session[i], rtx_log_seq[i]);
+      foreach (want_seq[i]) $display("  wanted s%0d %08x", s, want_seq[i]);
+    end else begin
+      foreach (want_seq[i]) begin
+        if (rtx_log_session[from+i] != s || rtx_log_seq[from+i] != want_seq[i])
+          fail($sformatf("range resume case: resend %0d is s%0d %08x, expected s%0d %08x", i,
+                         rtx_log_session[from+i], rtx_log_seq[from+i], s, want_seq[i]));
+      end
+    end
+    $display("range resume case: %0d resends", rtx_log_session.size() - from);
   endtask
 
   // Requests on consecutive cycles, each from segment first[i] to segment
@@ -2016,6 +2067,7 @@ module tb_tx_sched;
     nsq_adv_len = '0;
     rr_rsp_valid = 0;
     rr_rsp_found = 0;
+    rr_rsp_skip = 0;
     rr_rsp_seq = '0;
     rr_rsp_len = '0;
     rr_rsp_sum = '0;
@@ -2136,7 +2188,7 @@ module tb_tx_sched;
       fail($sformatf("rtq_valid to bf_valid took %0d cycles, bound %0d", valid_latency, RTX_LAT_BOUND));
     hint_fast = 1;
     valid_latency = -1;
-    dir_request(1 % SESSIONS, segs[1%SESSIONS][3].seq + 40, segs[1%SESSIONS][3].seq + 40 + 1);
+    dir_request(1 % SESSIONS, segs[1%SESSIONS][3].seq, segs[1%SESSIONS][3].seq + 1);
     wait_quiet("the latency check with the hint", 4000);
     fast = 0;
     $display("retransmission rtq_valid to bf_valid, 2-cycle hinted lookup: %0d cycles (bound %0d)", valid_latency,
@@ -2152,6 +2204,7 @@ module tb_tx_sched;
     stale_case(3 % SESSIONS, 0, 0, "release after the last word");
 
     order_case(4 % SESSIONS, 5 % SESSIONS);
+    resume_case(6 % SESSIONS);
     burst_case("one-session burst", '{6 % SESSIONS, 6 % SESSIONS, 6 % SESSIONS}, '{2, 0, 1}, '{3, 0, 1});
     burst_case("four-session burst", '{1 % SESSIONS, 6 % SESSIONS, 2 % SESSIONS, 7 % SESSIONS}, '{0, 1, 3, 2},
                '{1, 1, 3, 2});
