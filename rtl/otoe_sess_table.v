@@ -313,8 +313,25 @@ module otoe_sess_table #(
     end
   endfunction
 
+  // A transmit outcome of the session that rx parse names gives way for up to two cycles.
+  // The named frame's receive event can come two cycles after its last beat and would
+  // otherwise wait three cycles behind the outcome, which the resend budget cannot take.
+  localparam [1:0] TXO_YIELD = 2'd2;
+  reg [1:0] txo_yield_reg;
+  reg [1:0] txo_yield_next;
+  wire txo_yield = rxd_valid && (rxd_session == txo_session) && (txo_yield_reg != TXO_YIELD);
+
+  always @* begin
+    txo_yield_next = txo_yield_reg;
+    if (!init_done_reg || !txo_valid || txo_ready) begin
+      txo_yield_next = 2'd0;
+    end else if (txo_yield) begin
+      txo_yield_next = txo_yield_reg + 1'b1;
+    end
+  end
+
   assign rxe_held  = recent(rxe_session);
-  assign txo_held  = recent(txo_session);
+  assign txo_held  = recent(txo_session) || txo_yield;
   assign tme_held  = recent(tme_session) || (rxd_valid && (rxd_session == tme_session));
   assign hce_held  = recent(hce_session) || (rxd_valid && (rxd_session == hce_session));
   assign preg_held = recent(preg_session) || (rxd_valid && (rxd_session == preg_session));
@@ -464,6 +481,7 @@ module otoe_sess_table #(
       init_busy_reg    <= 1'b1;
       init_count_reg   <= {SID_W{1'b0}};
       init_done_reg    <= 1'b0;
+      txo_yield_reg    <= 2'd0;
       r_valid_reg      <= 1'b0;
       f_valid_reg      <= 1'b0;
       f_use_hold_reg   <= 1'b0;
@@ -490,6 +508,7 @@ module otoe_sess_table #(
       init_busy_reg    <= init_busy_next;
       init_count_reg   <= init_count_next;
       init_done_reg    <= init_done_next;
+      txo_yield_reg    <= txo_yield_next;
       r_valid_reg      <= r_valid_next;
       f_valid_reg      <= f_valid_next;
       f_use_hold_reg   <= f_use_hold_next;

@@ -204,10 +204,22 @@ module otoe_sess_table_chk #(
   wire rxd_tme = rxd_valid && rxd_session == tme_session;
   wire rxd_hce = rxd_valid && rxd_session == hce_session;
   wire rxd_preg = rxd_valid && rxd_session == preg_session;
+  wire rxd_txo = rxd_valid && rxd_session == txo_session;
+
+  // Cycles of the current wait in which a transmit outcome gave way to rx parse naming its
+  // session, at most two
+  int unsigned txo_yielded;
+
+  always_ff @(posedge clk) begin
+    if (rst || !init_done || !txo_valid || txo_take) txo_yielded <= 0;
+    else if (rxd_txo && txo_yielded < 2) txo_yielded <= txo_yielded + 1;
+  end
+
+  wire txo_yields = rxd_txo && txo_yielded < 2;
 
   // A requester that A may serve this cycle
   wire rxe_free = rxe_valid && !recent(rxe_session);
-  wire txo_free = txo_valid && !recent(txo_session);
+  wire txo_free = txo_valid && !recent(txo_session) && !txo_yields;
   wire tme_free = tme_valid && !recent(tme_session) && !rxd_tme;
   wire hce_free = hce_valid && !recent(hce_session) && !rxd_hce;
   wire preg_free = preg_valid && !recent(preg_session) && !rxd_preg;
@@ -231,6 +243,10 @@ module otoe_sess_table_chk #(
   assert property (@(posedge clk) disable iff (rst)
       !(tme_take && rxd_tme) && !(hce_take && rxd_hce) && !(preg_take && rxd_preg))
   else fail("timer, host or register event admitted while rx parse names its session");
+
+  a_txo_yield :
+  assert property (@(posedge clk) disable iff (rst) !(txo_take && txo_yields))
+  else fail("transmit outcome admitted while it should give way to rx parse naming its session");
 
   a_priority :
   assert property (@(posedge clk) disable iff (rst)
@@ -413,7 +429,7 @@ module otoe_sess_table_chk #(
       rel_valid |-> rel_len == $past(ex_out_fx[FX_REL_LEN+:LEN_W]))
   else fail("release length differs from its write-back");
 
-  // A transmit outcome waits at most 7 cycles while receive events keep their spacing of 8 cycles
+  // A transmit outcome waits at most 9 cycles while receive events keep their spacing of 8 cycles
   // and the outcome keeps its session
   int txo_wait_cnt;
   int rxe_gap_cnt;
@@ -437,7 +453,7 @@ module otoe_sess_table_chk #(
   end
 
   a_txo_wait_bound :
-  assert property (@(posedge clk) disable iff (rst) txo_wait_cnt <= 7 || rxe_crowded)
-  else fail("transmit outcome waited more than 7 cycles");
+  assert property (@(posedge clk) disable iff (rst) txo_wait_cnt <= 9 || rxe_crowded)
+  else fail("transmit outcome waited more than 9 cycles");
 
 endmodule

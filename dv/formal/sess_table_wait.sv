@@ -141,11 +141,14 @@ module sess_table_wait (
     end
   end
 
-  // A receive event is taken within 3 cycles of waiting, and a transmit outcome within 7
+  // A receive event is taken within 3 cycles of waiting, and a transmit outcome within 9
   always_comb begin
     if (!first_cycle && !rst) begin
       assert (rxe_wait_reg <= 4'd3);
-      assert (txo_wait_reg <= 4'd7);
+      assert (txo_wait_reg <= 4'd9);
+      // The outcome's cycles of giving way are cycles of its wait
+      assert (dut.txo_yield_reg <= 2'd2);
+      assert ({2'd0, dut.txo_yield_reg} <= txo_wait_reg);
       assert (!(dut.init_busy_reg && dut.init_done_reg));
     end
   end

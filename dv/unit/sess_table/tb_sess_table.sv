@@ -309,6 +309,7 @@ module tb_sess_table;
   endfunction
 
   function automatic void model_reset();
+    txo_yielded = 0;
     acc_q.delete();
     hist_valid = '0;
     for (int i = 0; i < SOURCES; i++) src_wait[i] = 0;
@@ -474,7 +475,9 @@ module tb_sess_table;
                 ));
         // Where the record came from: W now, W last cycle, or the RAM just after a write
         if (cycle - last_write_cycle[s] <= 2) forward_count[cycle-last_write_cycle[s]]++;
-        if (phase == PH_SAME && cycle - last_exec_cycle[s] != 4 && cycle - last_exec_cycle[s] < 8)
+        // A transmit outcome that gave way to a named frame since the last event may widen the gap
+        if (phase == PH_SAME && cycle - last_exec_cycle[s] != 4 && cycle - last_exec_cycle[s] < 8 &&
+            txo_yield_cycle < last_exec_cycle[s] - 2)
           same_gap_bad++;
         last_exec_cycle[s] = cycle;
         e.valid = 1'b1;
@@ -534,7 +537,18 @@ module tb_sess_table;
         rxd_session == src_session[src];
   endfunction
 
+  // A transmit outcome gives way to rx parse naming its session for up to two
+  // cycles of one wait, so that the named frame's receive event goes first
+  int txo_yielded = 0;
+
+  function automatic bit txo_gives_way();
+    return rxd_valid && rxd_session == src_session[EVS_TX] && txo_yielded < 2;
+  endfunction
+
   // Expected ready of every requester, checked each cycle after init
+  int txo_yields = 0;
+  longint txo_yield_cycle = -100;
+
   task automatic check_arbiter();
     logic [SOURCES-1:0] expect_ready;
     bit served;
@@ -545,7 +559,8 @@ module tb_sess_table;
     foreach (priority_order[k]) begin
       int i;
       i = priority_order[k];
-      expect_ready[i] = !served && !recent(src_session[i]) && !rxd_names(i);
+      expect_ready[i] = !served && !recent(src_session[i]) && !rxd_names(i) &&
+          !(i == EVS_TX && txo_gives_way());
       if (expect_ready[i] && src_valid[i]) begin
         served = 1'b1;
         winner = i;
@@ -562,6 +577,12 @@ module tb_sess_table;
         else if (rxd_names(i)) rxd_held++;
       end
     end
+
+    if (src_valid[EVS_TX] && !expect_ready[EVS_TX] && txo_gives_way() && !recent(src_session[EVS_TX]))
+      txo_yields++;
+    if (src_valid[EVS_TX] && txo_gives_way()) txo_yield_cycle = cycle;
+    if (!src_valid[EVS_TX] || expect_ready[EVS_TX]) txo_yielded = 0;
+    else if (txo_gives_way()) txo_yielded++;
 
     // Longest wait of each requester, reported only
     for (int i = 0; i < SOURCES; i++) begin
@@ -810,7 +831,8 @@ module tb_sess_table;
     if (forward_count[0] == 0 || forward_count[1] == 0 || forward_count[2] == 0 ||
         stall_cycles == 0 || skip_write_count == 0)
       error("a forwarding case was never exercised");
-    if (held_passed == 0 || rx_waits_behind == 0 || offer_overtakes == 0 || rxd_drops == 0)
+    $display("transmit outcomes that gave way to a named frame %0d", txo_yields);
+    if (held_passed == 0 || rx_waits_behind == 0 || offer_overtakes == 0 || rxd_drops == 0 || txo_yields == 0)
       error("a hold case was never exercised");
     finish_test();
   end
