@@ -116,6 +116,7 @@ module otoe_fast_path #(
     bf_beat_keep,
     bf_beat_last,
     bf_drop,
+    bf_withdraw,
     tx_end,
     cw_start_valid,
     cw_start_session,
@@ -263,6 +264,7 @@ module otoe_fast_path #(
   input wire [7:0] bf_beat_keep;
   input wire bf_beat_last;
   output wire bf_drop;
+  input wire bf_withdraw;
 
   // Frame end on the MAC, in the order of the transmit outcomes
   output wire tx_end;
@@ -1096,6 +1098,7 @@ module otoe_fast_path #(
       .bf_beat_keep    (bf_beat_keep),
       .bf_beat_last    (bf_beat_last),
       .bf_drop         (bf_drop),
+      .bf_withdraw     (bf_withdraw),
       .srel_valid      (srel_valid),
       .srel_session    (srel_session),
       .cw_start_valid  (cw_start_valid),

@@ -312,6 +312,7 @@ module otoe_top #(
   wire [              SEQ_W-1:0] bf_ack;
   wire                           bf_pure;
   wire                           bf_drop;
+  wire                           bf_withdraw;
   wire [               TS_W-1:0] bf_tsval;
   wire                           bf_fin;
   wire                           bf_store;
@@ -822,6 +823,7 @@ module otoe_top #(
       .bf_beat_keep     (bf_beat_keep),
       .bf_beat_last     (bf_beat_last),
       .bf_drop          (bf_drop),
+      .bf_withdraw      (bf_withdraw),
       .tx_end           (tx_end),
       .cw_start_valid   (cw_start_valid),
       .cw_start_session (cw_start_session),
@@ -869,6 +871,7 @@ module otoe_top #(
       .srel_session   (srel_session),
       .tx_end         (tx_end),
       .bf_drop        (bf_drop),
+      .bf_withdraw    (bf_withdraw),
       .fo_valid       (m_outcome_valid),
       .fo_session     (m_outcome_session),
       .rtq_valid      (rtq_valid),

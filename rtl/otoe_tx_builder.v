@@ -35,6 +35,7 @@ module otoe_tx_builder #(
     pick_dead,
     pick_accept,
     rtx_wait,
+    hold,
     slot_yield,
     park_valid,
     park_session,
@@ -55,6 +56,10 @@ module otoe_tx_builder #(
     stream_active,
     stream_session,
     stream_count,
+    first_wait,
+    first_fire,
+    withdraw,
+    withdraw_adv,
     rr_req_valid,
     rr_req_ready,
     rr_req_session,
@@ -141,6 +146,7 @@ module otoe_tx_builder #(
 
   // Preemption by a waiting retransmission
   input wire rtx_wait;
+  input wire hold;
   output wire slot_yield;
   output wire park_valid;
   output wire [SID_W-1:0] park_session;
@@ -159,6 +165,10 @@ module otoe_tx_builder #(
   output wire stream_active;
   output wire [SID_W-1:0] stream_session;
   output wire stream_count;
+  output wire first_wait;
+  output wire first_fire;
+  output wire withdraw;
+  output wire withdraw_adv;
 
   // Hand-back of a dropped host message's bytes, cells, index entry and token
   output wire hb_valid;
@@ -309,6 +319,14 @@ module otoe_tx_builder #(
   // Frame in the stream, and the hand-back owed when it ends without reaching the MAC
   reg  [  SID_W-1:0] st_hb_session_reg;
   reg  [  LEN_W-1:0] st_hb_len_reg;
+
+  // What a frame in the stream needs to be set aside before its first beat
+  reg  [        2:0] st_type_reg;
+  reg                st_raw_reg;
+  reg  [  LEN_W-1:0] st_hm_len_reg;
+  reg  [       15:0] st_hm_sum_reg;
+  reg                st_adv_reg;
+  reg                st_dead_reg;
   reg                hb_valid_reg;
   reg  [  SID_W-1:0] hb_session_reg;
   reg  [  LEN_W-1:0] hb_len_reg;
@@ -459,6 +477,23 @@ module otoe_tx_builder #(
   // The slot frees in this cycle, whether its frame is taken or displaced, so a loss report
   // that arrives now is picked in its own cycle, as with an idle builder
   wire yield = rtx_wait && ps_reg != PS_IDLE && ps_reg != PS_DRAIN && !pr_rtx;
+
+  // Taken frame before its first beat
+  // A retransmission also goes ahead of a taken frame whose first beat has not been
+  // presented. Its first beat waits while the hold is up or a resend waits, and a waiting
+  // resend withdraws it from the stream. A host message is then set aside as above, so the
+  // park must be free and no other host message may be in the slot, which the scheduler
+  // sees to by picking no host message meanwhile. SYN and RST go out as taken, because the
+  // projection does not follow them back.
+  wire stream_first;
+  wire st_host = st_type_reg == FT_HOST;
+  wire st_withdrawable = st_type_reg != FT_RTX && st_type_reg != FT_SYN && st_type_reg != FT_RST;
+  wire first_wait_w = stream_first && st_withdrawable;
+  wire park_busy = park_valid_reg || (ps_reg != PS_IDLE && pr_host);
+  wire withdraw_w = first_wait_w && rtx_wait && !(st_host && park_busy);
+  wire first_gate = first_wait_w && (hold || rtx_wait) && !(rtx_wait && !withdraw_w);
+  wire st_dead_now = !st_raw_reg && (st_dead_reg || (srel_valid && srel_session == st_hb_session_reg));
+  wire stream_beat_valid;
   wire drain_load = pick_valid && pick_dead && (ps_reg == PS_IDLE || yield);
 
   integer i;
@@ -826,7 +861,14 @@ module otoe_tx_builder #(
     park_hm_len_next  = park_hm_len_reg;
     park_hm_sum_next  = park_hm_sum_reg;
     // Only retransmission-class frames are picked while a message is set aside
-    if (displace && !park_valid_reg) begin
+    if (withdraw_w && st_host) begin
+      park_valid_next   = 1'b1;
+      park_session_next = st_hb_session_reg;
+      park_raw_next     = st_raw_reg;
+      park_hm_len_next  = st_hm_len_reg;
+      park_hm_sum_next  = st_hm_sum_reg;
+      park_dead_next    = st_dead_now;
+    end else if (displace && !park_valid_reg) begin
       park_valid_next   = pr_host;
       park_session_next = pr_session_reg;
       park_raw_next     = pr_raw_reg;
@@ -937,11 +979,13 @@ module otoe_tx_builder #(
       .take_pay_len  (drain_take ? pr_hm_len_reg : f_pay_len_reg),
       .take_pay_off  (f_pay_off_reg),
       .take_hdr      (pr_hdr_reg),
+      .abort         (withdraw_w),
       .rr_open       (rr_open_reg),
       .drop          (stale_drop),
       .drop_words    (pr_words_reg[FIFO_CNT_W-1:0]),
       .stream_free   (stream_free),
       .stream_active (stream_active),
+      .stream_first  (stream_first),
       .stream_session(stream_session),
       .stream_raw    (stream_raw),
       .last_fire     (last_fire),
@@ -952,8 +996,8 @@ module otoe_tx_builder #(
       .hd_valid      (hbuf_valid),
       .hd_ready      (hbuf_ready),
       .hd_data       (hbuf_data),
-      .bf_beat_valid (bf_beat_valid),
-      .bf_beat_ready (bf_beat_ready),
+      .bf_beat_valid (stream_beat_valid),
+      .bf_beat_ready (bf_beat_ready && !first_gate),
       .bf_beat_data  (bf_beat_data),
       .bf_beat_keep  (bf_beat_keep),
       .bf_beat_last  (bf_beat_last)
@@ -970,6 +1014,7 @@ module otoe_tx_builder #(
       park_valid_reg   <= 1'b0;
       park_dead_reg    <= 1'b0;
       hb_valid_reg     <= 1'b0;
+      st_dead_reg      <= 1'b0;
     end else begin
       ps_reg           <= ps_next;
       rr_req_valid_reg <= rr_req_valid_next;
@@ -980,6 +1025,7 @@ module otoe_tx_builder #(
       park_valid_reg   <= park_valid_next;
       park_dead_reg    <= park_dead_next;
       hb_valid_reg     <= hb_event || (hb_valid_reg && !hb_ready);
+      st_dead_reg      <= !(take || drain_take) && st_dead_now;
     end
   end
 
@@ -1024,6 +1070,11 @@ module otoe_tx_builder #(
     if (take || drain_take) begin
       st_hb_session_reg <= pr_session_reg;
       st_hb_len_reg     <= (pr_host && !pr_raw_reg) ? pr_hm_len_reg : {LEN_W{1'b0}};
+      st_type_reg       <= pr_type_reg;
+      st_raw_reg        <= pr_raw_reg;
+      st_hm_len_reg     <= pr_hm_len_reg;
+      st_hm_sum_reg     <= pr_hm_sum_reg;
+      st_adv_reg        <= take_adv;
     end
     if (hb_event) begin
       hb_session_reg <= st_hb_session_reg;
@@ -1054,6 +1105,10 @@ module otoe_tx_builder #(
       (pr_host && !pr_raw_reg && pr_hm_len_reg != {LEN_W{1'b0}});
   assign take_adv_len = pr_host ? pr_hm_len_reg : {{(LEN_W - 1) {1'b0}}, 1'b1};
   assign stream_count = !stream_raw;
+  assign first_wait = first_wait_w;
+  assign first_fire = first_wait_w && bf_beat_valid && bf_beat_ready;
+  assign withdraw = withdraw_w;
+  assign withdraw_adv = withdraw_w && st_adv_reg;
 
   // The request leaves in the cycle the pick is accepted
   wire req_now = pick_accept && (pick_type == FT_RTX);
@@ -1064,6 +1119,7 @@ module otoe_tx_builder #(
   assign rr_abort = stale_drop && rr_open_reg && !(fifo_push && rr_data_last);
 
   assign bf_valid = offer;
+  assign bf_beat_valid = stream_beat_valid && !first_gate;
   assign bf_kind = f_kind_reg;
   assign bf_raw = pr_raw_reg;
   assign bf_session = pr_session_reg;

@@ -30,6 +30,8 @@ module otoe_tx_builder_chk (
     input logic [ 7:0] pick_session,
     input logic        pick_dead,
     input logic        displace,
+    input logic        withdraw,
+    input logic        withdraw_host,
     input logic        park_resume,
     input logic        drain_take,
     input logic        hb_event,
@@ -56,6 +58,9 @@ module otoe_tx_builder_chk (
   int park_epoch;
   logic [7:0] park_sess;
   logic park_dead;
+  int stream_epoch;
+  logic [7:0] stream_sess;
+  logic stream_dead;
   wire slot_old = slot_dead || slot_epoch != rel_count[slot_sess] ||
       (srel_valid && srel_session == slot_sess);
 
@@ -92,17 +97,27 @@ module otoe_tx_builder_chk (
       beats_sent  <= 0;
       frame_beats <= 0;
     end else begin
-      msg_pending <= msg_pending + int'(hm_ready) - int'(host_take) - int'(drain_take);
+      msg_pending <= msg_pending + int'(hm_ready) - int'(host_take) - int'(drain_take) + int'(withdraw_host);
       if (hm_ready) begin
         msg_len <= hm_len;
         msg_raw <= hm_raw;
       end
 
       if (srel_valid) rel_count[srel_session] <= rel_count[srel_session] + 1;
+      if (frame_take) begin
+        stream_epoch <= slot_epoch;
+        stream_sess  <= slot_sess;
+        stream_dead  <= slot_dead;
+      end
       if (displace) begin
         park_epoch <= slot_epoch;
         park_sess  <= slot_sess;
         park_dead  <= slot_dead;
+      end
+      if (withdraw_host) begin
+        park_epoch <= stream_epoch;
+        park_sess  <= stream_sess;
+        park_dead  <= stream_dead;
       end
       if (park_resume) begin
         slot_epoch <= park_epoch;
@@ -158,6 +173,10 @@ module otoe_tx_builder_chk (
   // A retransmission is sent once for each found answer, with its sequence and length
   a_rtx_found: assert property (rtx_take |-> found_open);
   a_rtx_fields: assert property (rtx_take |-> bf_seq == found_seq && bf_len == found_len);
+
+  // A taken frame is withdrawn only before its first beat, and a host message only into a free park
+  a_withdraw_first: assert property (withdraw |-> beats_sent == 0 && !beat_xfer);
+  a_withdraw_park: assert property (withdraw_host |-> !displace);
 
   // Beat count and last keep follow the descriptor
   a_last_at_length: assert property (beat_xfer |-> bf_beat_last == (beats_sent + 1 == frame_beats));

@@ -123,11 +123,11 @@ module otoe_tx_hold #(
 
   // Arming
   // The timer starts at the last beat, so a segment with payload holds nothing while it
-  // is received. A pure ACK also holds from its preview to its last beat. Every preview
-  // holds for its own cycle while the row is compared, because a pure ACK's preview comes
-  // just after its last beat and a frame taken then would start behind the ACK.
+  // is received. A pure ACK also holds from its preview to its last beat. A candidate
+  // holds in its own preview cycle, straight from the compare, because a pure ACK's preview
+  // comes just after its last beat and a frame taken then would start behind the ACK.
   wire arm = (cand_reg && (cand_ended_reg || rxa_end)) || (pend_reg && rxa_end);
-  wire hold_req = rxa_valid || cand_reg || (timer_reg != {TIMER_W{1'b0}}) || (pend_reg && pend_pure_reg);
+  wire hold_req = cand || cand_reg || (timer_reg != {TIMER_W{1'b0}}) || (pend_reg && pend_pure_reg);
 
   always @* begin
     pend_next = pend_reg;

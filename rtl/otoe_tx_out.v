@@ -61,6 +61,7 @@ module otoe_tx_out #(
     bf_beat_keep,
     bf_beat_last,
     bf_drop,
+    bf_withdraw,
     srel_valid,
     srel_session,
     cw_start_valid,
@@ -169,6 +170,7 @@ module otoe_tx_out #(
   input wire [7:0] bf_beat_keep;
   input wire bf_beat_last;
   output wire bf_drop;
+  input wire bf_withdraw;
 
   // Session release, the entry into CLOSED
   input wire srel_valid;
@@ -328,6 +330,7 @@ module otoe_tx_out #(
   wire                                               bf_ordered;
   wire                                               bf_projected;
   wire                                               held_first;
+  wire                                               withdraw_now;
 
   // Pure ACK of the taken frame, and whether a committed fast-path frame passed it
   reg                                                feed_pure_reg;
@@ -455,7 +458,11 @@ module otoe_tx_out #(
   assign take_fp = (choose_ok && fp_valid && !held_first) || bf_yield;
   // A trigger accepted in this cycle keeps the builder waiting, so that its frame wins the
   // choice in the next cycle
-  assign bf_resume = choose_ok && bf_held_reg && ((!fp_valid && !fp_accept) || held_first);
+  assign bf_resume = choose_ok && bf_held_reg && ((!fp_valid && !fp_accept) || held_first) && !bf_withdraw;
+
+  // The builder withdraws a taken frame before its first beat so that a resend goes first.
+  // A frame held for a fast-path frame already left the projection when it yielded.
+  assign withdraw_now = bf_withdraw && feed_reg == FEED_BF;
   assign take_bf = choose_ok && !fp_valid && !fp_accept && bf_valid && !bf_held_reg;
 
   // A pure ACK passed by a committed fast-path frame of its session is dropped at its first beat,
@@ -537,7 +544,7 @@ module otoe_tx_out #(
       fix_start_reg  <= bf_keep_w && feed_first_reg;
       pass_ack_hit_reg <= pass_ack_hit_next;
       fix_on_reg     <= fix_on_next;
-      adj_valid_reg  <= (bf_yield || bf_resume) && bf_projected;
+      adj_valid_reg  <= (bf_yield || bf_resume || withdraw_now) && bf_projected;
       wbeat_reg      <= wbeat_next;
       word_reg       <= word_next;
       dirty_reg      <= dirty_next;
@@ -560,7 +567,7 @@ module otoe_tx_out #(
     feed_bf_reg     <= feed_bf_next;
     wire_bf_reg     <= wire_bf_next;
     pass_add_reg    <= pass_add_next;
-    adj_sub_reg     <= bf_yield;
+    adj_sub_reg     <= bf_yield || withdraw_now;
     adj_session_reg <= feed_bf_reg[BF_SESSION_LSB+:SID_W];
     adj_len_reg     <= feed_bf_reg[BF_LEN_LSB+:LEN_W] + {{(LEN_W - 1) {1'b0}}, feed_bf_reg[BF_FIN_BIT]};
     bbeat_reg       <= bbeat_next;
@@ -683,6 +690,8 @@ module otoe_tx_out #(
       feed_next       = FEED_BF;
       feed_first_next = 1'b1;
       bf_held_next    = 1'b0;
+    end else if (withdraw_now) begin
+      feed_next = FEED_NONE;
     end else if (take_bf) begin
       feed_next = FEED_BF;
       feed_first_next = 1'b1;
@@ -699,6 +708,9 @@ module otoe_tx_out #(
         bf_store,
         bf_pay_off
       };
+    end
+    if (bf_withdraw) begin
+      bf_held_next = 1'b0;
     end
   end
 

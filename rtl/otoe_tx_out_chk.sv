@@ -186,9 +186,10 @@ module otoe_tx_out_chk #(
   a_tx_stable :
   assert property (p_tx_stable);
 
-  // The builder never underruns a started frame
+  // The builder never underruns a started frame. A taken frame's first beat may wait for the
+  // builder hold or a resend.
   a_bf_no_underrun :
-  assert property (@(posedge clk) disable iff (rst) bf_beat_ready |-> bf_beat_valid);
+  assert property (@(posedge clk) disable iff (rst) bf_beat_ready && !waiting |-> bf_beat_valid);
 
   // Choices
   a_bf_take :

@@ -40,6 +40,7 @@ module otoe_tx_sched #(
     srel_session,
     tx_end,
     bf_drop,
+    bf_withdraw,
     fo_valid,
     fo_session,
     rtq_valid,
@@ -196,6 +197,7 @@ module otoe_tx_sched #(
   // Frame ends at the MAC and fast-path outcomes
   input wire tx_end;
   input wire bf_drop;
+  output wire bf_withdraw;
   // Only the checker looks at the valid, because every fast-path frame end carries one
   /* verilator lint_off UNUSEDSIGNAL */
   input wire fo_valid;
@@ -460,6 +462,10 @@ module otoe_tx_sched #(
   wire stream_active;
   wire [SID_W-1:0] stream_session;
   wire stream_count;
+  wire first_wait;
+  wire first_fire;
+  wire withdraw;
+  wire withdraw_adv;
 
   integer s;
   integer q;
@@ -572,9 +578,13 @@ module otoe_tx_sched #(
   wire direct_now = pick_free && rtq_direct;
 
   // A pick of the released session that the builder has not taken is cancelled, unless it
-  // is a raw frame or already a drain
-  wire pick_cancel = pick_valid_reg && rel_mask[pick_session_reg] && !pick_dead_reg &&
-      !(pick_type_reg == FT_HOST && hm_raw);
+  // is a raw frame or already a drain. A host pick is also cancelled while a taken frame
+  // waits for its first beat or a message is set aside, because either may go back to the
+  // builder, and it is made again later.
+  wire host_wait = first_wait || park_valid;
+  wire pick_cancel = (pick_valid_reg && rel_mask[pick_session_reg] && !pick_dead_reg &&
+                      !(pick_type_reg == FT_HOST && hm_raw)) ||
+      (pick_valid_reg && pick_type_reg == FT_HOST && host_wait);
   wire bpick_valid = (pick_valid_reg && !pick_cancel) || direct_now;
   wire bpick_dead = pick_valid_reg && pick_dead_reg;
   wire [2:0] bpick_type = pick_valid_reg ? pick_type_reg : FT_RTX;
@@ -658,7 +668,7 @@ module otoe_tx_sched #(
         pick_session_next = pick_ack[SID_W-1:0];
         pick_type_next    = FT_ACK;
         last_ack_next     = pick_ack[SID_W-1:0];
-      end else if (host_ok) begin
+      end else if (host_ok && !host_wait) begin
         pick_valid_next   = 1'b1;
         pick_session_next = hm_session;
         pick_type_next    = FT_HOST;
@@ -756,8 +766,8 @@ module otoe_tx_sched #(
         adv_wait_next[s] = 1'b0;
       end
       // A taken frame of a released session is dropped at its first beat or cut on the wire,
-      // and then its advance never comes
-      if (rel_mask[s]) begin
+      // and then its advance never comes. Nor does that of a withdrawn frame.
+      if (rel_mask[s] || (withdraw_adv && stream_session == s[SID_W-1:0])) begin
         adv_wait_next[s] = 1'b0;
       end
       if (take_fire && take_adv && take_session == s[SID_W-1:0]) begin
@@ -835,13 +845,14 @@ module otoe_tx_sched #(
 
   // Builder hold
   // While an ACK that may reveal a loss is on its way to the execute output, no builder
-  // frame but a retransmission is offered, so that its resend finds the frame unstarted
-  // and displaces it. A frame already taken goes on.
+  // frame but a retransmission is offered, and a taken one keeps its first beat, so that
+  // its resend finds the frame unstarted and displaces it.
   wire bhold;
   wire bld_valid;
   wire bld_held = bhold && bf_kind != TXK_RTX;
 
   assign bf_valid = bld_valid && !bld_held;
+  assign bf_withdraw = withdraw;
 
   otoe_tx_hold #(
       .SESSIONS(SESSIONS)
@@ -860,8 +871,8 @@ module otoe_tx_sched #(
       .ex_out_session  (ex_out_session),
       .ex_out_rec_wr   (ex_out_rec_wr),
       .ex_out_rec      (ex_out_rec),
-      .bld_offer       (bld_valid && bf_kind != TXK_RTX),
-      .bld_start       (bf_valid && bf_take && bf_kind != TXK_RTX),
+      .bld_offer       ((bld_valid && bf_kind != TXK_RTX) || first_wait),
+      .bld_start       (first_fire),
       .bhold           (bhold)
   );
 
@@ -908,6 +919,7 @@ module otoe_tx_sched #(
       .pick_dead     (bpick_dead),
       .pick_accept   (pick_accept),
       .rtx_wait      (rtx_wait),
+      .hold          (bhold),
       .slot_yield    (slot_yield),
       .park_valid    (park_valid),
       .park_session  (park_session),
@@ -928,6 +940,10 @@ module otoe_tx_sched #(
       .stream_active (stream_active),
       .stream_session(stream_session),
       .stream_count  (stream_count),
+      .first_wait    (first_wait),
+      .first_fire    (first_fire),
+      .withdraw      (withdraw),
+      .withdraw_adv  (withdraw_adv),
       .rr_req_valid  (rr_req_valid),
       .rr_req_ready  (rr_req_ready),
       .rr_req_session(rr_req_session),

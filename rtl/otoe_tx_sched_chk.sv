@@ -79,7 +79,13 @@ module otoe_tx_sched_chk #(
     input logic                        drain_end,
     input logic                        srel_valid,
     input logic [$clog2(SESSIONS)-1:0] srel_session,
-    input logic                        bhold
+    input logic                        bhold,
+    input logic                        first_wait,
+    input logic                        first_fire,
+    input logic                        withdraw,
+    input logic                        first_gate,
+    // A host message in the stream that the park cannot take
+    input logic                        withdraw_blocked
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -147,6 +153,16 @@ module otoe_tx_sched_chk #(
   assert property (bhold |-> !(bf_valid && bf_take && bf_kind != TXK_RTX))
   else $error("a builder frame other than a retransmission started during the builder hold");
 
+  a_hold_no_first :
+  assert property (bhold |-> !first_fire)
+  else $error("a taken builder frame other than a retransmission presented its first beat during the builder hold");
+
+  // A waiting retransmission withdraws a taken frame before its first beat, unless a host
+  // message would have no place to wait
+  a_rtx_withdraws :
+  assert property (first_wait && rtx_wait && !withdraw |-> withdraw_blocked)
+  else $error("taken frame kept ahead of a waiting retransmission");
+
   a_hold_bound :
   assert property (bhold |-> hold_run < HOLD_MAX)
   else $error("builder hold longer than %0d cycles", HOLD_MAX);
@@ -173,10 +189,15 @@ module otoe_tx_sched_chk #(
   assert property (bf_valid |-> !stream_active || (bf_beat_valid && bf_beat_ready && bf_beat_last) || drain_end)
   else $error("frame offered while another streams");
 
-  // Beats
+  // Beats. Only the first beat of a frame that the builder hold or a waiting resend keeps
+  // back may be missing.
   a_no_underrun :
-  assert property (stream_active && bf_beat_ready |-> bf_beat_valid)
+  assert property (stream_active && bf_beat_ready && !first_gate |-> bf_beat_valid)
   else $error("beat underrun");
+
+  a_gate_first :
+  assert property (first_gate |-> first_wait)
+  else $error("a beat other than the first of a taken frame held back");
 
   a_beat_in_frame :
   assert property (bf_beat_valid |-> stream_active)

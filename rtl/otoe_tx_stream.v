@@ -20,11 +20,13 @@ module otoe_tx_stream #(
     take_pay_len,
     take_pay_off,
     take_hdr,
+    abort,
     rr_open,
     drop,
     drop_words,
     stream_free,
     stream_active,
+    stream_first,
     stream_session,
     stream_raw,
     last_fire,
@@ -69,12 +71,16 @@ module otoe_tx_stream #(
   input wire [6:0] take_pay_off;
   input wire [HDR_W-1:0] take_hdr;
 
+  // Frame withdrawn before its first beat, which has taken nothing from its sources
+  input wire abort;
+
   // Read of the prepared frame
   input wire rr_open;
   input wire drop;
   input wire [FIFO_CNT_W-1:0] drop_words;
   output wire stream_free;
   output wire stream_active;
+  output wire stream_first;
   output wire [SID_W-1:0] stream_session;
   output wire stream_raw;
   output wire last_fire;
@@ -271,6 +277,10 @@ module otoe_tx_stream #(
       end
     end
 
+    if (abort) begin
+      st_active_next = 1'b0;
+    end
+
     if (take) begin
       st_active_next  = 1'b1;
       st_beat_next    = {BEAT_W{1'b0}};
@@ -328,6 +338,7 @@ module otoe_tx_stream #(
   // The next frame can be taken in the cycle the last beat of this one transfers
   assign stream_free = !st_active_reg || (beat_xfer && beat_last);
   assign stream_active = st_active_reg;
+  assign stream_first = st_active_reg && !st_drain_reg && st_beat_reg == {BEAT_W{1'b0}};
   assign stream_session = st_session_reg;
   assign stream_raw = st_raw_reg;
   assign last_fire = beat_xfer && beat_last && !st_drain_reg;

@@ -3,6 +3,7 @@ module otoe_tx_stream_chk (
     input logic        clk,
     input logic        rst,
     input logic        take,
+    input logic        abort,
     input logic        take_drain,
     input logic        st_drain,
     input logic        beat_xfer,
@@ -100,8 +101,8 @@ module otoe_tx_stream_chk (
   a_word_count: assert property (beat_xfer && beat_last && frame_rtx |->
                                  words_taken + int'(fifo_pop) == source_words);
 
-  // A waiting beat holds
-  a_beat_hold: assert property (bf_beat_valid && !bf_beat_ready |=>
+  // A waiting beat holds, unless its frame is withdrawn before its first beat
+  a_beat_hold: assert property (bf_beat_valid && !bf_beat_ready && !abort |=>
                                 bf_beat_valid && $stable(bf_beat_data) && $stable(bf_beat_keep) &&
                                 $stable(bf_beat_last));
 

@@ -3,7 +3,9 @@
 bind otoe_tx_sched otoe_tx_sched_chk #(.SESSIONS(SESSIONS)) u_chk (
     .*,
     .drain_take(u_builder.drain_take),
-    .drain_end (u_builder.drain_end)
+    .drain_end (u_builder.drain_end),
+    .withdraw_blocked(u_builder.st_host && u_builder.park_busy),
+    .first_gate(u_builder.first_gate)
 );
 
 bind otoe_tx_builder otoe_tx_builder_chk u_builder_chk (
@@ -36,7 +38,9 @@ bind otoe_tx_builder otoe_tx_builder_chk u_builder_chk (
     .pick_accept  (pick_accept),
     .pick_session (8'(pick_session)),
     .pick_dead    (pick_dead),
-    .displace     (displace && !park_valid_reg),
+    .displace     (displace && !park_valid_reg && !(withdraw_w && st_host)),
+    .withdraw     (withdraw_w),
+    .withdraw_host(withdraw_w && st_host),
     .park_resume  (ps_reg == PS_IDLE && !pick_valid && park_valid_reg && !rtx_wait),
     .drain_take   (drain_take),
     .hb_event     (hb_event),
@@ -53,6 +57,7 @@ bind otoe_tx_stream otoe_tx_stream_chk u_stream_chk (
     .clk           (clk),
     .rst           (rst),
     .take          (take),
+    .abort         (abort),
     .take_drain    (take_drain),
     .st_drain      (st_drain_reg),
     .beat_xfer     (beat_xfer),

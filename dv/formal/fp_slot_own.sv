@@ -198,6 +198,7 @@ module fp_slot_own #(
       .bf_beat_keep     (bf_beat_keep),
       .bf_beat_last     (bf_beat_last),
       .bf_drop          (),
+      .bf_withdraw      (1'b0),
       .tx_end           (),
       .cw_start_valid   (),
       .cw_start_session (),

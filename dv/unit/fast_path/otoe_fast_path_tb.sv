@@ -186,6 +186,7 @@ module otoe_fast_path_tb;
   logic [15:0] bf_win = '0;
   logic bf_pure = 1'b0;
   logic bf_drop;
+  logic bf_withdraw = 1'b0;
   logic tx_end;
   logic [TS_W-1:0] bf_tsval;
   logic bf_fin;

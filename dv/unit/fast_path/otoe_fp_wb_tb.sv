@@ -127,6 +127,7 @@ module otoe_fp_wb_tb;
   logic [15:0] bf_win = '0;
   logic bf_pure = 1'b0;
   logic bf_drop;
+  logic bf_withdraw = 1'b0;
   logic tx_end;
   logic bf_store = 1'b0;
   logic [6:0] bf_pay_off = '0;

@@ -98,6 +98,20 @@ module tb_tx_sched;
   int hold_lifts = 0;
   int hold_gap = 40;
 
+  // Directed previews: a row written from the execute output, then a pure ACK of that
+  // session whose ACK number is or is not snd_una. dir_look_cand says what the
+  // specification makes of it, and the hold in the preview cycle is checked against that.
+  bit dir_row_req = 0;
+  int dir_row_session;
+  logic [31:0] dir_row_una;
+  bit dir_look_req = 0;
+  int dir_look_session;
+  logic [31:0] dir_look_ack;
+  bit dir_look_cand;
+  bit dir_look_wait = 0;
+  int dir_look_checks = 0;
+  bit dir_look_offered;
+
   always @(posedge clk) begin
     rxa_look <= 1'b0;
     rxa_valid <= rxa_look;
@@ -105,6 +119,36 @@ module tb_tx_sched;
     ex_out_valid <= 1'b0;
     // Every frame ends, also after the stimulus stops
     if ($urandom_range(0, 3) == 0) rxa_end <= 1'b1;
+    if (dir_row_req) begin
+      dir_row_req <= 1'b0;
+      ex_out_valid <= 1'b1;
+      ex_out_session <= SID_W'(dir_row_session);
+      ex_out_rec <= '0;
+      ex_out_rec[REC_SND_UNA+:32] <= dir_row_una;
+      ex_out_rec[REC_SND_NXT+:32] <= dir_row_una + 32'd1000;
+    end
+    if (dir_look_req) begin
+      dir_look_req <= 1'b0;
+      dir_look_wait <= 1'b1;
+      rxa_look <= 1'b1;
+      rxa_look_session <= SID_W'(dir_look_session);
+    end
+    if (dir_look_wait && rxa_look) begin
+      rxa_ack <= dir_look_ack;
+      rxa_doff <= 4'd5;
+      rxa_pure <= 1'b1;
+      rxa_ended <= 1'b1;
+    end
+    if (dir_look_wait && rxa_valid) begin
+      dir_look_wait <= 1'b0;
+      dir_look_checks++;
+      if (u_dut.bhold != dir_look_cand)
+        fail($sformatf("preview of s%0d with ACK %08x: builder hold %0d in its cycle, expected %0d", dir_look_session,
+                       dir_look_ack, u_dut.bhold, dir_look_cand));
+      if (dir_look_offered && bf_valid != !dir_look_cand)
+        fail($sformatf("preview of s%0d with ACK %08x: host message %s in its cycle", dir_look_session, dir_look_ack,
+                       bf_valid ? "offered" : "masked"));
+    end
     if (hold_active && !rst) begin
       if ($urandom_range(0, 15) == 0) begin
         ex_out_valid <= 1'b1;
@@ -209,6 +253,16 @@ module tb_tx_sched;
   logic hd_last;
   logic bf_valid;
   logic bf_take;
+  logic bf_withdraw;
+  // The output stage takes a withdrawn frame's bytes back off the projection a cycle later
+  logic adj_valid = 1'b0;
+  logic [SID_W-1:0] adj_session = '0;
+  logic [LEN_W-1:0] adj_len = '0;
+  int adj_clear = -1;
+  int withdrawals = 0;
+  longint start_log_cyc[$];
+  int start_log_rq[$];
+  int start_log_session[$];
   logic [TXK_W-1:0] bf_kind;
   logic bf_raw;
   logic [SID_W-1:0] bf_session;
@@ -259,6 +313,7 @@ module tb_tx_sched;
       .srel_session   (srel_session),
       .tx_end         (tx_end),
       .bf_drop        (1'b0),
+      .bf_withdraw    (bf_withdraw),
       .fo_valid       (fo_valid),
       .fo_session     (fo_session),
       .rtq_valid      (rtq_valid),
@@ -300,10 +355,10 @@ module tb_tx_sched;
       .nsq_adv_session(nsq_adv_session),
       .nsq_adv_len    (nsq_adv_len),
       .nsq_adv_fp     (1'b0),
-      .proj_adj_valid (1'b0),
-      .proj_adj_sub   (1'b0),
-      .proj_adj_session({SID_W{1'b0}}),
-      .proj_adj_len   ({LEN_W{1'b0}}),
+      .proj_adj_valid (adj_valid),
+      .proj_adj_sub   (1'b1),
+      .proj_adj_session(adj_session),
+      .proj_adj_len   (adj_len),
       .rr_req_valid   (rr_req_valid),
       .rr_req_ready   (rr_req_ready),
       .rr_req_session (rr_req_session),
@@ -913,9 +968,47 @@ module tb_tx_sched;
     if (bf_valid && bf_kind == TXK_RTX && rr_stale) fail("retransmission offered with a stale read");
     if (fast && bf_valid && bf_kind == TXK_RTX && valid_latency < 0) valid_latency = cyc - rtq_at;
 
-    if (out_active && bf_beat_ready) begin
-      if (!bf_beat_valid) fail("beat underrun");
+    // A taken frame that a resend withdraws before its first beat goes back to where it
+    // came from: a host message to the head of the taken messages, any other request to
+    // its mirror, which still holds it
+    if (adj_clear >= 0) inflight_len[adj_clear] = 0;
+    adj_clear = -1;
+    adj_valid <= 1'b0;
+    if (bf_withdraw) begin
+      if (!out_active || cur.bytes.size() != 0) fail("withdrawal of a frame that is not waiting for its first beat");
       else begin
+        withdrawals++;
+        if (cur.rq == RQ_HOST) begin
+          host_exp.push_front(cur.msg);
+        end else begin
+          armed[cur.session][cur.rq] = 1;
+          served_wait[cur.session][cur.rq] = 0;
+        end
+        if (!cur.raw && ((cur.rq == RQ_HOST && cur.len != 0) || cur.rq == RQ_FIN)) begin
+          adj_valid <= 1'b1;
+          adj_session <= SID_W'(cur.session);
+          adj_len <= (cur.rq == RQ_HOST) ? cur.len : 16'd1;
+          adj_clear = cur.session;
+        end
+        take_log_session.pop_back();
+        take_log_class.pop_back();
+        if (cur.raw) frames_raw--;
+        else frames_by_kind[cur.kind]--;
+      end
+      out_active <= 1'b0;
+      bf_beat_ready <= 1'b0;
+    end
+
+    if (out_active && bf_beat_ready && !bf_withdraw) begin
+      // Only a first beat held for the builder hold or a waiting resend may be missing
+      if (!bf_beat_valid && !(cur.bytes.size() == 0 && u_dut.u_builder.first_gate)) fail("beat underrun");
+      else if (!bf_beat_valid) begin
+      end else begin
+        if (cur.bytes.size() == 0) begin
+          start_log_cyc.push_back(cyc);
+          start_log_rq.push_back(cur.rq);
+          start_log_session.push_back(cur.session);
+        end
         for (int i = 0; i < 8; i++) if (bf_beat_keep[i]) cur.bytes.push_back(bf_beat_data[8*i+:8]);
         if (bf_beat_last) begin
           adv_t a;
@@ -1024,7 +1117,7 @@ module tb_tx_sched;
     if (bf_valid && bf_take) out_active <= 1'b1;
     else if (out_active && bf_beat_ready && bf_beat_valid && bf_beat_last) out_active <= 1'b0;
 
-    if ((bf_valid && bf_take) || (out_active && !(bf_beat_ready && bf_beat_valid && bf_beat_last)))
+    if ((bf_valid && bf_take) || (out_active && !bf_withdraw && !(bf_beat_ready && bf_beat_valid && bf_beat_last)))
       bf_beat_ready <= fast || $urandom_range(0, 99) < 80;
     else bf_beat_ready <= 1'b0;
     take_en <= !hold_take && (fast || $urandom_range(0, 99) < 60);
@@ -1145,11 +1238,16 @@ module tb_tx_sched;
       r = int'(u_dut.u_builder.pr_session_reg);
       aimed = 1;
     end
-    if (dir_fp.size() > 0 && fp_reading < 0 && fp_phase[dir_fp[0]] == 0) begin
+    if (dir_fp.size() > 0 && fp_reading < 0 && fp_phase[dir_fp[0]] == 0 &&
+        !(u_dut.first_wait && int'(u_dut.stream_session) == dir_fp[0]) &&
+        !(bf_valid && bf_take && int'(bf_session) == dir_fp[0])) begin
       r = dir_fp.pop_front();
       aimed = 1;
     end
-    if ((aimed || gen_on) && fp_reading < 0 && fp_phase[r] == 0 && (aimed || $urandom_range(0, 999) < 20)) begin
+    // The fast path reads its sequence when its first beat is presented, later than this
+    // model does, so no trigger is aimed at a session whose taken frame may still be withdrawn
+    if ((aimed || gen_on) && fp_reading < 0 && fp_phase[r] == 0 && (aimed || $urandom_range(0, 999) < 20) &&
+        !(u_dut.first_wait && int'(u_dut.stream_session) == r) && !(bf_valid && bf_take && int'(bf_session) == r)) begin
       fp_phase[r] = 4;
       fp_count[r] = aimed ? 0 : $urandom_range(0, 40);
       fp_short[r] = aimed;
@@ -1558,6 +1656,7 @@ module tb_tx_sched;
              frames_by_kind[TXK_ACK], frames_raw);
     $display("withdrawn offers %0d, rtx not found %0d, fast-path commits %0d aborts %0d", withdrawn, rtx_not_found,
              fp_commits, fp_aborts);
+    $display("taken frames withdrawn for a resend %0d", withdrawals);
     $display("rtx request to take: max %0d mean %0d cycles, longest request wait %0d", rtx_lat_max,
              rtx_lat_n > 0 ? rtx_lat_sum / rtx_lat_n : 0, max_wait);
     $display("stale reads: %0d dropped before the take, %0d aborted, %0d after the take", stale_drops, stale_aborts,
@@ -1965,6 +2064,69 @@ module tb_tx_sched;
     if (frames_by_kind[TXK_DATA] != data_before) fail("release case: a message of the released session was sent");
   endtask
 
+  // Builder hold, directed. A pure ACK whose ACK number is not snd_una holds nothing, not
+  // even in its preview cycle, and one whose ACK number is snd_una holds from that cycle. A
+  // host message taken in the cycle before such a preview has not presented its first beat
+  // when the preview comes, so the resend that the ACK reveals goes ahead of it.
+  task automatic hold_cases();
+    int s = 0;
+    int h = 1 % SESSIONS;
+    logic [31:0] una = segs[s][1].seq;
+    int waited = 0;
+    int from;
+    longint rtx_start = -1;
+    longint host_start = -1;
+
+    fast = 1;
+    hold_take = 1;
+    dir_row_session = s;
+    dir_row_una = una;
+    dir_row_req = 1;
+    host_q.push_back(new_msg(h, 0, 1000));
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(bf_valid && bf_kind == TXK_DATA && int'(bf_session) == h) && waited < 400);
+    if (waited >= 400) fail("hold case: host message never offered");
+
+    dir_look_session = s;
+    dir_look_ack = una + 32'd7;
+    dir_look_cand = 0;
+    dir_look_offered = 1;
+    dir_look_req = 1;
+    repeat (4) @(posedge clk);
+    dir_look_ack = una;
+    dir_look_cand = 1;
+    dir_look_req = 1;
+    repeat (4) @(posedge clk);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(bf_valid && !u_dut.bhold) && waited < 400);
+    if (waited >= 400) fail("hold case: host message not offered again after the hold");
+
+    // The message is taken in the cycle before the preview, then the resend is requested
+    from = start_log_cyc.size();
+    dir_look_offered = 0;
+    dir_look_req = 1;
+    hold_take = 0;
+    repeat (6) @(posedge clk);
+    dir_request(s, segs[s][1].seq, segs[s][1].seq + 1);
+    wait_quiet("the resend behind a message taken before the preview", 4000);
+    for (int i = from; i < start_log_cyc.size(); i++) begin
+      if (start_log_rq[i] == RQ_RTX && start_log_session[i] == s && rtx_start < 0) rtx_start = start_log_cyc[i];
+      if (start_log_rq[i] == RQ_HOST && start_log_session[i] == h && host_start < 0) host_start = start_log_cyc[i];
+    end
+    if (dir_look_checks != 3) fail($sformatf("hold case: %0d previews checked, 3 sent", dir_look_checks));
+    if (rtx_start < 0 || host_start < 0) fail("hold case: the resend or the message never started");
+    else if (host_start < rtx_start)
+      fail($sformatf("hold case: message taken before the preview started at %0d, ahead of the resend at %0d",
+                     host_start, rtx_start));
+    $display("hold case: resend started at %0d, the message taken before the preview at %0d", rtx_start, host_start);
+    fast = 0;
+  endtask
+
   task automatic run_test();
     int vlan = 0;
     void'($value$plusargs("vlan=%d", vlan));
@@ -2156,6 +2318,7 @@ module tb_tx_sched;
     burst_case("four-session burst", '{1 % SESSIONS, 6 % SESSIONS, 2 % SESSIONS, 7 % SESSIONS}, '{0, 1, 3, 2},
                '{1, 1, 3, 2});
     afull_case();
+    if (hold_on != 0) hold_cases();
 
     // Random traffic, then drain
     gen_on = 1;
@@ -2167,6 +2330,7 @@ module tb_tx_sched;
     if (hold_on != 0) begin
       $display("builder hold: up for %0d cycles, lifted at the length limit %0d times", bhold_up, hold_lifts);
       if (bhold_up == 0 || hold_lifts == 0) fail("hold case: the hold or its length limit was never reached");
+      if (withdrawals == 0) fail("hold case: no taken frame was ever withdrawn for a resend");
     end
 
     // Token buckets: session 0 takes greedily at 300 cycles a token with a burst of 3
