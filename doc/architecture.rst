@@ -1368,7 +1368,20 @@ retransmission-class frames, and the message's session is held as if its frame
 were prepared. For example, session 5's 1,448-byte message that waits behind
 another frame when session 5's third duplicate ACK arrives goes out after the
 resend, with the same sequence number and a fresh ACK number and TSval.
-A frame that the output stage has already taken is not set aside.
+
+A retransmission also goes ahead of a frame that the output stage has taken
+but whose first beat has not been presented. While a resend waits or the
+builder hold is up, the builder keeps that first beat back (``first_wait``),
+and a waiting resend withdraws the frame from the stream (``bf_withdraw``). The
+stream has then taken nothing from the payload buffer, so a host message is set
+aside as above, and any other frame is dropped and its request comes back. The
+output stage forgets the frame, and a data frame or FIN leaves the projection
+through ``proj_adj_*``, as when it yields to a fast-path frame, unless it
+already has. A SYN or an RST is never withdrawn, because the projection does not
+follow it back. Only one message can be set aside, so the scheduler picks no
+host message while a taken frame waits for its first beat or a message is set
+aside, and a host message is withdrawn only if neither the park nor the slot
+holds another. Otherwise it goes out at once, ahead of the resend.
 
 A resend can only displace a frame once its request has reached the scheduler,
 and that is up to about 20 cycles after the ACK's last beat. A builder frame
@@ -1386,8 +1399,9 @@ is a pure ACK whose ACK number equals snd_una with data outstanding, when its
 data offset is larger than the timestamp layout needs on a SACK session, or when
 its session is in recovery.
 
-Every preview holds builder frames in its own cycle, while the row is
-compared, and a candidate keeps the hold up from the next cycle. A timer keeps
+A candidate holds builder frames from its own preview cycle, straight from the
+compare, and keeps the hold up from the next cycle. Any other segment holds
+nothing, so the peer's ACKs of new data never cost a beat slot. A timer keeps
 it up for ``HOLD_CYCLES`` (20) cycles from the segment's last beat. That is the
 14 cycles in which the receive event is surely accepted (Receive parser, event
 queue bound), two cycles to the execute stages, ``EXEC_LAT`` cycles to the
@@ -1395,10 +1409,11 @@ execute output, by which every request of the event has left, and one spare.
 Apart from its preview, a segment with payload holds nothing until its last
 beat, because a frame that starts before then is on the wire at the ACK. While
 the hold is up the scheduler masks ``bf_valid`` for every frame but a
-retransmission, and the prepared frame stays in the builder. The resend request
-then sets it aside as described above, so a host message keeps its reservation
-and goes out after the resend. If no request comes, the frame is offered again
-when the hold ends. For example, a keepalive of session 1 that is prepared two
+retransmission, and the prepared frame stays in the builder. A frame taken
+before the hold started keeps its first beat back. The resend request then
+sets either aside as described above, so a host message keeps its reservation
+and goes out after the resend. If no request comes, the frame is offered again,
+or presents its first beat, when the hold ends. For example, a keepalive of session 1 that is prepared two
 cycles after the last beat of session 0's third duplicate ACK is not offered.
 Session 0's resend request arrives a few cycles later and sets the keepalive
 aside, and the keepalive is picked again from the mirror after the resend.
@@ -1409,17 +1424,22 @@ from fixed bounds. A change of ``EXEC_LAT`` carries over through the include
 file. The row follows the execute output and can be a few events old, which
 does no harm for duplicate ACKs, because none of them moves snd_una. A hold
 that has lasted ``HOLD_MAX`` (64) cycles in a row is lifted until the builder
-has started the frame it offers, or offers none, so a stream of candidates
-cannot stop the builder. The checker asserts that no builder frame but a
+has presented the first beat of the frame it offers or has taken, or offers
+none, so a stream of candidates cannot stop the builder. A resend revealed while
+the hold is lifted still waits behind that frame. The checker asserts that no builder frame but a
 retransmission is taken while the hold is up and that it never lasts more than
 64 cycles.
 
 Note that the hold starts only once the segment's session and ACK number are
 known. For a pure ACK with timestamps the preview comes one cycle after its last
-beat, which is when the hold starts, and without options a cycle later.
-A builder frame that the output stage took in the few cycles before that
-presents its first beat after the last beat of the ACK, and the hold does not
-cover it. A pure ACK with SACK blocks is previewed before its last beat.
+beat, which is when the hold starts, and without options a cycle later. A
+builder frame taken in the cycle before the preview presents its first beat no
+earlier than the preview cycle, so the hold keeps it back and the resend
+withdraws it. One whose first beat is presented after the ACK's last beat but
+no later than the preview cycle (one cycle with timestamps, two without
+options) is on the wire and goes ahead of the resend, although the
+retransmission timing rule counts it against the 16 cycles. A pure ACK with
+SACK blocks is previewed before its last beat.
 
 Some rules are easy to miss. A prepared frame whose session became busy with a
 fast-path frame is dropped and its request comes back, except a host message,

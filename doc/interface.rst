@@ -265,7 +265,9 @@ port. The frames ahead are the frame already on the wire at that cycle, queued
 fast-path frames, and every resend requested before this segment, whether by
 the same ACK or by another session. A frame is on the wire at that cycle when
 its first beat was presented in that cycle or earlier, so a frame that starts
-while the engine parses the ACK counts against the 16 cycles. Resends go out
+while the engine parses the ACK counts against the 16 cycles. A builder frame
+whose first beat has not been presented never goes ahead of a resend, except a
+SYN or an RST, whether or not the output stage has taken it. Resends go out
 in the order in which they were requested, across sessions, and each starts no
 later than 3 cycles after the last beat of the frame before it. No resend
 waits for the transmit outcome of an earlier one.
@@ -278,10 +280,11 @@ any segment of a session in loss recovery. Host messages, pure ACKs, probes,
 keepalives, SYN, FIN, RST and raw frames are held from the cycle after the
 segment's session and ACK number are parsed until 20 cycles after its last
 beat, and a segment with payload holds them only from its last beat. A frame
-that has presented its first beat is never held. A held frame that a resend
-request finds waiting is set aside, and it goes out after the resend, a host
-message with its reservation. If no resend is requested, the frame starts when
-the hold ends. A hold never lasts more than 64 cycles in a row. When it
+other than a SYN or an RST that the output stage has taken keeps its first beat
+back as well, but one that has presented its first beat is never held. A held frame that a resend request
+finds waiting is set aside, and it goes out after the resend, a host message
+with its reservation. If no resend is requested, the frame starts when the hold
+ends. A hold never lasts more than 64 cycles in a row. When it
 reaches 64 cycles it is lifted until one held frame has started, so a stream of
 such ACKs delays the other frames but never stops them. The Retransmission
 timing rule above still holds for a resend that such a frame delays.

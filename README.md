@@ -207,8 +207,9 @@ and 256 templates, from `make synth-full-<unit>` on commit 58ca6e3, one unit
 after the other. The rows of the retransmission buffer and the host DMA come
 from both targets run on the tree of commit da74dc3, and the execute stage's
 from both targets on the tree of commit f50396d (re-pipelined SACK slice).
-The 8-session columns of the scheduler and rx parse come from the tree of
-commit 41201cb (builder hold), the fast path's from the merged tree of
+The 8-session column of rx parse comes from the tree of commit 41201cb
+(builder hold), the scheduler's from commit 1c9734f (withdrawal of a taken
+frame), the fast path's from the merged tree of
 commit fde93f8, and the host DMA's from the tree of commit 78f98a0 (cut at a
 release). Their 64-session columns are older. The scheduler's
 earlier row (36,163 cells) came from an older tree. Its 32-entry
@@ -221,7 +222,7 @@ sequence numbers alone, and the unit is over the 40,000-cell aim:
 | `otoe_sess_exec` | 51,316 | 8,065 | 1.87 ns (E3 pipe to the credit room) | 51,836 | 8,098 | 1.88 ns (E3 pipe to the credit room) |
 | `otoe_rx_parse` | 38,626 | 5,534 | 1.55 ns | 57,675 | 9,311 | 1.52 ns |
 | `otoe_rtx_buf` | 38,734 | 4,727 | 1.75 ns | 109,589 | 10,606 | 1.87 ns |
-| `otoe_tx_sched` | 49,004 | 8,378 | 1.78 ns | 89,766 | 13,262 | 1.74 ns |
+| `otoe_tx_sched` | 49,269 | 8,416 | 1.84 ns | 89,766 | 13,262 | 1.74 ns |
 | `otoe_host_dma` | 29,984 | 5,901 | 1.57 ns | 47,509 | 8,727 | 2.02 ns |
 | `otoe_rx_deliver` | 24,893 | 3,935 | 1.61 ns | 29,782 | 4,638 | 1.75 ns |
 | `otoe_regs` | 17,082 | 3,446 | 0.99 ns | 37,027 | 7,204 | 1.00 ns |
