@@ -455,7 +455,9 @@ module otoe_exec_conn (
   wire tx_sent = is_tx_reg && (tx_kind_reg != TXK_DATA_ABORT);
   wire tx_syn = is_tx_reg && (tx_kind_reg == TXK_SYN) && syn_sent_reg;
   wire tx_fin = is_tx_reg && (tx_kind_reg == TXK_FIN) && fin_state_reg;
-  wire tx_rst = is_tx_reg && (tx_kind_reg == TXK_RST);
+  // An RST takes its numbers at its first beat, so one whose ACK number is no longer rcv_nxt
+  // left before a later segment rewrote the answer. The answer stays pending for that segment.
+  wire tx_rst = is_tx_reg && (tx_kind_reg == TXK_RST) && tx_ack_cur_reg;
   // The FIN_WAIT_2 timeout keeps the lifecycle slot, and ends the session long
   // before an idle ACK would be due
   wire idle_arm = tx_sent && idle_state_reg && ts_on_reg && !fw2_hold_reg;

@@ -776,11 +776,14 @@ module tb_sess_exec;
               s.dl[TMK_RTO] = now + 32'(s.rto);
             end
           end
+          // An RST that answered an older segment leaves the answer to the newest one pending
           TXK_RST: begin
-            s.ctl[CTL_RST] = 0;
-            if (s.st == ST_SYN_SENT) begin
-              nsw_v = 1;
-              nsw_seq = s.nxt;
+            if (ack == s.rnxt) begin
+              s.ctl[CTL_RST] = 0;
+              if (s.st == ST_SYN_SENT) begin
+                nsw_v = 1;
+                nsw_seq = s.nxt;
+              end
             end
           end
           TXK_FIN: begin
@@ -1867,6 +1870,40 @@ module tb_sess_exec;
     step(ev_host(HOP_ABORT, 16'd9, 32'd0), rec, fx);
     expect_eq("abort closes and asks for RST", {rec[REC_STATE+:4], fx[FX_MIR_CTL+CTL_RST]},
               {ST_CLOSED, 1'b1});
+    end_case();
+
+    // Of two segments to a CLOSED session the last one is answered: an RST that left with the
+    // first one's numbers keeps the answer pending, and the RST with the last one's numbers clears it
+    begin_case("sess_exec_closed_rst_last");
+    rec = '0;
+    step(ev_reg(ROP_CONFIG, 16'd1460, 4'd7, 1'b0, 1'b0, 1'b0), rec, fx);
+    step(ev_rx(32'h1111_0000, 32'h2222_0000, 16'd100, F_ACK, 16'd40, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("first answer", {fx[FX_MIR_CTL+CTL_RST], fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32],
+              rec[REC_RCV_NXT+:32]}, {2'b11, 32'h2222_0000, 32'h1111_0028});
+    step(ev_rx(32'h3333_0000, 32'h4444_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("last answer", {fx[FX_MIR_CTL+CTL_RST], fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32],
+              rec[REC_RCV_NXT+:32]}, {2'b11, 32'h4444_0000, 32'h3333_0000});
+    step(ev_tx(TXK_RST, 32'h2222_0000, 16'd0, 16'd0, 32'h1111_0028), rec, fx);
+    expect_eq("RST of the first segment leaves the answer pending",
+              {rec[REC_CTL+CTL_RST], fx[FX_MIR_CTL+CTL_RST]}, 2'b11);
+    step(ev_tx(TXK_RST, 32'h4444_0000, 16'd0, 16'd0, 32'h3333_0000), rec, fx);
+    expect_eq("RST of the last segment clears it", {rec[REC_CTL+CTL_RST], fx[FX_MIR_CTL+CTL_RST]},
+              2'b00);
+    // The same in SYN_SENT, where the RST's outcome gives the SYN its sequence back
+    rec = '0;
+    step(ev_reg(ROP_CONFIG, 16'd1460, 4'd7, 1'b0, 1'b0, 1'b0), rec, fx);
+    step(ev_host(HOP_OPEN, 16'd7, 32'h5000_0000), rec, fx);
+    step(ev_tx(TXK_SYN, 32'h5000_0000, 16'd0, 16'd0, 32'd0), rec, fx);
+    step(ev_rx(32'h6000_0000, 32'h7000_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    step(ev_rx(32'h6100_0000, 32'h7100_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("last answer in SYN_SENT", {fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32], rec[REC_RCV_NXT+:32]},
+              {1'b1, 32'h7100_0000, 32'h6100_0000});
+    step(ev_tx(TXK_RST, 32'h7000_0000, 16'd0, 16'd0, 32'h6000_0000), rec, fx);
+    expect_eq("older RST in SYN_SENT: answer pending, sequence kept",
+              {rec[REC_CTL+CTL_RST], fx[FX_NSW_VALID]}, 2'b10);
+    step(ev_tx(TXK_RST, 32'h7100_0000, 16'd0, 16'd0, 32'h6100_0000), rec, fx);
+    expect_eq("last RST in SYN_SENT: cleared, SYN sequence back",
+              {rec[REC_CTL+CTL_RST], fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32]}, {2'b01, 32'h5000_0001});
     end_case();
 
     // RTO expiry with data outstanding
