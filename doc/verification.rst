@@ -517,9 +517,8 @@ listed in ``dv/tests/top_tests.txt``, every test on at least two fixed seeds
 (a test is listed once per seed). Each run prints one ``PASS <test>_seed<N>``
 or ``FAIL <test>_seed<N>: <reason>`` line, then the pcap check's line
 ``pcap_<test>_seed<N>`` and the session status line ``sesscnt_<test>_seed<N>``.
-The target fails if a line fails that is not listed in
-``dv/tests/known_issues.txt``, where an entry names either one seed
-(``<test>_seed<N>``) or every seed of the test (``<test>``). Logs and pcap
+The target fails if a line fails that no known issue excuses (see Known
+issues below), and an excused line is printed as ``KNOWN``. Logs and pcap
 files are named the same way in ``build/top/run/``. A single test runs as
 ``build/top/obj/otoe_tb +TEST=<test> +SEED=<n> +PCAP=<file>``, with
 ``+VERBOSE`` for more output and ``+MAXCYC=<n>`` for the cycle watchdog.
@@ -1696,8 +1695,21 @@ Proofs not built yet are listed under Not built yet below.
 Known issues
 ------------
 
-The list that the test target reads is ``dv/tests/known_issues.txt``. The
-tests of the rules for loss recovery, release and the lifecycle timers
+The list that the test targets read is ``dv/tests/known_issues.txt``, one
+line an issue. A line that excuses a failure has the form
+``<result>: /<pattern>/ <reason>``, where the result is one seed
+(``rtx_hold_seed1``) or every seed of a test (``rtx_hold``), and the pattern
+is an extended regular expression that must match the failure message. For a
+top-level test, every error line that the test printed must match it too,
+and the test must have printed all of its errors, so a hang or a wrong stream
+in the same run still fails. The pattern of ``rtx_hold``, for example,
+matches only a keepalive trial's resend 17 to 23 cycles after its ACK with no
+frame ahead. A line without a pattern records a weakness and excuses nothing.
+A pattern line whose result ran and was not excused is printed as a
+``NOTICE``, because the issue may be gone. The same rule holds for the unit
+tests, the formal proofs, the coverage report and the mutant runs.
+
+The tests of the rules for loss recovery, release and the lifecycle timers
 (``dr22_holes`` to ``life_commit_una`` in the table above) were written from
 the specification. On this release ``dr15_sack``, ``wrap_ws14``,
 ``dr22_holes``, ``life_fin_limit``, ``life_fw2``, ``life_rst_commit``,

@@ -10,6 +10,7 @@ shown=${FORMAL_BUILD:-build/formal}
 jobs=${FORMAL_JOBS:-2}
 limit=${FORMAL_TIMEOUT:-600}
 known=dv/tests/known_issues.txt
+. dv/scripts/known_issues.sh
 
 # One proof: a task that ends other than in PASS, or runs out of time, fails
 run_proof() {
@@ -46,7 +47,7 @@ for name in "$@"; do
   else
     reason="sby exited with $rc, no result"
   fi
-  if [ -f "$known" ] && grep -qE "^formal_${name}:" "$known"; then
+  if KNOWN_ISSUES=$known known_line "formal_$name" "$reason" >/dev/null; then
     echo "KNOWN formal_$name: $reason (log $shown/$name.log)"
     listed=$((listed + 1))
   else

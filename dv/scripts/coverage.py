@@ -127,15 +127,16 @@ def excluded(rules, path, lines):
     return False
 
 
-def known_line(name):
+def known_line(name, message):
+    """The known-issue line of the result whose pattern matches the message."""
     if not os.path.exists(KNOWN):
         return None
     base = re.sub(r"_seed\d+$", "", name)
     with open(KNOWN, encoding="utf-8") as handle:
         for line in handle:
-            for candidate in (name, base):
-                if re.match(rf"^{re.escape(candidate)}([: ]|$)", line):
-                    return line.strip()
+            match = re.match(r"^(\w+): /(.*?)/ ", line)
+            if match and match.group(1) in (name, base) and re.search(match.group(2), message):
+                return line.strip()
     return None
 
 
@@ -261,7 +262,7 @@ def main():
         if ok:
             results.append(f"PASS {name}: {text}")
             continue
-        entry = known_line(name)
+        entry = known_line(name, text)
         if entry:
             results.append(f"KNOWN {name}: {text} (known issue)")
         else:

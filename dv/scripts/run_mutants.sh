@@ -43,7 +43,7 @@ run_one() {
   fails=$(while IFS= read -r line; do
     name=${line#FAIL }
     name=${name%%:*}
-    known_line "$name" >/dev/null || echo "$line"
+    known_line "$name" "${line#*: }" >/dev/null || echo "$line"
   done <<<"$fails")
   real=$(grep -vE 'wall-clock time-out|: exit 124[,:]' <<<"$fails")
   # Some unit targets keep the Verilator output in their own build logs and
@@ -58,7 +58,7 @@ run_one() {
     echo "TIMEOUT $id $unit: a run of $test hit its wall-clock limit, not a kill"
   elif grep -qE "^$id:" dv/mutants/waivers.txt 2>/dev/null; then
     echo "WAIVED $id $unit: survives $test, waived in dv/mutants/waivers.txt"
-  elif known_line "$id" >/dev/null; then
+  elif known_line "$id" "survives $test" >/dev/null; then
     echo "KNOWN $id $unit: survives $test, listed as a known issue"
   else
     echo "SURVIVED $id $unit: $test passes with the mutant"

@@ -21,12 +21,11 @@ status=0
 for target in "$@"; do
   log=$logs/$target.log
   rc=$(cat "$logs/$target.rc" 2>/dev/null || echo 1)
-  # A listed known issue reports KNOWN and does not count as a failure. An
-  # entry without a seed covers every seed of the test.
+  # A failure excused by a known issue reports KNOWN and does not count
   while read -r line; do
     name=${line#* }
     name=${name%%:*}
-    if [[ $line == FAIL* ]] && known_line "$name" >/dev/null; then
+    if [[ $line == FAIL* ]] && known_line "$name" "${line#*: }" >/dev/null; then
       line="KNOWN ${line#FAIL }"
     fi
     echo "$line" | tee -a "$logs/results.txt"
@@ -40,6 +39,7 @@ for target in "$@"; do
 done
 passed=$(grep -cE '^PASS' "$logs/results.txt" || true)
 failed=$(grep -cE '^FAIL' "$logs/results.txt" || true)
+known_stale "$logs/results.txt"
 [ "$failed" -eq 0 ] || status=1
 echo "$passed passed, $failed failed"
 exit $status

@@ -54,7 +54,7 @@ unit-rtx_buf:
 	  else \
 	    reason=$$(grep -m1 -E 'Assertion failed|ERROR|FAIL|%Error' $$log); \
 	    echo "FAIL $$label: exit $$rc, $${reason:-no result line}"; \
-	    known_line "$$label" >/dev/null || status=1; \
+	    known_line "$$label" "exit $$rc, $${reason:-no result line}" >/dev/null || status=1; \
 	  fi; \
 	done; \
 	exit $$status
