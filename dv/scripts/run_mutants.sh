@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Runs mutant rows, each on its own copy of the tree, against the test named in its row.
-# Usage: run_mutants.sh [unit ...]   (no unit: every row)
+# Usage: run_mutants.sh [unit ...]   (no unit: every row; MUTANT_IDS="M39 M40" picks rows)
 set -u
 table=dv/mutants/table.tsv
 out=build/mutants
@@ -69,7 +69,9 @@ export -f run_one
 export out limit
 
 units=" $* "
+ids=" ${MUTANT_IDS:-} "
 grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line kind old new test; do
+  [ -z "${MUTANT_IDS:-}" ] || [[ $ids == *" $id "* ]] || continue
   if [ $# -eq 0 ] || [[ $units == *" $unit "* ]]; then
     printf '%s\t%s\t%s\t%s\n' "$(rank "$test")" "$id" "$unit" "$test"
   fi
