@@ -814,7 +814,8 @@ files are named the same way in ``build/top/run/``. A single test runs as
    * - ``life_send_slverr``
      - a 1,400-byte SEND whose payload read gets SLVERR (status 4), then with
        the peer's ACKs held four SENDs that need exactly the initial cwnd
-       (4,380 bytes), the session's quota (69 cells) and its burst of tokens.
+       (4,344 bytes at an SMSS of 1,448), the session's quota (69 cells) and
+       its burst of tokens.
        All of them must reach the peer without an ACK
    * - ``life_dup_tuple``
      - configuration commits of a four-tuple that a configured, an open and a

@@ -1178,9 +1178,10 @@ task automatic t_life_send_slverr();
   otoe_peer_sess        ps;
   otoe_sq_entry         bad;
   bit            [31:0] v;
-  int                   sizes                [4] = '{1400, 1400, 1400, 180};
+  int                   sizes                [4] = '{1400, 1400, 1400, 144};
   life_port();
-  // 69 cells and 4 tokens are what the four SENDs need; cwnd starts at 4,380 bytes
+  // 69 cells and 4 tokens are what the four SENDs need, and the 4,344 bytes are the
+  // initial window of an SMSS of 1,448
   config_session(0, 1460, 0, 0, 16000, 4, 69);
   // no RTO while the ACKs are held
   reg_wr(R_RTO_MIN, 1000);
@@ -1204,8 +1205,8 @@ task automatic t_life_send_slverr();
   if (ps.stream.size() != 0) fail_now("bytes of the failed SEND reached the peer");
 
   foreach (sizes[i]) host_send(0, random_bytes(rng, sizes[i]));
-  `OTOE_WAIT(ps.stream.size() == 4380, 8000,
-             $sformatf("all 4,380 bytes sent without an ACK (%0d at the peer)", ps.stream.size()))
+  `OTOE_WAIT(ps.stream.size() == 4344, 8000,
+             $sformatf("all 4,344 bytes sent without an ACK (%0d at the peer)", ps.stream.size()))
   env.peer.ack_hold = 0;
   env.peer.send_ack(ps, env.cycle);
   life_final();
