@@ -1115,20 +1115,20 @@ Ethernet frame without FCS and is sent as it is. OPEN completes when the
 pipeline has taken it, and the session event ESTABLISHED follows when the
 handshake ends. CLOSE and ABORT are described under Connection lifecycle.
 
-Completion time. NOP, an unknown opcode, a bad session number and a length
-over the staging buffer complete without waiting for any session. A SEND or
-RAW completes when its payload has been read from host memory, after the SEND
-has waited for credit, so its completion time depends on the peer and on host
+Completion time. NOP, an unknown opcode, a bad session number and a length over
+the staging buffer complete without waiting for any session. A SEND or RAW
+completes when its payload has been read from host memory, after the SEND has
+waited for credit, so its completion time depends on the peer and on host
 memory. An OPEN, CLOSE or ABORT is free to go once it is the oldest entry of
 its session, every granted SEND before it has been taken by the transmit
 builder, the session's previous command has completed and, for an OPEN, the
 session's cells have been freed. An OPEN or CLOSE also waits until every SEND
-before it has left the descriptor store. A SEND with an ABORT of its session behind it is
-not granted. It completes with status 1 once it is the oldest entry of its
-session, as at a release, so a SEND that waits for window or cwnd never holds
-an ABORT back. From then on its completion is queued for the receive ring
-within ``SESSIONS`` + 18 cycles (82 at 64 sessions), plus every cycle in which
-one of these holds it back:
+before it has left the descriptor store. A SEND with an ABORT of its session
+behind it is not granted. It completes with status 1 once it is the oldest
+entry of its session, as at a release, so a SEND that waits for window or cwnd
+never holds an ABORT back. From then on the command's completion is queued
+for the receive ring within ``SESSIONS`` + 18 cycles (82 at 64 sessions), plus every
+cycle in which one of these holds it back:
 
 * four or more commands in flight and events queued for the ring,
 * the descriptor store's job queue waiting for the payload reader, or for
@@ -1463,8 +1463,8 @@ after every MESSAGE record of the data before the FIN. Events 2, 3 and 7 end
 the connection, and no record of the session follows them until the next OPEN.
 
 Active close. CLOSE is applied when every SEND of the session before it in the
-submission ring has been taken by the transmit builder, so commands of a
-session wait in the descriptor store behind the session's earlier SENDs. In
+submission ring has been taken by the transmit builder, so a CLOSE waits in the
+descriptor store behind the session's earlier SENDs. In
 turn, every entry of a session behind an OPEN, CLOSE or ABORT waits there until
 that command has completed, so it sees the state that the command left. A SEND
 after the CLOSE therefore completes with status 1. The FIN goes out after every
