@@ -103,6 +103,17 @@ ACK of one segment would wait for the event of the next segment of a
 back-to-back pair, and the session would send one ACK for the pair instead of
 one per segment.
 
+A transmit outcome of the session that ``rxd_valid`` names gives way for up to
+two cycles of its wait. The receive event of a segment without payload can
+follow its last beat by two cycles, and an outcome admitted in between would
+hold it for up to three. The outcome's wait is bounded by 9 cycles instead of 7
+(``sess_table_wait``). The resend for such an ACK on an idle port then fits
+the 16 cycles of the Retransmission timing rule as follows: the receive event
+enters 2 cycles after the ACK's last beat, and the first beat of the resend is
+presented 13 cycles after that. An outcome of the same session admitted in the
+cycle before the last beat, when the frame is not yet named, still holds the
+event for one cycle, which is the 16th.
+
 .. list-table::
    :header-rows: 1
 
@@ -1675,7 +1686,15 @@ A read on ``rr_*`` names a session and a sequence. The reader runs the lookup
 (or takes the hint's result), answers with the descriptor or not found, and
 then streams the segment's words, fetching each next cell pointer while the
 current cell streams. A segment is always resent whole, with the sum it was
-stored with, even when part of it has been acknowledged. The found segment is
+stored with, even when part of it has been acknowledged. A found segment that
+starts below a requested sequence other than snd_una is marked
+(``rr_rsp_skip``), because the range before ended inside it and sent it. The
+scheduler then drops the prepared frame as it drops a stale one, and the range
+goes on from the segment's end. A read that finds nothing answers, in
+``rr_rsp_seq`` with length 0, where its range resumes: at snd_una when an ACK
+has passed the sequence, and at the sequence itself otherwise, which ends the
+range. A range whose segments were acknowledged while it waited therefore
+goes on from snd_una and does not leave the rest of its bytes to the RTO. The found segment is
 pinned until its last cell has been read or the requester aborts the read, and
 ``rr_stale`` rises when an ACK covers the whole segment or the session is
 released after the response. The scheduler checks ``rr_stale`` at the final

@@ -471,7 +471,11 @@ or above the recovery point, with cwnd at ssthresh. A new recovery does not
 start until snd_una has reached the last recovery point.
 
 A retransmission request names a range of sequence numbers, and every stored
-segment that holds a byte of the range is resent whole, in sequence order. An
+segment that holds a byte of the range is resent whole, in sequence order.
+Two kinds of segment are left out. A segment that starts below the range's
+first byte is not resent when that byte is not snd_una, because the range
+before ended inside it and resent it whole. Segments acknowledged while the
+range waits are not resent either, and the range goes on from snd_una. An
 ACK asks for up to two ranges, hole by hole in NextSeg order, starting at the
 first unSACKed byte at or above HighRxt, provided some range lies above that
 byte (NextSeg rule 1 for a lost hole, rule 3 otherwise). On entry to recovery

@@ -476,8 +476,9 @@ of reserved bytes comes with a record write (``a_credit_wnd``,
 ``a_credit_cwnd``, ``a_credit_closed``, ``a_rel_mirror``). The session-table
 checker asserts that a release leaves with its write-back's credit in the
 mirror and its length (``a_rel_credit``, ``a_rel_len``), and that a transmit
-outcome waits at most 7 cycles unless receive events came closer than 8
-cycles apart during its wait (``a_txo_wait_bound``). Its existing
+outcome waits at most 9 cycles unless receive events came closer than 8
+cycles apart during its wait (``a_txo_wait_bound``), and that it gives way to
+rx parse naming its session for at most 2 cycles of a wait (``a_txo_yield``). Its existing
 ``a_rxe_wait`` already bounds the wait of a receive event by 3 cycles. These are the properties of the formal proofs below.
 
 The checkers of the host DMA and of the retransmission buffer also assert
@@ -1350,15 +1351,18 @@ instead, and each lemma ties one ledger to one register of the room.
    * - ``sess_table_wait``
      - ``otoe_sess_table``
      - After init, a receive event waits at most 3 cycles and a transmit
-       outcome at most 7 before the pipeline takes it. The 3 cycles are the
-       same-session hold. An outcome can wait for its own session's hold,
-       then for a receive event of that session, which goes first, and then
-       for that event's hold. Bounded model checking to depth 24 found an
-       outcome that waits 7 cycles, so 7 is the exact bound
+       outcome at most 9 before the pipeline takes it. The 3 cycles are the
+       same-session hold. An outcome can give way for 2 cycles to rx parse
+       naming its session, wait for its own session's hold, then for a
+       receive event of that session, which goes first, and then for that
+       event's hold. The proof also asserts that the cycles of giving way are
+       at most 2 and lie within the outcome's wait. With the bound set to 8
+       the induction fails. No trace of a 9-cycle wait has been searched for
      - Requesters hold valid and session until ready, receive events come at
        most one every 8 cycles (Architecture document, Pipeline requesters),
        and the other requesters and the execute stages are free
-     - ``smtbmc`` with yices, k-induction of depth 8
+     - ``smtbmc`` with yices, k-induction of depth 12 (depth 8 does not
+       close)
      - proved
    * - ``fp_decide_credit``
      - ``otoe_fp_decide``
@@ -1661,7 +1665,7 @@ planted fault and failed there: the decision without the reservation still in
 flight (``fp_decide_credit``), the credit taking the larger of the window and
 cwnd room or ignoring pipe (``sess_exec_credit``), and a mirror that skips the
 write-back of a release (``sess_table_rel``). ``sess_table_wait`` fails when
-its outcome bound is set to 6 cycles. The forwarding proof was not tried on a
+its outcome bound is set to 8 cycles. The forwarding proof was not tried on a
 planted fault. ``rtx_writer_commit`` was run on a copy of the writer that
 drops only stale frames, so that an aborted frame reaches the index. Its
 induction failed, and bounded checking to depth 14 gave a trace in which the
@@ -1906,9 +1910,13 @@ noted.
   alone at full size (``make synth-full-<unit>``).
 * Timing and area of the execute stages, from
   ``make build/synth/otoe_sess_exec/timing.txt`` before layout at 8 sessions:
-  the worst path is 1.87 ns, under the 1.9 ns aim, from the count of lost
-  holes through pipe to the registered credit room in E3
-  (``u_sack.lost3_reg`` to ``u_sack.room_o_reg``). Listing the slowest path
+  the worst path is 1.92 ns, over the 1.9 ns aim and under the 2.56 ns
+  period, from the count of ranges through pipe to the registered credit
+  room in E3 (``u_sack.n3_reg`` to ``u_sack.room_o_reg``), with 51,505 cells
+  and 8,065 flops, since a hole goes whole whenever it fits in cwnd less
+  pipe. The rest of this item is from the design before that compare: the
+  worst path was 1.87 ns, from the count of lost holes
+  (``u_sack.lost3_reg``) to the same register. Listing the slowest path
   to every endpoint with OpenSTA on that netlist, none arrives later than
   1.88 ns (the credit room's top bits), the E3 request registers follow at up
   to 1.88 ns (HighRxt) and every other endpoint is under 1.76 ns. The stages
@@ -1926,24 +1934,19 @@ noted.
   same path, 51,836 cells and 8,098 flops, with no endpoint under 512 ps of
   slack, where the previous design gave 2.07 ns and 53,606 cells.
 * Area of the transmit scheduler at 8 sessions
-  (``make build/synth/otoe_tx_sched/timing.txt``): 49,004 cells and 8,378
-  flops with the builder hold, against the aim of 40,000 cells for every unit
-  but the fast path. Without the hold the same target gave 48,903 cells. Its
+  (``make build/synth/otoe_tx_sched/timing.txt``): 49,083 cells and 8,379
+  flops with the builder hold and the range resume, against the aim of 40,000
+  cells for every unit but the fast path. Without the hold the same target gave 48,903 cells. Its
   32-entry retransmission request queue is kept in flops (``rtxq_seq_mem``
   alone is 1,024 flops in the netlist). Moving the
   queue's sequence numbers and ends into a RAM wrapper has not been tried.
 * The scheduler's outcome handshake counts outcomes owed per session from
   the frame end at the MAC. It relies on a session's outcomes being written
   back in wire order, which the checker asserts.
-* A retransmission range that cwnd less pipe cuts ends a whole number of
-  SMSS after its start. When the hole's segments are shorter than SMSS the
-  cut can fall inside a segment, which that range resends whole and the next
-  range, starting at the cut, resends again. The unit testbench's model
-  follows the same rule, so only the top-level channel checks can notice
-  such a duplicate.
-* A range whose next segment is not found (acknowledged and freed while the
-  request waited) ends there, and the rest of that range waits for the RTO,
-  because HighRxt has already passed it.
+* A range that skips a segment, or finds one acknowledged, looks up the next
+  one before its next resend, so each such lookup (about 8 cycles, 3 with a
+  hint) delays the resends behind it. The Retransmission timing rule gives
+  no room for these lookups, and no test measures them.
 * The scheduler's lookup hint for its next lookup is replaced by any later
   ACK hint from rx parse, and the lookup then takes its full 8 cycles. The
   unit testbench counts the hints used but does not measure the gap between

@@ -316,6 +316,7 @@ module otoe_rtx_buf_tb;
   logic [SEQ_W-1:0] rr_req_seq;
   logic rr_rsp_valid;
   logic rr_rsp_found;
+  logic rr_rsp_skip;
   logic [SEQ_W-1:0] rr_rsp_seq;
   logic [LEN_W-1:0] rr_rsp_len;
   logic [15:0] rr_rsp_sum;
@@ -374,6 +375,7 @@ module otoe_rtx_buf_tb;
       .rr_req_seq      (rr_req_seq),
       .rr_rsp_valid    (rr_rsp_valid),
       .rr_rsp_found    (rr_rsp_found),
+      .rr_rsp_skip     (rr_rsp_skip),
       .rr_rsp_seq      (rr_rsp_seq),
       .rr_rsp_len      (rr_rsp_len),
       .rr_rsp_sum      (rr_rsp_sum),
@@ -427,6 +429,8 @@ module otoe_rtx_buf_tb;
 
   // Drive helpers, called in the drive half of a cycle
   bit rbu_used;
+  // The buffer knows snd_una from the first ACK after reset or a release
+  bit una_known[SESSIONS];
 
   task automatic drive_ack(int s, int unsigned ack);
     if (rbu_used) fail("testbench drove two updates in one cycle");
@@ -437,6 +441,7 @@ module otoe_rtx_buf_tb;
     rbu_seq = ack;
     if (trace) $display("[%0d] ACK session %0d to %0h", cyc, s, ack);
     model.acknowledge(s, ack);
+    una_known[s] = 1;
   endtask
 
   task automatic drive_release(int s);
@@ -448,6 +453,7 @@ module otoe_rtx_buf_tb;
     rbu_seq = $urandom;
     if (trace) $display("[%0d] release session %0d", cyc, s);
     model.close_session(s);
+    una_known[s] = 0;
   endtask
 
   task automatic drive_hint(int s, int unsigned x);
@@ -599,6 +605,10 @@ module otoe_rtx_buf_tb;
   int rd_state = RD_IDLE;
   int rd_sess;
   int unsigned rd_seq;
+  int unsigned rd_una_req;
+  bit rd_open_req;
+  int reads_marked = 0;
+  int reads_resumed = 0;
   longint rd_req_cyc;
   longint rd_rsp_cyc;
   longint rd_first_cyc;
@@ -646,6 +656,8 @@ module otoe_rtx_buf_tb;
     rd_state = RD_WAIT;
     rd_sess = s;
     rd_seq = x;
+    rd_una_req = model.una[s];
+    rd_open_req = una_known[s];
     rd_req_cyc = cyc;
     rd_cand = model.find_live(s, x);
     rd_strict = rd_cand != null && rd_cand.commit_cyc <= cyc - READ_DELAY;
@@ -708,6 +720,20 @@ module otoe_rtx_buf_tb;
         rd_state = RD_DONE;
         return;
       end
+      // A segment that starts below a read not at snd_una is marked. snd_una may
+      // move during the read, so either value counts.
+      begin
+        bit at_req = rd_open_req && rd_seq == rd_una_req;
+        bit at_now = una_known[rd_sess] && rd_seq == model.una[rd_sess];
+        bit within_seg = rd_seq != seg.seq;
+        if (within_seg && !at_req && !at_now && !rr_rsp_skip)
+          fail($sformatf("session %0d seq %0h within_seg segment %0h, not at snd_una %0h: not marked", rd_sess, rd_seq,
+                         seg.seq, model.una[rd_sess]));
+        if (rr_rsp_skip && (!within_seg || (at_req && at_now)))
+          fail($sformatf("session %0d seq %0h: segment %0h marked, snd_una %0h", rd_sess, rd_seq, seg.seq,
+                         model.una[rd_sess]));
+        if (rr_rsp_skip) reads_marked++;
+      end
       if (!rd_strict) reads_either++;
       reads_found++;
       rd_seg = seg;
@@ -720,6 +746,22 @@ module otoe_rtx_buf_tb;
       if (rd_strict && !(rd_cand.removed_cyc >= rd_req_cyc - 1)) begin
         fail($sformatf("session %0d seq %0h: not found, expected segment %0h/%0d committed at cycle %0d", rd_sess, rd_seq,
                        rd_cand.seq, rd_cand.len, rd_cand.commit_cyc));
+      end
+      // Nothing found: the answer names where the range resumes, snd_una above the
+      // sequence or the sequence itself. snd_una may move during the read, so any
+      // value it took counts.
+      begin
+        int unsigned gap = rr_rsp_seq - rd_seq;
+        if (rr_rsp_len != 0) fail($sformatf("session %0d seq %0h: not found with length %0d", rd_sess, rd_seq, rr_rsp_len));
+        if (rr_rsp_seq != rd_seq && (gap >= 32'h8000_0000 ||
+            !(rr_rsp_seq == rd_una_req || rr_rsp_seq - rd_una_req <= model.una[rd_sess] - rd_una_req)))
+          fail($sformatf("session %0d seq %0h: not found, resumes at %0h with snd_una %0h", rd_sess, rd_seq,
+                         rr_rsp_seq, model.una[rd_sess]));
+        if (rd_open_req && una_known[rd_sess] && rd_una_req == model.una[rd_sess] &&
+            rd_una_req - rd_seq - 1 < 32'h7fff_ffff && rr_rsp_seq != rd_una_req)
+          fail($sformatf("session %0d seq %0h: not found below snd_una %0h, resumes at %0h", rd_sess, rd_seq,
+                         rd_una_req, rr_rsp_seq));
+        if (rr_rsp_seq != rd_seq) reads_resumed++;
       end
       if (rd_cand != null && !rd_strict) reads_either++;
       reads_missing++;
@@ -1253,6 +1295,9 @@ module otoe_rtx_buf_tb;
     drain_all();
     if (reads_found < cycles / 400) fail($sformatf("only %0d reads found data", reads_found));
     if (reads_missing < cycles / 2000) fail($sformatf("only %0d reads found nothing", reads_missing));
+    if (reads_marked == 0 || reads_resumed == 0)
+      fail($sformatf("marked %0d and resumed %0d reads, both must occur", reads_marked, reads_resumed));
+    $display("reads marked as resent by the range before %0d, resumed at snd_una %0d", reads_marked, reads_resumed);
     $display("reads found %0d, not found %0d, timing either way %0d, stale %0d, aborted %0d", reads_found, reads_missing,
              reads_either, reads_stale, reads_aborted);
     $display("response latency %0d to %0d, first word at most %0d", rsp_lat_min, rsp_lat_max, data_lat_max);

@@ -183,7 +183,7 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 |---|---|---|---|---|
 | `sess_table_fwd` | an event enters the execute stages with every earlier write-back of its session | `abc pdr` | proved | 15 s |
 | `sess_table_rel` | a release of reserved bytes leaves with the write-back that moves its credit mirror | k-induction, depth 8 | proved | 3 s |
-| `sess_table_wait` | a receive event waits at most 3 cycles and a transmit outcome at most 7 | k-induction, depth 8 | proved | 2 s |
+| `sess_table_wait` | a receive event waits at most 3 cycles and a transmit outcome at most 9 | k-induction, depth 12 | proved | 2 s |
 | `fp_decide_credit` | a trigger or host grant fits the credit mirror after every byte already reserved | 1-induction | proved | 44 s |
 | `sess_exec_credit` | no credit beyond `snd_una + snd_wnd` or cwnd, none outside ESTABLISHED and CLOSE_WAIT | k-induction, depth 5 | proved | 15 s |
 | `rtx_writer_commit` | a picked frame is entered in the index once, in start order, at its start sequence and first cell, with its descriptor written first, and an aborted frame never | k-induction, depth 4 | proved | 112 s |
@@ -218,10 +218,10 @@ sequence numbers alone, and the unit is over the 40,000-cell aim:
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
 | `otoe_fast_path` | 55,570 | 8,227 | 1.79 ns | 88,294 | 9,192 | 1.97 ns |
-| `otoe_sess_exec` | 51,316 | 8,065 | 1.87 ns (E3 pipe to the credit room) | 51,836 | 8,098 | 1.88 ns (E3 pipe to the credit room) |
+| `otoe_sess_exec` | 51,505 | 8,065 | 1.92 ns (E3 pipe to the credit room) | 51,836 | 8,098 | 1.88 ns (E3 pipe to the credit room, RTL before the hole-fit compare) |
 | `otoe_rx_parse` | 38,626 | 5,534 | 1.55 ns | 57,675 | 9,311 | 1.52 ns |
 | `otoe_rtx_buf` | 38,734 | 4,727 | 1.75 ns | 109,589 | 10,606 | 1.87 ns |
-| `otoe_tx_sched` | 49,004 | 8,378 | 1.78 ns | 89,766 | 13,262 | 1.74 ns |
+| `otoe_tx_sched` | 49,083 | 8,379 | 1.79 ns | 89,766 | 13,262 | 1.74 ns (RTL before the range resume) |
 | `otoe_host_dma` | 29,984 | 5,901 | 1.57 ns | 47,509 | 8,727 | 2.02 ns |
 | `otoe_rx_deliver` | 24,893 | 3,935 | 1.61 ns | 29,782 | 4,638 | 1.75 ns |
 | `otoe_regs` | 17,082 | 3,446 | 0.99 ns | 37,027 | 7,204 | 1.00 ns |
