@@ -225,7 +225,7 @@ sequence numbers alone, and the unit is over the 40,000-cell aim:
 | `otoe_host_dma` | 29,984 | 5,901 | 1.57 ns | 47,509 | 8,727 | 2.02 ns |
 | `otoe_rx_deliver` | 24,893 | 3,935 | 1.61 ns | 29,782 | 4,638 | 1.75 ns |
 | `otoe_regs` | 17,082 | 3,446 | 0.99 ns | 37,027 | 7,204 | 1.00 ns |
-| `otoe_sess_table` | 15,431 | 4,403 | 0.65 ns | 23,904 | 6,770 | 0.64 ns |
+| `otoe_sess_table` | 15,533 | 4,403 | 0.60 ns | 23,904 | 6,770 | 0.64 ns (RTL before the outcome yield) |
 | `otoe_timer_wheel` | 940 | 81 | 0.97 ns | 984 | 90 | 0.97 ns |
 
 From 8 to 64 sessions the retransmission buffer grows by 70,855 cells (its
