@@ -447,11 +447,12 @@ The retransmission buffer's checker asserts that no pin outlives its resend:
 a pin is held only while a found read is open, and it is gone in the cycle
 after ``rr_abort`` (``a_pin_in_read``, ``a_pin_not_after_abort``). The output
 stage's checker follows each taken builder frame to its first beat and asserts
-that it is refreshed exactly when a fast-path frame of its session passed it,
-that a refreshed frame leaves with a sequence number and TSval no older than
-those of the frames that passed it, that a pure ACK is dropped exactly when a
-committed frame of its session passed it and otherwise leaves with its own
-ACK number (``a_drop_iff_same``, ``a_pure_ack_own``), that a SYN
+that every frame but a SYN or raw frame is refreshed there (``a_refresh_all``),
+that a frame passed by a fast-path frame of its session leaves with a sequence
+number and TSval no older than those of the frames that passed it, that a pure
+ACK is dropped exactly when a committed frame of its session passed it and
+otherwise leaves with an ACK number no older than the one it was taken with
+(``a_drop_iff_same``, ``a_pure_ack_fresh``), that a SYN
 never goes ahead of a queued fast-path frame of its own session, and that the
 checksum difference is ready before beat 6 loads. The scheduler's checker
 asserts that an offered frame never stays ahead of a waiting retransmission

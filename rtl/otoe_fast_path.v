@@ -107,6 +107,7 @@ module otoe_fast_path #(
     bf_ack,
     bf_pure,
     bf_tsval,
+    bf_tsecr,
     bf_fin,
     bf_store,
     bf_pay_off,
@@ -116,6 +117,8 @@ module otoe_fast_path #(
     bf_beat_keep,
     bf_beat_last,
     bf_drop,
+    bf_nsq_session,
+    bf_nsq_seq,
     tx_end,
     cw_start_valid,
     cw_start_session,
@@ -254,6 +257,7 @@ module otoe_fast_path #(
   input wire [SEQ_W-1:0] bf_ack;
   input wire bf_pure;
   input wire [TS_W-1:0] bf_tsval;
+  input wire [TS_W-1:0] bf_tsecr;
   input wire bf_fin;
   input wire bf_store;
   input wire [6:0] bf_pay_off;
@@ -263,6 +267,8 @@ module otoe_fast_path #(
   input wire [7:0] bf_beat_keep;
   input wire bf_beat_last;
   output wire bf_drop;
+  output wire [SID_W-1:0] bf_nsq_session;
+  input wire [SEQ_W-1:0] bf_nsq_seq;
 
   // Frame end on the MAC, in the order of the transmit outcomes
   output wire tx_end;
@@ -541,6 +547,7 @@ module otoe_fast_path #(
       .rd_en        (fp_take),
       .rd_session   (sess_reg[q_slot]),
       .start        (s1_reg),
+      .hdr_live     (act_valid_reg && beat_reg == 5'd0),
       .load         (fp_load),
       .beat         (beat_reg),
       .seq_pend     (r_pend_reg),
@@ -895,8 +902,11 @@ module otoe_fast_path #(
     end
 
     // Frame start, loads and end
+    // The ACK number follows rcv_nxt until the first beat loads
+    if (act_valid_reg && beat_reg == 5'd0) begin
+      ack_next[act_slot_reg] = start_ack;
+    end
     if (s1_reg) begin
-      ack_next[act_slot_reg]     = start_ack;
       tsval_next[act_slot_reg]   = ts_now;
       pay_off_next[act_slot_reg] = pay_off_cur;
     end
@@ -1087,6 +1097,7 @@ module otoe_fast_path #(
       .bf_ack          (bf_ack),
       .bf_pure         (bf_pure),
       .bf_tsval        (bf_tsval),
+      .bf_tsecr        (bf_tsecr),
       .bf_fin          (bf_fin),
       .bf_store        (bf_store),
       .bf_pay_off      (bf_pay_off),
@@ -1096,6 +1107,11 @@ module otoe_fast_path #(
       .bf_beat_keep    (bf_beat_keep),
       .bf_beat_last    (bf_beat_last),
       .bf_drop         (bf_drop),
+      .bf_nsq_session  (bf_nsq_session),
+      .bf_nsq_seq      (bf_nsq_seq),
+      .hs_wr_valid     (hs_wr_valid),
+      .hs_wr_session   (hs_wr_session),
+      .hs_wr_data      (hs_wr_data),
       .srel_valid      (srel_valid),
       .srel_session    (srel_session),
       .cw_start_valid  (cw_start_valid),

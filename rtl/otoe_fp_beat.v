@@ -24,6 +24,7 @@ module otoe_fp_beat #(
     rd_en,
     rd_session,
     start,
+    hdr_live,
     load,
     beat,
     seq_pend,
@@ -82,6 +83,7 @@ module otoe_fp_beat #(
 
   // Frame being loaded
   input wire start;
+  input wire hdr_live;
   input wire load;
   input wire [4:0] beat;
   input wire seq_pend;
@@ -160,6 +162,17 @@ module otoe_fp_beat #(
 
   wire [STATIC_W-1:0] static_rdata;
   wire [HS_W-1:0] dyn_rdata;
+
+  // rcv_nxt and TS.Recent follow the shadow writes until the first beat loads. The memory
+  // misses a write in its read cycle, so that write is kept aside.
+  reg [SID_W-1:0] rd_session_reg;
+  reg byp_reg;
+  reg [HS_W-1:0] byp_data_reg;
+  reg [SEQ_W-1:0] ack_live_reg;
+  reg [SEQ_W-1:0] ack_cur;
+  reg [TS_W-1:0] tsecr_cur;
+  wire [HS_W-1:0] dyn_row = byp_reg ? byp_data_reg : dyn_rdata;
+  wire live_hit = hs_wr_valid && hs_wr_session == rd_session_reg;
   wire [47:0] nh_mac_cur;
   wire [31:0] remote_ip_cur;
   wire [15:0] local_port_cur;
@@ -230,7 +243,7 @@ module otoe_fp_beat #(
   assign remote_ip_cur   = start ? static_rdata[32+:32] : remote_ip_reg;
   assign local_port_cur  = start ? static_rdata[16+:16] : local_port_reg;
   assign remote_port_cur = start ? static_rdata[0+:16] : remote_port_reg;
-  assign ts_ok_cur       = start ? dyn_rdata[HS_TS_OK] : ts_ok_reg;
+  assign ts_ok_cur       = start ? dyn_row[HS_TS_OK] : ts_ok_reg;
   assign vlan_en_cur     = start ? cfg_vlan_en : vlan_en_reg;
   assign port_mac_cur    = start ? cfg_port_mac : port_mac_reg;
   assign vlan_tci_cur    = start ? {cfg_vlan_pcp, 1'b0, cfg_vlan_id} : vlan_tci_reg;
@@ -309,6 +322,15 @@ module otoe_fp_beat #(
     end
     for (l = 0; l < 72; l = l + 1) begin
       hdr_le[l*8+:8] = hdr_be[575-l*8-:8];
+    end
+  end
+
+  always @* begin
+    ack_cur   = start ? dyn_row[HS_RCV_NXT+:SEQ_W] : ack_live_reg;
+    tsecr_cur = start ? dyn_row[HS_TSECR+:TS_W] : tsecr_reg;
+    if (live_hit) begin
+      ack_cur   = hs_wr_data[HS_RCV_NXT+:SEQ_W];
+      tsecr_cur = hs_wr_data[HS_TSECR+:TS_W];
     end
   end
 
@@ -422,8 +444,7 @@ module otoe_fp_beat #(
       remote_ip_reg <= remote_ip_cur;
       local_port_reg <= local_port_cur;
       remote_port_reg <= remote_port_cur;
-      win_reg <= dyn_rdata[HS_WIN+:16];
-      tsecr_reg <= dyn_rdata[HS_TSECR+:TS_W];
+      win_reg <= dyn_row[HS_WIN+:16];
       ts_ok_reg <= ts_ok_cur;
       port_mac_reg <= port_mac_cur;
       port_ip_reg <= cfg_port_ip;
@@ -433,6 +454,15 @@ module otoe_fp_beat #(
       ip_acc_reg      <= 19'h0c506 + {3'd0, ip_total} + {3'd0, cfg_port_ip[31:16]} +
                          {3'd0, cfg_port_ip[15:0]} + {3'd0, static_rdata[63:48]} +
                          {3'd0, static_rdata[47:32]};
+    end
+    if (rd_en) begin
+      rd_session_reg <= rd_session;
+    end
+    byp_reg      <= rd_en && hs_wr_valid && hs_wr_session == rd_session;
+    byp_data_reg <= hs_wr_data;
+    if (hdr_live) begin
+      ack_live_reg <= ack_cur;
+      tsecr_reg    <= tsecr_cur;
     end
     ip_csum_reg   <= ip_csum_next;
     tcp_part_reg  <= tcp_part_next;
@@ -448,9 +478,9 @@ module otoe_fp_beat #(
   end
 
   assign pay_off   = pay_off_cur;
-  assign start_ack = dyn_rdata[HS_RCV_NXT+:SEQ_W];
+  assign start_ack = ack_cur;
 
   wire unused_bits = &{1'b0, scfg_data[SCFG_W-1:SCFG_MSS], last_byte_cur[9:8], last_byte_cur[2:0],
-                       dyn_rdata[HS_W-1:HS_TS_OK+1]};
+                       dyn_row[HS_W-1:HS_TS_OK+1]};
 
 endmodule

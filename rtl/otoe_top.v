@@ -291,6 +291,8 @@ module otoe_top #(
   // Next-sequence table
   wire [              SID_W-1:0] nsq_rd_session;
   wire [              SEQ_W-1:0] nsq_rd_seq;
+  wire [              SID_W-1:0] bf_nsq_session;
+  wire [              SEQ_W-1:0] bf_nsq_seq;
   wire                           nsq_adv_valid;
   wire [              SID_W-1:0] nsq_adv_session;
   wire [              LEN_W-1:0] nsq_adv_len;
@@ -313,6 +315,7 @@ module otoe_top #(
   wire                           bf_pure;
   wire                           bf_drop;
   wire [               TS_W-1:0] bf_tsval;
+  wire [               TS_W-1:0] bf_tsecr;
   wire                           bf_fin;
   wire                           bf_store;
   wire [                    6:0] bf_pay_off;
@@ -794,6 +797,8 @@ module otoe_top #(
       .hrel_len         (hrel_len),
       .nsq_rd_session   (nsq_rd_session),
       .nsq_rd_seq       (nsq_rd_seq),
+      .bf_nsq_session   (bf_nsq_session),
+      .bf_nsq_seq       (bf_nsq_seq),
       .nsq_adv_valid    (nsq_adv_valid),
       .nsq_adv_session  (nsq_adv_session),
       .nsq_adv_len      (nsq_adv_len),
@@ -813,6 +818,7 @@ module otoe_top #(
       .bf_ack           (bf_ack),
       .bf_pure          (bf_pure),
       .bf_tsval         (bf_tsval),
+      .bf_tsecr         (bf_tsecr),
       .bf_fin           (bf_fin),
       .bf_store         (bf_store),
       .bf_pay_off       (bf_pay_off),
@@ -906,6 +912,8 @@ module otoe_top #(
       .nsw_seq        (nsw_seq),
       .nsq_rd_session (nsq_rd_session),
       .nsq_rd_seq     (nsq_rd_seq),
+      .bf_nsq_session (bf_nsq_session),
+      .bf_nsq_seq     (bf_nsq_seq),
       .nsq_adv_valid  (nsq_adv_valid),
       .nsq_adv_session(nsq_adv_session),
       .nsq_adv_len    (nsq_adv_len),
@@ -955,6 +963,7 @@ module otoe_top #(
       /* verilator lint_on PINCONNECTEMPTY */
       .bf_pure        (bf_pure),
       .bf_tsval       (bf_tsval),
+      .bf_tsecr       (bf_tsecr),
       .bf_fin         (bf_fin),
       .bf_store       (bf_store),
       .bf_pay_off     (bf_pay_off),

@@ -89,6 +89,7 @@ module otoe_tx_builder #(
     bf_win,
     bf_pure,
     bf_tsval,
+    bf_tsecr,
     bf_fin,
     bf_store,
     bf_pay_off,
@@ -205,6 +206,7 @@ module otoe_tx_builder #(
   output wire [15:0] bf_win;
   output wire bf_pure;
   output wire [TS_W-1:0] bf_tsval;
+  output wire [TS_W-1:0] bf_tsecr;
   output wire bf_fin;
   output wire bf_store;
   output wire [6:0] bf_pay_off;
@@ -1074,6 +1076,7 @@ module otoe_tx_builder #(
   assign bf_win = f_win_reg;
   assign bf_pure = pr_type_reg == FT_ACK;
   assign bf_tsval = f_tsval_reg;
+  assign bf_tsecr = f_opt_reg[64+:TS_W];
   assign bf_fin = pr_fin && !f_again_reg;
   assign bf_store = pr_host && !pr_raw_reg;
   assign bf_pay_off = f_pay_off_reg;

@@ -52,6 +52,7 @@ module otoe_tx_out #(
     bf_ack,
     bf_pure,
     bf_tsval,
+    bf_tsecr,
     bf_fin,
     bf_store,
     bf_pay_off,
@@ -61,6 +62,11 @@ module otoe_tx_out #(
     bf_beat_keep,
     bf_beat_last,
     bf_drop,
+    bf_nsq_session,
+    bf_nsq_seq,
+    hs_wr_valid,
+    hs_wr_session,
+    hs_wr_data,
     srel_valid,
     srel_session,
     cw_start_valid,
@@ -109,6 +115,7 @@ module otoe_tx_out #(
   // Lanes of the TCP checksum in its beat, untagged and tagged
   localparam CSUM_LANE = TCP_CSUM_OFF % 8;
   localparam CSUM_LANE_VLAN = (TCP_CSUM_OFF + VLAN_TAG_BYTES) % 8;
+  localparam TCP_TSECR_OFF = TCP_TSVAL_OFF + 4;
 
   input wire clk;
   input wire rst;
@@ -160,6 +167,7 @@ module otoe_tx_out #(
   input wire [SEQ_W-1:0] bf_ack;
   input wire bf_pure;
   input wire [TS_W-1:0] bf_tsval;
+  input wire [TS_W-1:0] bf_tsecr;
   input wire bf_fin;
   input wire bf_store;
   input wire [6:0] bf_pay_off;
@@ -169,6 +177,16 @@ module otoe_tx_out #(
   input wire [7:0] bf_beat_keep;
   input wire bf_beat_last;
   output wire bf_drop;
+
+  // Next sequence and header shadow for the fields a builder frame takes at its first beat
+  output wire [SID_W-1:0] bf_nsq_session;
+  input wire [SEQ_W-1:0] bf_nsq_seq;
+  input wire hs_wr_valid;
+  input wire [SID_W-1:0] hs_wr_session;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only rcv_nxt and TS.Recent of the row are taken
+  input wire [HS_W-1:0] hs_wr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Session release, the entry into CLOSED
   input wire srel_valid;
@@ -363,10 +381,18 @@ module otoe_tx_out #(
   reg     [                               SEQ_W-1:0] fix_seq_next;
   reg     [                                TS_W-1:0] fix_tsval_reg;
   reg     [                                TS_W-1:0] fix_tsval_next;
+  reg     [                               SEQ_W-1:0] fix_ack_reg;
+  reg     [                               SEQ_W-1:0] fix_ack_next;
+  reg     [                                TS_W-1:0] fix_tsecr_reg;
+  reg     [                                TS_W-1:0] fix_tsecr_next;
   reg     [                               SEQ_W-1:0] old_seq_reg;
   reg     [                                TS_W-1:0] old_tsval_reg;
+  reg     [                               SEQ_W-1:0] old_ack_reg;
+  reg     [                                TS_W-1:0] old_tsecr_reg;
   reg     [                                    17:0] delta_seq_reg;
   reg     [                                    17:0] delta_ts_reg;
+  reg     [                                    17:0] delta_ack_reg;
+  reg     [                                    17:0] delta_tsecr_reg;
   reg     [                                    19:0] delta_sum_reg;
   reg     [                                    15:0] delta_reg;
   reg     [                                     3:0] bbeat_reg;
@@ -377,6 +403,19 @@ module otoe_tx_out #(
   reg     [                                    15:0] csum_new;
   reg     [                                     7:0] hdr_byte;
   wire                                               pass_now;
+
+  // rcv_nxt and TS.Recent of the taken builder frame's session, kept current until its first
+  // beat from a copy of the header shadow
+  localparam LIVE_W = SEQ_W + TS_W;
+  wire    [                              LIVE_W-1:0] hs_live;
+  wire    [                              LIVE_W-1:0] live_rdata;
+  wire                                               live_hit;
+  reg                                                live_rd_reg;
+  reg                                                live_byp_reg;
+  reg     [                              LIVE_W-1:0] live_byp_data_reg;
+  reg     [                              LIVE_W-1:0] live_reg;
+  reg     [                              LIVE_W-1:0] live_next;
+  reg     [                                TS_W-1:0] feed_tsecr_reg;
 
   // Projection change, registered to keep the frame choice off the scheduler's table. It
   // lands a cycle before the fast-path frame that caused the yield reads its sequence.
@@ -505,6 +544,7 @@ module otoe_tx_out #(
       cut_held_reg   <= 1'b0;
       fix_start_reg  <= 1'b0;
       fix_on_reg     <= 1'b0;
+      live_rd_reg    <= 1'b0;
       adj_valid_reg  <= 1'b0;
       wbeat_reg      <= 9'd0;
       word_reg       <= 256'd0;
@@ -537,6 +577,7 @@ module otoe_tx_out #(
       fix_start_reg  <= bf_keep_w && feed_first_reg;
       pass_ack_hit_reg <= pass_ack_hit_next;
       fix_on_reg     <= fix_on_next;
+      live_rd_reg    <= take_bf;
       adj_valid_reg  <= (bf_yield || bf_resume) && bf_projected;
       wbeat_reg      <= wbeat_next;
       word_reg       <= word_next;
@@ -566,8 +607,14 @@ module otoe_tx_out #(
     bbeat_reg       <= bbeat_next;
     fix_seq_reg     <= fix_seq_next;
     fix_tsval_reg   <= fix_tsval_next;
+    fix_ack_reg     <= fix_ack_next;
+    fix_tsecr_reg   <= fix_tsecr_next;
+    live_reg        <= live_next;
+    live_byp_reg    <= take_bf && hs_wr_valid && hs_wr_session == bf_session;
+    live_byp_data_reg <= hs_live;
     if (take_bf) begin
-      feed_pure_reg <= bf_pure;
+      feed_pure_reg  <= bf_pure;
+      feed_tsecr_reg <= bf_tsecr;
     end
     if (rst) begin
       feed_dead_reg <= 1'b0;
@@ -581,10 +628,15 @@ module otoe_tx_out #(
       fix_ts_reg    <= w_pay_off == PAYLOAD_OFF_TS || w_pay_off == PAYLOAD_OFF_VLAN_TS;
       old_seq_reg   <= w_seq;
       old_tsval_reg <= w_tsval;
+      old_ack_reg   <= w_ack;
+      old_tsecr_reg <= feed_tsecr_reg;
     end
     delta_seq_reg   <= csum_diff32(old_seq_reg, fix_seq_reg);
     delta_ts_reg    <= csum_diff32(old_tsval_reg, fix_tsval_reg);
-    delta_sum_reg   <= {2'd0, delta_seq_reg} + {2'd0, delta_ts_reg};
+    delta_ack_reg   <= csum_diff32(old_ack_reg, fix_ack_reg);
+    delta_tsecr_reg <= csum_diff32(old_tsecr_reg, fix_tsecr_reg);
+    delta_sum_reg   <= {2'd0, delta_seq_reg} + {2'd0, delta_ts_reg} + {2'd0, delta_ack_reg} +
+                       {2'd0, delta_tsecr_reg};
     delta_reg       <= csum_fold({2'd0, delta_sum_reg});
     bs_first_reg    <= bs_first_next;
     bs_swap_reg     <= bs_swap_next;
@@ -624,6 +676,7 @@ module otoe_tx_out #(
     // The outcome reports the refreshed fields
     if (fix_start_reg && fix_on_next) begin
       wire_bf_next[BF_SEQ_LSB+:SEQ_W]  = fix_seq_next;
+      wire_bf_next[BF_ACK_LSB+:SEQ_W]  = fix_ack_next;
       wire_bf_next[BF_TSVAL_LSB+:TS_W] = fix_tsval_next;
     end
 
@@ -703,11 +756,40 @@ module otoe_tx_out #(
   end
 
   // Header refresh
-  // A taken builder frame that a fast-path frame of its session passed before its first
-  // beat takes the current TSval, and any frame but a retransmission also takes the sequence
-  // number behind that frame, so that neither goes back on the wire. The TCP checksum is
-  // updated by RFC 1624. The header layout follows from the payload offset (66 and 70 carry the
-  // timestamp option, 58 and 70 a VLAN tag).
+  // Every taken builder frame but a SYN or raw frame leaves with the rcv_nxt, TS.Recent and TSval
+  // of the cycle before its first beat is presented. A frame that a fast-path frame of its
+  // session passed also takes the sequence number behind that frame, unless it is a
+  // retransmission, and an RST takes the next sequence of that cycle, because a later segment
+  // to a CLOSED session rewrites both of its numbers. The TCP checksum is updated by RFC 1624.
+  // The header layout follows from the payload offset (66 and 70 carry the timestamp option,
+  // 58 and 70 a VLAN tag).
+  otoe_ram_1r1w #(
+      .DEPTH(SESSIONS),
+      .WIDTH(LIVE_W)
+  ) u_live_shadow (
+      .clk  (clk),
+      .wen  (hs_wr_valid),
+      .waddr(hs_wr_session),
+      .wdata(hs_live),
+      .ren  (take_bf),
+      .raddr(bf_session),
+      .rdata(live_rdata)
+  );
+
+  // The memory misses a write in its read cycle, so that write is kept aside
+  assign hs_live  = {hs_wr_data[HS_TSECR+:TS_W], hs_wr_data[HS_RCV_NXT+:SEQ_W]};
+  assign live_hit = hs_wr_valid && hs_wr_session == feed_bf_reg[BF_SESSION_LSB+:SID_W];
+
+  always @* begin
+    live_next = live_reg;
+    if (live_rd_reg) begin
+      live_next = live_byp_reg ? live_byp_data_reg : live_rdata;
+    end
+    if (live_hit) begin
+      live_next = hs_live;
+    end
+  end
+
   assign pass_now = fp_end && fp_wire_session == feed_bf_reg[BF_SESSION_LSB+:SID_W] &&
                     (bf_held_reg || (feed_reg == FEED_BF && feed_first_reg));
   assign bf_seq_fix = w_kind != TXK_SYN && w_kind != TXK_RTX;
@@ -719,6 +801,8 @@ module otoe_tx_out #(
     fix_on_next    = fix_on_reg;
     fix_seq_next   = fix_seq_reg;
     fix_tsval_next = fix_tsval_reg;
+    fix_ack_next   = fix_ack_reg;
+    fix_tsecr_next = fix_tsecr_reg;
     bbeat_next     = bbeat_reg;
 
     if (pass_now && fp_end_commit) begin
@@ -732,9 +816,18 @@ module otoe_tx_out #(
     end
 
     if (fix_start_reg) begin
-      fix_on_next    = pass_hit_reg && !w_raw && w_kind != TXK_SYN;
+      fix_on_next    = !w_raw && w_kind != TXK_SYN;
       fix_seq_next   = w_seq + (bf_seq_fix ? pass_add_reg : {SEQ_W{1'b0}});
-      fix_tsval_next = (w_pay_off == PAYLOAD_OFF_TS || w_pay_off == PAYLOAD_OFF_VLAN_TS) ? ts_now : w_tsval;
+      fix_ack_next   = live_reg[0+:SEQ_W];
+      fix_tsecr_next = feed_tsecr_reg;
+      fix_tsval_next = w_tsval;
+      if (w_kind == TXK_RST) begin
+        fix_seq_next = bf_nsq_seq;
+      end
+      if (w_pay_off == PAYLOAD_OFF_TS || w_pay_off == PAYLOAD_OFF_VLAN_TS) begin
+        fix_tsecr_next = live_reg[SEQ_W+:TS_W];
+        fix_tsval_next = ts_now;
+      end
     end
 
     if (take_bf || bf_resume) begin
@@ -756,11 +849,17 @@ module otoe_tx_out #(
       if (fix_on_reg && hdr_byte >= TCP_SEQ_OFF && hdr_byte < TCP_SEQ_OFF + 4) begin
         bf_data_fixed[lane*8+:8] = fix_seq_reg[(TCP_SEQ_OFF+3-hdr_byte)*8+:8];
       end
+      if (fix_on_reg && hdr_byte >= TCP_ACK_OFF && hdr_byte < TCP_ACK_OFF + 4) begin
+        bf_data_fixed[lane*8+:8] = fix_ack_reg[(TCP_ACK_OFF+3-hdr_byte)*8+:8];
+      end
       if (fix_on_reg && hdr_byte >= TCP_CSUM_OFF && hdr_byte < TCP_CSUM_OFF + 2) begin
         bf_data_fixed[lane*8+:8] = csum_new[(TCP_CSUM_OFF+1-hdr_byte)*8+:8];
       end
       if (fix_on_reg && fix_ts_reg && hdr_byte >= TCP_TSVAL_OFF && hdr_byte < TCP_TSVAL_OFF + 4) begin
         bf_data_fixed[lane*8+:8] = fix_tsval_reg[(TCP_TSVAL_OFF+3-hdr_byte)*8+:8];
+      end
+      if (fix_on_reg && fix_ts_reg && hdr_byte >= TCP_TSECR_OFF && hdr_byte < TCP_TSECR_OFF + 4) begin
+        bf_data_fixed[lane*8+:8] = fix_tsecr_reg[(TCP_TSECR_OFF+3-hdr_byte)*8+:8];
       end
     end
   end
@@ -1003,6 +1102,7 @@ module otoe_tx_out #(
   assign fp_room = feed_reg == FEED_FP && load_ok;
   assign bf_take = take_bf;
   assign bf_beat_ready = (feed_reg == FEED_BF && load_ok) || feed_reg == FEED_DROP;
+  assign bf_nsq_session = wire_bf_reg[BF_SESSION_LSB+:SID_W];
   assign bf_drop = (drop_now || (feed_reg == FEED_DROP && !cut_reg)) && bf_beat_valid && bf_beat_last;
   assign out_fresh = out_fresh_reg;
   assign out_fp = out_fp_reg;

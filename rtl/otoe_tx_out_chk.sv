@@ -149,7 +149,7 @@ module otoe_tx_out_chk #(
       end
       if (first_load) begin
         waiting          <= 1'b0;
-        expect_fix       <= (passed || pass_now) && !wait_raw && wait_kind != TXK_SYN;
+        expect_fix       <= !wait_raw && wait_kind != TXK_SYN;
         wire_passed      <= passed || pass_now;
         wire_pass_commit <= pass_commit || (pass_now && fp_end_commit);
         wire_pass_end    <= pass_now && fp_end_commit ? fp_wire_seq + 32'(fp_wire_len) : pass_end;
@@ -212,10 +212,11 @@ module otoe_tx_out_chk #(
   assert property (@(posedge clk) disable iff (rst)
       {1'b0, cwq_count_reg} + {3'd0, cw_push_a} + {3'd0, cw_push_b} <= 4'd4 + {3'd0, cwq_count_reg != 3'd0});
 
-  // Hold and refresh: a builder frame is refreshed exactly when a fast-path frame of its
-  // session passed it, and then leaves with a sequence number and TSval no older than those
-  // of the frames that passed it (a retransmission keeps its sequence number)
-  a_refresh_iff_passed :
+  // Hold and refresh: every builder frame but a SYN or raw frame is refreshed at its first
+  // beat, and one that a fast-path frame of its session passed leaves with a sequence number
+  // and TSval no older than those of the frames that passed it (a retransmission keeps its
+  // sequence number)
+  a_refresh_all :
   assert property (@(posedge clk) disable iff (rst) fix_start |=> fix_on == $past(expect_fix));
   a_refresh_seq :
   assert property (@(posedge clk) disable iff (rst)
@@ -229,7 +230,7 @@ module otoe_tx_out_chk #(
   // A pure ACK is dropped exactly when a committed frame of its session passed it, and any taken
   // frame is dropped when its session was released before its first beat loaded, or in that
   // beat's cycle. A dropped frame ends without a frame end, and a pure ACK that is not dropped
-  // leaves with the ACK number it was taken with.
+  // leaves with an ACK number no older than the one it was taken with.
   a_drop_iff_same :
   assert property (@(posedge clk) disable iff (rst) first_load |-> drop_now == expect_drop);
   a_drop_only_first :
@@ -238,8 +239,9 @@ module otoe_tx_out_chk #(
   assert property (@(posedge clk) disable iff (rst) dropping |-> !bf_load);
   a_drop_end :
   assert property (@(posedge clk) disable iff (rst) bf_drop |-> dropping || drop_now);
-  a_pure_ack_own :
-  assert property (@(posedge clk) disable iff (rst) push && !out_fp && wire_pure |-> txe_ack == wire_ack);
+  a_pure_ack_fresh :
+  assert property (@(posedge clk) disable iff (rst)
+      push && !out_fp && wire_pure |-> txe_ack - wire_ack < 32'h8000_0000);
 
   // A builder frame on the wire at its session's release presents its next new beat with tlast
   // and tuser, unless it is the release's RST or a raw frame, or its last beat is already shown

@@ -77,6 +77,8 @@ module otoe_tx_sched #(
     nsw_seq,
     nsq_rd_session,
     nsq_rd_seq,
+    bf_nsq_session,
+    bf_nsq_seq,
     nsq_adv_valid,
     nsq_adv_session,
     nsq_adv_len,
@@ -123,6 +125,7 @@ module otoe_tx_sched #(
     bf_win,
     bf_pure,
     bf_tsval,
+    bf_tsecr,
     bf_fin,
     bf_store,
     bf_pay_off,
@@ -245,6 +248,8 @@ module otoe_tx_sched #(
   input wire [SEQ_W-1:0] nsw_seq;
   input wire [SID_W-1:0] nsq_rd_session;
   output wire [SEQ_W-1:0] nsq_rd_seq;
+  input wire [SID_W-1:0] bf_nsq_session;
+  output wire [SEQ_W-1:0] bf_nsq_seq;
   input wire nsq_adv_valid;
   input wire [SID_W-1:0] nsq_adv_session;
   input wire [LEN_W-1:0] nsq_adv_len;
@@ -300,6 +305,7 @@ module otoe_tx_sched #(
   output wire [15:0] bf_win;
   output wire bf_pure;
   output wire [TS_W-1:0] bf_tsval;
+  output wire [TS_W-1:0] bf_tsecr;
   output wire bf_fin;
   output wire bf_store;
   output wire [6:0] bf_pay_off;
@@ -507,6 +513,7 @@ module otoe_tx_sched #(
   end
 
   assign nsq_rd_seq = proj_reg[nsq_rd_session];
+  assign bf_nsq_seq = nsq_reg[bf_nsq_session];
 
   // Released session. Requests registered before the release are masked in its cycle, and
   // those registered in it are blocked, so every later pick comes from the new mirrors.
@@ -962,6 +969,7 @@ module otoe_tx_sched #(
       .bf_win        (bf_win),
       .bf_pure       (bf_pure),
       .bf_tsval      (bf_tsval),
+      .bf_tsecr      (bf_tsecr),
       .bf_fin        (bf_fin),
       .bf_store      (bf_store),
       .bf_pay_off    (bf_pay_off),

@@ -46,11 +46,14 @@ class bf_frame;
   int rel;
   int unsigned ack;
   int unsigned tsval;
+  int unsigned tsecr;
   bit fin;
   bit store;
   int pay_off;
   byte unsigned bytes[$];
   int beat;
+  // next sequence of its session when its first beat was presented
+  int unsigned nsq_at_start;
   // fast-path frames of its session that passed it between its take and its first beat
   bit passed;
   int unsigned pass_add;
@@ -188,6 +191,9 @@ module otoe_fast_path_tb;
   logic bf_drop;
   logic tx_end;
   logic [TS_W-1:0] bf_tsval;
+  logic [TS_W-1:0] bf_tsecr;
+  logic [SID_W-1:0] bf_nsq_session;
+  logic [SEQ_W-1:0] bf_nsq_seq;
   logic bf_fin;
   logic bf_store;
   logic [6:0] bf_pay_off;
@@ -353,6 +359,8 @@ module otoe_fast_path_tb;
   int tpl_target = 0;
   longint tpl_next_cyc = 0;
   int tpl_word = 0;
+  // Mean cycles between random shadow writes (+hs_busy makes them frequent)
+  int hs_period = 300;
   bit tpl_setup_done = 0;
   bit quiet = 0;
 
@@ -373,48 +381,81 @@ module otoe_fast_path_tb;
     return int'(acc);
   endfunction
 
-  // A builder frame that a fast-path frame of its session passed leaves with the current
-  // TSval and, unless it is a retransmission, the sequence number behind those frames. The
-  // TCP checksum follows by RFC 1624 from the offered fields.
+  // Every builder frame but a SYN or raw frame leaves with the rcv_nxt and TS.Recent of its
+  // session and a current TSval when its first beat is presented. One that a fast-path frame of
+  // its session passed also takes, unless it is a retransmission, the sequence number behind
+  // those frames, and an RST takes the next sequence of its session. The TCP checksum follows
+  // by RFC 1624 from the offered fields.
   task automatic bf_refresh(input bf_frame f, input byte unsigned got[$],
                             output byte unsigned want[$], output int unsigned seq,
-                            output int unsigned tsval);
+                            output longint unsigned tsval, output longint unsigned ack);
     bit vlan = f.pay_off == 58 || f.pay_off == 70;
     bit has_ts = f.pay_off == 66 || f.pay_off == 70;
     int so = vlan ? 42 : 38;
+    int ao = so + 4;
     int co = vlan ? 54 : 50;
     int to = vlan ? 62 : 58;
+    int eo = to + 4;
+    int unsigned tsecr;
     int unsigned acc;
     int unsigned old_csum;
     want = f.bytes;
     seq = f.seq;
     tsval = f.tsval;
-    if (!f.passed || f.raw || f.kind == TXK_SYN) return;
-    if (f.kind != TXK_RTX) seq = f.seq + f.pass_add;
+    ack = f.ack;
+    tsecr = f.tsecr;
+    if (f.raw || f.kind == TXK_SYN) return;
+    if (f.kind == TXK_RST) seq = f.nsq_at_start;
+    else if (f.passed && f.kind != TXK_RTX) seq = f.seq + f.pass_add;
+    if (got.size() >= ao + 4) ack = {got[ao], got[ao+1], got[ao+2], got[ao+3]};
     if (has_ts && got.size() >= to + 4) begin
       tsval = {got[to], got[to+1], got[to+2], got[to+3]};
       if (!ts_seen(f.take_cyc, f.start_cyc + 1, tsval))
         fail($sformatf("refreshed builder frame TSval %0d not current", tsval));
     end
+    if (has_ts && got.size() >= eo + 4) tsecr = {got[eo], got[eo+1], got[eo+2], got[eo+3]};
+    if (got.size() >= ao + 4 && !ack_seen(f.session, f.start_cyc - 1, ack[31:0],
+                                          has_ts && got.size() >= eo + 4, tsecr)) begin
+      foreach (hs_cyc[f.session][j])
+        if (hs_cyc[f.session][j] < f.start_cyc + 5 &&
+            (j + 1 == hs_cyc[f.session].size() || hs_cyc[f.session][j+1] > f.take_cyc - 20))
+          $display("  shadow row at %0d: ACK %08x TSecr %08x (taken %0d)", hs_cyc[f.session][j],
+                   hs_ack[f.session][j], hs_tsecr[f.session][j], f.take_cyc);
+      fail($sformatf("builder frame s%0d kind %0d first shown at %0d: ACK %08x TSecr %08x not the shadow's then",
+                     f.session, f.kind, f.start_cyc, ack, tsecr));
+    end
     old_csum = {f.bytes[co], f.bytes[co+1]};
     acc = (~old_csum & 32'hffff) + (~f.seq >> 16 & 32'hffff) + (~f.seq & 32'hffff) +
           (seq >> 16) + (seq & 32'hffff) + (~f.tsval >> 16 & 32'hffff) + (~f.tsval & 32'hffff) +
-          (tsval >> 16) + (tsval & 32'hffff);
+          (tsval[31:16]) + (tsval[15:0]) + (~f.ack >> 16 & 32'hffff) + (~f.ack & 32'hffff) +
+          (ack[31:16]) + (ack[15:0]) + (~f.tsecr >> 16 & 32'hffff) + (~f.tsecr & 32'hffff) +
+          (tsecr >> 16) + (tsecr & 32'hffff);
     while (acc > 32'hffff) acc = (acc & 32'hffff) + (acc >> 16);
     acc = ~acc & 32'hffff;
     for (int j = 0; j < 4; j++) want[so+j] = byte'(seq >> (24 - 8 * j));
+    for (int j = 0; j < 4; j++) want[ao+j] = byte'(ack >> (24 - 8 * j));
     want[co]   = byte'(acc >> 8);
     want[co+1] = byte'(acc);
     if (has_ts) for (int j = 0; j < 4; j++) want[to+j] = byte'(tsval >> (24 - 8 * j));
+    if (has_ts) for (int j = 0; j < 4; j++) want[eo+j] = byte'(tsecr >> (24 - 8 * j));
+    // A frame cut before its timestamps were shown leaves with fields the testbench has not
+    // seen, so neither its checksum nor those fields of its outcome are predicted
+    if (has_ts && got.size() >= co + 2 && got.size() < eo + 4) begin
+      want[co]   = got[co];
+      want[co+1] = got[co+1];
+    end
+    if (got.size() < ao + 4) ack = 64'hffffffffffffffff;
+    if (has_ts && got.size() < to + 4) tsval = 64'hffffffffffffffff;
   endtask
 
-  function automatic bit hs_seen(input int s, input longint from, input longint to,
-                                 input int unsigned ack, input int unsigned win,
-                                 input int unsigned tsecr);
+  // The shadow row of the session in cycle at (or the one written in that cycle) has this
+  // ACK number and, if asked, this TSecr
+  function automatic bit ack_seen(input int s, input longint at, input int unsigned ack,
+                                  input bit check_tsecr, input int unsigned tsecr);
     for (int j = 0; j < hs_cyc[s].size(); j++) begin
       longint valid_to = (j + 1 < hs_cyc[s].size()) ? hs_cyc[s][j+1] : 64'h7fffffffffffffff;
-      if (valid_to >= from && hs_cyc[s][j] <= to && hs_ack[s][j] == ack && hs_win[s][j] == win &&
-          hs_tsecr[s][j] == tsecr)
+      if (valid_to >= at && hs_cyc[s][j] <= at && hs_ack[s][j] == ack &&
+          (!check_tsecr || hs_tsecr[s][j] == tsecr))
         return 1;
     end
     return 0;
@@ -432,6 +473,13 @@ module otoe_fast_path_tb;
     bit v = 1;
     for (int j = 0; j < est_cyc[s].size(); j++) if (est_cyc[s][j] <= c) v = est_val[s][j];
     return v;
+  endfunction
+
+  // A release of the frame's session after its take, up to cycle c
+  function automatic bit bf_released(input bf_frame f, input longint c);
+    foreach (srel_cyc[f.session][j])
+      if (srel_cyc[f.session][j] > f.take_cyc && srel_cyc[f.session][j] <= c) return 1;
+    return 0;
   endfunction
 
   // Release pulse of the session in that cycle (entry into CLOSED)
@@ -621,9 +669,12 @@ module otoe_fast_path_tb;
       tsecr = {b[e+48], b[e+49], b[e+50], b[e+51]};
       if (!ts_seen(r.accept, r.pres[0], tsval)) fail($sformatf("rec %0d: TSval", r.id));
     end
-    if (ts_ok[r.session] ? !hs_seen(r.session, r.accept - 2, r.pres[0], ack, win, tsecr) :
-                           !hs_seen_ackwin(r.session, r.accept - 2, r.pres[0], ack, win))
-      fail($sformatf("rec %0d: ACK, window or TSecr not from the shadow", r.id));
+    if (!hs_seen_win(r.session, r.accept - 2, r.pres[0], win))
+      fail($sformatf("rec %0d: window not from the shadow", r.id));
+    // ACK number and TSecr are those of the shadow when the first beat is presented
+    if (!ack_seen(r.session, r.pres[0] - 1, ack, ts_ok[r.session], tsecr))
+      fail($sformatf("rec %0d: ACK %08x TSecr %08x not the shadow's at the first beat (%0d)",
+                     r.id, ack, tsecr, r.pres[0]));
     end else if (status < 0) begin
       fail($sformatf("rec %0d: committed frame of %0d bytes", r.id, b.size()));
     end
@@ -721,12 +772,11 @@ module otoe_fast_path_tb;
     end
   endtask
 
-  function automatic bit hs_seen_ackwin(input int s, input longint from, input longint to,
-                                        input int unsigned ack, input int unsigned win);
+  function automatic bit hs_seen_win(input int s, input longint from, input longint to,
+                                     input int unsigned win);
     for (int j = 0; j < hs_cyc[s].size(); j++) begin
       longint valid_to = (j + 1 < hs_cyc[s].size()) ? hs_cyc[s][j+1] : 64'h7fffffffffffffff;
-      if (valid_to >= from && hs_cyc[s][j] <= to && hs_ack[s][j] == ack && hs_win[s][j] == win)
-        return 1;
+      if (valid_to >= from && hs_cyc[s][j] <= to && hs_win[s][j] == win) return 1;
     end
     return 0;
   endfunction
@@ -803,6 +853,7 @@ module otoe_fast_path_tb;
     f.seq = $urandom;
     f.ack = $urandom;
     f.tsval = $urandom;
+    f.tsecr = $urandom;
     f.fin = 0;
     f.raw = 0;
     f.store = 0;
@@ -838,6 +889,7 @@ module otoe_fast_path_tb;
     end
     if ($value$plusargs("cycles=%d", max_cycles)) begin
     end
+    if ($test$plusargs("hs_busy")) hs_period = 3;
     if ($test$plusargs("midreset")) reset_at = max_cycles / 2 + $urandom % 100;
     void'($urandom(seed));
     init_done = 0;
@@ -895,6 +947,7 @@ module otoe_fast_path_tb;
     bf_rel = 0;
     bf_ack = 0;
     bf_tsval = 0;
+    bf_tsecr = 0;
     bf_fin = 0;
     bf_store = 0;
     bf_pay_off = 0;
@@ -925,6 +978,7 @@ module otoe_fast_path_tb;
   end
 
   assign nsq_rd_seq = nsq[nsq_rd_session];
+  assign bf_nsq_seq = nsq[bf_nsq_session];
 
   // Main loop: sample, check, drive
   always @(posedge clk) step();
@@ -1169,10 +1223,16 @@ module otoe_fast_path_tb;
                 end
               end
             end else begin
+              // Taken frames whose session was released before their first beat loaded
+              // were dropped
+              while (bf_wire.size() != 0 && bf_released(bf_wire[0], cycle - 1)) void'(bf_wire.pop_front());
               if (bf_wire.size() == 0) fail("builder frame that was never taken");
               else begin
                 wire_bf = bf_wire.pop_front();
                 wire_bf.start_cyc = cycle;
+                if ($test$plusargs("trace"))
+                  $display("@%0d builder frame s%0d kind %0d starts", cycle, wire_bf.session, wire_bf.kind);
+                wire_bf.nsq_at_start = nsq[wire_bf.session];
                 if (wire_bf.store && !wire_bf.raw) begin
                   cw_exp c = new();
                   c.session = wire_bf.session;
@@ -1218,8 +1278,9 @@ module otoe_fast_path_tb;
             end else if (!frame_is_fp && wire_bf != null) begin
               byte unsigned want[$];
               int unsigned want_seq;
-              int unsigned want_tsval;
-              bf_refresh(wire_bf, frame_bytes, want, want_seq, want_tsval);
+              longint unsigned want_tsval;
+              longint unsigned want_ack;
+              bf_refresh(wire_bf, frame_bytes, want, want_seq, want_tsval, want_ack);
               if (wire_bf.passed) cov_bf_pass++;
               if (wire_bf.cut) begin
                 cov_bf_cut++;
@@ -1236,7 +1297,7 @@ module otoe_fast_path_tb;
                 txo_seq_q.push_back(want_seq);
                 txo_len_q.push_back(wire_bf.len);
                 txo_rel_q.push_back(wire_bf.rel);
-                txo_ack_q.push_back(wire_bf.ack);
+                txo_ack_q.push_back(want_ack);
                 txo_tsval_q.push_back(want_tsval);
                 txo_fin_q.push_back(wire_bf.fin);
                 if (nsq_adv_valid) fail("nsq advanced by a cut builder frame");
@@ -1248,7 +1309,12 @@ module otoe_fast_path_tb;
                   end
                 end
               end else begin
-                if (frame_bytes != want) fail("builder frame changed on the way");
+                if (frame_bytes != want) begin
+                  int k = 0;
+                  while (k < want.size() && k < frame_bytes.size() && frame_bytes[k] == want[k]) k++;
+                  fail($sformatf("builder frame s%0d kind %0d changed on the way at byte %0d of %0d (%0d sent)",
+                                 wire_bf.session, wire_bf.kind, k, want.size(), frame_bytes.size()));
+                end
                 if (m_axis_tx_tuser) fail("builder frame with tuser");
                 if (!wire_bf.raw) begin
                   txo_kind_q.push_back(wire_bf.kind);
@@ -1256,7 +1322,7 @@ module otoe_fast_path_tb;
                   txo_seq_q.push_back(want_seq);
                   txo_len_q.push_back(wire_bf.len);
                   txo_rel_q.push_back(wire_bf.rel);
-                  txo_ack_q.push_back(wire_bf.ack);
+                  txo_ack_q.push_back(want_ack);
                   txo_tsval_q.push_back(want_tsval);
                   txo_fin_q.push_back(wire_bf.fin);
                 end
@@ -1448,7 +1514,7 @@ module otoe_fast_path_tb;
         scfg_data <= d;
       end
       if ((cycle - base >= 6 && cycle - base < 6 + SESSIONS) ||
-          (cycle - base > 60 && $urandom % 300 == 0)) begin
+          (cycle - base > 60 && $urandom % hs_period == 0)) begin
         int s = (cycle - base < 6 + SESSIONS) ? int'(cycle - base) - 6 : $urandom % SESSIONS;
         logic [HS_W-1:0] h = '0;
         int unsigned a = $urandom, w = $urandom % 65536, e = $urandom;
@@ -1690,6 +1756,9 @@ module otoe_fast_path_tb;
         if (bf_offer == null) fail("bf_take with nothing offered");
         else begin
           bf_offer.take_cyc = cycle;
+          if ($test$plusargs("trace"))
+            $display("@%0d builder frame s%0d kind %0d raw %0d pure-like %0d taken", cycle,
+                     bf_offer.session, bf_offer.kind, bf_offer.raw, bf_offer.len);
           bf_stream.push_back(bf_offer);
           bf_wire.push_back(bf_offer);
           // A queued fast-path frame goes first unless it is being aborted
@@ -1749,6 +1818,7 @@ module otoe_fast_path_tb;
         bf_rel <= 16'(bf_offer.rel);
         bf_ack <= bf_offer.ack;
         bf_tsval <= bf_offer.tsval;
+        bf_tsecr <= bf_offer.tsecr;
         bf_fin <= bf_offer.fin;
         bf_store <= bf_offer.store;
         bf_pay_off <= 7'(bf_offer.pay_off);

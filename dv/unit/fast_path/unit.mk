@@ -17,9 +17,10 @@ FAST_PATH_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -I
 FAST_PATH_WB_FLAGS := $(subst otoe_fast_path_tb,otoe_fp_wb_tb,$(FAST_PATH_FLAGS))
 # Sizes: name, sessions, cells, templates
 FAST_PATH_SIZES := s8:8:256:8 s4:4:16:4 full:64:2048:256
-# Runs: size, seed, cycles, extra plusargs (midreset puts a reset in mid-traffic)
+# Runs: size, seed, cycles, extra plusargs (midreset puts a reset in mid-traffic, hs_busy
+# writes the header shadow every few cycles)
 FAST_PATH_RUNS  := s8:1:20000: s8:2:20000: s8:3:20000: s8:4:40000: s4:5:20000: full:6:20000: \
-                   s8:7:20000:+midreset full:8:20000:+midreset
+                   s8:7:20000:+midreset full:8:20000:+midreset s8:9:20000:+hs_busy full:10:20000:+hs_busy
 
 .PHONY: unit-fast_path
 
@@ -59,7 +60,8 @@ unit-fast_path:
 	done; \
 	for run in $(FAST_PATH_RUNS); do \
 	  IFS=: read -r name seed cycles extra <<<"$$run"; \
-	  label="fast_path_$${name}_seed$$seed$${extra:+_reset}"; \
+	  case "$$extra" in *midreset*) suffix=_reset;; *hs_busy*) suffix=_hs_busy;; *) suffix=;; esac; \
+	  label="fast_path_$${name}_seed$$seed$$suffix"; \
 	  log=$(FAST_PATH_DIR)/$$label.log; \
 	  if [ ! -x $(FAST_PATH_DIR)/$$name/sim ]; then \
 	    echo "FAIL $$label: no simulator"; status=1; continue; \

@@ -60,6 +60,7 @@ module tb_tx_sched;
     logic [15:0] rel;
     logic [31:0] ack;
     logic [31:0] tsval;
+    logic [31:0] tsecr;
     logic fin;
     logic store;
     logic [6:0] pay_off;
@@ -217,6 +218,8 @@ module tb_tx_sched;
   logic [LEN_W-1:0] bf_rel;
   logic [SEQ_W-1:0] bf_ack;
   logic [TS_W-1:0] bf_tsval;
+  logic [TS_W-1:0] bf_tsecr;
+  logic [SEQ_W-1:0] bf_nsq_seq;
   logic bf_fin;
   logic bf_store;
   logic [6:0] bf_pay_off;
@@ -295,6 +298,8 @@ module tb_tx_sched;
       .nsw_session    (nsw_session),
       .nsw_seq        (nsw_seq),
       .nsq_rd_session (nsq_rd_session),
+      .bf_nsq_session (nsq_rd_session),
+      .bf_nsq_seq     (bf_nsq_seq),
       .nsq_rd_seq     (nsq_rd_seq),
       .nsq_adv_valid  (nsq_adv_valid),
       .nsq_adv_session(nsq_adv_session),
@@ -342,6 +347,7 @@ module tb_tx_sched;
       .bf_win         (),
       .bf_pure        (),
       .bf_tsval       (bf_tsval),
+      .bf_tsecr       (bf_tsecr),
       .bf_fin         (bf_fin),
       .bf_store       (bf_store),
       .bf_pay_off     (bf_pay_off),
@@ -892,6 +898,7 @@ module tb_tx_sched;
       if (f.kind != want_kind) fail({tag, ": bf_kind"});
       if (f.seq != seq) fail({tag, ": bf_seq differs from the frame"});
       if (f.ack != ack) fail({tag, ": bf_ack differs from the frame"});
+      if (has_ts && f.rq != RQ_SYN && f.tsecr != tsecr) fail({tag, ": bf_tsecr differs from the frame"});
       if (f.len != 16'(n - pay)) fail({tag, ": bf_len"});
       if (f.rel != ((f.rq == RQ_HOST) ? 16'(f.msg.len) : 16'd0)) fail({tag, ": bf_rel"});
       if (f.store != (f.rq == RQ_HOST)) fail({tag, ": bf_store"});
@@ -959,6 +966,7 @@ module tb_tx_sched;
       cur.rel = bf_rel;
       cur.ack = bf_ack;
       cur.tsval = bf_tsval;
+      cur.tsecr = bf_tsecr;
       cur.fin = bf_fin;
       cur.store = bf_store;
       cur.pay_off = bf_pay_off;
@@ -1124,6 +1132,8 @@ module tb_tx_sched;
     logic [31:0] want = nsq_model[r] + 32'(inflight_len[r]);
     if (!cfg_phase && nsq_rd_seq != want)
       fail($sformatf("nsq read of s%0d gave %08x, expected %08x", r, nsq_rd_seq, want));
+    if (!cfg_phase && bf_nsq_seq != nsq_model[r])
+      fail($sformatf("next-sequence read of s%0d gave %08x, expected %08x", r, bf_nsq_seq, nsq_model[r]));
     if (fp_reading >= 0) begin
       if (r != fp_reading) fail("fast-path read port lost its session");
       fp_seq[r] = nsq_rd_seq;
