@@ -1192,6 +1192,19 @@ module otoe_rtx_buf_tb;
     if (int'(cells_avail) != CELLS) fail($sformatf("cells_avail %0d after the drain, expected %0d", cells_avail, CELLS));
   endtask
 
+  // Walker idle
+  // No read pins a segment and the oldest left of each session is live, so
+  // each session's work bit must clear after one visit of the walker. A bit that stays set keeps the
+  // walker peeking at the index for nothing.
+  task automatic wait_walker_idle();
+    int guard = 0;
+    while (dut.work_reg != '0 && guard < 100 * SESSIONS + 256) begin
+      next_cycle();
+      guard++;
+    end
+    if (dut.work_reg != '0) fail($sformatf("walker work bits %0h still set after %0d cycles with nothing to free", dut.work_reg, guard));
+  endtask
+
   // Use every cell, read every segment back, then free them all
   task automatic refill_verify();
     int s = 0;
@@ -1219,6 +1232,11 @@ module otoe_rtx_buf_tb;
     for (int t = 0; t < SESSIONS; t++) begin
       foreach (model.live_segs[t][i]) read_expect(t, model.live_segs[t][i].seq + $urandom % model.live_segs[t][i].len, 1);
     end
+
+    // A partial ACK stops each session's walk at a live segment
+    for (int t = 0; t < SESSIONS; t++)
+      if (model.live_segs[t].size() > 1) ack_now(t, model.live_segs[t][0].seq + model.live_segs[t][0].len);
+    wait_walker_idle();
     for (int t = 0; t < SESSIONS; t++) if (model.live_segs[t].size() > 0) ack_now(t, model.nsq[t]);
     settle(0);
     if (int'(cells_avail) != CELLS) fail($sformatf("cells_avail %0d after the refill was acknowledged", cells_avail));

@@ -160,7 +160,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Top-level tests (60 tests on 122 seed lines, each run with a tshark check and most with a session-counter check) | 364 result lines pass; the 2 failing lines (`rtx_hold`) are a known issue of `doc/verification.rst` | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
-| Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed | every row killed, at most two waived | `make mutants-ci` |
+| Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of this release; M10 and M20 were then dropped as their lines are gone, and their drawn replacements M39 and M40 are killed (`MUTANT_IDS="M39 M40" make mutants`) | every row killed, at most two waived | `make mutants-ci` |
 | RTL line and branch coverage over the unit and top-level tests | 99.5% of lines and 98.6% of branches over 222 instrumented runs of this release, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
 | Cover points of the test plan | all 334 hit in the clean-clone run of this release, every covergroup sampled from a clocked block | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
 | Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.31 ns, no failing endpoint, on commit 1284da5 | 2.56 ns, aim 2.3 ns | `make synth-full` |
