@@ -159,6 +159,18 @@ minutes at 7.8 GB, and the whole run 174 minutes on three cores of a busy
 machine. The hold buffers are about a sixth of the unit's cells, so a smaller
 margin may do for the larger units.
 
+``otoe_regs`` was laid out again on the current constraints (commit
+``b182bba``) with the RTL of commit ``8f82072``, four cores, and passed:
+27,101 cells, 3,505 um2 at 48.3%, no DRC violation, no unrouted net, no port
+without a delay, setup slack +353 ps at WC and +757 ps at BC, hold slack +99
+ps at WC and +28 ps at BC (``make pnr-report``). The worst setup path now
+starts at ``cnt_fp``, and the worst hold path at BC ends at ``scfg_data``.
+Hold repair inserted 2,185 buffers after clock tree synthesis and 1,705
+after global routing. Detailed routing took 31 minutes and peaked at 8.5
+GB. A first attempt was stopped by the kernel for lack of memory in
+detailed routing on a loaded machine, and the flow went on from global
+routing, so the stages add up to about 48 minutes.
+
 ``otoe_timer_wheel`` (8 sessions) passed on the RTL of commit ``1284da5`` with
 the same flow: 10,195 cells, 1,352 um2 at 46.1%, no DRC violation, no
 unrouted net, setup slack +678 ps at WC and +952 ps at BC, hold slack +85 ps
