@@ -999,6 +999,59 @@ files are named the same way in ``build/top/run/``. A single test runs as
        compensation field) is marked valid at once. The frame's late fields
        arrive after the rewrite, and the frame must carry the old bytes and
        descriptor. The next trigger must carry the new template
+   * - ``fp_commit_abort``
+     - a 64-byte order committed in the cycle after its trigger and aborted
+       at every offset from the cycle before its first beat to its last
+       beat, first with ``tready`` high and then with 70% ``tready``. Every
+       case must end with status 1, an abort before the first beat must send
+       nothing and give sequence 0 one or two cycles later, and the peer's
+       stream must hold only the orders committed in between
+   * - ``abort_behind_send``
+     - an ABORT behind a 100-byte SEND that waits for a zero window, whose
+       probes the peer answers with window 0, and behind SENDs that wait for
+       cwnd while the peer acknowledges nothing. The ABORT must complete
+       with status 0 within ``SESSIONS`` + 18 cycles plus 600 for the ring
+       fetch, the completion write and the host's poll, its RST must carry
+       ``snd_nxt`` and ``rcv_nxt``, and the waiting SENDs must complete with
+       status 1
+   * - ``rx_fin_flood``
+     - 48 sessions open, ``RQ_ENABLE`` cleared and a FIN from every peer.
+       Once the engine has acknowledged all 48 FINs and every session reads
+       CLOSE_WAIT, the ring is enabled and after 20,000 cycles there must be
+       exactly one event 6 for each session, and ``RQ_DROP`` must read 0
+   * - ``event_order``
+     - the receive ring order of one connection: its MESSAGE records, then
+       event 6, then the end event. Session 0 receives 2,000 bytes and a FIN
+       and closes through LAST_ACK with the ring off, session 1 receives
+       9,000 bytes and a FIN with the ring on and a host that stops reading
+       until the session is CLOSED, and session 2 receives 2,000 bytes with
+       the ring off and is then reset by the peer
+   * - ``wscale_change``
+     - session 0 committed with ``RCV_WSCALE`` 0, then ``RCV_WSCALE`` 9 and
+       ``RCV_WND`` 2^20 written while every session is CLOSED, session 1
+       committed and both opened. Both SYNs must offer 9, and every later
+       segment's window, scaled by the offered shift, must equal ``RCV_WND``
+   * - ``init_window``
+     - the RFC 5681 initial window of sessions with SMSS 1,238 and 1,448
+       after a clean handshake (3,714 and 4,344 bytes in three segments) and
+       with SMSS 1,448 after a lost SYN and after a lost SYN-ACK (one
+       segment). ``CWND`` is read after the handshake, and the new data sent
+       in 2,000 cycles with the peer's ACKs held must stay within the window
+   * - ``rst_closed_last``
+     - two ACK segments with random numbers to a configured session in
+       CLOSED, the second 0 to 20 idle cycles after the first. An RST for
+       the second, with sequence SEG.ACK and ACK SEG.SEQ + SEG.LEN, must
+       always go out
+   * - ``ack_forward``
+     - 22 trials over eight sessions, half on a session with timestamps and
+       half on one without. Six data segments are lost, the RTO resends the
+       first and the peer then sends 200 bytes, and an order (or, in every
+       fourth trial, a SEND) follows 0 to 40 cycles after their last beat. A
+       monitor on the transmit port checks that no frame of a session
+       carries an older ACK number or TSecr than an earlier frame, and that
+       each ACK number covers every in-order peer segment that ended 21
+       cycles or more before the frame's first beat and nothing that ended
+       after it
 
 Cover points
 ------------

@@ -81,6 +81,7 @@ class otoe_env;
   bit [31:0] rx_seen_nxt[int];  // end of the peer's sequence space shown on the receive port
   bit [31:0] peer_lost_lo[int][$];  // peer data segments that the channel dropped
   bit [31:0] peer_lost_hi[int][$];
+  otoe_ack_watch ack_watch;  // set by a test that checks ACK numbers and TSecr per frame
 
   function new(virtual otoe_tb_if vif, longint unsigned seed);
     this.vif    = vif;
@@ -136,6 +137,7 @@ class otoe_env;
       rec.seq     = g.seq;
       rec.len     = g.payload.size();
       rec.flags   = g.flags;
+      if (ack_watch != null) ack_watch.on_tx(f, ps.index, g);
       if (!sess_tx.exists(ps.index)) sess_tx[ps.index] = 0;
       if (!aborted.exists(ps.index)) release_rst.delete(ps.index);
       if (!sess_frames.exists(ps.index)) sess_frames[ps.index] = 0;
@@ -475,6 +477,8 @@ class otoe_env;
     end
 
     mac_rx.step(cycle);
+    if (ack_watch != null && mac_rx.last_done != null && mac_rx.last_done.end_cycle == cycle)
+      ack_watch.on_rx(mac_rx.last_done);
     loss_step(cycle);
     while (mac_rx.finished.size() != 0) count_rx(mac_rx.finished.pop_front());
     mem.step(cycle);

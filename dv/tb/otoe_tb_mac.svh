@@ -202,6 +202,7 @@ class otoe_mac_rx;
   otoe_pcap          pcap;
   int                pos         = 0;
   int                gap_max     = 0;  // idle cycles between frames, 0 = back to back
+  int                gap_fixed   = -1;  // exact idle cycles after each frame, in place of the draw
   int                gap         = 0;
   // With line_rate set, frames are spaced as on a 25GbE wire: FCS, preamble and
   // inter-frame gap add 24 byte times to every frame, and fractions carry over.
@@ -258,6 +259,7 @@ class otoe_mac_rx;
         finished.push_back(cur);
         driving = 0;
         gap     = rng.range(0, gap_max);
+        if (gap_fixed >= 0) gap = gap_fixed;
         if (line_rate) begin
           int n = ((cur.bytes.size() + 7) / 8) * 8;
           wire_bytes += cur.bytes.size() + 24 - n;

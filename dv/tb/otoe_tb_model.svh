@@ -830,4 +830,129 @@ class otoe_life_model;
   function int cells(int len);
     return (len + 63) / 64;
   endfunction
+
+  // A SEND still waiting in the descriptor store when an ABORT of its session
+  // arrives completes with status 1, and the ABORT does not wait for it.
+  function void abort_waiting(int s, otoe_sq_entry entries[int]);
+    foreach (entries[tag])
+      if (entries[tag].session == s && entries[tag].opcode == OP_SEND &&
+          entries[tag].completions == 0)
+        entries[tag].exp_status = 1;
+  endfunction
+
+  // Receive-ring records of one connection in ring order: its MESSAGE
+  // records, then event 6 if the peer closed, then the event that ends the
+  // connection, and nothing after that. Returns what breaks the order.
+  function string record_order(int kinds[$], int codes[$]);
+    bit peer_closed = 0;
+    bit ended = 0;
+    foreach (kinds[i]) begin
+      if (ended) return $sformatf("record %0d (type %0d code %0d) after the end event", i, kinds[i], codes[i]);
+      if (kinds[i] == REC_MESSAGE && peer_closed)
+        return $sformatf("MESSAGE record %0d after event 6", i);
+      if (kinds[i] != REC_EVENT) continue;
+      if (codes[i] == EV_PEER_CLOSED) peer_closed = 1;
+      if (codes[i] == EV_RESET || codes[i] == EV_CLOSED || codes[i] == EV_FW2_TIMEOUT) ended = 1;
+    end
+    return "";
+  endfunction
+endclass
+
+// RFC 5681 section 3.1: initial window in bytes and segments for an SMSS, and
+// one segment after a lost SYN or SYN-ACK
+function automatic int otoe_initial_window(int smss, bit syn_lost);
+  if (syn_lost) return smss;
+  if (smss > 2190) return 2 * smss;
+  if (smss > 1095) return 3 * smss;
+  return 4 * smss;
+endfunction
+
+function automatic int otoe_initial_segments(int smss, bit syn_lost);
+  if (syn_lost) return 1;
+  if (smss > 2190) return 2;
+  if (smss > 1095) return 3;
+  return 4;
+endfunction
+
+// Peer model of the ACK number and TSecr that every engine frame must carry.
+// A frame takes rcv_nxt and TS.Recent when its first beat is presented, so its
+// ACK number covers every in-order peer segment whose last beat arrived at
+// least latency cycles before, and no later segment. The latency is the bound of
+// the specification's Reset rule: 14 cycles to the receive event, 6 to the
+// session's mirrors and one beat.
+class otoe_ack_watch;
+  int latency = 21;
+  otoe_peer peer;
+  bit [31:0] base[int];
+  longint step_cycle[int][$];
+  bit [31:0] step_rcv[int][$];
+  bit [31:0] last_ack[int];
+  bit [31:0] last_tsecr[int];
+  bit tsecr_seen[int];
+  int frames = 0;
+  int peer_segments = 0;
+
+  function new(otoe_peer peer);
+    this.peer = peer;
+  endfunction
+
+  function void start(int s, bit [31:0] rcv_nxt);
+    base[s] = rcv_nxt;
+    step_cycle[s] = {};
+    step_rcv[s] = {};
+    last_ack.delete(s);
+    tsecr_seen.delete(s);
+  endfunction
+
+  function bit [31:0] rcv_at(int s, longint c);
+    for (int i = step_cycle[s].size() - 1; i >= 0; i--)
+      if (step_cycle[s][i] <= c) return step_rcv[s][i];
+    return base[s];
+  endfunction
+
+  function void on_rx(otoe_rx_item it);
+    otoe_seg       g = new();
+    otoe_peer_sess ps;
+    bit     [31:0] rcv;
+    bit     [31:0] hi;
+    int            s;
+    if (it.bad || !g.parse(it.bytes) || !g.tcp_csum_ok || (g.flags & (TCP_SYN | TCP_RST))) return;
+    ps = peer.find(g.src_ip, g.src_port, g.dst_port);
+    if (ps == null || !base.exists(ps.index)) return;
+    s = ps.index;
+    if (g.payload.size() == 0 && !(g.flags & TCP_FIN)) return;
+    rcv = step_rcv[s].size() != 0 ? step_rcv[s][$] : base[s];
+    hi  = g.seq + 32'(g.seg_len());
+    if (seq_le(g.seq, rcv) && seq_lt(rcv, hi)) begin
+      step_cycle[s].push_back(it.end_cycle);
+      step_rcv[s].push_back(hi);
+      peer_segments++;
+    end
+  endfunction
+
+  function void on_tx(otoe_tx_frame f, int s, otoe_seg g);
+    longint        first = f.present[0];
+    bit     [31:0] lo;
+    bit     [31:0] hi;
+    if (!base.exists(s) || (g.flags & (TCP_SYN | TCP_RST)) || !(g.flags & TCP_ACK)) return;
+    frames++;
+    lo = rcv_at(s, first - latency);
+    hi = rcv_at(s, first);
+    if (last_ack.exists(s) && seq_lt(g.ack, last_ack[s]))
+      otoe_log::error($sformatf("ack watch: session %0d frame %0d (first beat %0d) ACK %0d after ACK %0d",
+                                s, f.index, first, g.ack, last_ack[s]));
+    else last_ack[s] = g.ack;
+    if (seq_lt(g.ack, lo) || seq_lt(hi, g.ack))
+      otoe_log::error($sformatf(
+                      "ack watch: session %0d frame %0d (first beat %0d) ACK %0d, model rcv_nxt %0d to %0d",
+                      s, f.index, first, g.ack, lo, hi));
+    if (!g.has_ts) return;
+    if (tsecr_seen.exists(s) && seq_lt(g.tsecr, last_tsecr[s]))
+      otoe_log::error($sformatf("ack watch: session %0d frame %0d (first beat %0d) TSecr %0d after TSecr %0d",
+                                s, f.index, first, g.tsecr, last_tsecr[s]));
+    else begin
+      last_tsecr[s] = g.tsecr;
+      tsecr_seen[s] = 1;
+    end
+  endfunction
 endclass

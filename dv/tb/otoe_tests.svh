@@ -856,6 +856,7 @@ endtask
 `include "otoe_tests_close.svh"
 `include "otoe_tests_dr21.svh"
 `include "otoe_tests_tpl.svh"
+`include "otoe_tests_ports.svh"
 
 // Each test runs in a process of its own, so that the generated C++ has one
 // function per test rather than one function holding every test.
@@ -931,5 +932,13 @@ endtask
 `OTOE_TEST("life_commit_una", t_life_commit_una())
 `OTOE_TEST("dr21_top", t_dr21_top())
 `OTOE_TEST("tpl_rewrite", t_tpl_rewrite())
+`OTOE_TEST("fp_commit_abort", t_fp_commit_abort())
+`OTOE_TEST("abort_behind_send", t_abort_behind_send())
+`OTOE_TEST("rx_fin_flood", t_rx_fin_flood())
+`OTOE_TEST("event_order", t_event_order())
+`OTOE_TEST("wscale_change", t_wscale_change())
+`OTOE_TEST("init_window", t_init_window())
+`OTOE_TEST("rst_closed_last", t_rst_closed_last())
+`OTOE_TEST("ack_forward", t_ack_forward())
 
 `undef OTOE_TEST

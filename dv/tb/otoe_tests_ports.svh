@@ -1,0 +1,524 @@
+// Port-level tests of the decision window, ABORT, the receive ring order, window scale,
+// initial window, RSTs for CLOSED and per-frame ACK numbers
+
+localparam bit [15:0] R_SESS_ST_CWND = 16'h0154;
+
+// Open without the option checks of open_session
+task automatic port_open(int s, bit [31:0] iss, int limit = 40000);
+  otoe_sq_entry  e = env.host.submit(OP_OPEN, s, no_bytes, iss);
+  otoe_peer_sess ps = env.peer.by_index(s);
+  e.exp_status = 0;
+  `OTOE_WAIT(has_event(s, 1) && ps.state == PEER_ESTABLISHED, limit, $sformatf(
+             "ESTABLISHED event of session %0d", s))
+  env.trig.ms[s].established = 1;
+  env.trig.ms[s].iss         = iss;
+endtask
+
+// Status read, then one SESS_ST register
+task automatic sess_status(int s, bit [15:0] addr, output bit [31:0] v);
+  int state;
+  read_state(s, state);
+  reg_rd(addr, v);
+endtask
+
+// Commit, then abort at every beat
+task automatic t_fp_commit_abort();
+  otoe_rng rng = new(64'(seed));
+  otoe_tpl p;
+  int      beats;
+  int      cases = 0;
+  bring_up(1);
+  p = make_template(rng, 0, 64, 0);
+  load_template(p);
+  beats = (env.trig.payload_offset + p.len + 7) / 8;
+
+  // pass 0 with tready high, pass 1 with backpressure
+  for (int pass = 0; pass < 2; pass++) begin
+    env.mac_tx.ready_pct = pass == 0 ? 100 : 70;
+    for (int off = -1; off < beats; off++) begin
+      otoe_trig t;
+      longint   at;
+      `OTOE_WAIT(env.trig.pending() == 0 && !env.mac_tx.busy(), 5000, "idle port")
+      wait_cycles(rng.range(2, 10));
+      at = env.cycle + 2;
+      t = env.trig.trigger(at, 0, 0);
+      t.expect_reason = 0;
+      env.trig.decide(t, at + 1, 1);
+      env.trig.decide(t, at + 3 + off, 0);
+      `OTOE_WAIT(t.outcome_seen, 3000, "outcome of a commit and abort")
+      cases++;
+      if (!t.outcome_seen) continue;
+      if (t.status != 1)
+        fail_now($sformatf(
+                 "commit in %0d, abort in %0d (trigger %0d, pass %0d): status %0d, expected 1",
+                 at + 1, at + 3 + off, at, pass, t.status));
+      if (t.frame != null && !t.frame.bad)
+        fail_now($sformatf("commit then abort in %0d (trigger %0d): frame sent whole", at + 3 + off, at));
+      if (pass == 0 && off < 0) begin
+        if (t.frame != null)
+          fail_now($sformatf("abort in %0d before the first beat (trigger %0d): frame sent", at + 2, at));
+        if (t.seq != 0)
+          fail_now($sformatf("abort before the first beat (trigger %0d): outcome seq %0d", at, t.seq));
+        if (t.outcome_cycle < at + 3 || t.outcome_cycle > at + 4)
+          fail_now($sformatf("abort in %0d before the first beat: outcome in %0d", at + 2,
+                             t.outcome_cycle));
+      end
+
+      // a committed order in between keeps the stream non-empty
+      if (off % 4 == 0) begin
+        otoe_trig c;
+        `OTOE_WAIT(env.trig.pending() == 0 && !env.mac_tx.busy(), 5000, "idle port")
+        c = fire(rng, env.cycle + 2, 0, 0);
+        c.expect_reason = 0;
+      end
+    end
+  end
+  env.mac_tx.ready_pct = 100;
+  wait_quiet();
+  $display("fp_commit_abort: %0d commit and abort cases", cases);
+  final_checks();
+endtask
+
+// ABORT of a session whose SEND waits for the window (by_cwnd 0) or for cwnd
+// with a silent peer (by_cwnd 1)
+localparam int ABORT_FETCH = 600;
+
+task automatic abort_waiting(otoe_rng rng, int s, bit by_cwnd);
+  otoe_peer_sess        ps = env.peer.by_index(s);
+  otoe_sq_entry         sends[$];
+  otoe_sq_entry         e;
+  otoe_life_seen        r;
+  bit            [31:0] nxt;
+  bit            [31:0] rcv;
+  longint               c0;
+  longint               bound;
+  string                what = by_cwnd ? "cwnd, silent peer" : "zero window";
+  if (!by_cwnd) begin
+    ps.zero_window = 1;
+    env.peer.send_ack(ps, env.cycle);
+    wait_cycles(300);
+    sends.push_back(env.host.submit(OP_SEND, s, random_bytes(rng, 100)));
+  end else begin
+    env.loss_mode      = 1;
+    env.peer.loss_mode = 1;
+    env.peer.ack_hold  = 1;
+    for (int k = 0; k < 4; k++) sends.push_back(env.host.submit(OP_SEND, s, random_bytes(rng, 1448)));
+    sends.push_back(env.host.submit(OP_SEND, s, random_bytes(rng, 100)));
+  end
+  wait_cycles(1500);
+  if (by_cwnd) begin
+    for (int k = 0; k < 3; k++) begin
+      sends[k].exp_status = 0;
+      if (sends[k].completions == 0)
+        fail_now($sformatf("%s: SEND %0d of the initial window not complete", what, k));
+    end
+  end
+  `OTOE_WAIT(ps.rcv_nxt == env.trig.ms[s].wire_nxt, 3000, "sent data at the peer")
+  nxt = ps.rcv_nxt;
+  rcv = ps.snd_nxt;
+  lm.abort_waiting(s, env.host.entries);
+  e = host_cmd(OP_ABORT, s);
+  env.aborted[s] = 1;
+  c0 = env.cycle;
+  bound = SESSIONS + 18 + ABORT_FETCH;
+  `OTOE_WAIT(e.completions != 0, bound, $sformatf("%s: ABORT completion", what))
+  if (e.completions == 0)
+    fail_now($sformatf("%s: ABORT of session %0d submitted in %0d has no completion after %0d cycles",
+                       what, s, c0, bound));
+  `OTOE_WAIT(seen_after(s, c0, TCP_RST) != null, 2000, $sformatf("%s: RST of the ABORT", what))
+  r = seen_after(s, c0, TCP_RST);
+  check_rst(r, nxt, rcv, TCP_RST | TCP_ACK, {what, ": ABORT"});
+  `OTOE_WAIT(sends[$].completions != 0, 2000, $sformatf("%s: completion of the waiting SEND", what))
+  foreach (sends[k])
+    if (sends[k].exp_status == 1 && sends[k].completions != 0 && sends[k].status != 1)
+      fail_now($sformatf("%s: SEND %0d waiting at the ABORT completed with status %0d, expected 1",
+                         what, k, sends[k].status));
+  ps.zero_window    = 0;
+  env.peer.ack_hold = 0;
+  peer_forget(s);
+  wait_cycles(500);
+  check_state(s, {what, ": after ABORT"});
+endtask
+
+task automatic t_abort_behind_send();
+  otoe_rng rng = new(64'(seed));
+  life_port();
+  config_session(0);
+  config_session(1);
+  env.rst_expected[0] = 1;
+  env.rst_expected[1] = 1;
+  life_open(0, 32'h3131_0101);
+  life_open(1, 32'h3232_0202);
+  host_send(0, random_bytes(rng, 300));
+  host_send(1, random_bytes(rng, 300));
+  life_quiet();
+  abort_waiting(rng, 0, 0);
+  abort_waiting(rng, 1, 1);
+  life_final();
+endtask
+
+// 48 peer FINs while the receive ring is off
+task automatic t_rx_fin_flood();
+  int       n = 48;
+  int       missing = 0;
+  string    which = "";
+  life_port();
+  for (int s = 0; s < n; s++) config_session(s);
+  for (int s = 0; s < n; s++) life_open(s, 32'h4000_0101 + 32'h0101_0000 * s);
+  life_quiet();
+
+  reg_wr(R_DMA_CTRL, 1);
+  wait_cycles(200);
+  for (int s = 0; s < n; s++) begin
+    life.close(s);
+    void'(lm.apply(s, CAUSE_PEER_FIN));
+  end
+  begin
+    longint wait_end = env.cycle + 40000;
+    bit     all = 0;
+    while (!all && env.cycle < wait_end) begin
+      all = 1;
+      for (int s = 0; s < n; s++) begin
+        otoe_life_sess l = life.get(s);
+        if (!l.fin_out || env.peer.by_index(s).snd_una != l.fin_out_seq + 1) all = 0;
+      end
+      if (!all) @(negedge clk);
+    end
+    if (!all) fail_now("time-out waiting for the engine's ACKs of 48 FINs");
+  end
+  wait_cycles(500);
+  for (int s = 0; s < n; s++) check_state(s, "after the peer's FIN, ring off");
+
+  reg_wr(R_DMA_CTRL, 3);
+  wait_cycles(20000);
+  for (int s = 0; s < n; s++)
+    if (event_count(s, EV_PEER_CLOSED) != 1) begin
+      missing++;
+      if (missing <= 16) which = {which, $sformatf(" %0d", s)};
+    end
+  if (missing != 0)
+    fail_now($sformatf("%0d of %0d peer-closed records, none for sessions%s", n - missing, n, which));
+  check_counter(C_RQ_DROP, 0, "RQ_DROP");
+  life_final();
+endtask
+
+// Receive-ring records of session s against the model's order
+task automatic check_record_order(int s, string what, int bytes);
+  int kinds[$];
+  int codes[$];
+  int got = 0;
+  string why;
+  foreach (env.host.records[i]) begin
+    otoe_rq_record r = env.host.records[i];
+    if (r.session != s || r.kind == REC_COMPLETION || r.kind == REC_PAD) continue;
+    kinds.push_back(r.kind);
+    codes.push_back(r.code);
+    if (r.kind == REC_MESSAGE) got += r.data.size();
+  end
+  why = lm.record_order(kinds, codes);
+  if (why != "") begin
+    string seq = "";
+    foreach (kinds[i]) seq = {seq, kinds[i] == REC_MESSAGE ? " M" : $sformatf(" E%0d", codes[i])};
+    fail_now($sformatf("%s: session %0d records [%s ]: %s", what, s, seq, why));
+  end
+  if (got != bytes)
+    fail_now($sformatf("%s: session %0d MESSAGE records hold %0d bytes, the peer sent %0d", what, s,
+                       got, bytes));
+endtask
+
+function automatic bit peer_all_acked(int s, bit fin);
+  otoe_peer_sess ps = env.peer.by_index(s);
+  otoe_life_sess l = life.get(s);
+  if (fin) return l.fin_out && ps.snd_una == l.fin_out_seq + 1;
+  return ps.snd_una == ps.iss + 1 + 32'(ps.out.size());
+endfunction
+
+// The end event of a connection behind its data and peer-closed records
+task automatic t_event_order();
+  otoe_rng rng = new(64'(seed));
+  life_port();
+  for (int s = 0; s < 3; s++) config_session(s);
+  for (int s = 0; s < 3; s++) life_open(s, 32'h5000_0101 + 32'h0202_0000 * s);
+  life_quiet();
+
+  // ring off: data and FIN, CLOSE, LAST_ACK, CLOSED
+  reg_wr(R_DMA_CTRL, 1);
+  void'(peer_bytes(rng, 0, 2000));
+  life.close(0);
+  void'(lm.apply(0, CAUSE_PEER_FIN));
+  `OTOE_WAIT(peer_all_acked(0, 1), 20000, "ACK of session 0 data and FIN")
+  void'(host_cmd(OP_CLOSE, 0));
+  void'(lm.apply(0, CAUSE_FIN_ACKED));
+  `OTOE_WAIT(life.get(0).fin_in, 20000, "FIN of session 0")
+  wait_cycles(3000);
+  check_state(0, "ring off, after LAST_ACK");
+  reg_wr(R_DMA_CTRL, 3);
+  wait_event(0, EV_CLOSED, 20000, "closed event of session 0");
+  `OTOE_WAIT(rx_all_delivered(), 20000, "session 0 data records")
+  check_record_order(0, "ring off", 2000);
+
+  // ring on, a host that stops reading it
+  env.host.hold_polls();
+  void'(peer_bytes(rng, 1, 9000));
+  life.close(1);
+  void'(lm.apply(1, CAUSE_PEER_FIN));
+  `OTOE_WAIT(peer_all_acked(1, 1), 40000, "ACK of session 1 data and FIN")
+  void'(host_cmd(OP_CLOSE, 1));
+  void'(lm.apply(1, CAUSE_FIN_ACKED));
+  `OTOE_WAIT(life.get(1).fin_in, 20000, "FIN of session 1")
+  wait_cycles(3000);
+  env.host.release_polls(env.cycle);
+  wait_event(1, EV_CLOSED, 20000, "closed event of session 1");
+  `OTOE_WAIT(rx_all_delivered(), 20000, "session 1 data records")
+  check_record_order(1, "slow reader", 9000);
+
+  // ring off: data, then the peer's RST
+  begin
+    longint done;
+    reg_wr(R_DMA_CTRL, 1);
+    void'(peer_bytes(rng, 2, 2000));
+    `OTOE_WAIT(peer_all_acked(2, 0), 20000, "ACK of session 2 data")
+    peer_rst(2, env.peer.by_index(2).snd_nxt, TCP_RST | TCP_ACK, done);
+    peer_forget(2);
+    void'(lm.apply(2, CAUSE_RST_EXACT));
+    env.trig.ms[2].established = 0;
+    env.aborted[2] = 1;
+    wait_cycles(3000);
+    reg_wr(R_DMA_CTRL, 3);
+    wait_event(2, EV_RESET, 20000, "reset event of session 2");
+    `OTOE_WAIT(rx_all_delivered(), 20000, "session 2 data records")
+    check_record_order(2, "RST with data queued", 2000);
+  end
+  life_final();
+endtask
+
+// RCV_WSCALE changed between two commits while every session is CLOSED
+task automatic t_wscale_change();
+  otoe_rng   rng = new(64'(seed));
+  int        wnd = 1 << 20;
+  int        checked = 0;
+  longint    c0;
+  reset_engine();
+  init_port(0);
+  init_rings();
+  config_session(0);
+  reg_wr(R_RCV_WSCALE, 9);
+  reg_wr(R_RCV_WND, wnd);
+  config_session(1);
+  c0 = env.cycle;
+  port_open(0, 32'h6060_0101);
+  port_open(1, 32'h6161_0202);
+  for (int s = 0; s < 2; s++) begin
+    otoe_peer_sess ps = env.peer.by_index(s);
+    if (!ps.ws_on || ps.engine_ws != 9)
+      fail_now($sformatf("session %0d SYN offers window scale %0d (option %0d), RCV_WSCALE is 9", s,
+                         ps.engine_ws, ps.ws_on));
+  end
+
+  for (int s = 0; s < 2; s++) begin
+    host_send(s, random_bytes(rng, 500));
+    void'(peer_bytes(rng, s, 6000));
+  end
+  wait_quiet();
+
+  // every segment after the SYN, as the peer scales it
+  foreach (env.tx_hist[i]) begin
+    otoe_tx_rec    rec = env.tx_hist[i];
+    otoe_seg       g = new();
+    otoe_peer_sess ps;
+    if (rec.session < 0 || rec.session > 1 || rec.f.bad || rec.f.present[0] < c0) continue;
+    if (!g.parse(rec.f.bytes) || (g.flags & (TCP_SYN | TCP_RST))) continue;
+    ps = env.peer.by_index(rec.session);
+    checked++;
+    if ((int'(g.window) << ps.engine_ws) != wnd)
+      fail_now($sformatf(
+               "session %0d frame %0d: window field %0d, scaled by the offered %0d gives %0d, RCV_WND %0d",
+               rec.session, rec.f.index, g.window, ps.engine_ws, int'(g.window) << ps.engine_ws, wnd));
+  end
+  if (checked == 0) fail_now("no segment after the SYNs to check the window of");
+  $display("wscale_change: %0d windows checked", checked);
+  final_checks();
+endtask
+
+// Initial window after a clean handshake and after a lost SYN or SYN-ACK
+task automatic first_flight(otoe_rng rng, int s, int mss, int lost, bit [31:0] iss);
+  int            smss;
+  int            bound;
+  int            seg_bound;
+  int            plan[$];
+  int            bytes = 0;
+  int            segs = 0;
+  bit     [31:0] cwnd;
+  longint        c0;
+  string         what;
+  otoe_peer_sess ps;
+  `OTOE_WAIT(peers_settled() && all_complete(), 20000, "quiet before an open")
+  config_session(s, mss);
+  if (lost == 1) env.to_peer.drop_next = 1;
+  if (lost == 2) env.to_engine.drop_next = 1;
+  port_open(s, iss);
+  ps = env.peer.by_index(s);
+  smss = (ps.mss_offer < mss ? ps.mss_offer : mss) - (ps.ts_on ? 12 : 0);
+  bound = otoe_initial_window(smss, lost != 0);
+  seg_bound = otoe_initial_segments(smss, lost != 0);
+  what = $sformatf("session %0d (SMSS %0d%s)", s, smss,
+                   lost == 1 ? ", SYN lost" : lost == 2 ? ", SYN-ACK lost" : "");
+  sess_status(s, R_SESS_ST_CWND, cwnd);
+  if (int'(cwnd) > bound)
+    fail_now($sformatf("%s: CWND reads %0d after the handshake, RFC 5681 allows %0d", what, cwnd, bound));
+
+  // messages that fill the window and then one more that fits any larger one
+  if (lost != 0) plan = '{smss, 1000};
+  else begin
+    for (int k = 0; k < seg_bound; k++) plan.push_back(smss);
+    plan.push_back(30);
+  end
+  env.peer.ack_hold = 1;
+  c0 = env.cycle;
+  foreach (plan[k]) host_send(s, random_bytes(rng, plan[k]));
+  wait_cycles(2000);
+  foreach (env.tx_hist[i]) begin
+    otoe_tx_rec rec = env.tx_hist[i];
+    if (rec.session != s || rec.f.bad || rec.f.present[0] < c0 || rec.len == 0 || rec.resend) continue;
+    bytes += rec.len;
+    segs++;
+  end
+  if (bytes > bound || segs > seg_bound)
+    fail_now($sformatf("%s: first flight of %0d bytes in %0d segments, RFC 5681 allows %0d in %0d",
+                       what, bytes, segs, bound, seg_bound));
+  if (bytes == 0) fail_now($sformatf("%s: nothing sent in the first flight", what));
+  $display("init_window: %s CWND %0d, first flight %0d bytes in %0d segments, bound %0d", what,
+           cwnd, bytes, segs, bound);
+  env.peer.ack_hold = 0;
+  wait_quiet();
+endtask
+
+task automatic t_init_window();
+  otoe_rng rng = new(64'(seed));
+  reset_engine();
+  init_port();
+  init_rings();
+  // No RTO in the 2,000 cycles of a first flight
+  reg_wr(R_RTO_MIN, 200);
+  first_flight(rng, 0, 1250, 0, 32'h7070_0101);
+  first_flight(rng, 1, 1460, 0, 32'h7171_0202);
+  first_flight(rng, 2, 1460, 1, 32'h7272_0303);
+  first_flight(rng, 3, 1460, 2, 32'h7373_0404);
+  final_checks();
+endtask
+
+// Two ACK segments to a session in CLOSED, gap cycles apart
+task automatic t_rst_closed_last();
+  otoe_rng rng = new(64'(seed));
+  int      s = 0;
+  life_port();
+  config_session(s);
+  env.rst_expected[s] = 1;
+  for (int gap = 0; gap <= 20; gap++) begin
+    otoe_seg              g1;
+    otoe_seg              g2;
+    otoe_rx_item          it1;
+    otoe_rx_item          it2;
+    otoe_life_sess        l = life.get(s);
+    bit            [31:0] seq;
+    bit            [31:0] ack;
+    bit            [ 7:0] flags;
+    bit                   found = 0;
+    string                seen = "";
+    int                   idle;
+    `OTOE_WAIT(env.mac_rx.idle() && env.to_engine.items.size() == 0, 5000, "idle receive port")
+    wait_cycles(50);
+    g1 = life.craft(env.peer, s, TCP_ACK, env.cycle);
+    g1.seq = rng.next32();
+    g1.ack = rng.next32();
+    g2 = life.craft(env.peer, s, TCP_ACK, env.cycle);
+    g2.seq = rng.next32();
+    g2.ack = rng.next32();
+    if (rng.chance(50)) g2.payload = random_bytes(rng, rng.range(1, 40));
+    env.mac_rx.gap_fixed = gap;
+    it1 = inject(g1);
+    it2 = inject(g2);
+    `OTOE_WAIT(it2.end_cycle >= 0, 2000, "second segment sent")
+    env.mac_rx.gap_fixed = -1;
+    idle = int'(it2.end_cycle - (it2.bytes.size() + 7) / 8 + 1 - it1.end_cycle - 1);
+    if (idle != gap) fail_now($sformatf("test bug: %0d idle cycles between the segments, wanted %0d", idle, gap));
+    wait_cycles(600);
+    lm.rst_reply(g2, seq, ack, flags);
+    foreach (l.seen[i]) begin
+      otoe_life_seen v = l.seen[i];
+      if (v.cycle <= it1.end_cycle || !(v.flags & TCP_RST)) continue;
+      seen = {seen, $sformatf(" (seq %0d ack %0d)", v.seq, v.ack)};
+      if (v.seq == seq && v.ack == ack && v.flags == flags && v.len == 0) found = 1;
+    end
+    if (!found)
+      fail_now($sformatf(
+               "gap %0d: no RST for the last segment (seq %0d ack %0d len %0d), expected seq %0d ack %0d; RSTs seen:%s",
+               gap, g2.seq, g2.ack, g2.payload.size(), seq, ack, seen == "" ? " none" : seen));
+  end
+  life_final();
+endtask
+
+// ACK number and TSecr of every frame against the peer's segments
+task automatic ack_trial(otoe_rng rng, int s, int k);
+  otoe_peer_sess ps = env.peer.by_index(s);
+  int            n0;
+  longint        c;
+  longint        took = -1;
+  int            delay = rng.range(0, 40);
+  `OTOE_WAIT(peers_settled() && env.trig.pending() == 0 && all_complete(), 40000,
+             "quiet before a trial")
+  n0 = env.resends.size();
+  env.to_peer.drop_next = 6;
+  for (int m = 0; m < 6; m++) host_send(s, random_bytes(rng, 100 + rng.range(0, 200)));
+  `OTOE_WAIT(env.to_peer.drop_next == 0, 60000, "six segments lost")
+  `OTOE_WAIT(env.resends.size() > n0, 40000, "RTO resend")
+  c = env.cycle;
+  void'(peer_bytes(rng, s, 200));
+  while (took < 0 && env.cycle < c + 5000) begin
+    otoe_rx_item it = env.mac_rx.last_done;
+    otoe_seg     g = new();
+    @(negedge clk);
+    if (it != null && it.end_cycle > c && g.parse(it.bytes) && g.src_port == ps.port &&
+        g.payload.size() != 0)
+      took = it.end_cycle;
+  end
+  if (took < 0) begin
+    fail_now($sformatf("trial %0d: the peer's data never reached session %0d", k, s));
+    return;
+  end
+  if (k % 4 == 3) host_send(s, random_bytes(rng, 100));
+  else begin
+    otoe_trig t;
+    longint   at = took + delay;
+    if (at < env.cycle + 2) at = env.cycle + 2;
+    t = fire(rng, at, s, 0);
+  end
+endtask
+
+task automatic t_ack_forward();
+  otoe_rng rng = new(64'(seed));
+  reset_engine();
+  init_port();
+  init_rings();
+  for (int s = 0; s < 8; s++) config_session(s, 1460, 0, 0, 0, 0, 2048, 7, s == 2 ? 'h60 : 'h70);
+  for (int s = 0; s < 8; s++)
+    if (s == 2) port_open(s, 32'h1111_0000 * (s + 1) + 32'h0101);
+    else open_session(s, 32'h1111_0000 * (s + 1) + 32'h0101);
+  load_template(make_template(rng, 0, 64, 1));
+  env.loss_mode      = 1;
+  env.peer.loss_mode = 1;
+  env.ack_watch      = new(env.peer);
+  for (int s = 0; s < 8; s++) env.ack_watch.start(s, env.peer.by_index(s).snd_nxt);
+
+  // session 1 with timestamps, session 2 without
+  for (int k = 0; k < 11; k++) ack_trial(rng, 1, k);
+  `OTOE_WAIT(env.trig.pending() == 0, 20000, "orders of session 1")
+  env.trig.payload_offset = 54;
+  for (int k = 0; k < 11; k++) ack_trial(rng, 2, k);
+  wait_quiet(80000);
+  env.trig.payload_offset = 66;
+  $display("ack_forward: %0d frames checked, %0d peer segments", env.ack_watch.frames,
+           env.ack_watch.peer_segments);
+  if (env.ack_watch.frames == 0) fail_now("no frame reached the ACK check");
+  final_checks();
+endtask
