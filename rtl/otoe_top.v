@@ -312,6 +312,7 @@ module otoe_top #(
   wire [              SEQ_W-1:0] bf_ack;
   wire                           bf_pure;
   wire                           bf_drop;
+  wire                           bf_withdraw;
   wire [               TS_W-1:0] bf_tsval;
   wire                           bf_fin;
   wire                           bf_store;
@@ -340,6 +341,7 @@ module otoe_top #(
   wire [              SEQ_W-1:0] rr_req_seq;
   wire                           rr_rsp_valid;
   wire                           rr_rsp_found;
+  wire                           rr_rsp_skip;
   wire [              SEQ_W-1:0] rr_rsp_seq;
   wire [              LEN_W-1:0] rr_rsp_len;
   wire [                   15:0] rr_rsp_sum;
@@ -381,6 +383,8 @@ module otoe_top #(
   wire                           rxr_ready;
   wire [                   63:0] rxr_data;
   wire                           rxr_last;
+  wire [                   11:0] rxd_entries_in;
+  wire [                   11:0] rxd_entries_done;
 
   // rx parse to rx deliver
   wire                           pbw_valid;
@@ -697,6 +701,8 @@ module otoe_top #(
       .rxr_ready     (rxr_ready),
       .rxr_data      (rxr_data),
       .rxr_last      (rxr_last),
+      .entries_in    (rxd_entries_in),
+      .entries_done  (rxd_entries_done),
       .cnt_rxd       (cnt_rxd)
   );
 
@@ -822,6 +828,7 @@ module otoe_top #(
       .bf_beat_keep     (bf_beat_keep),
       .bf_beat_last     (bf_beat_last),
       .bf_drop          (bf_drop),
+      .bf_withdraw      (bf_withdraw),
       .tx_end           (tx_end),
       .cw_start_valid   (cw_start_valid),
       .cw_start_session (cw_start_session),
@@ -869,6 +876,7 @@ module otoe_top #(
       .srel_session   (srel_session),
       .tx_end         (tx_end),
       .bf_drop        (bf_drop),
+      .bf_withdraw    (bf_withdraw),
       .fo_valid       (m_outcome_valid),
       .fo_session     (m_outcome_session),
       .rtq_valid      (rtq_valid),
@@ -920,6 +928,7 @@ module otoe_top #(
       .rr_req_seq     (rr_req_seq),
       .rr_rsp_valid   (rr_rsp_valid),
       .rr_rsp_found   (rr_rsp_found),
+      .rr_rsp_skip    (rr_rsp_skip),
       .rr_rsp_seq     (rr_rsp_seq),
       .rr_rsp_len     (rr_rsp_len),
       .rr_rsp_sum     (rr_rsp_sum),
@@ -1012,6 +1021,7 @@ module otoe_top #(
       .rr_req_seq      (rr_req_seq),
       .rr_rsp_valid    (rr_rsp_valid),
       .rr_rsp_found    (rr_rsp_found),
+      .rr_rsp_skip     (rr_rsp_skip),
       .rr_rsp_seq      (rr_rsp_seq),
       .rr_rsp_len      (rr_rsp_len),
       .rr_rsp_sum      (rr_rsp_sum),
@@ -1113,6 +1123,8 @@ module otoe_top #(
       .rxr_ready        (rxr_ready),
       .rxr_data         (rxr_data),
       .rxr_last         (rxr_last),
+      .rxd_entries_in   (rxd_entries_in),
+      .rxd_entries_done (rxd_entries_done),
       .cnt_dma          (cnt_dma)
   );
 

@@ -40,6 +40,7 @@ module otoe_tx_sched #(
     srel_session,
     tx_end,
     bf_drop,
+    bf_withdraw,
     fo_valid,
     fo_session,
     rtq_valid,
@@ -91,6 +92,7 @@ module otoe_tx_sched #(
     rr_req_seq,
     rr_rsp_valid,
     rr_rsp_found,
+    rr_rsp_skip,
     rr_rsp_seq,
     rr_rsp_len,
     rr_rsp_sum,
@@ -196,6 +198,7 @@ module otoe_tx_sched #(
   // Frame ends at the MAC and fast-path outcomes
   input wire tx_end;
   input wire bf_drop;
+  output wire bf_withdraw;
   // Only the checker looks at the valid, because every fast-path frame end carries one
   /* verilator lint_off UNUSEDSIGNAL */
   input wire fo_valid;
@@ -261,6 +264,7 @@ module otoe_tx_sched #(
   output wire [SEQ_W-1:0] rr_req_seq;
   input wire rr_rsp_valid;
   input wire rr_rsp_found;
+  input wire rr_rsp_skip;
   input wire [SEQ_W-1:0] rr_rsp_seq;
   input wire [LEN_W-1:0] rr_rsp_len;
   input wire [15:0] rr_rsp_sum;
@@ -460,6 +464,10 @@ module otoe_tx_sched #(
   wire stream_active;
   wire [SID_W-1:0] stream_session;
   wire stream_count;
+  wire first_wait;
+  wire first_fire;
+  wire withdraw;
+  wire withdraw_adv;
 
   integer s;
   integer q;
@@ -572,9 +580,13 @@ module otoe_tx_sched #(
   wire direct_now = pick_free && rtq_direct;
 
   // A pick of the released session that the builder has not taken is cancelled, unless it
-  // is a raw frame or already a drain
-  wire pick_cancel = pick_valid_reg && rel_mask[pick_session_reg] && !pick_dead_reg &&
-      !(pick_type_reg == FT_HOST && hm_raw);
+  // is a raw frame or already a drain. A host pick is also cancelled while a taken frame
+  // waits for its first beat or a message is set aside, because either may go back to the
+  // builder, and it is made again later.
+  wire host_wait = first_wait || park_valid;
+  wire pick_cancel = (pick_valid_reg && rel_mask[pick_session_reg] && !pick_dead_reg &&
+                      !(pick_type_reg == FT_HOST && hm_raw)) ||
+      (pick_valid_reg && pick_type_reg == FT_HOST && host_wait);
   wire bpick_valid = (pick_valid_reg && !pick_cancel) || direct_now;
   wire bpick_dead = pick_valid_reg && pick_dead_reg;
   wire [2:0] bpick_type = pick_valid_reg ? pick_type_reg : FT_RTX;
@@ -582,14 +594,31 @@ module otoe_tx_sched #(
   wire [SEQ_W-1:0] bpick_seq = pick_valid_reg ? pick_seq_reg : rtq_seq;
 
   // The head's read answers while the builder holds its frame. The next
-  // segment of the range starts where the found one ends. A head whose frame
-  // the builder dropped before the answer is served as well.
+  // segment of the range starts where the found one ends. A read that finds
+  // nothing names where the range resumes (past a segment already resent, or
+  // at snd_una past acknowledged ones), and the range goes on from there if
+  // that is above the head. A head whose frame the builder dropped before the
+  // answer is served as well.
   wire rtxq_rsp = rtxq_busy_reg && rr_rsp_valid && slot_valid;
   wire rtxq_lost = rtxq_busy_reg && !rr_rsp_valid && !slot_valid && !pick_valid_reg;
   wire [SEQ_W-1:0] rsp_next = rr_rsp_seq + {{(SEQ_W - LEN_W) {1'b0}}, rr_rsp_len};
   wire [SEQ_W-1:0] rsp_left = head_end - rsp_next;
-  wire rsp_more = rr_rsp_found && (rr_rsp_len != {LEN_W{1'b0}}) && !rsp_left[SEQ_W-1] &&
-      (rsp_left != {SEQ_W{1'b0}});
+  wire rsp_on = rr_rsp_found ? (rr_rsp_len != {LEN_W{1'b0}}) : (rr_rsp_seq != head_seq);
+  wire rsp_more = rsp_on && !rsp_left[SEQ_W-1] && (rsp_left != {SEQ_W{1'b0}});
+
+  // A range that starts inside a segment follows a range that ended inside it and sent it
+  // whole. The buffer marks such a segment, and the builder drops it the next cycle as it
+  // drops a stale read, while the range goes on from the segment's end.
+  wire seg_skip_next = rtxq_rsp && rr_rsp_found && rr_rsp_skip;
+  reg seg_skip_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      seg_skip_reg <= 1'b0;
+    end else begin
+      seg_skip_reg <= seg_skip_next;
+    end
+  end
 
   always @* begin
     rtxq_pop = (rtxq_rsp && !rsp_more) || rtxq_lost || rtxq_skip;
@@ -658,7 +687,7 @@ module otoe_tx_sched #(
         pick_session_next = pick_ack[SID_W-1:0];
         pick_type_next    = FT_ACK;
         last_ack_next     = pick_ack[SID_W-1:0];
-      end else if (host_ok) begin
+      end else if (host_ok && !host_wait) begin
         pick_valid_next   = 1'b1;
         pick_session_next = hm_session;
         pick_type_next    = FT_HOST;
@@ -756,8 +785,8 @@ module otoe_tx_sched #(
         adv_wait_next[s] = 1'b0;
       end
       // A taken frame of a released session is dropped at its first beat or cut on the wire,
-      // and then its advance never comes
-      if (rel_mask[s]) begin
+      // and then its advance never comes. Nor does that of a withdrawn frame.
+      if (rel_mask[s] || (withdraw_adv && stream_session == s[SID_W-1:0])) begin
         adv_wait_next[s] = 1'b0;
       end
       if (take_fire && take_adv && take_session == s[SID_W-1:0]) begin
@@ -835,13 +864,14 @@ module otoe_tx_sched #(
 
   // Builder hold
   // While an ACK that may reveal a loss is on its way to the execute output, no builder
-  // frame but a retransmission is offered, so that its resend finds the frame unstarted
-  // and displaces it. A frame already taken goes on.
+  // frame but a retransmission is offered, and a taken one keeps its first beat, so that
+  // its resend finds the frame unstarted and displaces it.
   wire bhold;
   wire bld_valid;
   wire bld_held = bhold && bf_kind != TXK_RTX;
 
   assign bf_valid = bld_valid && !bld_held;
+  assign bf_withdraw = withdraw;
 
   otoe_tx_hold #(
       .SESSIONS(SESSIONS)
@@ -860,8 +890,8 @@ module otoe_tx_sched #(
       .ex_out_session  (ex_out_session),
       .ex_out_rec_wr   (ex_out_rec_wr),
       .ex_out_rec      (ex_out_rec),
-      .bld_offer       (bld_valid && bf_kind != TXK_RTX),
-      .bld_start       (bf_valid && bf_take && bf_kind != TXK_RTX),
+      .bld_offer       ((bld_valid && bf_kind != TXK_RTX) || first_wait),
+      .bld_start       (first_fire),
       .bhold           (bhold)
   );
 
@@ -908,6 +938,7 @@ module otoe_tx_sched #(
       .pick_dead     (bpick_dead),
       .pick_accept   (pick_accept),
       .rtx_wait      (rtx_wait),
+      .hold          (bhold),
       .slot_yield    (slot_yield),
       .park_valid    (park_valid),
       .park_session  (park_session),
@@ -928,6 +959,10 @@ module otoe_tx_sched #(
       .stream_active (stream_active),
       .stream_session(stream_session),
       .stream_count  (stream_count),
+      .first_wait    (first_wait),
+      .first_fire    (first_fire),
+      .withdraw      (withdraw),
+      .withdraw_adv  (withdraw_adv),
       .rr_req_valid  (rr_req_valid),
       .rr_req_ready  (rr_req_ready),
       .rr_req_session(rr_req_session),
@@ -941,7 +976,7 @@ module otoe_tx_sched #(
       .rr_data_ready (rr_data_ready),
       .rr_data       (rr_data),
       .rr_data_last  (rr_data_last),
-      .rr_stale      (rr_stale),
+      .rr_stale      (rr_stale || seg_skip_reg),
       .rr_abort      (rr_abort),
       .hm_ready      (hm_ready),
       .hm_len        (hm_len),
