@@ -910,6 +910,13 @@ class otoe_ack_watch;
     return base[s];
   endfunction
 
+  // Last beat of the newest in-order peer segment that ended by cycle c
+  function longint step_at(int s, longint c);
+    for (int i = step_cycle[s].size() - 1; i >= 0; i--)
+      if (step_cycle[s][i] <= c) return step_cycle[s][i];
+    return -1;
+  endfunction
+
   function void on_rx(otoe_rx_item it);
     otoe_seg       g = new();
     otoe_peer_sess ps;
@@ -944,8 +951,8 @@ class otoe_ack_watch;
     else last_ack[s] = g.ack;
     if (seq_lt(g.ack, lo) || seq_lt(hi, g.ack))
       otoe_log::error($sformatf(
-                      "ack watch: session %0d frame %0d (first beat %0d) ACK %0d, model rcv_nxt %0d to %0d",
-                      s, f.index, first, g.ack, lo, hi));
+                      "ack watch: session %0d frame %0d (first beat %0d) ACK %0d, model rcv_nxt %0d to %0d (last peer segment ended in %0d)",
+                      s, f.index, first, g.ack, lo, hi, step_at(s, first)));
     if (!g.has_ts) return;
     if (tsecr_seen.exists(s) && seq_lt(g.tsecr, last_tsecr[s]))
       otoe_log::error($sformatf("ack watch: session %0d frame %0d (first beat %0d) TSecr %0d after TSecr %0d",

@@ -361,8 +361,9 @@ task automatic first_flight(otoe_rng rng, int s, int mss, int lost, bit [31:0] i
   smss = (ps.mss_offer < mss ? ps.mss_offer : mss) - (ps.ts_on ? 12 : 0);
   bound = otoe_initial_window(smss, lost != 0);
   seg_bound = otoe_initial_segments(smss, lost != 0);
-  what = $sformatf("session %0d (SMSS %0d%s)", s, smss,
-                   lost == 1 ? ", SYN lost" : lost == 2 ? ", SYN-ACK lost" : "");
+  what = $sformatf("session %0d (SMSS %0d)", s, smss);
+  if (lost == 1) what = {what, " after a lost SYN"};
+  if (lost == 2) what = {what, " after a lost SYN-ACK"};
   sess_status(s, R_SESS_ST_CWND, cwnd);
   if (int'(cwnd) > bound)
     fail_now($sformatf("%s: CWND reads %0d after the handshake, RFC 5681 allows %0d", what, cwnd, bound));
@@ -413,7 +414,8 @@ task automatic t_rst_closed_last();
   int      s = 0;
   life_port();
   config_session(s);
-  env.rst_expected[s] = 1;
+  // The RSTs answer numbers outside any connection, so they go to the pcap
+  // check as injected segments rather than as expected RSTs.
   for (int gap = 0; gap <= 20; gap++) begin
     otoe_seg              g1;
     otoe_seg              g2;
