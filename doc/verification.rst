@@ -1748,6 +1748,13 @@ Proofs not built yet are listed under Not built yet below.
 Known issues
 ------------
 
+The port tests (``fp_commit_abort`` to ``ack_forward`` in the table above)
+were written from the specification and the reported faults, and were run at
+seeds 1 and 2 on the engine of this release before any mend. Every one failed
+at both seeds with the fault it was written for, except that
+``abort_behind_send`` at seed 1 has not finished a run yet. The figures are in
+``dv/tests/known_issues.txt``.
+
 The list that the test targets read is ``dv/tests/known_issues.txt``, one
 line an issue. A line that excuses a failure has the form
 ``<result>: /<pattern>/ <reason>``, where the result is one seed
