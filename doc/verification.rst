@@ -1751,9 +1751,7 @@ Known issues
 The port tests (``fp_commit_abort`` to ``ack_forward`` in the table above)
 were written from the specification and the reported faults, and were run at
 seeds 1 and 2 on the engine of this release before any mend. Every one failed
-at both seeds with the fault it was written for, ``abort_behind_send``
-included, which failed at seed 2 and was then run at seed 1 as
-well, with the same result. With the RCV_WSCALE mend (one copy per connection,
+at both seeds with the fault it was written for. With the RCV_WSCALE mend (one copy per connection,
 taken at the OPEN) ``wscale_change`` passes at both seeds with its pcap and
 counter checks. The figures of the others are in ``dv/tests/known_issues.txt``.
 
