@@ -1751,9 +1751,9 @@ Known issues
 The port tests (``fp_commit_abort`` to ``ack_forward`` in the table above)
 were written from the specification and the reported faults, and were run at
 seeds 1 and 2 on the engine of this release before any mend. Every one failed
-at both seeds with the fault it was written for. With the RCV_WSCALE mend (one copy per connection,
-taken at the OPEN) ``wscale_change`` passes at both seeds with its pcap and
-counter checks. The figures of the others are in ``dv/tests/known_issues.txt``.
+at both seeds with the fault it was written for. With the mends merged, every
+one of them passes at both seeds with its pcap and counter checks except
+``ack_forward``, whose figures are in ``dv/tests/known_issues.txt``.
 
 The list that the test targets read is ``dv/tests/known_issues.txt``, one
 line an issue. A line that excuses a failure has the form
