@@ -999,6 +999,51 @@ files are named the same way in ``build/top/run/``. A single test runs as
        compensation field) is marked valid at once. The frame's late fields
        arrive after the rewrite, and the frame must carry the old bytes and
        descriptor. The next trigger must carry the new template
+   * - ``rtx_phase``
+     - NewReno sessions 0 (66-byte ACKs) and 3 (54-byte ACKs) in turn lose
+       the first of four segments. In 34 trials sessions 1 and 2 keep two
+       SENDs of 60 to 1,448 bytes unfetched, and the third duplicate ACK is
+       aimed to end 12 cycles before to 4 after the last beat of one of their
+       frames. In 42 trials the port is idle and one SEND of session 1 or 2 is
+       submitted so that its frame starts about 8 cycles before to 12 after
+       the ACK's last beat. Every resend is measured by the Retransmission
+       timing rule, in which a builder frame that starts after the ACK gets
+       no allowance
+   * - ``rto_partial``
+     - six NewReno sessions, each with 12 to 20 segments of 200 bytes in
+       flight, the one at offset 1,800 lost and every peer frame lost until
+       the RTO. 20 to 200 cycles after the RTO's first resend a partial ACK of
+       offset 800 arrives and 10 to 150 cycles later one of 1,800. The segment
+       at 1,800 must follow within the Retransmission timing rule, and from
+       the RTO on no resend may start above a byte that was neither resent
+       nor acknowledged
+   * - ``sack_own_frame``
+     - a SACK session with seven 100-byte segments out, the first, third and
+       fifth lost, then a 70-byte SEND. The peer's ACK of the first segment
+       with three SACK blocks ends 6 cycles before to 8 after the last beat of
+       the SEND's frame, one trial a cycle, with ``tready`` high. The resend
+       of the first segment is measured by the Retransmission timing rule
+   * - ``sack_hole_range``
+     - a SACK session warmed up to a cwnd of about 48,000 bytes sends thirty
+       1,000-byte segments, the first 15 lost and the peer silent. One ACK of
+       the first SACKs the rest, so on entry the 15,000-byte hole fits in
+       ``cwnd - pipe`` and all 15 must be resent on that ACK within the
+       timing rule. A second session loses 27 and gets the SACK of the last
+       three, a hole that must be cut. In both cases every lost segment must
+       be resent exactly once and no SACKed one
+   * - ``fill_98_8s``, ``fill_98_1460_8s``, ``fill_98_64_8s``
+     - the fill tests above with host messages on sessions 0 to 7 only (the
+       requirement's bound) and orders on sessions 8 to 11. Besides the
+       whole window, every consecutive window of 2,000 cycles in it must
+       reach 98%, and the worst is printed
+   * - ``fill_phase_8s``
+     - eight sessions, the even ones with timestamps (130-byte frames of 64
+       bytes of payload, 17 beats) and the odd ones without (118 bytes, 15
+       beats), each kept with at least four 64-byte SENDs ahead of the wire,
+       ``tready`` high and the peers acknowledging every segment. One message
+       of 65 to 300 bytes moves the phase before each of 30 measurements of
+       2,000 cycles, and every measurement must reach 98%. The worst is
+       printed
 
 Cover points
 ------------

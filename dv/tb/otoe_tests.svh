@@ -856,6 +856,7 @@ endtask
 `include "otoe_tests_close.svh"
 `include "otoe_tests_dr21.svh"
 `include "otoe_tests_tpl.svh"
+`include "otoe_tests_timing.svh"
 
 // Each test runs in a process of its own, so that the generated C++ has one
 // function per test rather than one function holding every test.
@@ -931,5 +932,13 @@ endtask
 `OTOE_TEST("life_commit_una", t_life_commit_una())
 `OTOE_TEST("dr21_top", t_dr21_top())
 `OTOE_TEST("tpl_rewrite", t_tpl_rewrite())
+`OTOE_TEST("rtx_phase", t_rtx_phase())
+`OTOE_TEST("rto_partial", t_rto_partial())
+`OTOE_TEST("sack_own_frame", t_sack_own_frame())
+`OTOE_TEST("sack_hole_range", t_sack_hole_range())
+`OTOE_TEST("fill_phase_8s", t_fill_phase())
+`OTOE_TEST("fill_98_8s", t_fill("fill_98_8s", 64, 1448, 40, 1, 8, FILL_SLOTS))
+`OTOE_TEST("fill_98_1460_8s", t_fill("fill_98_1460_8s", 1460, 1460, 24, 0, 8, FILL_SLOTS))
+`OTOE_TEST("fill_98_64_8s", t_fill("fill_98_64_8s", 64, 64, 250, 1, 8, FILL_SLOTS))
 
 `undef OTOE_TEST

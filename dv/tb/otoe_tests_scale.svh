@@ -241,9 +241,11 @@ endtask
 // cycles with tready high that carry a beat, from the cycle every session
 // has sent data to the first beat of the earliest session's last message.
 // tready stays high because the figure is a line-rate one.
-task automatic t_fill(string name, int min_len, int max_len, int per_session, bit ts);
+// With window set the fill is also measured in consecutive windows of that
+// many cycles, each of which must reach 98%.
+task automatic t_fill(string name, int min_len, int max_len, int per_session, bit ts,
+                      int data_sessions = 16, int window = 0);
   otoe_rng rng = new(64'(seed));
-  int      data_sessions = 16;
   longint  win_lo = 0;
   longint  win_hi = -1;
   longint  ready = 0;
@@ -300,6 +302,42 @@ task automatic t_fill(string name, int min_len, int max_len, int per_session, bi
   if (win_hi - win_lo < 5000)
     fail_now($sformatf("fill window of %0d cycles is too short to measure", win_hi - win_lo));
   else if (fill < 98.0) fail_now($sformatf("fill %0.2f %% is below 98 %%", fill));
+
+  // windows
+  if (window > 0) begin
+    int     below = 0;
+    int     count = 0;
+    longint worst_ready = 0;
+    longint worst_beats = 0;
+    longint worst_lo = -1;
+    real    worst = 101.0;
+    for (longint lo = win_lo; lo + window <= win_hi; lo += window) begin
+      longint r = 0;
+      longint b = 0;
+      real    part;
+      for (longint c = lo; c < lo + window; c++) begin
+        longint i = c - env.mac_tx.trace_start;
+        if (i < 0 || i >= env.mac_tx.trace.size()) continue;
+        if (env.mac_tx.trace[i][0]) r++;
+        if (env.mac_tx.trace[i][1]) b++;
+      end
+      part = (r == 0) ? 0.0 : 100.0 * real'(b) / real'(r);
+      count++;
+      if (part < 98.0) below++;
+      if (part < worst) begin
+        worst       = part;
+        worst_ready = r;
+        worst_beats = b;
+        worst_lo    = lo;
+      end
+    end
+    $display("%s worst window of %0d cycles: %0d beats in %0d ready slots (%0.2f %%) from cycle %0d, %0d of %0d windows below 98 %%",
+             name, window, worst_beats, worst_ready, worst, worst_lo, below, count);
+    if (count == 0) fail_now($sformatf("no window of %0d cycles to measure", window));
+    else if (below != 0)
+      fail_now($sformatf("%0d of %0d windows of %0d cycles below 98 %%, worst %0d beats in %0d slots (%0.2f %%)",
+                         below, count, window, worst_beats, worst_ready, worst));
+  end
   final_checks();
 endtask
 
