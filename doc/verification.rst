@@ -1020,7 +1020,7 @@ files are named the same way in ``build/top/run/``. A single test runs as
    * - ``sack_own_frame``
      - a SACK session with seven 100-byte segments out, the first, third and
        fifth lost, then a 70-byte SEND. The peer's ACK of the first segment
-       with three SACK blocks ends 6 cycles before to 8 after the last beat of
+       with three SACK blocks ends 3 cycles before to 8 after the last beat of
        the SEND's frame, one trial a cycle, with ``tready`` high. The resend
        of the first segment is measured by the Retransmission timing rule
    * - ``sack_hole_range``

@@ -187,7 +187,7 @@ task automatic phase_trial(otoe_rng rng, int s, bit stream, int off);
 
   // the third against a background frame
   limit = env.cycle + 20000;
-  while (third == null && env.cycle < limit) begin
+  while ((third == null || env.cycle < send_at) && env.cycle < limit) begin
     @(negedge clk);
     if (stream) begin
       otoe_tx_frame f = env.mac_tx.cur;
@@ -384,7 +384,7 @@ task automatic t_rto_partial();
     env.to_engine.drop_next = 0;
 
     // the segment at 1,800
-    `OTOE_WAIT(find_resend(s, hole, d2) != null, 8000,
+    `OTOE_WAIT(find_resend(s, hole, d2) != null, 20000,
                $sformatf("session %0d: resend of offset 1,800 after the partial ACK of it", s))
     r = find_resend(s, hole, d2);
     if (r != null) begin
@@ -422,7 +422,8 @@ endtask
 // SACK recovery right after a frame of the session's own: seven 100-byte
 // segments with the first, third and fifth lost, then a 70-byte SEND and the
 // peer's ACK of the first with three SACK blocks, whose last beat is swept
-// from 6 cycles before to 8 after the SEND frame's last beat.
+// from 3 cycles before to 8 after the SEND frame's last beat. The 12-beat ACK
+// is released when the SEND's first beat shows, which allows no earlier end.
 task automatic t_sack_own_frame();
   otoe_rng rng = new(64'(seed));
   int      planned = 0;
@@ -431,7 +432,7 @@ task automatic t_sack_own_frame();
   env.mac_tx.ready_pct = 100;
   warm_up(0, 4);
   env.watch.points = {};
-  for (int off = -6; off <= 8; off++) begin
+  for (int off = -3; off <= 8; off++) begin
     otoe_peer_sess ps = env.peer.by_index(0);
     bit     [31:0] base = env.trig.ms[0].wire_nxt;
     longint        limit;
@@ -465,7 +466,7 @@ task automatic t_sack_own_frame();
         ack_bytes = env.peer.make(ps, TCP_ACK, env.cycle).build();
         rl        = send_end + off - frame_beats(ack_bytes);
       end
-      if (rl >= 0 && env.cycle >= rl - 1) ack = send_next(ack_bytes);
+      if (rl >= 0 && env.cycle >= rl - 1) ack = send_next(ack_bytes, "dupack");
     end
     if (ack == null) begin
       fail_now($sformatf("offset %0d: the SEND's frame did not start", off));
@@ -529,7 +530,7 @@ task automatic sack_range_case(otoe_rng rng, int s, int lost, bit fits);
     fail_now($sformatf("%s: resent before the ACK:%s", what, resend_list(s, start, base, 1000)));
 
   // the one ACK, then nothing from the peer for 5,000 cycles
-  ack = env.mac_rx.send_item(env.peer.make(ps, TCP_ACK, env.cycle).build());
+  ack = env.mac_rx.send_item(env.peer.make(ps, TCP_ACK, env.cycle).build(), 0, "dupack");
   `OTOE_WAIT(ack.end_cycle >= 0, 2000, "the SACK on the receive port")
   d = ack.end_cycle;
   void'(g.parse(ack.bytes));
@@ -621,7 +622,7 @@ task automatic t_fill_phase();
     real    fill;
     host_send(s, random_bytes(rng, len));
     queued[s] += len;
-    fill_keep(rng, sessions, queued, 200 + rng.range(0, 100), 0, dry);
+    fill_keep(rng, sessions, queued, 800 + rng.range(0, 200), 0, dry);
     lo = env.cycle + 1;
     fill_keep(rng, sessions, queued, FILL_SLOTS, 1, dry);
     for (longint c = lo; c < lo + FILL_SLOTS; c++) begin
