@@ -185,7 +185,7 @@ W's registers and show the new values one cycle after W:
    * - ``hs_wr_*``
      - fast path, scheduler
      - dynamic header shadow row (``HS_*``): ACK number, window field,
-       TS.Recent, timestamps and SACK negotiated
+       TS.Recent, timestamps and SACK negotiated, the receive scale to offer
    * - ``tmw_*``
      - timer wheel
      - the session's deadlines and armed bits (``TMW_*``)
@@ -557,7 +557,9 @@ receive payload buffer fills, and payload that found the buffer full arrives
 with ``RXE_PAY_OK`` clear and is not taken.
 
 The congestion slice does slow start and congestion avoidance by byte
-counting, with an initial window of ``min(4*MSS, max(2*MSS, 4380))``. The third
+counting, with the initial window of RFC 5681 section 3.1 (``4*SMSS``,
+``3*SMSS`` above 1,095 bytes, ``2*SMSS`` above 2,190 bytes), or one SMSS when
+``REC_BACKOFF`` shows that the SYN was resent. The third
 duplicate ACK enters fast retransmit with ssthresh ``max(flight/2, 2*MSS)``.
 A session without SACK sets cwnd to ssthresh plus three MSS, adds one MSS for
 each further duplicate ACK, and on a partial ACK deflates cwnd and retransmits
@@ -582,7 +584,11 @@ scheduler answers it with a pure ACK whose sequence is one below the next new
 byte.
 
 The connection manager does the active open. An OPEN in CLOSED moves to
-SYN_SENT, asks for a SYN and sets the next-sequence table (``nsw_*``). A SYN-ACK
+SYN_SENT, asks for a SYN and sets the next-sequence table (``nsw_*``). It also
+copies RCV_WSCALE into the record (``REC_CFG_WSCALE``), and that copy is the
+only one the connection uses. The builder offers it in every SYN through the
+header shadow (``HS_WSCALE``), and the SYN-ACK applies it as the receive scale
+when the peer agrees to window scaling. A SYN-ACK
 that acknowledges ISS + 1 establishes the session and fixes the options, and
 the effective MSS becomes ``max(min(peer MSS, SESS_MSS), 88)`` less 12 with
 timestamps, with 536 taken when the peer sent no MSS. There is no passive open.
@@ -982,8 +988,9 @@ RX_PAYLOAD_FULL and RX_EVQ_DROP. By the bound above this happens only when
 the pipeline holds events back for longer than it ever does. A frame for another unicast MAC or with a VLAN mismatch is
 dropped and counted only in RX_FRAMES. A configured session's four-tuple
 matches whatever its state, so segments for a CLOSED session go to the
-pipeline and not to the host. The CAM assumes that no two sessions share a
-four-tuple, and the registers do not check it.
+pipeline and not to the host. The CAM never holds two sessions with one
+four-tuple, because the registers refuse a commit that would make a duplicate
+(Interface specification, Four-tuple check).
 
 Receive delivery
 ~~~~~~~~~~~~~~~~
@@ -1002,15 +1009,28 @@ come back before the descriptor of the eighth frame after its own.
 
 A FIN without payload is the exception, because its verdict carries the
 peer-closed record. When the verdict with ``RXV_FIN`` is already there at the
-descriptor, the frame is queued with no rows. When it comes after the frame
-was discarded, which is the usual order for a pure FIN, the session number
-goes into a queue of late FINs, and each is added at the tail of the frame
-queue in a cycle without a descriptor once the frame queue has room. The queue
-has ``SESSIONS`` entries, one for each session's FIN of the current
-connection, so a full frame queue never loses a peer-closed record. The frames it passes in the queue hold no data
-of its session that could be delivered, because nothing after the FIN is
-taken. After a frame whose verdict has ``RXV_FIN`` the engine writes a SESSION
-EVENT record with code 6 (one header word).
+descriptor, the frame is queued with no rows if the frame queue has room.
+Otherwise, and when the verdict comes after the frame was discarded, which is
+the usual order for a pure FIN, the session number goes into a queue of late
+FINs. The oldest late FIN moves to the tail of the frame queue in any cycle in
+which the frame queue has room, and a frame that ends in the same cycle is
+written behind it. A frame is kept only when no late FIN would still be
+waiting after that cycle, so the frame queue holds entries in the order in
+which they arrived, a late FIN counting from its verdict or descriptor. The
+late queue has ``SESSIONS`` entries, one for each session's FIN of the current
+connection, so a full frame queue never loses a peer-closed record. After a
+frame whose verdict has ``RXV_FIN`` the engine writes a SESSION EVENT record
+with code 6 (one header word).
+
+rx deliver also gives the host DMA two free-running 12-bit counts
+(``ORD_W``) on which the receive ring writer orders host events. The entries
+count goes up for every frame kept and every late FIN queued. The done count
+goes up when the host DMA takes the last word of an entry's records, and for an
+entry without records (a frame whose verdict delivers nothing) when it leaves
+the frame queue. Such a frame leaves only while the output register holds no
+finished record that the host DMA has not taken, so entries are done in frame
+queue order and a done count of ``n`` means that the first ``n`` entries are
+done.
 
 .. list-table::
    :header-rows: 1
@@ -1368,7 +1388,20 @@ retransmission-class frames, and the message's session is held as if its frame
 were prepared. For example, session 5's 1,448-byte message that waits behind
 another frame when session 5's third duplicate ACK arrives goes out after the
 resend, with the same sequence number and a fresh ACK number and TSval.
-A frame that the output stage has already taken is not set aside.
+
+A retransmission also goes ahead of a frame that the output stage has taken
+but whose first beat has not been presented. While a resend waits or the
+builder hold is up, the builder keeps that first beat back (``first_wait``),
+and a waiting resend withdraws the frame from the stream (``bf_withdraw``). The
+stream has then taken nothing from the payload buffer, so a host message is set
+aside as above, and any other frame is dropped and its request comes back. The
+output stage forgets the frame, and a data frame or FIN leaves the projection
+through ``proj_adj_*``, as when it yields to a fast-path frame, unless it
+already has. A SYN or an RST is never withdrawn, because the projection does not
+follow it back. Only one message can be set aside, so the scheduler picks no
+host message while a taken frame waits for its first beat or a message is set
+aside, and a host message is withdrawn only if neither the park nor the slot
+holds another. Otherwise it goes out at once, ahead of the resend.
 
 A resend can only displace a frame once its request has reached the scheduler,
 and that is up to about 20 cycles after the ACK's last beat. A builder frame
@@ -1386,8 +1419,9 @@ is a pure ACK whose ACK number equals snd_una with data outstanding, when its
 data offset is larger than the timestamp layout needs on a SACK session, or when
 its session is in recovery.
 
-Every preview holds builder frames in its own cycle, while the row is
-compared, and a candidate keeps the hold up from the next cycle. A timer keeps
+A candidate holds builder frames from its own preview cycle, straight from the
+compare, and keeps the hold up from the next cycle. Any other segment holds
+nothing, so the peer's ACKs of new data never cost a beat slot. A timer keeps
 it up for ``HOLD_CYCLES`` (20) cycles from the segment's last beat. That is the
 14 cycles in which the receive event is surely accepted (Receive parser, event
 queue bound), two cycles to the execute stages, ``EXEC_LAT`` cycles to the
@@ -1395,10 +1429,11 @@ execute output, by which every request of the event has left, and one spare.
 Apart from its preview, a segment with payload holds nothing until its last
 beat, because a frame that starts before then is on the wire at the ACK. While
 the hold is up the scheduler masks ``bf_valid`` for every frame but a
-retransmission, and the prepared frame stays in the builder. The resend request
-then sets it aside as described above, so a host message keeps its reservation
-and goes out after the resend. If no request comes, the frame is offered again
-when the hold ends. For example, a keepalive of session 1 that is prepared two
+retransmission, and the prepared frame stays in the builder. A frame taken
+before the hold started keeps its first beat back. The resend request then
+sets either aside as described above, so a host message keeps its reservation
+and goes out after the resend. If no request comes, the frame is offered again,
+or presents its first beat, when the hold ends. For example, a keepalive of session 1 that is prepared two
 cycles after the last beat of session 0's third duplicate ACK is not offered.
 Session 0's resend request arrives a few cycles later and sets the keepalive
 aside, and the keepalive is picked again from the mirror after the resend.
@@ -1409,17 +1444,22 @@ from fixed bounds. A change of ``EXEC_LAT`` carries over through the include
 file. The row follows the execute output and can be a few events old, which
 does no harm for duplicate ACKs, because none of them moves snd_una. A hold
 that has lasted ``HOLD_MAX`` (64) cycles in a row is lifted until the builder
-has started the frame it offers, or offers none, so a stream of candidates
-cannot stop the builder. The checker asserts that no builder frame but a
+has presented the first beat of the frame it offers or has taken, or offers
+none, so a stream of candidates cannot stop the builder. A resend revealed while
+the hold is lifted still waits behind that frame. The checker asserts that no builder frame but a
 retransmission is taken while the hold is up and that it never lasts more than
 64 cycles.
 
 Note that the hold starts only once the segment's session and ACK number are
 known. For a pure ACK with timestamps the preview comes one cycle after its last
-beat, which is when the hold starts, and without options a cycle later.
-A builder frame that the output stage took in the few cycles before that
-presents its first beat after the last beat of the ACK, and the hold does not
-cover it. A pure ACK with SACK blocks is previewed before its last beat.
+beat, which is when the hold starts, and without options a cycle later. A
+builder frame taken in the cycle before the preview presents its first beat no
+earlier than the preview cycle, so the hold keeps it back and the resend
+withdraws it. One whose first beat is presented after the ACK's last beat but
+no later than the preview cycle (one cycle with timestamps, two without
+options) is on the wire and goes ahead of the resend, although the
+retransmission timing rule counts it against the 16 cycles. A pure ACK with
+SACK blocks is previewed before its last beat.
 
 Some rules are easy to miss. A prepared frame whose session became busy with a
 fast-path frame is dropped and its request comes back, except a host message,
@@ -1737,7 +1777,12 @@ RAM, then slot metadata) serves every queue. A command goes to the pipeline on
 ``hce_*``. A SEND asks the fast path for a reservation, completes with an error
 if it is too long or the session is not established, and otherwise stays at
 the head of its queue until granted. This keeps SENDs of one session in ring
-order without holding back other sessions. An OPEN, CLOSE or ABORT holds its
+order without holding back other sessions. The store counts the ABORTs queued
+for each session, and a SEND that reaches the head while its session has one
+queued behind it completes with status 1 without asking the fast path. A SEND
+that waits for window or cwnd therefore never holds an ABORT back, because
+zero-window probing and an unanswered cwnd wait can last until the session
+ends. An OPEN, CLOSE or ABORT holds its
 session's queue from dispatch until its completion comes back on ``hev_*``. The
 completion leaves the pipeline in the cycle that the established mirror
 changes, so a SEND behind a CLOSE asks the fast path only after the mirror shows
@@ -1752,7 +1797,18 @@ beats, with the drain first.
 
 The receive ring writer (``otoe_dma_rq``) takes one record at a time from rx
 deliver, from host events, from completions decided in the store and from
-completions of fetched payloads. It waits until the record fits behind RQ_CI,
+completions of fetched payloads. It prefers host events, then the store's
+completions, then fetched completions, and takes rx deliver's stream last, but
+a host event may be taken only once it has been passed. Each event that enters
+the event queue gets a mark, rx deliver's entries count at the end of its push
+cycle, written one cycle later into a 1R1W RAM beside the queue. A walker reads
+the marks in queue order and passes an event when rx deliver's done count has
+reached its mark, one event every three cycles. Because the walker compares a
+mark from the cycle it reaches it, and events are passed in order, the two
+counts are never compared more than a few hundred apart, well inside half of
+their 4,096 range. The stream never waits for an event, so nothing deadlocks
+while the ring is halted or disabled, and a record that is too large for the
+ring is still read from rx deliver and counts as done. It waits until the record fits behind RQ_CI,
 writes a PAD record first when the record would run past the ring's end, and
 streams the record in bursts that never cross 4 KiB. RQ_PI moves only when the
 record's last write response is back. Interrupt moderation counts records and
@@ -1777,6 +1833,8 @@ length.
      - bursts of up to 32 beats, 8 bursts outstanding
    * - host event queue
      - 1R1W, 128 entries
+   * - ordering marks of the host events
+     - 1R1W, 128 entries of 12 bits
    * - commands in flight plus queued events at which commands wait
      - 4
 
@@ -1845,9 +1903,9 @@ write). Both have a read latency of one cycle and no initial contents.
    * - descriptor store free list, links and slot metadata
      - 1R1W
      - 256 rows each
-   * - host event queue
+   * - host event queue and its ordering marks
      - 1R1W
-     - 128 entries
+     - 128 entries each
 
 Some per-session state stays in flop arrays because more than one session is
 read in a cycle, or because the session is known only in the cycle of the read.
@@ -1879,6 +1937,12 @@ read in a cycle, or because the session is known only in the cycle of the read.
      - 320
      - the dispatch pick tests every session's count each cycle, and two
        sessions can change in one cycle
+   * - queued ABORT count
+     - ``otoe_dma_desc``
+     - 576
+     - an absorbed entry and the dispatch stage change two sessions' counts in
+       one cycle, and the dispatch stage needs its session's count in the
+       cycle after the pick names it
    * - token count
      - ``otoe_tx_tbucket``
      - 512

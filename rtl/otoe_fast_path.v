@@ -116,6 +116,7 @@ module otoe_fast_path #(
     bf_beat_keep,
     bf_beat_last,
     bf_drop,
+    bf_withdraw,
     tx_end,
     cw_start_valid,
     cw_start_session,
@@ -263,6 +264,7 @@ module otoe_fast_path #(
   input wire [7:0] bf_beat_keep;
   input wire bf_beat_last;
   output wire bf_drop;
+  input wire bf_withdraw;
 
   // Frame end on the MAC, in the order of the transmit outcomes
   output wire tx_end;
@@ -628,7 +630,9 @@ module otoe_fast_path #(
       dec_live[k] = s_decide_valid && s_decide_tag[0] == k[0] && occ_reg[k] &&
                     s_decide_tag[3:1] == gen_reg[k];
       late_hit[k] = late_live[k] && open_reg[k];
-      dec_hit[k] = dec_live[k] && open_reg[k] && !decided_reg[k];
+      // A commit is final only at the last beat, so an abort after a commit
+      // still hits, and a second commit changes nothing
+      dec_hit[k] = dec_live[k] && open_reg[k];
 
       // A field whose first beat is loaded now or earlier has missed
       miss_off = late_desc_reg[k][s_late_index*TD_LATE_W+TD_LATE_OFF+:7];
@@ -1096,6 +1100,7 @@ module otoe_fast_path #(
       .bf_beat_keep    (bf_beat_keep),
       .bf_beat_last    (bf_beat_last),
       .bf_drop         (bf_drop),
+      .bf_withdraw     (bf_withdraw),
       .srel_valid      (srel_valid),
       .srel_session    (srel_session),
       .cw_start_valid  (cw_start_valid),

@@ -186,6 +186,7 @@ module otoe_fast_path_tb;
   logic [15:0] bf_win = '0;
   logic bf_pure = 1'b0;
   logic bf_drop;
+  logic bf_withdraw = 1'b0;
   logic tx_end;
   logic [TS_W-1:0] bf_tsval;
   logic bf_fin;
@@ -517,7 +518,8 @@ module otoe_fast_path_tb;
     for (longint c = r.accept + 1; c <= upto && !closed; c++) begin
       bit strat = 0, commit = 0, miss = 0, rst_now = 0;
       for (int j = 0; j < r.dec_cyc.size(); j++) begin
-        if (r.dec_cyc[j] == c && !decided) begin
+        // A commit is final only at the last beat, so an abort after it still counts
+        if (r.dec_cyc[j] == c) begin
           if (r.dec_commit[j]) commit = 1;
           else strat = 1;
         end

@@ -410,8 +410,9 @@ module tb_sess_exec;
   } req_t;
 
   // Scoreboard, pipe, NextSeg and the requests on the final record. A request
-  // covers whole holes while cwnd less pipe holds them, the first hole cut to
-  // whole SMSS (at most four) otherwise, and nothing is asked while held.
+  // covers whole holes while cwnd less pipe holds them, however long, the first
+  // hole cut to whole SMSS (at most four) otherwise, and nothing is asked while
+  // held.
   function automatic void loss_recovery(inout sess_t s, input sess_t s0,
                                         input logic [EV_BODY_W-1:0] b, input lr_in_t f,
                                         input bit wr, input bit hold, output bit pipe_on,
@@ -507,7 +508,7 @@ module tb_sess_exec;
     else allow = smss;
     allow &= OFF_MASK;
     len1 = (hole_end - start) & OFF_MASK;
-    whole1 = hole_end > start && len1 <= allow;
+    whole1 = hole_end > start && (len1 <= smss || (!one_seg && longint'(len1) <= room_req));
     end1 = whole1 ? hole_end : (start + allow) & OFF_MASK;
     take1 = whole1 ? len1 : allow;
     len2 = (k1 >= 0) ? (left2 - right2) & OFF_MASK : 0;
@@ -630,7 +631,6 @@ module tb_sess_exec;
           rs_ok = 1;
           res.wr = 1;
           s.cfg_mss = c[SCFG_MSS+:16];
-          s.cfg_ws = c[SCFG_WSCALE+:4];
           s.cfg_opt = {c[SCFG_OPT_WS], c[SCFG_OPT_SACK], c[SCFG_OPT_TS]};
         end
       end
@@ -646,6 +646,7 @@ module tb_sess_exec;
             hev_status = CPL_OK;
             s.st = ST_SYN_SENT;
             s.iss = iss;
+            s.cfg_ws = (cfg_rcv_wscale > 14) ? 4'd14 : cfg_rcv_wscale;
             s.una = iss;
             s.nxt = iss;
             s.swnd = 0;
@@ -776,11 +777,14 @@ module tb_sess_exec;
               s.dl[TMK_RTO] = now + 32'(s.rto);
             end
           end
+          // An RST that answered an older segment leaves the answer to the newest one pending
           TXK_RST: begin
-            s.ctl[CTL_RST] = 0;
-            if (s.st == ST_SYN_SENT) begin
-              nsw_v = 1;
-              nsw_seq = s.nxt;
+            if (ack == s.rnxt) begin
+              s.ctl[CTL_RST] = 0;
+              if (s.st == ST_SYN_SENT) begin
+                nsw_v = 1;
+                nsw_seq = s.nxt;
+              end
             end
           end
           TXK_FIN: begin
@@ -931,7 +935,7 @@ module tb_sess_exec;
             s.ts_ok = ts;
             s.sack_ok = s.cfg_opt[RCFG_SACK] && b[RXE_SACKP];
             s.sscale = ws ? ((b[RXE_WS+:4] > 14) ? 4'd14 : b[RXE_WS+:4]) : 4'd0;
-            s.rscale = ws ? ((cfg_rcv_wscale > 14) ? 4'd14 : cfg_rcv_wscale) : 4'd0;
+            s.rscale = ws ? s.cfg_ws : 4'd0;
             base = (peer_mss < s.cfg_mss) ? peer_mss : s.cfg_mss;
             if (base < 88) base = 88;
             s.mss = base - (ts ? 16'd12 : 16'd0);
@@ -948,7 +952,11 @@ module tb_sess_exec;
             s.ctl = 0;
             s.again = 0;
             s.st = ST_ESTABLISHED;
-            iw = umin32(4 * 32'(s.mss), umax32(2 * 32'(s.mss), 32'd4380));
+            // RFC 5681 section 3.1, one segment after a resent SYN
+            if (s.backoff != 0) iw = 32'(s.mss);
+            else if (s.mss > 2190) iw = 2 * 32'(s.mss);
+            else if (s.mss > 1095) iw = 3 * 32'(s.mss);
+            else iw = 4 * 32'(s.mss);
             s.cwnd = iw;
             s.ssth = SSTHRESH_INIT;
             s.ba = 0;
@@ -1253,6 +1261,7 @@ module tb_sess_exec;
       res.fx[FX_HS+HS_TS_OK] = s.ts_ok;
       res.fx[FX_HS+HS_SACK_OK] = s.sack_ok;
       res.fx[FX_HS+HS_AGAIN] = s.again;
+      res.fx[FX_HS+HS_WSCALE+:4] = s.cfg_ws;
       res.fx[FX_TMW_WR] = res.wr;
       res.fx[FX_TMW+:TMW_W] = res.rec[REC_TMW+:TMW_W];
       res.fx[FX_RBU_OP+:RBU_W] = rbu_op;
@@ -1588,13 +1597,11 @@ module tb_sess_exec;
   // Event builders
   // ---------------------------------------------------------------------------
 
-  function automatic ev_t ev_reg(logic [1:0] op, logic [15:0] mss, logic [3:0] ws, bit ts, bit sack,
-                                 bit wsen);
+  function automatic ev_t ev_reg(logic [1:0] op, logic [15:0] mss, bit ts, bit sack, bit wsen);
     ev_t e = '0;
     e[EV_SRC+:EVS_W] = EVS_REG;
     e[EV_REG_OP+:ROP_W] = op;
     e[EV_REG_CFG+SCFG_MSS+:16] = mss;
-    e[EV_REG_CFG+SCFG_WSCALE+:4] = ws;
     e[EV_REG_CFG+SCFG_OPT_TS] = ts;
     e[EV_REG_CFG+SCFG_OPT_SACK] = sack;
     e[EV_REG_CFG+SCFG_OPT_WS] = wsen;
@@ -1684,7 +1691,7 @@ module tb_sess_exec;
     fx_t fx;
     ev_t e;
     rec = '0;
-    step(ev_reg(ROP_CONFIG, 16'd1460, 4'd7, ts, 1'b1, 1'b1), rec, fx);
+    step(ev_reg(ROP_CONFIG, 16'd1460, ts, 1'b1, 1'b1), rec, fx);
     step(ev_host(HOP_OPEN, 16'h00A5, iss), rec, fx);
     step(ev_tx(TXK_SYN, iss, 16'd0, 16'd0, 32'd0), rec, fx);
     e = ev_rx(irs, iss + 1, 16'd65535, F_SYNACK, 16'd0, ts, peer_ts, ts_now - 32'd5);
@@ -1707,7 +1714,7 @@ module tb_sess_exec;
     begin_case("sess_exec_handshake");
     ts_now = 32'd5000;
     rec = '0;
-    step(ev_reg(ROP_CONFIG, 16'd1460, 4'd7, 1'b1, 1'b1, 1'b1), rec, fx);
+    step(ev_reg(ROP_CONFIG, 16'd1460, 1'b1, 1'b1, 1'b1), rec, fx);
     expect_eq("config answer", {fx[FX_RS_VALID], fx[FX_RS_OK]}, 2'b11);
     step(ev_host(HOP_OPEN, 16'h0042, 32'hABCD_0000), rec, fx);
     expect_eq("state after open", rec[REC_STATE+:4], ST_SYN_SENT);
@@ -1731,7 +1738,7 @@ module tb_sess_exec;
     expect_eq("established event", fx[FX_HEV_TYPE+:4], HEV_ESTABLISHED);
     expect_eq("rcv_nxt", rec[REC_RCV_NXT+:32], 32'h1000_0001);
     expect_eq("effective MSS", fx[FX_MIR_MSS+:16], 16'd1388);
-    expect_eq("initial cwnd", rec[REC_CWND+:32], 32'd4380);
+    expect_eq("initial cwnd", rec[REC_CWND+:32], 32'd4164);
     expect_eq("send window (SYN not scaled)", rec[REC_SND_WND+:32], 32'd1000);
     expect_eq("scales", {rec[REC_SND_SCALE+:4], rec[REC_RCV_SCALE+:4]}, {4'd9, 4'd7});
     expect_eq("ACK now", fx[FX_MIR_ACK_NOW], 1);
@@ -1748,17 +1755,17 @@ module tb_sess_exec;
     step(e, rec, fx);
     expect_eq("scaled window", rec[REC_SND_WND+:32], 32'd100 << 9);
     expect_eq("credit limited by cwnd", {fx[FX_MIR_CWND_LIM], fx[FX_MIR_CREDIT+:17]},
-              {1'b1, 17'd4380});
+              {1'b1, 17'd4164});
     step(ev_tx(TXK_DATA, 32'hABCD_0001, 16'd500, 16'd500, 32'h1000_0001), rec, fx);
     expect_eq("snd_nxt after data", rec[REC_SND_NXT+:32], 32'hABCD_0001 + 500);
     expect_eq("reservation release", {fx[FX_REL_VALID], fx[FX_REL_LEN+:16]}, {1'b1, 16'd500});
-    expect_eq("credit after data", fx[FX_MIR_CREDIT+:17], 17'd3880);
+    expect_eq("credit after data", fx[FX_MIR_CREDIT+:17], 17'd3664);
     ts_now = 32'd5050;
     e = ev_rx(32'h1000_0001, 32'hABCD_0001 + 500, 16'd100, F_ACK, 16'd0, 1'b1, 32'h7779, 32'd5030);
     step(e, rec, fx);
     expect_eq("snd_una", rec[REC_SND_UNA+:32], 32'hABCD_0001 + 500);
     expect_eq("buffer ACK", {fx[FX_RBU_OP+:2], fx[FX_RBU_SEQ+:32]}, {RBU_ACK, 32'hABCD_0001 + 500});
-    expect_eq("slow start cwnd", rec[REC_CWND+:32], 32'd4880);
+    expect_eq("slow start cwnd", rec[REC_CWND+:32], 32'd4664);
     end_case();
 
     // In-order segment, overlap trim, out-of-order
@@ -1869,6 +1876,40 @@ module tb_sess_exec;
               {ST_CLOSED, 1'b1});
     end_case();
 
+    // Of two segments to a CLOSED session the last one is answered: an RST that left with the
+    // first one's numbers keeps the answer pending, and the RST with the last one's numbers clears it
+    begin_case("sess_exec_closed_rst_last");
+    rec = '0;
+    step(ev_reg(ROP_CONFIG, 16'd1460, 4'd7, 1'b0, 1'b0, 1'b0), rec, fx);
+    step(ev_rx(32'h1111_0000, 32'h2222_0000, 16'd100, F_ACK, 16'd40, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("first answer", {fx[FX_MIR_CTL+CTL_RST], fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32],
+              rec[REC_RCV_NXT+:32]}, {2'b11, 32'h2222_0000, 32'h1111_0028});
+    step(ev_rx(32'h3333_0000, 32'h4444_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("last answer", {fx[FX_MIR_CTL+CTL_RST], fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32],
+              rec[REC_RCV_NXT+:32]}, {2'b11, 32'h4444_0000, 32'h3333_0000});
+    step(ev_tx(TXK_RST, 32'h2222_0000, 16'd0, 16'd0, 32'h1111_0028), rec, fx);
+    expect_eq("RST of the first segment leaves the answer pending",
+              {rec[REC_CTL+CTL_RST], fx[FX_MIR_CTL+CTL_RST]}, 2'b11);
+    step(ev_tx(TXK_RST, 32'h4444_0000, 16'd0, 16'd0, 32'h3333_0000), rec, fx);
+    expect_eq("RST of the last segment clears it", {rec[REC_CTL+CTL_RST], fx[FX_MIR_CTL+CTL_RST]},
+              2'b00);
+    // The same in SYN_SENT, where the RST's outcome gives the SYN its sequence back
+    rec = '0;
+    step(ev_reg(ROP_CONFIG, 16'd1460, 4'd7, 1'b0, 1'b0, 1'b0), rec, fx);
+    step(ev_host(HOP_OPEN, 16'd7, 32'h5000_0000), rec, fx);
+    step(ev_tx(TXK_SYN, 32'h5000_0000, 16'd0, 16'd0, 32'd0), rec, fx);
+    step(ev_rx(32'h6000_0000, 32'h7000_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    step(ev_rx(32'h6100_0000, 32'h7100_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("last answer in SYN_SENT", {fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32], rec[REC_RCV_NXT+:32]},
+              {1'b1, 32'h7100_0000, 32'h6100_0000});
+    step(ev_tx(TXK_RST, 32'h7000_0000, 16'd0, 16'd0, 32'h6000_0000), rec, fx);
+    expect_eq("older RST in SYN_SENT: answer pending, sequence kept",
+              {rec[REC_CTL+CTL_RST], fx[FX_NSW_VALID]}, 2'b10);
+    step(ev_tx(TXK_RST, 32'h7100_0000, 16'd0, 16'd0, 32'h6100_0000), rec, fx);
+    expect_eq("last RST in SYN_SENT: cleared, SYN sequence back",
+              {rec[REC_CTL+CTL_RST], fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32]}, {2'b01, 32'h5000_0001});
+    end_case();
+
     // RTO expiry with data outstanding
     begin_case("sess_exec_rto");
     ts_now = 32'd10;
@@ -1890,6 +1931,72 @@ module tb_sess_exec;
     step(ev_timer(5'b00001), rec, fx);
     idle(2);
     expect_eq("stale hint ignored", rtq_seen, 0);
+    end_case();
+
+    // RCV_WSCALE is taken at the OPEN, and the SYN-ACK applies what the SYN offered
+    begin_case("sess_exec_wscale_at_open");
+    cfg_rcv_wnd = 32'd1 << 20;
+    for (int peer = 0; peer < 2; peer++) begin
+      ts_now = 32'd100;
+      rec = '0;
+      cfg_rcv_wscale = 4'd0;
+      step(ev_reg(ROP_CONFIG, 16'd1460, 1'b0, 1'b1, 1'b1), rec, fx);
+      cfg_rcv_wscale = 4'd9;
+      step(ev_host(HOP_OPEN, 16'h0051, 32'h0300_0000), rec, fx);
+      expect_eq("scale kept at the open", rec[REC_CFG_WSCALE+:4], 4'd9);
+      expect_eq("scale offered by the SYN", fx[FX_HS+HS_WSCALE+:4], 4'd9);
+      step(ev_tx(TXK_SYN, 32'h0300_0000, 16'd0, 16'd0, 32'd0), rec, fx);
+      cfg_rcv_wscale = 4'd2;
+      e = ev_rx(32'h0400_0000, 32'h0300_0001, 16'd1000, F_SYNACK, 16'd0, 1'b0, 32'd0, 32'd0);
+      e[EV_BODY+RXE_WS_V] = (peer == 1);
+      e[EV_BODY+RXE_WS+:4] = 4'd5;
+      e[EV_BODY+RXE_SACKP] = 1'b1;
+      step(e, rec, fx);
+      expect_eq("state", rec[REC_STATE+:4], ST_ESTABLISHED);
+      if (peer == 1) begin
+        expect_eq("receive scale is the one offered", rec[REC_RCV_SCALE+:4], 4'd9);
+        expect_eq("window field", fx[FX_HS+HS_WIN+:16], 16'd2048);
+      end else begin
+        expect_eq("no scaling without the peer's option", rec[REC_RCV_SCALE+:4], 4'd0);
+        expect_eq("window field saturated", fx[FX_HS+HS_WIN+:16], 16'hFFFF);
+      end
+    end
+    cfg_rcv_wscale = 4'd7;
+    cfg_rcv_wnd = 32'd262144;
+    end_case();
+
+    // Initial window of RFC 5681 section 3.1 at the SMSS bounds, and one segment
+    // when the SYN was resent
+    begin_case("sess_exec_initial_window");
+    begin
+      // SESS_MSS, timestamps, SYN resends, expected cwnd
+      int cases[][4] = '{'{1250, 1, 0, 3714}, '{1460, 1, 0, 4344}, '{1460, 0, 0, 4380},
+                         '{1095, 0, 0, 4380}, '{1096, 0, 0, 3288}, '{1107, 1, 0, 4380},
+                         '{2190, 0, 0, 6570}, '{2191, 0, 0, 4382}, '{9000, 1, 0, 17976},
+                         '{536, 0, 0, 2144}, '{1460, 1, 1, 1448}, '{1250, 0, 2, 1250},
+                         '{1000, 0, 1, 1000}};
+      foreach (cases[i]) begin
+        logic [31:0] iss = 32'h0500_0000 + 32'(i) * 32'h10000;
+        ts_now = 32'd100;
+        rec = '0;
+        step(ev_reg(ROP_CONFIG, 16'(cases[i][0]), cases[i][1][0], 1'b1, 1'b1), rec, fx);
+        step(ev_host(HOP_OPEN, 16'h0060, iss), rec, fx);
+        step(ev_tx(TXK_SYN, iss, 16'd0, 16'd0, 32'd0), rec, fx);
+        for (int r = 0; r < cases[i][2]; r++) begin
+          ts_now = ts_now + 32'd20000;
+          step(ev_timer(5'b00001), rec, fx);
+          step(ev_tx(TXK_SYN, iss, 16'd0, 16'd0, 32'd0), rec, fx);
+        end
+        e = ev_rx(32'h0600_0000, iss + 1, 16'd65535, F_SYNACK, 16'd0, cases[i][1][0], 32'h10,
+                  ts_now - 32'd1);
+        e[EV_BODY+RXE_MSS_V] = 1'b1;
+        e[EV_BODY+RXE_MSS+:16] = 16'(cases[i][0]);
+        step(e, rec, fx);
+        expect_eq($sformatf("state, SESS_MSS %0d", cases[i][0]), rec[REC_STATE+:4], ST_ESTABLISHED);
+        expect_eq($sformatf("initial cwnd, SESS_MSS %0d timestamps %0d resends %0d", cases[i][0],
+                            cases[i][1], cases[i][2]), rec[REC_CWND+:32], 32'(cases[i][3]));
+      end
+    end
     end_case();
   endtask
 
@@ -2157,6 +2264,27 @@ module tb_sess_exec;
     expect_eq("HighRxt", rec[REC_HIGH_RXT+:32], una + 6 * 1460);
     end_case();
 
+    // A hole longer than four SMSS that fits in cwnd less pipe goes whole: 30
+    // segments of 1000 bytes, the second half SACKed. Entry sets cwnd to 15,000
+    // with pipe 0, so one range covers the 15 lost segments.
+    begin_case("sess_exec_long_hole_whole");
+    ts_now = 32'd850;
+    sack_session(rec, 1'b1, 30, 1000, una, rnxt);
+    rtq_seen = 0;
+    rtq_log = {};
+    step(ev_sack(rnxt, una, una, 1, 15000, 30000), rec, fx);
+    idle(2);
+    expect_eq("entry", rec[REC_IN_RECOVERY], 1);
+    expect_eq("cwnd", rec[REC_CWND+:32], 32'd15000);
+    expect_eq("one range", rtq_seen, 1);
+    if (rtq_log.size() == 1) expect_eq("S1 to S15", {rtq_log[0].seq, rtq_log[0].fin}, {una, una + 15000});
+    expect_eq("HighRxt at the hole's end", rec[REC_HIGH_RXT+:32], una + 15000);
+    expect_eq("pipe", rec[REC_PIPE+:32], 32'd15000);
+    step(ev_sack(rnxt, una, una, 1, 15000, 30000), rec, fx);
+    idle(2);
+    expect_eq("nothing asked again", rtq_seen, 1);
+    end_case();
+
     // rtq_afull holds the request back: recovery starts, HighRxt stays at
     // snd_una, and the next ACK after the queue drains makes the request
     begin_case("sess_exec_rtq_afull");
@@ -2399,7 +2527,7 @@ module tb_sess_exec;
     end else if (r < 95) begin
       e = ev_host(3'($urandom_range(0, 4)), 16'($urandom), $urandom);
     end else if (r < 99) begin
-      e = ev_reg(2'($urandom_range(0, 3)), 16'($urandom), 4'($urandom), $urandom_range(0, 1),
+      e = ev_reg(2'($urandom_range(0, 3)), 16'($urandom), $urandom_range(0, 1),
                  $urandom_range(0, 1), $urandom_range(0, 1));
     end else begin
       e[EV_SRC+:EVS_W] = 3'($urandom_range(5, 7));
@@ -2417,6 +2545,11 @@ module tb_sess_exec;
       else ts_now = ts_now + 32'($urandom_range(0, 3));
       if ($urandom_range(0, 4999) == 0) cfg_keep_ticks = $urandom_range(0, 1) ? 32'd0 : 32'd7200;
       if ($urandom_range(0, 999) == 0) cfg_rto_limit = 4'($urandom_range(0, 4));
+      // Idle first, so that no event in flight was modelled with the old scale
+      if ($urandom_range(0, 999) == 0) begin
+        idle(3);
+        cfg_rcv_wscale = 4'($urandom_range(0, 15));
+      end
       rec = random_rec(ts_now);
       if ($urandom_range(0, 999) < 3) begin
         int span = $urandom_range(1, 20);

@@ -98,6 +98,20 @@ module tb_tx_sched;
   int hold_lifts = 0;
   int hold_gap = 40;
 
+  // Directed previews: a row written from the execute output, then a pure ACK of that
+  // session whose ACK number is or is not snd_una. dir_look_cand says what the
+  // specification makes of it, and the hold in the preview cycle is checked against that.
+  bit dir_row_req = 0;
+  int dir_row_session;
+  logic [31:0] dir_row_una;
+  bit dir_look_req = 0;
+  int dir_look_session;
+  logic [31:0] dir_look_ack;
+  bit dir_look_cand;
+  bit dir_look_wait = 0;
+  int dir_look_checks = 0;
+  bit dir_look_offered;
+
   always @(posedge clk) begin
     rxa_look <= 1'b0;
     rxa_valid <= rxa_look;
@@ -105,6 +119,36 @@ module tb_tx_sched;
     ex_out_valid <= 1'b0;
     // Every frame ends, also after the stimulus stops
     if ($urandom_range(0, 3) == 0) rxa_end <= 1'b1;
+    if (dir_row_req) begin
+      dir_row_req <= 1'b0;
+      ex_out_valid <= 1'b1;
+      ex_out_session <= SID_W'(dir_row_session);
+      ex_out_rec <= '0;
+      ex_out_rec[REC_SND_UNA+:32] <= dir_row_una;
+      ex_out_rec[REC_SND_NXT+:32] <= dir_row_una + 32'd1000;
+    end
+    if (dir_look_req) begin
+      dir_look_req <= 1'b0;
+      dir_look_wait <= 1'b1;
+      rxa_look <= 1'b1;
+      rxa_look_session <= SID_W'(dir_look_session);
+    end
+    if (dir_look_wait && rxa_look) begin
+      rxa_ack <= dir_look_ack;
+      rxa_doff <= 4'd5;
+      rxa_pure <= 1'b1;
+      rxa_ended <= 1'b1;
+    end
+    if (dir_look_wait && rxa_valid) begin
+      dir_look_wait <= 1'b0;
+      dir_look_checks++;
+      if (u_dut.bhold != dir_look_cand)
+        fail($sformatf("preview of s%0d with ACK %08x: builder hold %0d in its cycle, expected %0d", dir_look_session,
+                       dir_look_ack, u_dut.bhold, dir_look_cand));
+      if (dir_look_offered && bf_valid != !dir_look_cand)
+        fail($sformatf("preview of s%0d with ACK %08x: host message %s in its cycle", dir_look_session, dir_look_ack,
+                       bf_valid ? "offered" : "masked"));
+    end
     if (hold_active && !rst) begin
       if ($urandom_range(0, 15) == 0) begin
         ex_out_valid <= 1'b1;
@@ -187,6 +231,7 @@ module tb_tx_sched;
   logic [SEQ_W-1:0] rr_req_seq;
   logic rr_rsp_valid;
   logic rr_rsp_found;
+  logic rr_rsp_skip;
   logic [SEQ_W-1:0] rr_rsp_seq;
   logic [LEN_W-1:0] rr_rsp_len;
   logic [15:0] rr_rsp_sum;
@@ -209,6 +254,16 @@ module tb_tx_sched;
   logic hd_last;
   logic bf_valid;
   logic bf_take;
+  logic bf_withdraw;
+  // The output stage takes a withdrawn frame's bytes back off the projection a cycle later
+  logic adj_valid = 1'b0;
+  logic [SID_W-1:0] adj_session = '0;
+  logic [LEN_W-1:0] adj_len = '0;
+  int adj_clear = -1;
+  int withdrawals = 0;
+  longint start_log_cyc[$];
+  int start_log_rq[$];
+  int start_log_session[$];
   logic [TXK_W-1:0] bf_kind;
   logic bf_raw;
   logic [SID_W-1:0] bf_session;
@@ -259,6 +314,7 @@ module tb_tx_sched;
       .srel_session   (srel_session),
       .tx_end         (tx_end),
       .bf_drop        (1'b0),
+      .bf_withdraw    (bf_withdraw),
       .fo_valid       (fo_valid),
       .fo_session     (fo_session),
       .rtq_valid      (rtq_valid),
@@ -300,16 +356,17 @@ module tb_tx_sched;
       .nsq_adv_session(nsq_adv_session),
       .nsq_adv_len    (nsq_adv_len),
       .nsq_adv_fp     (1'b0),
-      .proj_adj_valid (1'b0),
-      .proj_adj_sub   (1'b0),
-      .proj_adj_session({SID_W{1'b0}}),
-      .proj_adj_len   ({LEN_W{1'b0}}),
+      .proj_adj_valid (adj_valid),
+      .proj_adj_sub   (1'b1),
+      .proj_adj_session(adj_session),
+      .proj_adj_len   (adj_len),
       .rr_req_valid   (rr_req_valid),
       .rr_req_ready   (rr_req_ready),
       .rr_req_session (rr_req_session),
       .rr_req_seq     (rr_req_seq),
       .rr_rsp_valid   (rr_rsp_valid),
       .rr_rsp_found   (rr_rsp_found),
+      .rr_rsp_skip    (rr_rsp_skip),
       .rr_rsp_seq     (rr_rsp_seq),
       .rr_rsp_len     (rr_rsp_len),
       .rr_rsp_sum     (rr_rsp_sum),
@@ -483,6 +540,10 @@ module tb_tx_sched;
   localparam int STALE_PCT = 8;
   bit hold_take = 0;
   int rtx_not_found = 0;
+  int rtx_skipped = 0;
+  bit rr_skip = 0;
+  logic [31:0] rr_una = '0;
+  logic [31:0] rr_req_at = '0;
   longint rtq_cyc[SESSIONS];
   longint rtx_lat_max = 0;
   longint rtx_lat_sum = 0;
@@ -592,6 +653,7 @@ module tb_tx_sched;
     row[HS_TSECR+:TS_W] = $urandom;
     row[HS_TS_OK] = sess_ts_ok[s];
     row[HS_SACK_OK] = $urandom_range(0, 1);
+    row[HS_WSCALE+:4] = st_ws[s];
     return row;
   endfunction
 
@@ -668,6 +730,10 @@ module tb_tx_sched;
     end else begin
       seq = segs[s][0].seq - 32'($urandom_range(100, 5000));
       fin = seq + 1;
+      if ($urandom_range(0, 1) == 1) begin
+        seg_c g = segs[s][$urandom_range(0, segs[s].size() - 1)];
+        fin = g.seq + 32'($urandom_range(1, g.len));
+      end
     end
     rtq_valid <= 1'b1;
     rtq_session <= SID_W'(s);
@@ -913,9 +979,47 @@ module tb_tx_sched;
     if (bf_valid && bf_kind == TXK_RTX && rr_stale) fail("retransmission offered with a stale read");
     if (fast && bf_valid && bf_kind == TXK_RTX && valid_latency < 0) valid_latency = cyc - rtq_at;
 
-    if (out_active && bf_beat_ready) begin
-      if (!bf_beat_valid) fail("beat underrun");
+    // A taken frame that a resend withdraws before its first beat goes back to where it
+    // came from: a host message to the head of the taken messages, any other request to
+    // its mirror, which still holds it
+    if (adj_clear >= 0) inflight_len[adj_clear] = 0;
+    adj_clear = -1;
+    adj_valid <= 1'b0;
+    if (bf_withdraw) begin
+      if (!out_active || cur.bytes.size() != 0) fail("withdrawal of a frame that is not waiting for its first beat");
       else begin
+        withdrawals++;
+        if (cur.rq == RQ_HOST) begin
+          host_exp.push_front(cur.msg);
+        end else begin
+          armed[cur.session][cur.rq] = 1;
+          served_wait[cur.session][cur.rq] = 0;
+        end
+        if (!cur.raw && ((cur.rq == RQ_HOST && cur.len != 0) || cur.rq == RQ_FIN)) begin
+          adj_valid <= 1'b1;
+          adj_session <= SID_W'(cur.session);
+          adj_len <= (cur.rq == RQ_HOST) ? cur.len : 16'd1;
+          adj_clear = cur.session;
+        end
+        take_log_session.pop_back();
+        take_log_class.pop_back();
+        if (cur.raw) frames_raw--;
+        else frames_by_kind[cur.kind]--;
+      end
+      out_active <= 1'b0;
+      bf_beat_ready <= 1'b0;
+    end
+
+    if (out_active && bf_beat_ready && !bf_withdraw) begin
+      // Only a first beat held for the builder hold or a waiting resend may be missing
+      if (!bf_beat_valid && !(cur.bytes.size() == 0 && u_dut.u_builder.first_gate)) fail("beat underrun");
+      else if (!bf_beat_valid) begin
+      end else begin
+        if (cur.bytes.size() == 0) begin
+          start_log_cyc.push_back(cyc);
+          start_log_rq.push_back(cur.rq);
+          start_log_session.push_back(cur.session);
+        end
         for (int i = 0; i < 8; i++) if (bf_beat_keep[i]) cur.bytes.push_back(bf_beat_data[8*i+:8]);
         if (bf_beat_last) begin
           adv_t a;
@@ -1024,7 +1128,7 @@ module tb_tx_sched;
     if (bf_valid && bf_take) out_active <= 1'b1;
     else if (out_active && bf_beat_ready && bf_beat_valid && bf_beat_last) out_active <= 1'b0;
 
-    if ((bf_valid && bf_take) || (out_active && !(bf_beat_ready && bf_beat_valid && bf_beat_last)))
+    if ((bf_valid && bf_take) || (out_active && !bf_withdraw && !(bf_beat_ready && bf_beat_valid && bf_beat_last)))
       bf_beat_ready <= fast || $urandom_range(0, 99) < 80;
     else bf_beat_ready <= 1'b0;
     take_en <= !hold_take && (fast || $urandom_range(0, 99) < 60);
@@ -1145,11 +1249,16 @@ module tb_tx_sched;
       r = int'(u_dut.u_builder.pr_session_reg);
       aimed = 1;
     end
-    if (dir_fp.size() > 0 && fp_reading < 0 && fp_phase[dir_fp[0]] == 0) begin
+    if (dir_fp.size() > 0 && fp_reading < 0 && fp_phase[dir_fp[0]] == 0 &&
+        !(u_dut.first_wait && int'(u_dut.stream_session) == dir_fp[0]) &&
+        !(bf_valid && bf_take && int'(bf_session) == dir_fp[0])) begin
       r = dir_fp.pop_front();
       aimed = 1;
     end
-    if ((aimed || gen_on) && fp_reading < 0 && fp_phase[r] == 0 && (aimed || $urandom_range(0, 999) < 20)) begin
+    // The fast path reads its sequence when its first beat is presented, later than this
+    // model does, so no trigger is aimed at a session whose taken frame may still be withdrawn
+    if ((aimed || gen_on) && fp_reading < 0 && fp_phase[r] == 0 && (aimed || $urandom_range(0, 999) < 20) &&
+        !(u_dut.first_wait && int'(u_dut.stream_session) == r) && !(bf_valid && bf_take && int'(bf_session) == r)) begin
       fp_phase[r] = 4;
       fp_count[r] = aimed ? 0 : $urandom_range(0, 40);
       fp_short[r] = aimed;
@@ -1326,6 +1435,11 @@ module tb_tx_sched;
       foreach (segs[s][i]) begin
         if (rr_req_seq - segs[s][i].seq < 32'(segs[s][i].len)) found = segs[s][i];
       end
+      // The stored segments start at snd_una. A found segment that starts below a
+      // request not at snd_una is marked, and the builder must drop it.
+      rr_skip = found != null && rr_req_seq != found.seq && rr_req_seq != segs[s][0].seq;
+      rr_una = segs[s][0].seq;
+      rr_req_at = rr_req_seq;
 
       // The last hint, if it is for this session and sequence, lets the
       // answer come sooner
@@ -1343,11 +1457,12 @@ module tb_tx_sched;
       read_stale_drop = 0;
       rr_stale <= 1'b0;
       stale_at = -1;
-      if (found != null) begin
+      if (found != null && !rr_skip) begin
         rtx_exp.push_back(found);
         rtx_exp_session.push_back(s);
         if (gen_on && $urandom_range(0, 99) < STALE_PCT) stale_at = rr_due + $urandom_range(0, 30);
-      end else rtx_not_found++;
+      end else if (found != null) rtx_skipped++;
+      else rtx_not_found++;
     end
 
     // Every hint names the next lookup of the head request
@@ -1361,12 +1476,16 @@ module tb_tx_sched;
     end
 
     // Response, which may come in the cycle after the request. The head's
-    // range goes on from the end of the segment found, or the head is served.
+    // range goes on from the end of the segment found, from snd_una when
+    // nothing was found below it, or the head is served.
     if (rr_state == 1 && rr_due <= cyc) begin
+      logic [31:0] una_gap = rr_una - rr_req_at;
+      logic [31:0] resume = (una_gap != 0 && !una_gap[31]) ? rr_una : rr_req_at;
       if (req_q.size() != 0) begin
-        logic [31:0] nxt = (rr_seg != null) ? rr_seg.seq + 32'(rr_seg.len) : 32'd0;
+        logic [31:0] nxt = (rr_seg != null) ? rr_seg.seq + 32'(rr_seg.len) : resume;
         logic [31:0] left = req_q[0].fin - nxt;
-        if (rr_seg != null && rr_seg.len != 0 && !left[31] && left != 0) head_cur = nxt;
+        bit on = (rr_seg != null) ? rr_seg.len != 0 : resume != rr_req_at;
+        if (on && !left[31] && left != 0) head_cur = nxt;
         else begin
           void'(req_q.pop_front());
           if (req_q.size() != 0) head_cur = req_q[0].seq;
@@ -1374,6 +1493,7 @@ module tb_tx_sched;
       end
       rr_rsp_valid <= 1'b1;
       rr_rsp_found <= rr_seg != null;
+      rr_rsp_skip <= rr_seg != null && rr_skip;
       if (rr_seg != null) begin
         rr_rsp_seq <= rr_seg.seq;
         rr_rsp_len <= 16'(rr_seg.len);
@@ -1382,9 +1502,13 @@ module tb_tx_sched;
         rr_state = 2;
         read_rsp = 1;
         rr_gap = fast ? 1 : ($urandom_range(0, 1) == 1) ? $urandom_range(1, 40) : 0;
+        if (rr_skip) begin
+          read_stale_drop = 1;
+          read_stale_cyc = cyc;
+        end
       end else begin
-        rr_rsp_seq <= $urandom;
-        rr_rsp_len <= $urandom;
+        rr_rsp_seq <= resume;
+        rr_rsp_len <= '0;
         rr_rsp_sum <= $urandom;
         rr_state = 0;
       end
@@ -1556,8 +1680,9 @@ module tb_tx_sched;
     $display("frames: data %0d rtx %0d syn %0d fin %0d rst %0d ack %0d raw %0d", frames_by_kind[TXK_DATA],
              frames_by_kind[TXK_RTX], frames_by_kind[TXK_SYN], frames_by_kind[TXK_FIN], frames_by_kind[TXK_RST],
              frames_by_kind[TXK_ACK], frames_raw);
-    $display("withdrawn offers %0d, rtx not found %0d, fast-path commits %0d aborts %0d", withdrawn, rtx_not_found,
-             fp_commits, fp_aborts);
+    $display("withdrawn offers %0d, rtx not found %0d, skipped %0d, fast-path commits %0d aborts %0d", withdrawn,
+             rtx_not_found, rtx_skipped, fp_commits, fp_aborts);
+    $display("taken frames withdrawn for a resend %0d", withdrawals);
     $display("rtx request to take: max %0d mean %0d cycles, longest request wait %0d", rtx_lat_max,
              rtx_lat_n > 0 ? rtx_lat_sum / rtx_lat_n : 0, max_wait);
     $display("stale reads: %0d dropped before the take, %0d aborted, %0d after the take", stale_drops, stale_aborts,
@@ -1632,7 +1757,6 @@ module tb_tx_sched;
       cfg[SCFG_REMOTE_IP+:32] = st_rip[s];
       cfg[SCFG_NH_MAC+:48] = st_mac[s];
       cfg[SCFG_MSS+:16] = st_mss[s];
-      cfg[SCFG_WSCALE+:4] = st_ws[s];
       cfg[SCFG_OPT_TS] = st_ots[s];
       cfg[SCFG_OPT_SACK] = st_osack[s];
       cfg[SCFG_OPT_WS] = st_ows[s];
@@ -1825,7 +1949,7 @@ module tb_tx_sched;
     int from = rtx_log_session.size();
     int want_s[$];
     logic [31:0] want_seq[$];
-    dir_request(a, segs[a][1].seq + 32'(segs[a][1].len - 1), segs[a][3].seq + 1);
+    dir_request(a, segs[a][1].seq, segs[a][3].seq + 1);
     dir_request(b, segs[b][2].seq, segs[b][2].seq + 1);
     dir_request(a, segs[a][0].seq, segs[a][0].seq + 1);
     for (int k = 1; k <= 3; k++) begin
@@ -1850,6 +1974,32 @@ module tb_tx_sched;
       end
     end
     $display("request order case: %0d resends", rtx_log_session.size() - from);
+  endtask
+
+  // Ranges that resume. The first starts below snd_una, where nothing is stored,
+  // and must go on from snd_una with segments 0 and 1. The second starts inside
+  // segment 1, which the range before it sent whole, and must resend segments 2
+  // and 3 only.
+  task automatic resume_case(int s);
+    int from = rtx_log_session.size();
+    logic [31:0] want_seq[$];
+    dir_request(s, segs[s][0].seq - 32'd300, segs[s][1].seq + 1);
+    dir_request(s, segs[s][1].seq + 32'd5, segs[s][3].seq + 1);
+    for (int k = 0; k <= 3; k++) want_seq.push_back(segs[s][k].seq);
+    wait_quiet("the range resume case", 6000);
+    if (rtx_log_session.size() - from != want_seq.size()) begin
+      fail($sformatf("range resume case: %0d resends, expected %0d", rtx_log_session.size() - from, want_seq.size()));
+      for (int i = from; i < rtx_log_session.size(); i++)
+        $display("  resend s%0d %08x", rtx_log_session[i], rtx_log_seq[i]);
+      foreach (want_seq[i]) $display("  wanted s%0d %08x", s, want_seq[i]);
+    end else begin
+      foreach (want_seq[i]) begin
+        if (rtx_log_session[from+i] != s || rtx_log_seq[from+i] != want_seq[i])
+          fail($sformatf("range resume case: resend %0d is s%0d %08x, expected s%0d %08x", i,
+                         rtx_log_session[from+i], rtx_log_seq[from+i], s, want_seq[i]));
+      end
+    end
+    $display("range resume case: %0d resends", rtx_log_session.size() - from);
   endtask
 
   // Requests on consecutive cycles, each from segment first[i] to segment
@@ -1965,6 +2115,69 @@ module tb_tx_sched;
     if (frames_by_kind[TXK_DATA] != data_before) fail("release case: a message of the released session was sent");
   endtask
 
+  // Builder hold, directed. A pure ACK whose ACK number is not snd_una holds nothing, not
+  // even in its preview cycle, and one whose ACK number is snd_una holds from that cycle. A
+  // host message taken in the cycle before such a preview has not presented its first beat
+  // when the preview comes, so the resend that the ACK reveals goes ahead of it.
+  task automatic hold_cases();
+    int s = 0;
+    int h = 1 % SESSIONS;
+    logic [31:0] una = segs[s][1].seq;
+    int waited = 0;
+    int from;
+    longint rtx_start = -1;
+    longint host_start = -1;
+
+    fast = 1;
+    hold_take = 1;
+    dir_row_session = s;
+    dir_row_una = una;
+    dir_row_req = 1;
+    host_q.push_back(new_msg(h, 0, 1000));
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(bf_valid && bf_kind == TXK_DATA && int'(bf_session) == h) && waited < 400);
+    if (waited >= 400) fail("hold case: host message never offered");
+
+    dir_look_session = s;
+    dir_look_ack = una + 32'd7;
+    dir_look_cand = 0;
+    dir_look_offered = 1;
+    dir_look_req = 1;
+    repeat (4) @(posedge clk);
+    dir_look_ack = una;
+    dir_look_cand = 1;
+    dir_look_req = 1;
+    repeat (4) @(posedge clk);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(bf_valid && !u_dut.bhold) && waited < 400);
+    if (waited >= 400) fail("hold case: host message not offered again after the hold");
+
+    // The message is taken in the cycle before the preview, then the resend is requested
+    from = start_log_cyc.size();
+    dir_look_offered = 0;
+    dir_look_req = 1;
+    hold_take = 0;
+    repeat (6) @(posedge clk);
+    dir_request(s, segs[s][1].seq, segs[s][1].seq + 1);
+    wait_quiet("the resend behind a message taken before the preview", 4000);
+    for (int i = from; i < start_log_cyc.size(); i++) begin
+      if (start_log_rq[i] == RQ_RTX && start_log_session[i] == s && rtx_start < 0) rtx_start = start_log_cyc[i];
+      if (start_log_rq[i] == RQ_HOST && start_log_session[i] == h && host_start < 0) host_start = start_log_cyc[i];
+    end
+    if (dir_look_checks != 3) fail($sformatf("hold case: %0d previews checked, 3 sent", dir_look_checks));
+    if (rtx_start < 0 || host_start < 0) fail("hold case: the resend or the message never started");
+    else if (host_start < rtx_start)
+      fail($sformatf("hold case: message taken before the preview started at %0d, ahead of the resend at %0d",
+                     host_start, rtx_start));
+    $display("hold case: resend started at %0d, the message taken before the preview at %0d", rtx_start, host_start);
+    fast = 0;
+  endtask
+
   task automatic run_test();
     int vlan = 0;
     void'($value$plusargs("vlan=%d", vlan));
@@ -2016,6 +2229,7 @@ module tb_tx_sched;
     nsq_adv_len = '0;
     rr_rsp_valid = 0;
     rr_rsp_found = 0;
+    rr_rsp_skip = 0;
     rr_rsp_seq = '0;
     rr_rsp_len = '0;
     rr_rsp_sum = '0;
@@ -2136,7 +2350,7 @@ module tb_tx_sched;
       fail($sformatf("rtq_valid to bf_valid took %0d cycles, bound %0d", valid_latency, RTX_LAT_BOUND));
     hint_fast = 1;
     valid_latency = -1;
-    dir_request(1 % SESSIONS, segs[1%SESSIONS][3].seq + 40, segs[1%SESSIONS][3].seq + 40 + 1);
+    dir_request(1 % SESSIONS, segs[1%SESSIONS][3].seq, segs[1%SESSIONS][3].seq + 1);
     wait_quiet("the latency check with the hint", 4000);
     fast = 0;
     $display("retransmission rtq_valid to bf_valid, 2-cycle hinted lookup: %0d cycles (bound %0d)", valid_latency,
@@ -2152,10 +2366,12 @@ module tb_tx_sched;
     stale_case(3 % SESSIONS, 0, 0, "release after the last word");
 
     order_case(4 % SESSIONS, 5 % SESSIONS);
+    resume_case(6 % SESSIONS);
     burst_case("one-session burst", '{6 % SESSIONS, 6 % SESSIONS, 6 % SESSIONS}, '{2, 0, 1}, '{3, 0, 1});
     burst_case("four-session burst", '{1 % SESSIONS, 6 % SESSIONS, 2 % SESSIONS, 7 % SESSIONS}, '{0, 1, 3, 2},
                '{1, 1, 3, 2});
     afull_case();
+    if (hold_on != 0) hold_cases();
 
     // Random traffic, then drain
     gen_on = 1;
@@ -2167,6 +2383,7 @@ module tb_tx_sched;
     if (hold_on != 0) begin
       $display("builder hold: up for %0d cycles, lifted at the length limit %0d times", bhold_up, hold_lifts);
       if (bhold_up == 0 || hold_lifts == 0) fail("hold case: the hold or its length limit was never reached");
+      if (withdrawals == 0) fail("hold case: no taken frame was ever withdrawn for a resend");
     end
 
     // Token buckets: session 0 takes greedily at 300 cycles a token with a burst of 3

@@ -89,14 +89,12 @@ A SEND whose payload read fails hands its bytes, token and cells back, and
 so does a SEND of a session that enters CLOSED before it starts. No frame of
 the old connection starts after the release except the release's own RST.
 
-Not built yet: ending a builder frame that is already on the wire at a
-release with `tuser` (it is sent whole), formal proofs of the retransmission
-buffer's cell free list and room counts, and a formal proof that a session's
+Not built yet: a formal proof of the retransmission buffer's cell free list
+at 16 cells (it is proved at 4), and a formal proof that a session's
 reserved-byte count covers its fast-path frames that have not started. The
-layout flow runs unit by unit, and only `otoe_regs` has finished detailed
-routing. The full
-list, with every failing or missing test, is in the known-issues and
-not-built sections of `doc/verification.rst`.
+layout flow runs unit by unit, and only `otoe_regs` and `otoe_timer_wheel`
+have passed it. The full list, with every failing or missing test, is in the
+known-issues and not-built sections of `doc/verification.rst`.
 
 ## Repository
 
@@ -207,10 +205,11 @@ and 256 templates, from `make synth-full-<unit>` on commit 58ca6e3, one unit
 after the other. The rows of the retransmission buffer and the host DMA come
 from both targets run on the tree of commit da74dc3, and the execute stage's
 from both targets on the tree of commit f50396d (re-pipelined SACK slice).
-The 8-session columns of the scheduler and rx parse come from the tree of
-commit 41201cb (builder hold), the fast path's from the merged tree of
-commit fde93f8, and the host DMA's from the tree of commit 78f98a0 (cut at a
-release). Their 64-session columns are older. The scheduler's
+The 8-session column of rx parse comes from the tree of commit 41201cb
+(builder hold), the scheduler's from commit 1c9734f (withdrawal of a taken
+frame), the fast path's from the merged tree of commit fde93f8, and those of
+the host DMA and rx deliver from the tree of commit 3bc3c6e (host events
+ordered behind received data). Their 64-session columns are older. The scheduler's
 earlier row (36,163 cells) came from an older tree. Its 32-entry
 retransmission request queue is now kept in flops, 1,024 of them for the
 sequence numbers alone, and the unit is over the 40,000-cell aim:
@@ -221,9 +220,9 @@ sequence numbers alone, and the unit is over the 40,000-cell aim:
 | `otoe_sess_exec` | 51,316 | 8,065 | 1.87 ns (E3 pipe to the credit room) | 51,836 | 8,098 | 1.88 ns (E3 pipe to the credit room) |
 | `otoe_rx_parse` | 38,626 | 5,534 | 1.55 ns | 57,675 | 9,311 | 1.52 ns |
 | `otoe_rtx_buf` | 38,734 | 4,727 | 1.75 ns | 109,589 | 10,606 | 1.87 ns |
-| `otoe_tx_sched` | 49,004 | 8,378 | 1.78 ns | 89,766 | 13,262 | 1.74 ns |
-| `otoe_host_dma` | 29,984 | 5,901 | 1.57 ns | 47,509 | 8,727 | 2.02 ns |
-| `otoe_rx_deliver` | 24,893 | 3,935 | 1.61 ns | 29,782 | 4,638 | 1.75 ns |
+| `otoe_tx_sched` | 49,269 | 8,416 | 1.84 ns | 89,766 | 13,262 | 1.74 ns |
+| `otoe_host_dma` | 30,733 | 6,027 | 1.61 ns | 47,509 | 8,727 | 2.02 ns |
+| `otoe_rx_deliver` | 26,684 | 4,029 | 1.65 ns | 29,782 | 4,638 | 1.75 ns |
 | `otoe_regs` | 17,082 | 3,446 | 0.99 ns | 37,027 | 7,204 | 1.00 ns |
 | `otoe_sess_table` | 15,431 | 4,403 | 0.65 ns | 23,904 | 6,770 | 0.64 ns |
 | `otoe_timer_wheel` | 940 | 81 | 0.97 ns | 984 | 90 | 0.97 ns |
@@ -231,7 +230,7 @@ sequence numbers alone, and the unit is over the 40,000-cell aim:
 From 8 to 64 sessions the retransmission buffer grows by 70,855 cells (its
 cells grow eightfold as well), the scheduler by 53,603, the fast path by
 33,242, the registers by 19,945, rx parse by 18,912 and the host DMA by
-17,684, while the execute stage and the timer wheel barely change (the
+16,776, while the execute stage and the timer wheel barely change (the
 8-session figures of most units are older, so the differences also hold their
 later changes). By reading the RTL, the growth is per-session state kept in
 flops because a session named in the request's
