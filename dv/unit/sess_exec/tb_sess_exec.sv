@@ -1880,7 +1880,7 @@ module tb_sess_exec;
     // first one's numbers keeps the answer pending, and the RST with the last one's numbers clears it
     begin_case("sess_exec_closed_rst_last");
     rec = '0;
-    step(ev_reg(ROP_CONFIG, 16'd1460, 4'd7, 1'b0, 1'b0, 1'b0), rec, fx);
+    step(ev_reg(ROP_CONFIG, 16'd1460, 1'b0, 1'b0, 1'b0), rec, fx);
     step(ev_rx(32'h1111_0000, 32'h2222_0000, 16'd100, F_ACK, 16'd40, 1'b0, 32'd0, 32'd0), rec, fx);
     expect_eq("first answer", {fx[FX_MIR_CTL+CTL_RST], fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32],
               rec[REC_RCV_NXT+:32]}, {2'b11, 32'h2222_0000, 32'h1111_0028});
@@ -1895,7 +1895,7 @@ module tb_sess_exec;
               2'b00);
     // The same in SYN_SENT, where the RST's outcome gives the SYN its sequence back
     rec = '0;
-    step(ev_reg(ROP_CONFIG, 16'd1460, 4'd7, 1'b0, 1'b0, 1'b0), rec, fx);
+    step(ev_reg(ROP_CONFIG, 16'd1460, 1'b0, 1'b0, 1'b0), rec, fx);
     step(ev_host(HOP_OPEN, 16'd7, 32'h5000_0000), rec, fx);
     step(ev_tx(TXK_SYN, 32'h5000_0000, 16'd0, 16'd0, 32'd0), rec, fx);
     step(ev_rx(32'h6000_0000, 32'h7000_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
