@@ -415,6 +415,10 @@ module otoe_fast_path_tb;
         fail($sformatf("refreshed builder frame TSval %0d not current", tsval));
     end
     if (has_ts && got.size() >= eo + 4) tsecr = {got[eo], got[eo+1], got[eo+2], got[eo+3]};
+    // A frame cut inside its TSecr shows part of it, so the rest comes from the shadow row
+    // whose ACK number the frame carries
+    else if (has_ts && got.size() > eo && got.size() >= ao + 4)
+      tsecr = shadow_tsecr(f.session, f.start_cyc - 1, ack[31:0], tsecr);
     if (got.size() >= ao + 4 && !ack_seen(f.session, f.start_cyc - 1, ack[31:0],
                                           has_ts && got.size() >= eo + 4, tsecr)) begin
       foreach (hs_cyc[f.session][j])
@@ -460,6 +464,16 @@ module otoe_fast_path_tb;
         return 1;
     end
     return 0;
+  endfunction
+
+  // TSecr of the shadow row of the session in cycle at with this ACK number, or dflt
+  function automatic int unsigned shadow_tsecr(input int s, input longint at, input int unsigned ack,
+                                               input int unsigned dflt);
+    for (int j = 0; j < hs_cyc[s].size(); j++) begin
+      longint valid_to = (j + 1 < hs_cyc[s].size()) ? hs_cyc[s][j+1] : 64'h7fffffffffffffff;
+      if (valid_to >= at && hs_cyc[s][j] <= at && hs_ack[s][j] == ack) return hs_tsecr[s][j];
+    end
+    return dflt;
   endfunction
 
   function automatic bit ts_seen(input longint from, input longint to, input int unsigned v);
