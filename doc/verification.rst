@@ -2027,13 +2027,12 @@ noted.
   2,572 endpoints with less than 512 ps of slack. The earlier failures (3.00
   and 2.88 ns in the execute stage) are gone. Every unit meets the period
   alone at full size (``make synth-full-<unit>``).
-* Timing and area of the execute stages, from
-  ``make build/synth/otoe_sess_exec/timing.txt`` before layout at 8 sessions:
-  the worst path is 1.92 ns, over the 1.9 ns aim and under the 2.56 ns
-  period, from the count of ranges through pipe to the registered credit
-  room in E3 (``u_sack.n3_reg`` to ``u_sack.room_o_reg``), with 51,505 cells
-  and 8,065 flops, since a hole goes whole whenever it fits in cwnd less
-  pipe. The rest of this item is from the design before that compare: the
+* Timing and area of the execute stages, from ``make synth-units`` before
+  layout at 8 sessions on the merged RTL of commit ff6fef6: the worst path
+  is 2.00 ns, over the 1.9 ns aim and under the 2.56 ns period, from the
+  count of lost holes through pipe to the registered credit room in E3
+  (``u_sack.lost3_reg`` to ``u_sack.room_o_reg``), with 51,065 cells and
+  8,074 flops, since a hole goes whole whenever it fits in cwnd less pipe. The rest of this item is from the design before that compare: the
   worst path was 1.87 ns, from the count of lost holes
   (``u_sack.lost3_reg``) to the same register. Listing the slowest path
   to every endpoint with OpenSTA on that netlist, none arrives later than

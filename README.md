@@ -198,41 +198,33 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
-`make build/synth/<unit>/timing.txt` run on each unit as it was changed and
-before the units were merged, except the fast path, the execute stage, the
-session table and the timer wheel, which were run on commit 58ca6e3. The full size is 64 sessions, 2,048 cells
-and 256 templates, from `make synth-full-<unit>` on commit 58ca6e3, one unit
-after the other. The rows of the retransmission buffer and the host DMA come
-from both targets run on the tree of commit da74dc3, and the execute stage's
-from both targets on the tree of commit f50396d (re-pipelined SACK slice).
-The 8-session column of rx parse comes from the tree of commit 41201cb
-(builder hold), the scheduler's from commit 1c9734f (withdrawal of a taken
-frame), the fast path's from the merged tree of commit fde93f8, and those of
-the host DMA and rx deliver from the tree of commit 3bc3c6e (host events
-ordered behind received data). Their 64-session columns are older. The scheduler's
-earlier row (36,163 cells) came from an older tree. Its 32-entry
-retransmission request queue is now kept in flops, 1,024 of them for the
-sequence numbers alone, and the unit is over the 40,000-cell aim:
+`make synth-units` on the RTL of commit ff6fef6, the run that the layout
+constraints come from. The full size is 64 sessions, 2,048 cells and 256
+templates, from `make synth-full-<unit>` on older trees: commit 58ca6e3 for
+most units, da74dc3 for the retransmission buffer and the host DMA, f50396d
+for the execute stage. The full-size columns were not rerun on this RTL. The
+scheduler keeps its 32-entry retransmission request queue in flops, 1,024 of
+them for the sequence numbers alone, and is over the 40,000-cell aim, as are
+the fast path and the execute stage:
 
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
-| `otoe_fast_path` | 55,570 | 8,227 | 1.79 ns | 88,294 | 9,192 | 1.97 ns |
-| `otoe_sess_exec` | 51,505 | 8,065 | 1.92 ns (E3 pipe to the credit room) | 51,836 | 8,098 | 1.88 ns (E3 pipe to the credit room, RTL before the hole-fit compare) |
-| `otoe_rx_parse` | 38,626 | 5,534 | 1.55 ns | 57,675 | 9,311 | 1.52 ns |
-| `otoe_rtx_buf` | 38,734 | 4,727 | 1.75 ns | 109,589 | 10,606 | 1.87 ns |
-| `otoe_tx_sched` | 49,083 | 8,379 | 1.79 ns | 89,766 | 13,262 | 1.74 ns (RTL before the range resume) |
+| `otoe_fast_path` | 57,222 | 8,607 | 1.82 ns | 88,294 | 9,192 | 1.97 ns |
+| `otoe_sess_exec` | 51,065 | 8,074 | 2.00 ns (SACK loss count to the credit room) | 51,836 | 8,098 | 1.88 ns |
+| `otoe_rx_parse` | 38,626 | 5,534 | 1.54 ns | 57,675 | 9,311 | 1.52 ns |
+| `otoe_rtx_buf` | 39,220 | 4,728 | 1.80 ns | 109,589 | 10,606 | 1.87 ns |
+| `otoe_tx_sched` | 49,902 | 8,421 | 1.74 ns | 89,766 | 13,262 | 1.74 ns |
 | `otoe_host_dma` | 30,733 | 6,027 | 1.61 ns | 47,509 | 8,727 | 2.02 ns |
 | `otoe_rx_deliver` | 26,684 | 4,029 | 1.65 ns | 29,782 | 4,638 | 1.75 ns |
-| `otoe_regs` | 17,082 | 3,446 | 0.99 ns | 37,027 | 7,204 | 1.00 ns |
-| `otoe_sess_table` | 15,533 | 4,403 | 0.60 ns | 23,904 | 6,770 | 0.64 ns (RTL before the outcome yield) |
+| `otoe_regs` | 17,202 | 3,472 | 0.99 ns | 37,027 | 7,204 | 1.00 ns |
+| `otoe_sess_table` | 15,485 | 4,407 | 0.65 ns | 23,904 | 6,770 | 0.64 ns |
 | `otoe_timer_wheel` | 940 | 81 | 0.97 ns | 984 | 90 | 0.97 ns |
 
-From 8 to 64 sessions the retransmission buffer grows by 70,855 cells (its
-cells grow eightfold as well), the scheduler by 53,603, the fast path by
-33,242, the registers by 19,945, rx parse by 18,912 and the host DMA by
-16,776, while the execute stage and the timer wheel barely change (the
-8-session figures of most units are older, so the differences also hold their
-later changes). By reading the RTL, the growth is per-session state kept in
+The full-size columns come from older trees, so the growth from 8 to 64
+sessions is only a guide. The retransmission buffer grows most (its cells
+grow eightfold as well), then the scheduler, the fast path, the registers,
+rx parse and the host DMA, while the execute stage and the timer wheel barely
+change. By reading the RTL, the growth is per-session state kept in
 flops because a session named in the request's
 own cycle, or every session, is read in one cycle: the fast path's
 reserved-byte counters and the session table's mirrors (read by the one-cycle
