@@ -60,7 +60,11 @@ port to engine port without a register, the trigger to its answer
 the abort (``s_decide_*`` and ``s_late_*`` to ``m_axis_tx_tlast`` and
 ``m_axis_tx_tuser``). They are timed by the fast path's constraints from the
 input delay to the output delay, and ``make synth`` reports them for the top
-against the same budget (``port_path`` lines of ``timing.txt``).
+against the same budget (``port_path`` lines of ``timing.txt``). On the RTL
+of commit ``6fcb1e7`` at the layout size (``make
+build/synth/otoe_top/timing.txt``) the trigger path takes 1,107 ps, leaving
+429 ps of its 1,536 ps, and the abort path 612 ps, leaving 924 ps. The
+full-size top (``make synth-full``) has not been run with this report.
 
 Both ``make pnr-sdc`` and ``make pnr`` fail when a port of a unit's RTL has no
 ``-max`` and ``-min`` delay pair in the constraints, or when a net of the top
