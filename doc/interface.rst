@@ -94,10 +94,11 @@ starts at byte 54 (no timestamps), 66 (timestamps), 58 or 70 (the same with
 VLAN). Segments of a session that negotiated timestamps carry NOP, NOP and the
 timestamps option (TSval from the timestamp clock, TSecr = TS.Recent). The TCP
 checksum is always in beat 6 and the IPv4 header checksum in beat 3. Every
-segment but a SYN takes its ACK number (``rcv_nxt``), TSecr and TSval in the
-cycle before its first beat is presented, so no segment of a session carries
-an older ACK number or TSecr than one sent before it. An RST takes its
-sequence number then too. A SYN
+segment but a SYN or an RST takes its ACK number (``rcv_nxt``), TSecr and
+TSval in the cycle before its first beat is presented, so no such segment of a
+session carries an older ACK number or TSecr than one sent before it. An RST
+carries the numbers it was prepared with, unless a fast-path frame of its
+session passed it, which refreshes it like any other segment. A SYN
 carries, in this order, MSS, SACK-permitted (when enabled), timestamps (when
 enabled), NOP and window scale (when enabled), padded with NOPs.
 
@@ -1721,10 +1722,10 @@ RST generation. The engine sends an RST in these cases:
 
 SEG.LEN counts the payload, SYN and FIN. The session stays in its state after
 the last two cases, and a SYN in SYN_SENT is resent with its own ISS. A session
-in CLOSED holds at most one such RST, so of several segments that arrive before
-its first beat is presented only the last one is answered. A segment that
-arrives after that gets an RST of its own, because the RST's transmit outcome
-leaves the answer pending when its ACK number is no longer ``rcv_nxt``. TCP segments whose four-tuple
+in CLOSED holds at most one such RST answer. A segment that arrives after the
+RST was prepared rewrites the answer, and the RST's transmit outcome leaves
+the answer pending when its ACK number is no longer ``rcv_nxt``, so the last
+segment is always answered with its own numbers, by the next RST. TCP segments whose four-tuple
 matches no configured session are not answered. They go to the host whole as
 raw-frame records, like other frames the engine does not handle.
 

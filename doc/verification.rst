@@ -447,7 +447,8 @@ The retransmission buffer's checker asserts that no pin outlives its resend:
 a pin is held only while a found read is open, and it is gone in the cycle
 after ``rr_abort`` (``a_pin_in_read``, ``a_pin_not_after_abort``). The output
 stage's checker follows each taken builder frame to its first beat and asserts
-that every frame but a SYN or raw frame is refreshed there (``a_refresh_all``),
+that every frame but a SYN, a raw frame or an RST that no fast-path frame
+passed is refreshed there (``a_refresh_all``),
 that a frame passed by a fast-path frame of its session leaves with a sequence
 number and TSval no older than those of the frames that passed it, that a pure
 ACK is dropped exactly when a committed frame of its session passed it and

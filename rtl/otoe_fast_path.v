@@ -118,8 +118,6 @@ module otoe_fast_path #(
     bf_beat_last,
     bf_drop,
     bf_withdraw,
-    bf_nsq_session,
-    bf_nsq_seq,
     tx_end,
     cw_start_valid,
     cw_start_session,
@@ -269,8 +267,6 @@ module otoe_fast_path #(
   input wire bf_beat_last;
   output wire bf_drop;
   input wire bf_withdraw;
-  output wire [SID_W-1:0] bf_nsq_session;
-  input wire [SEQ_W-1:0] bf_nsq_seq;
 
   // Frame end on the MAC, in the order of the transmit outcomes
   output wire tx_end;
@@ -1112,8 +1108,6 @@ module otoe_fast_path #(
       .bf_beat_last    (bf_beat_last),
       .bf_drop         (bf_drop),
       .bf_withdraw     (bf_withdraw),
-      .bf_nsq_session  (bf_nsq_session),
-      .bf_nsq_seq      (bf_nsq_seq),
       .hs_wr_valid     (hs_wr_valid),
       .hs_wr_session   (hs_wr_session),
       .hs_wr_data      (hs_wr_data),

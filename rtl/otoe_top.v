@@ -291,8 +291,6 @@ module otoe_top #(
   // Next-sequence table
   wire [              SID_W-1:0] nsq_rd_session;
   wire [              SEQ_W-1:0] nsq_rd_seq;
-  wire [              SID_W-1:0] bf_nsq_session;
-  wire [              SEQ_W-1:0] bf_nsq_seq;
   wire                           nsq_adv_valid;
   wire [              SID_W-1:0] nsq_adv_session;
   wire [              LEN_W-1:0] nsq_adv_len;
@@ -803,8 +801,6 @@ module otoe_top #(
       .hrel_len         (hrel_len),
       .nsq_rd_session   (nsq_rd_session),
       .nsq_rd_seq       (nsq_rd_seq),
-      .bf_nsq_session   (bf_nsq_session),
-      .bf_nsq_seq       (bf_nsq_seq),
       .nsq_adv_valid    (nsq_adv_valid),
       .nsq_adv_session  (nsq_adv_session),
       .nsq_adv_len      (nsq_adv_len),
@@ -920,8 +916,6 @@ module otoe_top #(
       .nsw_seq        (nsw_seq),
       .nsq_rd_session (nsq_rd_session),
       .nsq_rd_seq     (nsq_rd_seq),
-      .bf_nsq_session (bf_nsq_session),
-      .bf_nsq_seq     (bf_nsq_seq),
       .nsq_adv_valid  (nsq_adv_valid),
       .nsq_adv_session(nsq_adv_session),
       .nsq_adv_len    (nsq_adv_len),

@@ -63,8 +63,6 @@ module otoe_tx_out #(
     bf_beat_last,
     bf_drop,
     bf_withdraw,
-    bf_nsq_session,
-    bf_nsq_seq,
     hs_wr_valid,
     hs_wr_session,
     hs_wr_data,
@@ -181,8 +179,6 @@ module otoe_tx_out #(
   input wire bf_withdraw;
 
   // Next sequence and header shadow for the fields a builder frame takes at its first beat
-  output wire [SID_W-1:0] bf_nsq_session;
-  input wire [SEQ_W-1:0] bf_nsq_seq;
   input wire hs_wr_valid;
   input wire [SID_W-1:0] hs_wr_session;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -828,14 +824,11 @@ module otoe_tx_out #(
     end
 
     if (fix_start_reg) begin
-      fix_on_next    = !w_raw && w_kind != TXK_SYN;
+      fix_on_next    = !w_raw && w_kind != TXK_SYN && (w_kind != TXK_RST || pass_hit_reg);
       fix_seq_next   = w_seq + (bf_seq_fix ? pass_add_reg : {SEQ_W{1'b0}});
       fix_ack_next   = live_reg[0+:SEQ_W];
       fix_tsecr_next = feed_tsecr_reg;
       fix_tsval_next = w_tsval;
-      if (w_kind == TXK_RST) begin
-        fix_seq_next = bf_nsq_seq;
-      end
       if (w_pay_off == PAYLOAD_OFF_TS || w_pay_off == PAYLOAD_OFF_VLAN_TS) begin
         fix_tsecr_next = live_reg[SEQ_W+:TS_W];
         fix_tsval_next = ts_now;
@@ -1114,7 +1107,6 @@ module otoe_tx_out #(
   assign fp_room = feed_reg == FEED_FP && load_ok;
   assign bf_take = take_bf;
   assign bf_beat_ready = (feed_reg == FEED_BF && load_ok) || feed_reg == FEED_DROP;
-  assign bf_nsq_session = wire_bf_reg[BF_SESSION_LSB+:SID_W];
   assign bf_drop = (drop_now || (feed_reg == FEED_DROP && !cut_reg)) && bf_beat_valid && bf_beat_last;
   assign out_fresh = out_fresh_reg;
   assign out_fp = out_fp_reg;

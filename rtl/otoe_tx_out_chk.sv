@@ -149,7 +149,7 @@ module otoe_tx_out_chk #(
       end
       if (first_load) begin
         waiting          <= 1'b0;
-        expect_fix       <= !wait_raw && wait_kind != TXK_SYN;
+        expect_fix       <= !wait_raw && wait_kind != TXK_SYN && (wait_kind != TXK_RST || passed || pass_now);
         wire_passed      <= passed || pass_now;
         wire_pass_commit <= pass_commit || (pass_now && fp_end_commit);
         wire_pass_end    <= pass_now && fp_end_commit ? fp_wire_seq + 32'(fp_wire_len) : pass_end;
@@ -213,8 +213,8 @@ module otoe_tx_out_chk #(
   assert property (@(posedge clk) disable iff (rst)
       {1'b0, cwq_count_reg} + {3'd0, cw_push_a} + {3'd0, cw_push_b} <= 4'd4 + {3'd0, cwq_count_reg != 3'd0});
 
-  // Hold and refresh: every builder frame but a SYN or raw frame is refreshed at its first
-  // beat, and one that a fast-path frame of its session passed leaves with a sequence number
+  // Hold and refresh: every builder frame but a SYN, a raw frame or an RST that no fast-path
+  // frame passed is refreshed at its first beat, and one that a fast-path frame of its session passed leaves with a sequence number
   // and TSval no older than those of the frames that passed it (a retransmission keeps its
   // sequence number)
   a_refresh_all :

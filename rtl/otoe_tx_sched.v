@@ -78,8 +78,6 @@ module otoe_tx_sched #(
     nsw_seq,
     nsq_rd_session,
     nsq_rd_seq,
-    bf_nsq_session,
-    bf_nsq_seq,
     nsq_adv_valid,
     nsq_adv_session,
     nsq_adv_len,
@@ -251,8 +249,6 @@ module otoe_tx_sched #(
   input wire [SEQ_W-1:0] nsw_seq;
   input wire [SID_W-1:0] nsq_rd_session;
   output wire [SEQ_W-1:0] nsq_rd_seq;
-  input wire [SID_W-1:0] bf_nsq_session;
-  output wire [SEQ_W-1:0] bf_nsq_seq;
   input wire nsq_adv_valid;
   input wire [SID_W-1:0] nsq_adv_session;
   input wire [LEN_W-1:0] nsq_adv_len;
@@ -521,7 +517,6 @@ module otoe_tx_sched #(
   end
 
   assign nsq_rd_seq = proj_reg[nsq_rd_session];
-  assign bf_nsq_seq = nsq_reg[bf_nsq_session];
 
   // Released session. Requests registered before the release are masked in its cycle, and
   // those registered in it are blocked, so every later pick comes from the new mirrors.

@@ -53,7 +53,6 @@ class bf_frame;
   byte unsigned bytes[$];
   int beat;
   // next sequence of its session when its first beat was presented
-  int unsigned nsq_at_start;
   // fast-path frames of its session that passed it between its take and its first beat
   bit passed;
   int unsigned pass_add;
@@ -193,8 +192,6 @@ module otoe_fast_path_tb;
   logic tx_end;
   logic [TS_W-1:0] bf_tsval;
   logic [TS_W-1:0] bf_tsecr;
-  logic [SID_W-1:0] bf_nsq_session;
-  logic [SEQ_W-1:0] bf_nsq_seq;
   logic bf_fin;
   logic bf_store;
   logic [6:0] bf_pay_off;
@@ -405,9 +402,8 @@ module otoe_fast_path_tb;
     tsval = f.tsval;
     ack = f.ack;
     tsecr = f.tsecr;
-    if (f.raw || f.kind == TXK_SYN) return;
-    if (f.kind == TXK_RST) seq = f.nsq_at_start;
-    else if (f.passed && f.kind != TXK_RTX) seq = f.seq + f.pass_add;
+    if (f.raw || f.kind == TXK_SYN || (f.kind == TXK_RST && !f.passed)) return;
+    if (f.passed && f.kind != TXK_RTX) seq = f.seq + f.pass_add;
     if (got.size() >= ao + 4) ack = {got[ao], got[ao+1], got[ao+2], got[ao+3]};
     if (has_ts && got.size() >= to + 4) begin
       tsval = {got[to], got[to+1], got[to+2], got[to+3]};
@@ -994,7 +990,6 @@ module otoe_fast_path_tb;
   end
 
   assign nsq_rd_seq = nsq[nsq_rd_session];
-  assign bf_nsq_seq = nsq[bf_nsq_session];
 
   // Main loop: sample, check, drive
   always @(posedge clk) step();
@@ -1248,7 +1243,6 @@ module otoe_fast_path_tb;
                 wire_bf.start_cyc = cycle;
                 if ($test$plusargs("trace"))
                   $display("@%0d builder frame s%0d kind %0d starts", cycle, wire_bf.session, wire_bf.kind);
-                wire_bf.nsq_at_start = nsq[wire_bf.session];
                 if (wire_bf.store && !wire_bf.raw) begin
                   cw_exp c = new();
                   c.session = wire_bf.session;

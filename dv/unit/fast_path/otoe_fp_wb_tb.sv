@@ -125,8 +125,6 @@ module otoe_fp_wb_tb;
   logic [SEQ_W-1:0] bf_ack = '0;
   logic [TS_W-1:0] bf_tsval = '0;
   logic [TS_W-1:0] bf_tsecr = '0;
-  logic [SID_W-1:0] bf_nsq_session;
-  logic [SEQ_W-1:0] bf_nsq_seq = 32'h10000;
   logic bf_fin = 1'b0;
   logic [15:0] bf_win = '0;
   logic bf_pure = 1'b0;

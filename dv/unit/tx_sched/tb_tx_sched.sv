@@ -274,7 +274,6 @@ module tb_tx_sched;
   logic [SEQ_W-1:0] bf_ack;
   logic [TS_W-1:0] bf_tsval;
   logic [TS_W-1:0] bf_tsecr;
-  logic [SEQ_W-1:0] bf_nsq_seq;
   logic bf_fin;
   logic bf_store;
   logic [6:0] bf_pay_off;
@@ -354,8 +353,6 @@ module tb_tx_sched;
       .nsw_session    (nsw_session),
       .nsw_seq        (nsw_seq),
       .nsq_rd_session (nsq_rd_session),
-      .bf_nsq_session (nsq_rd_session),
-      .bf_nsq_seq     (bf_nsq_seq),
       .nsq_rd_seq     (nsq_rd_seq),
       .nsq_adv_valid  (nsq_adv_valid),
       .nsq_adv_session(nsq_adv_session),
@@ -1236,8 +1233,6 @@ module tb_tx_sched;
     logic [31:0] want = nsq_model[r] + 32'(inflight_len[r]);
     if (!cfg_phase && nsq_rd_seq != want)
       fail($sformatf("nsq read of s%0d gave %08x, expected %08x", r, nsq_rd_seq, want));
-    if (!cfg_phase && bf_nsq_seq != nsq_model[r])
-      fail($sformatf("next-sequence read of s%0d gave %08x, expected %08x", r, bf_nsq_seq, nsq_model[r]));
     if (fp_reading >= 0) begin
       if (r != fp_reading) fail("fast-path read port lost its session");
       fp_seq[r] = nsq_rd_seq;
