@@ -1,6 +1,6 @@
 # Layout constraints of the units, written by syn/pnr/io_budget.py from the
 # boundary figures of make synth-units (syn/pnr/io_figures.tcl), do not edit
-# Syntheses of the RTL of commit ff6fef6
+# Syntheses of the RTL of commit 21b817f
 
 # Engine clock, 390.625 MHz
 set clk_period 2560
@@ -41,8 +41,8 @@ switch -- [current_design] {
     set_input_delay -max 280 -clock clk_in [get_ports {tpl_busy}]
     set_input_delay -min 50 -clock clk_in [get_ports {tpl_busy}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 1380 -clock clk_in [get_ports {cnt_fp}]
-    set_input_delay -min 0 -clock clk_in [get_ports {cnt_fp}]
+    set_input_delay -max 1370 -clock clk_in [get_ports {cnt_fp}]
+    set_input_delay -min 10 -clock clk_in [get_ports {cnt_fp}]
     # inputs, from otoe_host_dma
     set_input_delay -max 110 -clock clk_in [get_ports {dma_rq_pi dma_sq_ci}]
     set_input_delay -min 40 -clock clk_in [get_ports {dma_rq_pi dma_sq_ci}]
@@ -84,7 +84,7 @@ switch -- [current_design] {
     set_output_delay -min 10 -clock clk_out [get_ports {tw_data tw_template tw_word}]
     # outputs, to otoe_fast_path
     set_output_delay -max 180 -clock clk_out [get_ports {tw_valid}]
-    set_output_delay -min 20 -clock clk_out [get_ports {tw_valid}]
+    set_output_delay -min 30 -clock clk_out [get_ports {tw_valid}]
     # outputs, to otoe_fast_path, otoe_rtx_buf, otoe_rx_deliver, otoe_rx_parse, otoe_tx_sched
     set_output_delay -max 730 -clock clk_out [get_ports {scfg_valid}]
     set_output_delay -min 20 -clock clk_out [get_ports {scfg_valid}]
@@ -95,28 +95,28 @@ switch -- [current_design] {
     set_output_delay -max 870 -clock clk_out [get_ports {scfg_session}]
     set_output_delay -min 30 -clock clk_out [get_ports {scfg_session}]
     # outputs, to otoe_fast_path, otoe_rx_deliver
-    set_output_delay -max 350 -clock clk_out [get_ports {td_valid}]
-    set_output_delay -min 30 -clock clk_out [get_ports {td_valid}]
+    set_output_delay -max 310 -clock clk_out [get_ports {td_valid}]
+    set_output_delay -min 50 -clock clk_out [get_ports {td_valid}]
     # outputs, to otoe_fast_path, otoe_rx_deliver
-    set_output_delay -max 370 -clock clk_out [get_ports {td_data}]
+    set_output_delay -max 330 -clock clk_out [get_ports {td_data}]
     set_output_delay -min 10 -clock clk_out [get_ports {td_data}]
     # outputs, to otoe_fast_path, otoe_rx_deliver
-    set_output_delay -max 380 -clock clk_out [get_ports {td_template}]
+    set_output_delay -max 350 -clock clk_out [get_ports {td_template}]
     set_output_delay -min 20 -clock clk_out [get_ports {td_template}]
     # outputs, to otoe_fast_path, otoe_rx_parse, otoe_tx_sched
-    set_output_delay -max 310 -clock clk_out [get_ports {cfg_vlan_id}]
+    set_output_delay -max 280 -clock clk_out [get_ports {cfg_vlan_id}]
     set_output_delay -min 0 -clock clk_out [get_ports {cfg_vlan_id}]
     # outputs, to otoe_fast_path, otoe_rx_parse, otoe_tx_sched
-    set_output_delay -max 370 -clock clk_out [get_ports {cfg_port_mac}]
+    set_output_delay -max 390 -clock clk_out [get_ports {cfg_port_mac}]
     set_output_delay -min 10 -clock clk_out [get_ports {cfg_port_mac}]
     # outputs, to otoe_fast_path, otoe_rx_parse, otoe_tx_sched
-    set_output_delay -max 1030 -clock clk_out [get_ports {cfg_vlan_en}]
+    set_output_delay -max 930 -clock clk_out [get_ports {cfg_vlan_en}]
     set_output_delay -min 10 -clock clk_out [get_ports {cfg_vlan_en}]
     # outputs, to otoe_fast_path, otoe_rx_parse, otoe_tx_sched
-    set_output_delay -max 1080 -clock clk_out [get_ports {cfg_port_ip}]
+    set_output_delay -max 1110 -clock clk_out [get_ports {cfg_port_ip}]
     set_output_delay -min 0 -clock clk_out [get_ports {cfg_port_ip}]
     # outputs, to otoe_fast_path, otoe_tx_sched
-    set_output_delay -max 270 -clock clk_out [get_ports {cfg_vlan_pcp}]
+    set_output_delay -max 310 -clock clk_out [get_ports {cfg_vlan_pcp}]
     set_output_delay -min 0 -clock clk_out [get_ports {cfg_vlan_pcp}]
     # outputs, to otoe_host_dma
     set_output_delay -max 720 -clock clk_out [get_ports {cfg_sq_pi}]
@@ -209,7 +209,7 @@ switch -- [current_design] {
     set_input_delay -min 0 -clock clk_in [get_ports {rst}]
     # inputs, from otoe_fast_path
     set_input_delay -max 170 -clock clk_in [get_ports {txo_valid}]
-    set_input_delay -min 60 -clock clk_in [get_ports {txo_valid}]
+    set_input_delay -min 70 -clock clk_in [get_ports {txo_valid}]
     # inputs, from otoe_fast_path
     set_input_delay -max 330 -clock clk_in [get_ports {txo_data txo_session}]
     set_input_delay -min 60 -clock clk_in [get_ports {txo_data txo_session}]
@@ -259,46 +259,46 @@ switch -- [current_design] {
     set_input_delay -max 110 -clock clk_in [get_ports {tme_valid}]
     set_input_delay -min 40 -clock clk_in [get_ports {tme_valid}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 220 -clock clk_out [get_ports {txo_ready}]
+    set_output_delay -max 190 -clock clk_out [get_ports {txo_ready}]
     set_output_delay -min 10 -clock clk_out [get_ports {txo_ready}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 250 -clock clk_out [get_ports {mir_cwnd_lim}]
-    set_output_delay -min 60 -clock clk_out [get_ports {mir_cwnd_lim}]
+    set_output_delay -max 280 -clock clk_out [get_ports {mir_cwnd_lim}]
+    set_output_delay -min 40 -clock clk_out [get_ports {mir_cwnd_lim}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 1120 -clock clk_out [get_ports {rel_len}]
-    set_output_delay -min 50 -clock clk_out [get_ports {rel_len}]
+    set_output_delay -max 1140 -clock clk_out [get_ports {rel_len}]
+    set_output_delay -min 60 -clock clk_out [get_ports {rel_len}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 1120 -clock clk_out [get_ports {rel_valid}]
-    set_output_delay -min 90 -clock clk_out [get_ports {rel_valid}]
-    # outputs, to otoe_fast_path
-    set_output_delay -max 1130 -clock clk_out [get_ports {rel_session}]
+    set_output_delay -max 1170 -clock clk_out [get_ports {rel_session}]
     set_output_delay -min 70 -clock clk_out [get_ports {rel_session}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 1350 -clock clk_out [get_ports {mir_credit}]
+    set_output_delay -max 1180 -clock clk_out [get_ports {rel_valid}]
+    set_output_delay -min 90 -clock clk_out [get_ports {rel_valid}]
+    # outputs, to otoe_fast_path
+    set_output_delay -max 1680 -clock clk_out [get_ports {mir_credit}]
     set_output_delay -min 80 -clock clk_out [get_ports {mir_credit}]
     # outputs, to otoe_fast_path, otoe_host_dma, otoe_regs, otoe_rtx_buf, otoe_rx_deliver, otoe_rx_parse, otoe_timer_wheel, otoe_tx_sched
-    set_output_delay -max 1410 -clock clk_out [get_ports {init_done}]
+    set_output_delay -max 1490 -clock clk_out [get_ports {init_done}]
     set_output_delay -min 0 -clock clk_out [get_ports {init_done}]
     # outputs, to otoe_fast_path, otoe_host_dma, otoe_rtx_buf, otoe_tx_sched through the glue of the top
-    set_output_delay -max 1630 -clock clk_out [get_ports {rbu_session}]
-    set_output_delay -min 10 -clock clk_out [get_ports {rbu_session}]
-    # outputs, to otoe_fast_path, otoe_host_dma, otoe_rtx_buf, otoe_tx_sched through the glue of the top
-    set_output_delay -max 1650 -clock clk_out [get_ports {rbu_op rbu_valid}]
+    set_output_delay -max 1670 -clock clk_out [get_ports {rbu_op rbu_valid}]
     set_output_delay -min 10 -clock clk_out [get_ports {rbu_op rbu_valid}]
+    # outputs, to otoe_fast_path, otoe_host_dma, otoe_rtx_buf, otoe_tx_sched through the glue of the top
+    set_output_delay -max 1690 -clock clk_out [get_ports {rbu_session}]
+    set_output_delay -min 10 -clock clk_out [get_ports {rbu_session}]
     # outputs, to otoe_fast_path, otoe_host_dma, otoe_tx_sched
-    set_output_delay -max 540 -clock clk_out [get_ports {mir_mss}]
-    set_output_delay -min 70 -clock clk_out [get_ports {mir_mss}]
+    set_output_delay -max 600 -clock clk_out [get_ports {mir_mss}]
+    set_output_delay -min 60 -clock clk_out [get_ports {mir_mss}]
     # outputs, to otoe_fast_path, otoe_host_dma, otoe_tx_sched
-    set_output_delay -max 1500 -clock clk_out [get_ports {mir_est}]
-    set_output_delay -min 40 -clock clk_out [get_ports {mir_est}]
+    set_output_delay -max 1480 -clock clk_out [get_ports {mir_est}]
+    set_output_delay -min 30 -clock clk_out [get_ports {mir_est}]
     # outputs, to otoe_fast_path, otoe_tx_sched
     set_output_delay -max 130 -clock clk_out [get_ports {hs_wr_data}]
     set_output_delay -min -20 -clock clk_out [get_ports {hs_wr_data}]
     # outputs, to otoe_fast_path, otoe_tx_sched
-    set_output_delay -max 300 -clock clk_out [get_ports {hs_wr_valid}]
+    set_output_delay -max 320 -clock clk_out [get_ports {hs_wr_valid}]
     set_output_delay -min 0 -clock clk_out [get_ports {hs_wr_valid}]
     # outputs, to otoe_fast_path, otoe_tx_sched
-    set_output_delay -max 370 -clock clk_out [get_ports {hs_wr_session}]
+    set_output_delay -max 380 -clock clk_out [get_ports {hs_wr_session}]
     set_output_delay -min 20 -clock clk_out [get_ports {hs_wr_session}]
     # outputs, to otoe_host_dma
     set_output_delay -max 150 -clock clk_out [get_ports {hev_session}]
@@ -361,26 +361,26 @@ switch -- [current_design] {
     set_output_delay -max 60 -clock clk_out [get_ports {mir_ack_now mir_ctl}]
     set_output_delay -min 0 -clock clk_out [get_ports {mir_ack_now mir_ctl}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 110 -clock clk_out [get_ports {nsw_seq}]
-    set_output_delay -min 20 -clock clk_out [get_ports {nsw_seq}]
+    set_output_delay -max 120 -clock clk_out [get_ports {nsw_seq}]
+    set_output_delay -min 10 -clock clk_out [get_ports {nsw_seq}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 390 -clock clk_out [get_ports {wb_session}]
+    set_output_delay -max 430 -clock clk_out [get_ports {wb_session}]
     set_output_delay -min 20 -clock clk_out [get_ports {wb_session}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 390 -clock clk_out [get_ports {nsw_session}]
-    set_output_delay -min 40 -clock clk_out [get_ports {nsw_session}]
-    # outputs, to otoe_tx_sched
-    set_output_delay -max 390 -clock clk_out [get_ports {nsw_valid}]
-    set_output_delay -min 60 -clock clk_out [get_ports {nsw_valid}]
+    set_output_delay -max 430 -clock clk_out [get_ports {wb_src}]
+    set_output_delay -min 40 -clock clk_out [get_ports {wb_src}]
     # outputs, to otoe_tx_sched
     set_output_delay -max 430 -clock clk_out [get_ports {mir_closed}]
-    set_output_delay -min 60 -clock clk_out [get_ports {mir_closed}]
+    set_output_delay -min 80 -clock clk_out [get_ports {mir_closed}]
     # outputs, to otoe_tx_sched
     set_output_delay -max 440 -clock clk_out [get_ports {wb_valid}]
     set_output_delay -min 50 -clock clk_out [get_ports {wb_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 450 -clock clk_out [get_ports {wb_src}]
-    set_output_delay -min 50 -clock clk_out [get_ports {wb_src}]
+    set_output_delay -max 470 -clock clk_out [get_ports {nsw_valid}]
+    set_output_delay -min 60 -clock clk_out [get_ports {nsw_valid}]
+    # outputs, to otoe_tx_sched
+    set_output_delay -max 480 -clock clk_out [get_ports {nsw_session}]
+    set_output_delay -min 40 -clock clk_out [get_ports {nsw_session}]
   }
   otoe_sess_exec {
     # inputs, from engine ports
@@ -420,19 +420,19 @@ switch -- [current_design] {
     set_output_delay -max 180 -clock clk_out [get_ports {ex_out_valid}]
     set_output_delay -min 20 -clock clk_out [get_ports {ex_out_valid}]
     # outputs, to otoe_sess_table, otoe_tx_sched
-    set_output_delay -max 360 -clock clk_out [get_ports {ex_out_rec}]
+    set_output_delay -max 350 -clock clk_out [get_ports {ex_out_rec}]
     set_output_delay -min 0 -clock clk_out [get_ports {ex_out_rec}]
     # outputs, to otoe_tx_sched
     set_output_delay -max 130 -clock clk_out [get_ports {rtq_end}]
     set_output_delay -min 10 -clock clk_out [get_ports {rtq_end}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 190 -clock clk_out [get_ports {rtq_seq}]
-    set_output_delay -min 20 -clock clk_out [get_ports {rtq_seq}]
+    set_output_delay -max 170 -clock clk_out [get_ports {rtq_seq}]
+    set_output_delay -min 10 -clock clk_out [get_ports {rtq_seq}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1530 -clock clk_out [get_ports {rtq_valid}]
+    set_output_delay -max 1600 -clock clk_out [get_ports {rtq_valid}]
     set_output_delay -min 30 -clock clk_out [get_ports {rtq_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1570 -clock clk_out [get_ports {rtq_session}]
+    set_output_delay -max 1660 -clock clk_out [get_ports {rtq_session}]
     set_output_delay -min 10 -clock clk_out [get_ports {rtq_session}]
   }
   otoe_timer_wheel {
@@ -550,17 +550,17 @@ switch -- [current_design] {
     set_output_delay -max 180 -clock clk_out [get_ports {rxa_end}]
     set_output_delay -min 10 -clock clk_out [get_ports {rxa_end}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1010 -clock clk_out [get_ports {rxa_valid}]
-    set_output_delay -min 10 -clock clk_out [get_ports {rxa_valid}]
+    set_output_delay -max 940 -clock clk_out [get_ports {rxa_valid}]
+    set_output_delay -min 0 -clock clk_out [get_ports {rxa_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1090 -clock clk_out [get_ports {rxa_doff}]
-    set_output_delay -min 20 -clock clk_out [get_ports {rxa_doff}]
+    set_output_delay -max 1080 -clock clk_out [get_ports {rxa_doff}]
+    set_output_delay -min 30 -clock clk_out [get_ports {rxa_doff}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1210 -clock clk_out [get_ports {rxa_pure}]
+    set_output_delay -max 1190 -clock clk_out [get_ports {rxa_pure}]
     set_output_delay -min -20 -clock clk_out [get_ports {rxa_pure}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1300 -clock clk_out [get_ports {rxa_ack}]
-    set_output_delay -min 30 -clock clk_out [get_ports {rxa_ack}]
+    set_output_delay -max 1220 -clock clk_out [get_ports {rxa_ack}]
+    set_output_delay -min 40 -clock clk_out [get_ports {rxa_ack}]
     # outputs, unused by otoe_rx_deliver
     set_output_delay -max 0 -clock clk_out [get_ports {pbw_keep}]
     set_output_delay -min 0 -clock clk_out [get_ports {pbw_keep}]
@@ -672,42 +672,39 @@ switch -- [current_design] {
     set_input_delay -min 40 -clock clk_in [get_ports {bf_pay_off}]
     # inputs, from otoe_tx_sched
     set_input_delay -max 190 -clock clk_in [get_ports {bf_pure}]
-    set_input_delay -min 50 -clock clk_in [get_ports {bf_pure}]
+    set_input_delay -min 70 -clock clk_in [get_ports {bf_pure}]
     # inputs, from otoe_tx_sched
     set_input_delay -max 210 -clock clk_in [get_ports {tb_ok}]
     set_input_delay -min 50 -clock clk_in [get_ports {tb_ok}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 220 -clock clk_in [get_ports {bf_fin}]
-    set_input_delay -min 60 -clock clk_in [get_ports {bf_fin}]
-    # inputs, from otoe_tx_sched
     set_input_delay -max 230 -clock clk_in [get_ports {nsq_rd_seq}]
     set_input_delay -min 10 -clock clk_in [get_ports {nsq_rd_seq}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 240 -clock clk_in [get_ports {bf_nsq_seq}]
-    set_input_delay -min 10 -clock clk_in [get_ports {bf_nsq_seq}]
+    set_input_delay -max 250 -clock clk_in [get_ports {bf_fin}]
+    set_input_delay -min 60 -clock clk_in [get_ports {bf_fin}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 290 -clock clk_in [get_ports {bf_store}]
-    set_input_delay -min 90 -clock clk_in [get_ports {bf_store}]
+    set_input_delay -max 300 -clock clk_in [get_ports {bf_store}]
+    set_input_delay -min 80 -clock clk_in [get_ports {bf_store}]
     # inputs, from otoe_tx_sched
     set_input_delay -max 390 -clock clk_in [get_ports {bf_beat_last}]
-    set_input_delay -min 80 -clock clk_in [get_ports {bf_beat_last}]
+    set_input_delay -min 90 -clock clk_in [get_ports {bf_beat_last}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 430 -clock clk_in [get_ports {bf_rel}]
-    set_input_delay -min 60 -clock clk_in [get_ports {bf_rel}]
+    set_input_delay -max 440 -clock clk_in [get_ports {bf_rel}]
+    set_input_delay -min 50 -clock clk_in [get_ports {bf_rel}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 440 -clock clk_in [get_ports {bf_beat_keep}]
+    set_input_delay -max 450 -clock clk_in [get_ports {bf_beat_keep}]
     set_input_delay -min 70 -clock clk_in [get_ports {bf_beat_keep}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 530 -clock clk_in [get_ports {bf_withdraw}]
-    set_input_delay -min 60 -clock clk_in [get_ports {bf_withdraw}]
+    set_input_delay -max 500 -clock clk_in [get_ports {bf_withdraw}]
+    set_input_delay -min 90 -clock clk_in [get_ports {bf_withdraw}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 690 -clock clk_in [get_ports {bf_beat_data}]
-    set_input_delay -min 80 -clock clk_in [get_ports {bf_beat_data}]
+    set_input_delay -max 660 -clock clk_in [get_ports {bf_beat_valid}]
+    set_input_delay -min 60 -clock clk_in [get_ports {bf_beat_valid}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 730 -clock clk_in [get_ports {bf_beat_valid}]
-    set_input_delay -min 50 -clock clk_in [get_ports {bf_beat_valid}]
+    set_input_delay -max 680 -clock clk_in [get_ports {bf_beat_data}]
+    set_input_delay -min 70 -clock clk_in [get_ports {bf_beat_data}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 1010 -clock clk_in [get_ports {bf_valid}]
+    set_input_delay -max 880 -clock clk_in [get_ports {bf_valid}]
     set_input_delay -min 50 -clock clk_in [get_ports {bf_valid}]
     # outputs, to engine ports
     set_output_delay -max 512 -clock clk_out [get_ports {m_axis_tx_tdata m_axis_tx_tkeep m_axis_tx_tlast m_axis_tx_tuser m_axis_tx_tvalid m_outcome_seq m_outcome_status m_outcome_tag s_trig_accept s_trig_reason s_trig_tag}]
@@ -716,7 +713,7 @@ switch -- [current_design] {
     set_output_delay -max 512 -clock clk_out [get_ports {m_outcome_valid}]
     set_output_delay -min 0 -clock clk_out [get_ports {m_outcome_valid}]
     # outputs, to engine ports, otoe_tx_sched
-    set_output_delay -max 520 -clock clk_out [get_ports {m_outcome_session}]
+    set_output_delay -max 530 -clock clk_out [get_ports {m_outcome_session}]
     set_output_delay -min 0 -clock clk_out [get_ports {m_outcome_session}]
     # outputs, to otoe_host_dma
     set_output_delay -max 580 -clock clk_out [get_ports {hr_grant}]
@@ -773,106 +770,100 @@ switch -- [current_design] {
     set_output_delay -max 440 -clock clk_out [get_ports {txo_session}]
     set_output_delay -min 10 -clock clk_out [get_ports {txo_session}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 220 -clock clk_out [get_ports {bf_drop}]
+    set_output_delay -max 190 -clock clk_out [get_ports {bf_drop}]
     set_output_delay -min 30 -clock clk_out [get_ports {bf_drop}]
     # outputs, to otoe_tx_sched
     set_output_delay -max 230 -clock clk_out [get_ports {nsq_rd_session}]
     set_output_delay -min 10 -clock clk_out [get_ports {nsq_rd_session}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 240 -clock clk_out [get_ports {bf_nsq_session}]
-    set_output_delay -min 10 -clock clk_out [get_ports {bf_nsq_session}]
-    # outputs, to otoe_tx_sched
-    set_output_delay -max 450 -clock clk_out [get_ports {bf_take}]
+    set_output_delay -max 430 -clock clk_out [get_ports {bf_take}]
     set_output_delay -min 30 -clock clk_out [get_ports {bf_take}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 610 -clock clk_out [get_ports {tx_end}]
+    set_output_delay -max 540 -clock clk_out [get_ports {tx_end}]
     set_output_delay -min 30 -clock clk_out [get_ports {tx_end}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 680 -clock clk_out [get_ports {tb_take_valid}]
+    set_output_delay -max 700 -clock clk_out [get_ports {sess_busy}]
+    set_output_delay -min 30 -clock clk_out [get_ports {sess_busy}]
+    # outputs, to otoe_tx_sched
+    set_output_delay -max 700 -clock clk_out [get_ports {tb_take_valid}]
     set_output_delay -min 60 -clock clk_out [get_ports {tb_take_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 710 -clock clk_out [get_ports {sess_busy}]
-    set_output_delay -min 20 -clock clk_out [get_ports {sess_busy}]
+    set_output_delay -max 800 -clock clk_out [get_ports {bf_beat_ready}]
+    set_output_delay -min 40 -clock clk_out [get_ports {bf_beat_ready}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 820 -clock clk_out [get_ports {bf_beat_ready}]
-    set_output_delay -min 20 -clock clk_out [get_ports {bf_beat_ready}]
+    set_output_delay -max 990 -clock clk_out [get_ports {tb_take_session}]
+    set_output_delay -min 50 -clock clk_out [get_ports {tb_take_session}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1000 -clock clk_out [get_ports {tb_take_session}]
-    set_output_delay -min 60 -clock clk_out [get_ports {tb_take_session}]
-    # outputs, to otoe_tx_sched
-    set_output_delay -max 1230 -clock clk_out [get_ports {nsq_adv_len}]
+    set_output_delay -max 1280 -clock clk_out [get_ports {nsq_adv_len}]
     set_output_delay -min 40 -clock clk_out [get_ports {nsq_adv_len}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1350 -clock clk_out [get_ports {nsq_adv_valid}]
-    set_output_delay -min 40 -clock clk_out [get_ports {nsq_adv_valid}]
+    set_output_delay -max 1400 -clock clk_out [get_ports {nsq_adv_fp}]
+    set_output_delay -min 50 -clock clk_out [get_ports {nsq_adv_fp}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1350 -clock clk_out [get_ports {proj_adj_valid}]
-    set_output_delay -min 70 -clock clk_out [get_ports {proj_adj_valid}]
-    # outputs, to otoe_tx_sched
-    set_output_delay -max 1350 -clock clk_out [get_ports {proj_adj_sub}]
+    set_output_delay -max 1410 -clock clk_out [get_ports {proj_adj_sub}]
     set_output_delay -min 90 -clock clk_out [get_ports {proj_adj_sub}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1360 -clock clk_out [get_ports {proj_adj_len}]
-    set_output_delay -min 60 -clock clk_out [get_ports {proj_adj_len}]
+    set_output_delay -max 1420 -clock clk_out [get_ports {nsq_adv_valid}]
+    set_output_delay -min 30 -clock clk_out [get_ports {nsq_adv_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1370 -clock clk_out [get_ports {nsq_adv_fp}]
-    set_output_delay -min 30 -clock clk_out [get_ports {nsq_adv_fp}]
+    set_output_delay -max 1440 -clock clk_out [get_ports {proj_adj_valid}]
+    set_output_delay -min 80 -clock clk_out [get_ports {proj_adj_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1440 -clock clk_out [get_ports {proj_adj_session}]
-    set_output_delay -min 100 -clock clk_out [get_ports {proj_adj_session}]
+    set_output_delay -max 1470 -clock clk_out [get_ports {proj_adj_len}]
+    set_output_delay -min 70 -clock clk_out [get_ports {proj_adj_len}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1480 -clock clk_out [get_ports {nsq_adv_session}]
-    set_output_delay -min 60 -clock clk_out [get_ports {nsq_adv_session}]
+    set_output_delay -max 1540 -clock clk_out [get_ports {nsq_adv_session}]
+    set_output_delay -min 50 -clock clk_out [get_ports {nsq_adv_session}]
+    # outputs, to otoe_tx_sched
+    set_output_delay -max 1540 -clock clk_out [get_ports {proj_adj_session}]
+    set_output_delay -min 90 -clock clk_out [get_ports {proj_adj_session}]
   }
   otoe_tx_sched {
     # inputs, from engine ports
     set_input_delay -max 512 -clock clk_in [get_ports {rst}]
     set_input_delay -min 0 -clock clk_in [get_ports {rst}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 100 -clock clk_in [get_ports {proj_adj_len proj_adj_session proj_adj_sub proj_adj_valid}]
-    set_input_delay -min 40 -clock clk_in [get_ports {proj_adj_len proj_adj_session proj_adj_sub proj_adj_valid}]
-    # inputs, from otoe_fast_path
-    set_input_delay -max 110 -clock clk_in [get_ports {bf_nsq_session nsq_adv_fp}]
-    set_input_delay -min 40 -clock clk_in [get_ports {bf_nsq_session nsq_adv_fp}]
+    set_input_delay -max 100 -clock clk_in [get_ports {nsq_adv_fp proj_adj_len proj_adj_session proj_adj_sub proj_adj_valid}]
+    set_input_delay -min 40 -clock clk_in [get_ports {nsq_adv_fp proj_adj_len proj_adj_session proj_adj_sub proj_adj_valid}]
     # inputs, from otoe_fast_path
     set_input_delay -max 180 -clock clk_in [get_ports {bf_beat_ready}]
-    set_input_delay -min 20 -clock clk_in [get_ports {bf_beat_ready}]
+    set_input_delay -min 30 -clock clk_in [get_ports {bf_beat_ready}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 360 -clock clk_in [get_ports {sess_busy}]
+    set_input_delay -max 300 -clock clk_in [get_ports {sess_busy}]
     set_input_delay -min 80 -clock clk_in [get_ports {sess_busy}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 380 -clock clk_in [get_ports {nsq_rd_session}]
+    set_input_delay -max 440 -clock clk_in [get_ports {nsq_rd_session}]
     set_input_delay -min 70 -clock clk_in [get_ports {nsq_rd_session}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 770 -clock clk_in [get_ports {fo_valid}]
-    set_input_delay -min 50 -clock clk_in [get_ports {fo_valid}]
+    set_input_delay -max 750 -clock clk_in [get_ports {fo_valid}]
+    set_input_delay -min 40 -clock clk_in [get_ports {fo_valid}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 780 -clock clk_in [get_ports {nsq_adv_session}]
+    set_input_delay -max 820 -clock clk_in [get_ports {tx_end}]
+    set_input_delay -min 60 -clock clk_in [get_ports {tx_end}]
+    # inputs, from otoe_fast_path
+    set_input_delay -max 830 -clock clk_in [get_ports {nsq_adv_session}]
     set_input_delay -min 80 -clock clk_in [get_ports {nsq_adv_session}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 850 -clock clk_in [get_ports {tx_end}]
-    set_input_delay -min 70 -clock clk_in [get_ports {tx_end}]
+    set_input_delay -max 890 -clock clk_in [get_ports {nsq_adv_valid}]
+    set_input_delay -min 70 -clock clk_in [get_ports {nsq_adv_valid}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 900 -clock clk_in [get_ports {nsq_adv_valid}]
-    set_input_delay -min 80 -clock clk_in [get_ports {nsq_adv_valid}]
+    set_input_delay -max 980 -clock clk_in [get_ports {bf_drop}]
+    set_input_delay -min 20 -clock clk_in [get_ports {bf_drop}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 1010 -clock clk_in [get_ports {bf_drop}]
-    set_input_delay -min 30 -clock clk_in [get_ports {bf_drop}]
-    # inputs, from otoe_fast_path
-    set_input_delay -max 1050 -clock clk_in [get_ports {fo_session}]
-    set_input_delay -min 60 -clock clk_in [get_ports {fo_session}]
-    # inputs, from otoe_fast_path
-    set_input_delay -max 1060 -clock clk_in [get_ports {nsq_adv_len}]
+    set_input_delay -max 1030 -clock clk_in [get_ports {nsq_adv_len}]
     set_input_delay -min 60 -clock clk_in [get_ports {nsq_adv_len}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 1290 -clock clk_in [get_ports {tb_take_valid}]
-    set_input_delay -min 30 -clock clk_in [get_ports {tb_take_valid}]
+    set_input_delay -max 1040 -clock clk_in [get_ports {fo_session}]
+    set_input_delay -min 70 -clock clk_in [get_ports {fo_session}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 1440 -clock clk_in [get_ports {tb_take_session}]
-    set_input_delay -min 80 -clock clk_in [get_ports {tb_take_session}]
+    set_input_delay -max 1270 -clock clk_in [get_ports {tb_take_valid}]
+    set_input_delay -min 40 -clock clk_in [get_ports {tb_take_valid}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 1440 -clock clk_in [get_ports {bf_take}]
-    set_input_delay -min 90 -clock clk_in [get_ports {bf_take}]
+    set_input_delay -max 1380 -clock clk_in [get_ports {tb_take_session}]
+    set_input_delay -min 50 -clock clk_in [get_ports {tb_take_session}]
+    # inputs, from otoe_fast_path
+    set_input_delay -max 1680 -clock clk_in [get_ports {bf_take}]
+    set_input_delay -min 120 -clock clk_in [get_ports {bf_take}]
     # inputs, from otoe_host_dma
     set_input_delay -max 140 -clock clk_in [get_ports {hd_valid hm_valid}]
     set_input_delay -min 50 -clock clk_in [get_ports {hd_valid hm_valid}]
@@ -1003,32 +994,29 @@ switch -- [current_design] {
     set_output_delay -max 130 -clock clk_out [get_ports {bf_beat_keep}]
     set_output_delay -min 30 -clock clk_out [get_ports {bf_beat_keep}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 230 -clock clk_out [get_ports {bf_nsq_seq}]
-    set_output_delay -min 20 -clock clk_out [get_ports {bf_nsq_seq}]
-    # outputs, to otoe_fast_path
-    set_output_delay -max 260 -clock clk_out [get_ports {bf_withdraw}]
+    set_output_delay -max 230 -clock clk_out [get_ports {bf_withdraw}]
     set_output_delay -min 0 -clock clk_out [get_ports {bf_withdraw}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 350 -clock clk_out [get_ports {bf_valid}]
-    set_output_delay -min 50 -clock clk_out [get_ports {bf_valid}]
+    set_output_delay -max 410 -clock clk_out [get_ports {bf_valid}]
+    set_output_delay -min 60 -clock clk_out [get_ports {bf_valid}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 420 -clock clk_out [get_ports {bf_beat_valid}]
+    set_output_delay -max 490 -clock clk_out [get_ports {bf_beat_last}]
+    set_output_delay -min 20 -clock clk_out [get_ports {bf_beat_last}]
+    # outputs, to otoe_fast_path
+    set_output_delay -max 490 -clock clk_out [get_ports {bf_beat_valid}]
     set_output_delay -min 30 -clock clk_out [get_ports {bf_beat_valid}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 470 -clock clk_out [get_ports {bf_beat_last}]
-    set_output_delay -min 40 -clock clk_out [get_ports {bf_beat_last}]
+    set_output_delay -max 800 -clock clk_out [get_ports {tb_ok}]
+    set_output_delay -min 50 -clock clk_out [get_ports {tb_ok}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 600 -clock clk_out [get_ports {tb_ok}]
-    set_output_delay -min 40 -clock clk_out [get_ports {tb_ok}]
-    # outputs, to otoe_fast_path
-    set_output_delay -max 1270 -clock clk_out [get_ports {bf_beat_data}]
+    set_output_delay -max 1330 -clock clk_out [get_ports {bf_beat_data}]
     set_output_delay -min 60 -clock clk_out [get_ports {bf_beat_data}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 1440 -clock clk_out [get_ports {nsq_rd_seq}]
+    set_output_delay -max 1400 -clock clk_out [get_ports {nsq_rd_seq}]
     set_output_delay -min 10 -clock clk_out [get_ports {nsq_rd_seq}]
     # outputs, to otoe_fast_path, otoe_rtx_buf through the glue of the top
     set_output_delay -max 1290 -clock clk_out [get_ports {hb_len}]
-    set_output_delay -min 20 -clock clk_out [get_ports {hb_len}]
+    set_output_delay -min 10 -clock clk_out [get_ports {hb_len}]
     # outputs, to otoe_fast_path, otoe_rtx_buf, otoe_tx_sched through the glue of the top
     set_output_delay -max 1110 -clock clk_out [get_ports {hb_valid}]
     set_output_delay -min 30 -clock clk_out [get_ports {hb_valid}]
@@ -1089,23 +1077,23 @@ switch -- [current_design] {
     set_input_delay -max 400 -clock clk_in [get_ports {cw_word_data}]
     set_input_delay -min 60 -clock clk_in [get_ports {cw_word_data}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 920 -clock clk_in [get_ports {rsv_rel_session}]
+    set_input_delay -max 900 -clock clk_in [get_ports {rsv_rel_session}]
     set_input_delay -min 60 -clock clk_in [get_ports {rsv_rel_session}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 920 -clock clk_in [get_ports {rsv_rel_valid}]
-    set_input_delay -min 100 -clock clk_in [get_ports {rsv_rel_valid}]
+    set_input_delay -max 970 -clock clk_in [get_ports {rsv_rel_valid}]
+    set_input_delay -min 110 -clock clk_in [get_ports {rsv_rel_valid}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 1060 -clock clk_in [get_ports {rsv_rel_len}]
+    set_input_delay -max 1030 -clock clk_in [get_ports {rsv_rel_len}]
     set_input_delay -min 70 -clock clk_in [get_ports {rsv_rel_len}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 1260 -clock clk_in [get_ports {rsv_valid}]
-    set_input_delay -min 20 -clock clk_in [get_ports {rsv_valid}]
+    set_input_delay -max 1250 -clock clk_in [get_ports {rsv_valid}]
+    set_input_delay -min 30 -clock clk_in [get_ports {rsv_valid}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 1410 -clock clk_in [get_ports {rsv_len}]
+    set_input_delay -max 1350 -clock clk_in [get_ports {rsv_len}]
     set_input_delay -min 10 -clock clk_in [get_ports {rsv_len}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 1410 -clock clk_in [get_ports {rsv_session}]
-    set_input_delay -min 60 -clock clk_in [get_ports {rsv_session}]
+    set_input_delay -max 1350 -clock clk_in [get_ports {rsv_session}]
+    set_input_delay -min 40 -clock clk_in [get_ports {rsv_session}]
     # inputs, from otoe_host_dma, otoe_tx_sched through the glue of the top
     set_input_delay -max 100 -clock clk_in [get_ports {hrel_len hrel_session hrel_valid}]
     set_input_delay -min 40 -clock clk_in [get_ports {hrel_len hrel_session hrel_valid}]
@@ -1125,31 +1113,31 @@ switch -- [current_design] {
     set_input_delay -max 160 -clock clk_in [get_ports {rbu_session}]
     set_input_delay -min 60 -clock clk_in [get_ports {rbu_session}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 220 -clock clk_in [get_ports {rr_data_ready}]
+    set_input_delay -max 230 -clock clk_in [get_ports {rr_data_ready}]
     set_input_delay -min 50 -clock clk_in [get_ports {rr_data_ready}]
+    # inputs, from otoe_tx_sched
+    set_input_delay -max 340 -clock clk_in [get_ports {lk_valid}]
+    set_input_delay -min 50 -clock clk_in [get_ports {lk_valid}]
     # inputs, from otoe_tx_sched
     set_input_delay -max 350 -clock clk_in [get_ports {rr_abort}]
     set_input_delay -min 10 -clock clk_in [get_ports {rr_abort}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 370 -clock clk_in [get_ports {lk_valid}]
-    set_input_delay -min 50 -clock clk_in [get_ports {lk_valid}]
-    # inputs, from otoe_tx_sched
-    set_input_delay -max 610 -clock clk_in [get_ports {rr_req_valid}]
+    set_input_delay -max 600 -clock clk_in [get_ports {rr_req_valid}]
     set_input_delay -min 50 -clock clk_in [get_ports {rr_req_valid}]
     # inputs, from otoe_tx_sched
     set_input_delay -max 690 -clock clk_in [get_ports {rr_req_seq rr_req_session}]
     set_input_delay -min 30 -clock clk_in [get_ports {rr_req_seq rr_req_session}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 1200 -clock clk_in [get_ports {lk_session}]
-    set_input_delay -min 10 -clock clk_in [get_ports {lk_session}]
-    # inputs, from otoe_tx_sched
-    set_input_delay -max 1210 -clock clk_in [get_ports {lk_seq}]
+    set_input_delay -max 1090 -clock clk_in [get_ports {lk_seq}]
     set_input_delay -min 20 -clock clk_in [get_ports {lk_seq}]
+    # inputs, from otoe_tx_sched
+    set_input_delay -max 1110 -clock clk_in [get_ports {lk_session}]
+    set_input_delay -min 10 -clock clk_in [get_ports {lk_session}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 640 -clock clk_out [get_ports {cells_avail}]
+    set_output_delay -max 840 -clock clk_out [get_ports {cells_avail}]
     set_output_delay -min 30 -clock clk_out [get_ports {cells_avail}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 730 -clock clk_out [get_ports {cells_room}]
+    set_output_delay -max 910 -clock clk_out [get_ports {cells_room}]
     set_output_delay -min 60 -clock clk_out [get_ports {cells_room}]
     # outputs, to otoe_host_dma
     set_output_delay -max 830 -clock clk_out [get_ports {sess_drained}]
@@ -1164,36 +1152,39 @@ switch -- [current_design] {
     set_output_delay -max 90 -clock clk_out [get_ports {rr_data_last}]
     set_output_delay -min 0 -clock clk_out [get_ports {rr_data_last}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 590 -clock clk_out [get_ports {rr_stale}]
-    set_output_delay -min 30 -clock clk_out [get_ports {rr_stale}]
+    set_output_delay -max 580 -clock clk_out [get_ports {rr_stale}]
+    set_output_delay -min 50 -clock clk_out [get_ports {rr_stale}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 690 -clock clk_out [get_ports {rr_rsp_found}]
+    set_output_delay -max 660 -clock clk_out [get_ports {rr_rsp_found}]
     set_output_delay -min 0 -clock clk_out [get_ports {rr_rsp_found}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 740 -clock clk_out [get_ports {rr_data_valid}]
-    set_output_delay -min 20 -clock clk_out [get_ports {rr_data_valid}]
+    set_output_delay -max 760 -clock clk_out [get_ports {rr_data_valid}]
+    set_output_delay -min 30 -clock clk_out [get_ports {rr_data_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1170 -clock clk_out [get_ports {rr_rsp_sum}]
+    set_output_delay -max 1220 -clock clk_out [get_ports {rr_rsp_sum}]
     set_output_delay -min 0 -clock clk_out [get_ports {rr_rsp_sum}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1210 -clock clk_out [get_ports {rr_rsp_valid}]
+    set_output_delay -max 1270 -clock clk_out [get_ports {rr_rsp_valid}]
     set_output_delay -min 20 -clock clk_out [get_ports {rr_rsp_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1280 -clock clk_out [get_ports {rr_req_ready}]
-    set_output_delay -min 40 -clock clk_out [get_ports {rr_req_ready}]
+    set_output_delay -max 1350 -clock clk_out [get_ports {rr_req_ready}]
+    set_output_delay -min 50 -clock clk_out [get_ports {rr_req_ready}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1500 -clock clk_out [get_ports {rr_rsp_len rr_rsp_seq}]
-    set_output_delay -min 20 -clock clk_out [get_ports {rr_rsp_len rr_rsp_seq}]
+    set_output_delay -max 1550 -clock clk_out [get_ports {rr_rsp_seq}]
+    set_output_delay -min 20 -clock clk_out [get_ports {rr_rsp_seq}]
+    # outputs, to otoe_tx_sched
+    set_output_delay -max 1560 -clock clk_out [get_ports {rr_rsp_len}]
+    set_output_delay -min 20 -clock clk_out [get_ports {rr_rsp_len}]
   }
   otoe_host_dma {
     # inputs, from engine ports
     set_input_delay -max 512 -clock clk_in [get_ports {m_axi_arready m_axi_awready m_axi_bid m_axi_bresp m_axi_bvalid m_axi_rdata m_axi_rid m_axi_rlast m_axi_rresp m_axi_rvalid m_axi_wready rst}]
     set_input_delay -min 0 -clock clk_in [get_ports {m_axi_arready m_axi_awready m_axi_bid m_axi_bresp m_axi_bvalid m_axi_rdata m_axi_rid m_axi_rlast m_axi_rresp m_axi_rvalid m_axi_wready rst}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 1370 -clock clk_in [get_ports {hr_grant}]
-    set_input_delay -min 20 -clock clk_in [get_ports {hr_grant}]
+    set_input_delay -max 1340 -clock clk_in [get_ports {hr_grant}]
+    set_input_delay -min 30 -clock clk_in [get_ports {hr_grant}]
     # inputs, from otoe_fast_path
-    set_input_delay -max 1390 -clock clk_in [get_ports {hr_reason}]
+    set_input_delay -max 1370 -clock clk_in [get_ports {hr_reason}]
     set_input_delay -min 20 -clock clk_in [get_ports {hr_reason}]
     # inputs, from otoe_regs
     set_input_delay -max 100 -clock clk_in [get_ports {sq_doorbell}]
@@ -1229,23 +1220,23 @@ switch -- [current_design] {
     set_input_delay -max 340 -clock clk_in [get_ports {hd_ready}]
     set_input_delay -min 70 -clock clk_in [get_ports {hd_ready}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 630 -clock clk_in [get_ports {hm_ready}]
+    set_input_delay -max 620 -clock clk_in [get_ports {hm_ready}]
     set_input_delay -min 90 -clock clk_in [get_ports {hm_ready}]
     # outputs, to engine ports
     set_output_delay -max 512 -clock clk_out [get_ports {m_axi_araddr m_axi_arburst m_axi_arcache m_axi_arid m_axi_arlen m_axi_arlock m_axi_arprot m_axi_arsize m_axi_arvalid m_axi_awaddr m_axi_awburst m_axi_awcache m_axi_awid m_axi_awlen m_axi_awlock m_axi_awprot m_axi_awsize m_axi_awvalid m_axi_bready m_axi_rready m_axi_wdata m_axi_wlast m_axi_wstrb m_axi_wvalid}]
     set_output_delay -min 0 -clock clk_out [get_ports {m_axi_araddr m_axi_arburst m_axi_arcache m_axi_arid m_axi_arlen m_axi_arlock m_axi_arprot m_axi_arsize m_axi_arvalid m_axi_awaddr m_axi_awburst m_axi_awcache m_axi_awid m_axi_awlen m_axi_awlock m_axi_awprot m_axi_awsize m_axi_awvalid m_axi_bready m_axi_rready m_axi_wdata m_axi_wlast m_axi_wstrb m_axi_wvalid}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 160 -clock clk_out [get_ports {hr_valid}]
-    set_output_delay -min 20 -clock clk_out [get_ports {hr_valid}]
+    set_output_delay -max 150 -clock clk_out [get_ports {hr_valid}]
+    set_output_delay -min 30 -clock clk_out [get_ports {hr_valid}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 910 -clock clk_out [get_ports {hr_len}]
+    set_output_delay -max 880 -clock clk_out [get_ports {hr_len}]
     set_output_delay -min 0 -clock clk_out [get_ports {hr_len}]
     # outputs, to otoe_fast_path
-    set_output_delay -max 1190 -clock clk_out [get_ports {hr_session}]
-    set_output_delay -min 150 -clock clk_out [get_ports {hr_session}]
+    set_output_delay -max 1180 -clock clk_out [get_ports {hr_session}]
+    set_output_delay -min 140 -clock clk_out [get_ports {hr_session}]
     # outputs, to otoe_fast_path, otoe_rtx_buf through the glue of the top
     set_output_delay -max 1290 -clock clk_out [get_ports {hrel_len}]
-    set_output_delay -min 20 -clock clk_out [get_ports {hrel_len}]
+    set_output_delay -min 10 -clock clk_out [get_ports {hrel_len}]
     # outputs, to otoe_fast_path, otoe_rtx_buf, otoe_tx_sched through the glue of the top
     set_output_delay -max 1120 -clock clk_out [get_ports {hrel_session}]
     set_output_delay -min 10 -clock clk_out [get_ports {hrel_session}]
@@ -1280,25 +1271,25 @@ switch -- [current_design] {
     set_output_delay -max 470 -clock clk_out [get_ports {hce_session}]
     set_output_delay -min 30 -clock clk_out [get_ports {hce_session}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 70 -clock clk_out [get_ports {hm_sum}]
-    set_output_delay -min 10 -clock clk_out [get_ports {hm_sum}]
+    set_output_delay -max 100 -clock clk_out [get_ports {hm_sum}]
+    set_output_delay -min 20 -clock clk_out [get_ports {hm_sum}]
     # outputs, to otoe_tx_sched
     set_output_delay -max 130 -clock clk_out [get_ports {hd_data}]
-    set_output_delay -min 10 -clock clk_out [get_ports {hd_data}]
+    set_output_delay -min 0 -clock clk_out [get_ports {hd_data}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 250 -clock clk_out [get_ports {hm_valid}]
-    set_output_delay -min 20 -clock clk_out [get_ports {hm_valid}]
+    set_output_delay -max 270 -clock clk_out [get_ports {hm_valid}]
+    set_output_delay -min 30 -clock clk_out [get_ports {hm_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 580 -clock clk_out [get_ports {hm_session}]
-    set_output_delay -min 50 -clock clk_out [get_ports {hm_session}]
+    set_output_delay -max 590 -clock clk_out [get_ports {hm_session}]
+    set_output_delay -min 60 -clock clk_out [get_ports {hm_session}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 740 -clock clk_out [get_ports {hd_valid}]
+    set_output_delay -max 900 -clock clk_out [get_ports {hd_valid}]
     set_output_delay -min 20 -clock clk_out [get_ports {hd_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 820 -clock clk_out [get_ports {hm_len}]
+    set_output_delay -max 970 -clock clk_out [get_ports {hm_len}]
     set_output_delay -min 20 -clock clk_out [get_ports {hm_len}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1410 -clock clk_out [get_ports {hm_raw}]
+    set_output_delay -max 1490 -clock clk_out [get_ports {hm_raw}]
     set_output_delay -min 20 -clock clk_out [get_ports {hm_raw}]
     # outputs, unused by otoe_tx_sched
     set_output_delay -max 0 -clock clk_out [get_ports {hd_keep hd_last}]
