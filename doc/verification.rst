@@ -2029,7 +2029,7 @@ noted.
   and 2.88 ns in the execute stage) are gone. Every unit meets the period
   alone at full size (``make synth-full-<unit>``).
 * Timing and area of the execute stages, from ``make synth-units`` before
-  layout at 8 sessions on the merged RTL of commit ff6fef6: the worst path
+  layout at 8 sessions on the merged RTL of commit 21b817f: the worst path
   is 2.00 ns, over the 1.9 ns aim and under the 2.56 ns period, from the
   count of lost holes through pipe to the registered credit room in E3
   (``u_sack.lost3_reg`` to ``u_sack.room_o_reg``), with 51,065 cells and

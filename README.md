@@ -198,7 +198,7 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
-`make synth-units` on the RTL of commit ff6fef6, the run that the layout
+`make synth-units` on the RTL of commit 21b817f, the run that the layout
 constraints come from. The full size is 64 sessions, 2,048 cells and 256
 templates, from `make synth-full-<unit>` on older trees: commit 58ca6e3 for
 most units, da74dc3 for the retransmission buffer and the host DMA, f50396d
@@ -209,11 +209,11 @@ the fast path and the execute stage:
 
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
-| `otoe_fast_path` | 57,222 | 8,607 | 1.82 ns | 88,294 | 9,192 | 1.97 ns |
+| `otoe_fast_path` | 57,204 | 8,608 | 1.83 ns | 88,294 | 9,192 | 1.97 ns |
 | `otoe_sess_exec` | 51,065 | 8,074 | 2.00 ns (SACK loss count to the credit room) | 51,836 | 8,098 | 1.88 ns |
 | `otoe_rx_parse` | 38,626 | 5,534 | 1.54 ns | 57,675 | 9,311 | 1.52 ns |
 | `otoe_rtx_buf` | 39,220 | 4,728 | 1.80 ns | 109,589 | 10,606 | 1.87 ns |
-| `otoe_tx_sched` | 49,902 | 8,421 | 1.74 ns | 89,766 | 13,262 | 1.74 ns |
+| `otoe_tx_sched` | 49,224 | 8,421 | 1.81 ns | 89,766 | 13,262 | 1.74 ns |
 | `otoe_host_dma` | 30,733 | 6,027 | 1.61 ns | 47,509 | 8,727 | 2.02 ns |
 | `otoe_rx_deliver` | 26,684 | 4,029 | 1.65 ns | 29,782 | 4,638 | 1.75 ns |
 | `otoe_regs` | 17,202 | 3,472 | 0.99 ns | 37,027 | 7,204 | 1.00 ns |
