@@ -163,20 +163,23 @@ minutes at 7.8 GB, and the whole run 174 minutes on three cores of a busy
 machine. The hold buffers are about a sixth of the unit's cells, so a smaller
 margin may do for the larger units.
 
-``otoe_regs`` was laid out again on the current constraints (commit
-``b182bba``) with the RTL of commit ``8f82072``, four cores, and passed:
-27,101 cells, 3,505 um2 at 48.3%, no DRC violation, no unrouted net, no port
-without a delay, setup slack +353 ps at WC and +757 ps at BC, hold slack +99
-ps at WC and +28 ps at BC (``make pnr-report``). The worst setup path now
-starts at ``cnt_fp``, and the worst hold path at BC ends at ``scfg_data``.
-Hold repair inserted 2,185 buffers after clock tree synthesis and 1,705
-after global routing. Detailed routing took 31 minutes and peaked at 8.5
-GB. A first attempt was stopped by the kernel for lack of memory in
-detailed routing on a loaded machine, and the flow went on from global
-routing, so the stages add up to about 48 minutes.
+``otoe_regs`` was last laid out on the RTL of commit ``ff6fef6`` with the
+constraints from the syntheses of that commit, on four cores, and passed:
+27,342 cells, 3,520 um2 at 48.5%, no DRC violation, no unrouted net, no port
+without a delay, setup slack +196 ps at WC and +612 ps at BC, hold slack +101
+ps at WC and +30 ps at BC (``make pnr-report``). The worst setup path starts
+at ``cnt_fp``, and the worst hold path at BC ends at ``scfg_data``. The run
+took 37 minutes, 22 of them in detailed routing at 8.9 GB. The final
+constraints come from the syntheses of commit ``21b817f``, which removed a
+port of the output stage. Their ``otoe_regs`` block differs in 12 figures:
+9 are looser and the -max delays of ``cfg_port_ip``, ``cfg_port_mac`` and
+``cfg_vlan_pcp`` are 20 to 40 ps tighter. The layout was not timed again
+against them. Its worst path to an output has 810 ps of setup slack at WC.
 
 ``otoe_timer_wheel`` (8 sessions) passed on the RTL of commit ``1284da5`` with
-the same flow: 10,195 cells, 1,352 um2 at 46.1%, no DRC violation, no
+the same flow and older constraints, which left ports of other units without
+a delay and differ from the final ones in its block, so the result no longer
+stands: 10,195 cells, 1,352 um2 at 46.1%, no DRC violation, no
 unrouted net, setup slack +678 ps at WC and +952 ps at BC, hold slack +85 ps
 at WC and +34 ps at BC. The flow's own synthesis, without ABC, gives
 far more cells than the 940 of ``make synth``, and hold repair inserted

@@ -92,8 +92,8 @@ the old connection starts after the release except the release's own RST.
 Not built yet: a formal proof of the retransmission buffer's cell free list
 at 16 cells (it is proved at 4), and a formal proof that a session's
 reserved-byte count covers its fast-path frames that have not started. The
-layout flow runs unit by unit, and only `otoe_regs` and `otoe_timer_wheel`
-have passed it. The full list, with every failing or missing test, is in the
+layout flow runs unit by unit, and only `otoe_regs` has passed it on the
+current constraints. The full list, with every failing or missing test, is in the
 known-issues and not-built sections of `doc/verification.rst`.
 
 ## Repository
@@ -293,25 +293,34 @@ them.
 ### Layout
 
 `make pnr` lays out each unit at 8 sessions, 256 cells and 256 templates in
-the OpenROAD flow (ASAP7, corners WC and BC), one unit after the other. Two
-units have passed (`make pnr-report`, `otoe_regs` on the RTL of commit 031dc0f
-and `otoe_timer_wheel` on commit 1284da5, both with the 60 ps hold margin):
+the OpenROAD flow (ASAP7, corners WC and BC), one unit after the other, from
+constraints that `make pnr-sdc` writes from the unit syntheses. `make pnr`
+first checks that every port of every unit has a -max and a -min delay, and
+the flow fails a unit with a port or endpoint that is not constrained.
+`otoe_regs` passes on the RTL of commit ff6fef6 (its own RTL has not changed
+since) with the constraints from the syntheses of that commit
+(`make pnr-report`, 60 ps hold margin):
 
-| Unit | Cells | Area | Utilisation | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted | Result |
-|---|---|---|---|---|---|---|---|---|
-| `otoe_regs` | 27,671 | 3,536 um2 | 49.0% | +200 ps / +595 ps | +105 ps / +31 ps | 0 | 0 | pass |
-| `otoe_timer_wheel` | 10,195 | 1,352 um2 | 46.1% | +678 ps / +952 ps | +85 ps / +34 ps | 0 | 0 | pass |
+| Unit | Cells | Area | Utilisation | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted | Ports without a delay | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `otoe_regs` | 27,342 | 3,520 um2 | 48.5% | +196 ps / +612 ps | +101 ps / +30 ps | 0 | 0 | 0 | pass |
 
-The first run of `otoe_regs` repaired hold to zero slack and ended 22 ps short
-at BC (22,003 cells, hold -22 ps at BC). The flow now repairs hold to a 60 ps
-margin, which took 4,470 hold buffers and 174 minutes on 3 cores of a shared
-machine, 130 of them in detailed routing, with the router at 7.8 GB. The timer
-wheel run took about 130 minutes on a heavily loaded machine, 67 of them in
-detailed routing at 3.6 GB. `otoe_sess_table` failed in its first run at clock
-tree synthesis, where hold repair reached the flow's buffer limit with 251 ps
-of hold still missing (see `doc/layout.rst`). The other seven units have not
-been laid out. The method, the constraints and the stage figures are in
-`doc/layout.rst`.
+The run took 37 minutes on four cores, 22 of them in detailed routing at
+8.9 GB. The final constraints come from the syntheses of commit 21b817f,
+which removed a port of the output stage. Their `otoe_regs` block differs
+from the one laid out in 12 figures: 9 are looser and three output -max
+delays are 20 to 40 ps tighter (`cfg_port_ip`, `cfg_port_mac`,
+`cfg_vlan_pcp`). The layout was not timed again against them. Its worst
+output path has 810 ps of setup slack at WC.
+
+`otoe_timer_wheel` passed on older constraints that left ports without a
+delay, and its block of the final constraints differs from those, so its
+earlier result no longer stands. Its layout on the final constraints had not
+finished when this release was made. `otoe_sess_table` failed in its first
+run at clock tree synthesis, where hold repair reached the flow's buffer limit
+with 251 ps of hold still missing (see `doc/layout.rst`). The other seven units
+have not been laid out. The method, the constraints and the stage figures are
+in `doc/layout.rst`.
 
 The gate-level checks ran on commit 031dc0f at the layout size (figures in
 `doc/layout.rst`, Gate-level checks). `make gate-reset` passes on the flat
@@ -320,4 +329,4 @@ synthesis with the units kept as modules, and its pcap file equals the RTL
 run's at the same size and seed. Both testbenches were built with the
 commands of `make gate-e2e`, but the target has not yet run from start to end.
 
-Not measured yet: timing after layout of any unit other than `otoe_regs` and `otoe_timer_wheel`, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
+Not measured yet: timing after layout of any unit other than `otoe_regs`, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
