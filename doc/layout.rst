@@ -176,10 +176,13 @@ port of the output stage. Their ``otoe_regs`` block differs in 12 figures:
 ``cfg_vlan_pcp`` are 20 to 40 ps tighter. The layout was not timed again
 against them. Its worst path to an output has 810 ps of setup slack at WC.
 
-``otoe_timer_wheel`` (8 sessions) passed on the RTL of commit ``1284da5`` with
-the same flow and older constraints, which left ports of other units without
-a delay and differ from the final ones in its block, so the result no longer
-stands: 10,195 cells, 1,352 um2 at 46.1%, no DRC violation, no
+``otoe_timer_wheel`` (8 sessions, RTL unchanged since commit ``1284da5``)
+was laid out on the constraints from the syntheses of commit ``ff6fef6``,
+whose timer wheel block is the final one, and passed: 10,198 cells,
+1,351 um2 at 46.1%, no DRC violation, no unrouted net, no port without a
+delay, setup slack +668 ps at WC and +942 ps at BC, hold slack +84 ps at WC
+and +36 ps at BC, in 13 minutes on four cores with the router at 4.1 GB.
+An earlier run on the older constraints had passed with similar figures: 10,195 cells, 1,352 um2 at 46.1%, no DRC violation, no
 unrouted net, setup slack +678 ps at WC and +952 ps at BC, hold slack +85 ps
 at WC and +34 ps at BC. The flow's own synthesis, without ABC, gives
 far more cells than the 940 of ``make synth``, and hold repair inserted

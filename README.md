@@ -92,8 +92,8 @@ the old connection starts after the release except the release's own RST.
 Not built yet: a formal proof of the retransmission buffer's cell free list
 at 16 cells (it is proved at 4), and a formal proof that a session's
 reserved-byte count covers its fast-path frames that have not started. The
-layout flow runs unit by unit, and only `otoe_regs` has passed it on the
-current constraints. The full list, with every failing or missing test, is in the
+layout flow runs unit by unit, and only `otoe_regs` and `otoe_timer_wheel`
+have passed it. The full list, with every failing or missing test, is in the
 known-issues and not-built sections of `doc/verification.rst`.
 
 ## Repository
@@ -297,26 +297,25 @@ the OpenROAD flow (ASAP7, corners WC and BC), one unit after the other, from
 constraints that `make pnr-sdc` writes from the unit syntheses. `make pnr`
 first checks that every port of every unit has a -max and a -min delay, and
 the flow fails a unit with a port or endpoint that is not constrained.
-`otoe_regs` passes on the RTL of commit ff6fef6 (its own RTL has not changed
-since) with the constraints from the syntheses of that commit
-(`make pnr-report`, 60 ps hold margin):
+`otoe_regs` and `otoe_timer_wheel` pass on the RTL of commit ff6fef6 (their
+own RTL has not changed since) with the constraints from the syntheses of
+that commit (`make pnr-report`, 60 ps hold margin):
 
 | Unit | Cells | Area | Utilisation | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted | Ports without a delay | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `otoe_regs` | 27,342 | 3,520 um2 | 48.5% | +196 ps / +612 ps | +101 ps / +30 ps | 0 | 0 | 0 | pass |
+| `otoe_timer_wheel` | 10,198 | 1,351 um2 | 46.1% | +668 ps / +942 ps | +84 ps / +36 ps | 0 | 0 | 0 | pass |
 
-The run took 37 minutes on four cores, 22 of them in detailed routing at
-8.9 GB. The final constraints come from the syntheses of commit 21b817f,
-which removed a port of the output stage. Their `otoe_regs` block differs
-from the one laid out in 12 figures: 9 are looser and three output -max
-delays are 20 to 40 ps tighter (`cfg_port_ip`, `cfg_port_mac`,
+The `otoe_regs` run took 37 minutes on four cores, 22 of them in detailed
+routing at 8.9 GB, and the timer wheel's 13 minutes. The final constraints
+come from the syntheses of commit 21b817f, which removed a port of the output
+stage. Their `otoe_timer_wheel` block is the one laid out. Their `otoe_regs`
+block differs from the one laid out in 12 figures: 9 are looser and three
+output -max delays are 20 to 40 ps tighter (`cfg_port_ip`, `cfg_port_mac`,
 `cfg_vlan_pcp`). The layout was not timed again against them. Its worst
 output path has 810 ps of setup slack at WC.
 
-`otoe_timer_wheel` passed on older constraints that left ports without a
-delay, and its block of the final constraints differs from those, so its
-earlier result no longer stands. Its layout on the final constraints had not
-finished when this release was made. `otoe_sess_table` failed in its first
+`otoe_sess_table` failed in its first
 run at clock tree synthesis, where hold repair reached the flow's buffer limit
 with 251 ps of hold still missing (see `doc/layout.rst`). The other seven units
 have not been laid out. The method, the constraints and the stage figures are
@@ -329,4 +328,4 @@ synthesis with the units kept as modules, and its pcap file equals the RTL
 run's at the same size and seed. Both testbenches were built with the
 commands of `make gate-e2e`, but the target has not yet run from start to end.
 
-Not measured yet: timing after layout of any unit other than `otoe_regs`, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
+Not measured yet: timing after layout of any unit other than `otoe_regs` and `otoe_timer_wheel`, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
