@@ -148,14 +148,15 @@ The top-level testbench build runs at a higher priority than the other phases.
 |---|---|---|---|
 | Trigger to first beat, idle port | 3 cycles on every trigger checked | 3 cycles | `make test` (`trig_latency`) |
 | Trigger to first beat behind a frame on the wire | within 3 cycles of its last beat on every trigger checked, 10,000 random triggers a seed with no order overtaken | 3 cycles | `make test` (`trig_latency`, `trig_10k`) |
-| Fast retransmission, third duplicate ACK or partial ACK to first beat | all within the rule in `rtx_latency` (53), `rtx_hold` (80), `newreno_two` and `newreno_stream`; largest 14 cycles on an idle port, 20 with a frame ahead; 4 of the 76 keepalive trials of `rtx_hold` at each seed take 17 to 23 cycles (known issue) | 16 cycles | `make test` |
-| SACK retransmission, ACK that reveals the hole to first beat | every hole within the rule, a second hole of the same ACK counting the resend ahead of it (`dr15_sack`, `wrap_ws14`) | 16 cycles plus the frames ahead | `make test` |
+| Fast retransmission, third duplicate ACK or partial ACK to first beat | all within the rule in `rtx_latency` (53), `newreno_two` and `newreno_stream`; in `rtx_hold` 2 of the 76 keepalive trials at seed 1 and 4 at seed 2 take 17 cycles, in `rtx_phase` 3 of 76 trials a seed are over the rule behind a builder frame that started 1 to 3 cycles after the ACK (up to 109 cycles), and after an RTO `rto_partial` sees the segment at a partial ACK up to 10 cycles over the rule (known issues) | 16 cycles plus the frames ahead | `make test` |
+| SACK retransmission, ACK that reveals the hole to first beat | every hole within the rule, a second hole of the same ACK counting the resend ahead of it (`dr15_sack`, `wrap_ws14`), also right after a frame of the session (`sack_own_frame`), and a 15,000-byte hole that fits goes as one range with no segment twice (`sack_hole_range`) | 16 cycles plus the frames ahead | `make test` |
 | Beat fill with 16 sessions sending | 99.3% with 64-byte messages, 100.0% with 64 to 1,448 bytes and with 1,460 bytes | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`) |
+| Beat fill with 8 sessions sending, worst window of 2,000 cycles | 64-byte messages: 73.15% (seed 2), 64 to 1,448 bytes: 80.90% (seed 1), in the first window after every session has started and 98% or more in every later window (known issue); 1,460 bytes and the 30-window phase sweep: 98% or more in every window | 98% | `make test` (`fill_98_64_8s`, `fill_98_8s`, `fill_98_1460_8s`, `fill_phase_8s`) |
 | Back-to-back 64-byte frames received | 10,294 frames at 10.5 cycles a frame, none dropped | no drop | `make test` (`rx_linerate`) |
 | 1% loss both ways, 8 sessions | every stream exact and every resend within its budget at both seeds | exact streams | `make test` (`loss_1pct`) |
 | 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seed 1, with the builder hold and the earlier traffic and measurement: 316 and 300 segments dropped, every stream exact, all 318 resends explained by the channel; 33 fast and SACK resends measured against the rule (100 wanted), 1 over it (9 cycles after the frame ahead against 3); the changed traffic and measurement not yet run (known issue) | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
-| Top-level tests (60 tests on 122 seed lines, each run with a tshark check and most with a session-counter check) | 364 result lines pass; the 2 failing lines (`rtx_hold`) are a known issue of `doc/verification.rst` | all pass | `make test` |
+| Top-level tests (76 tests on 154 seed lines, each run with a tshark check and most with a session-counter check) | 451 result lines pass; the 11 failing lines (`rtx_hold`, `rtx_phase`, `rto_partial`, `fill_98_8s`, `fill_98_64_8s` and the pcap check of `ack_forward` at seed 1) are known issues, each excused only by the pattern of its named miss | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of this release; M10 and M20 were then dropped as their lines are gone, and their drawn replacements M39 and M40 are killed (`MUTANT_IDS="M39 M40" make mutants`) | every row killed, at most two waived | `make mutants-ci` |
