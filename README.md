@@ -159,13 +159,13 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Top-level tests (76 tests on 154 seed lines, each run with a tshark check and most with a session-counter check) | 451 result lines pass; the 11 failing lines (`rtx_hold`, `rtx_phase`, `rto_partial`, `fill_98_8s`, `fill_98_64_8s` and the pcap check of `ack_forward` at seed 1) are known issues, each excused only by the pattern of its named miss | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
-| Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of this release; M10 and M20 were then dropped as their lines are gone, and their drawn replacements M39 and M40 are killed (`MUTANT_IDS="M39 M40" make mutants`) | every row killed, at most two waived | `make mutants-ci` |
-| RTL line and branch coverage over the unit and top-level tests | 99.5% of lines and 98.6% of branches over 222 instrumented runs of this release, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
-| Cover points of the test plan | all 334 hit in the clean-clone run of this release, every covergroup sampled from a clocked block | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
+| Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit 38e287c, M39 and M40 included (drawn to replace M10 and M20, whose lines are gone) | every row killed, at most two waived | `make mutants-ci` |
+| RTL line and branch coverage over the unit and top-level tests | 99.5% of lines and 98.6% of branches over 248 instrumented runs in the clean-clone CI run of commit 38e287c, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
+| Cover points of the test plan | all 334 hit in the clean-clone CI run of commit 38e287c, every covergroup sampled from a clocked block | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
 | Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.31 ns, no failing endpoint, on commit 1284da5 | 2.56 ns, aim 2.3 ns | `make synth-full` |
 | Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles | every control output known | `make gate-reset` |
 | `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | passes at seed 1 with its tshark and session-counter checks, pcap equal to the RTL run's; 3.4 s run, about 70 minutes to build on a loaded machine, 7.3 GB peak | passes | `make gate-e2e` |
-| CI wall-clock time on this machine | 2,932 s in a clean-clone run of this release's RTL and testbench (lint 278 s, elab 297 s, formal 374 s, top-level build 1,038 s and tests 342 s, unit tests 2,213 s, mutants 2,927 s, coverage report 6 s, side by side, with a synthesis sharing the machine at the start), 509 passed, 0 failed, mutants 30 of 30 killed; over the aim | 30 minutes | `bash .ci/run` |
+| CI wall-clock time on this machine | 1,620 s in a clean-clone run of commit 38e287c (lint 147 s, elab 138 s, formal 174 s, top-level build 608 s and tests 326 s, unit tests 1,144 s, mutants 1,620 s, coverage report 3 s, side by side), 606 passed, 0 failed, formal 14 of 14, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
 
 ## Formal proofs
 
