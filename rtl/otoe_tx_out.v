@@ -178,7 +178,7 @@ module otoe_tx_out #(
   output wire bf_drop;
   input wire bf_withdraw;
 
-  // Next sequence and header shadow for the fields a builder frame takes at its first beat
+  // Header shadow writes, for the fields a builder frame takes at its first beat
   input wire hs_wr_valid;
   input wire [SID_W-1:0] hs_wr_session;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -767,8 +767,9 @@ module otoe_tx_out #(
   // Every taken builder frame but a SYN or raw frame leaves with the rcv_nxt, TS.Recent and TSval
   // of the cycle before its first beat is presented. A frame that a fast-path frame of its
   // session passed also takes the sequence number behind that frame, unless it is a
-  // retransmission, and an RST takes the next sequence of that cycle, because a later segment
-  // to a CLOSED session rewrites both of its numbers. The TCP checksum is updated by RFC 1624.
+  // retransmission. An RST that no fast-path frame passed keeps the numbers it was prepared
+  // with, because its outcome tells the pipeline which segment it answered. The TCP checksum
+  // is updated by RFC 1624.
   // The header layout follows from the payload offset (66 and 70 carry the timestamp option,
   // 58 and 70 a VLAN tag).
   otoe_ram_1r1w #(
