@@ -163,18 +163,16 @@ minutes at 7.8 GB, and the whole run 174 minutes on three cores of a busy
 machine. The hold buffers are about a sixth of the unit's cells, so a smaller
 margin may do for the larger units.
 
-``otoe_regs`` was last laid out on the RTL of commit ``ff6fef6`` with the
-constraints from the syntheses of that commit, on four cores, and passed:
-27,342 cells, 3,520 um2 at 48.5%, no DRC violation, no unrouted net, no port
-without a delay, setup slack +196 ps at WC and +612 ps at BC, hold slack +101
-ps at WC and +30 ps at BC (``make pnr-report``). The worst setup path starts
-at ``cnt_fp``, and the worst hold path at BC ends at ``scfg_data``. The run
-took 37 minutes, 22 of them in detailed routing at 8.9 GB. The final
-constraints come from the syntheses of commit ``21b817f``, which removed a
-port of the output stage. Their ``otoe_regs`` block differs in 12 figures:
-9 are looser and the -max delays of ``cfg_port_ip``, ``cfg_port_mac`` and
-``cfg_vlan_pcp`` are 20 to 40 ps tighter. The layout was not timed again
-against them. Its worst path to an output has 810 ps of setup slack at WC.
+``otoe_regs`` was last laid out on the RTL of commit ``7f35f1b`` with the
+final constraints, which come from the syntheses of commit ``21b817f``, on
+four cores, and passed: 27,258 cells, 3,515 um2 at 48.4%, no DRC violation,
+no unrouted net, no port without a delay, setup slack +274 ps at WC and +653
+ps at BC, hold slack +101 ps at WC and +31 ps at BC (``make pnr-report``).
+The worst setup path starts at ``cnt_fp``, and the worst hold path at BC ends
+at ``cfg_vlan_pcp``. The run took 36 minutes, 25 of them in detailed routing
+at 8.8 GB. The run before it, on the constraints of commit ``ff6fef6``, had
+passed with similar figures (27,342 cells, setup +196 ps and +612 ps, hold
++101 ps and +30 ps).
 
 ``otoe_timer_wheel`` (8 sessions, RTL unchanged since commit ``1284da5``)
 was laid out on the constraints from the syntheses of commit ``ff6fef6``,

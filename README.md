@@ -298,23 +298,18 @@ the OpenROAD flow (ASAP7, corners WC and BC), one unit after the other, from
 constraints that `make pnr-sdc` writes from the unit syntheses. `make pnr`
 first checks that every port of every unit has a -max and a -min delay, and
 the flow fails a unit with a port or endpoint that is not constrained.
-`otoe_regs` and `otoe_timer_wheel` pass on the RTL of commit ff6fef6 (their
-own RTL has not changed since) with the constraints from the syntheses of
-that commit (`make pnr-report`, 60 ps hold margin):
+`otoe_regs` and `otoe_timer_wheel` pass on the final constraints, which come
+from the syntheses of commit 21b817f (`make pnr-report`, 60 ps hold margin).
+`otoe_regs` was laid out on the RTL of commit 7f35f1b, and the timer wheel,
+whose RTL has not changed since, on that of commit ff6fef6:
 
 | Unit | Cells | Area | Utilisation | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted | Ports without a delay | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `otoe_regs` | 27,342 | 3,520 um2 | 48.5% | +196 ps / +612 ps | +101 ps / +30 ps | 0 | 0 | 0 | pass |
+| `otoe_regs` | 27,258 | 3,515 um2 | 48.4% | +274 ps / +653 ps | +101 ps / +31 ps | 0 | 0 | 0 | pass |
 | `otoe_timer_wheel` | 10,198 | 1,351 um2 | 46.1% | +668 ps / +942 ps | +84 ps / +36 ps | 0 | 0 | 0 | pass |
 
-The `otoe_regs` run took 37 minutes on four cores, 22 of them in detailed
-routing at 8.9 GB, and the timer wheel's 13 minutes. The final constraints
-come from the syntheses of commit 21b817f, which removed a port of the output
-stage. Their `otoe_timer_wheel` block is the one laid out. Their `otoe_regs`
-block differs from the one laid out in 12 figures: 9 are looser and three
-output -max delays are 20 to 40 ps tighter (`cfg_port_ip`, `cfg_port_mac`,
-`cfg_vlan_pcp`). The layout was not timed again against them. Its worst
-output path has 810 ps of setup slack at WC.
+The `otoe_regs` run took 36 minutes on four cores, 25 of them in detailed
+routing at 8.8 GB, and the timer wheel's 13 minutes.
 
 `otoe_sess_table` failed in its first
 run at clock tree synthesis, where hold repair reached the flow's buffer limit
