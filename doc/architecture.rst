@@ -562,10 +562,16 @@ dropped and ACKed, and a segment without timestamps on a timestamp session is
 dropped without an answer. In-order data is trimmed at the front and at the
 window's end, and out-of-order data is dropped and ACKed at once. Every second
 delivered segment is ACKed at once, and otherwise a delivered segment arms the
-delayed-ACK timer (DACK_TICKS). The advertised window is RCV_WND, shifted by
-the session's receive scale and saturated to 16 bits. It does not shrink as the
-receive payload buffer fills, and payload that found the buffer full arrives
-with ``RXE_PAY_OK`` clear and is not taken.
+delayed-ACK timer (DACK_TICKS). The owed ACK is settled by the outcome of any
+frame that left with the current rcv_nxt, whether new data, a retransmission, a
+FIN or a pure ACK. Such an outcome clears ``ACK_NOW`` and the segment count and
+disarms the timer, since a pure ACK after it would only repeat its ACK number.
+A retransmission counts as well, because the output stage gives it the current
+rcv_nxt at its first beat, and its ACK number becomes Last.ACK.sent for the
+TS.Recent rule of RFC 7323 like that of any other frame. The advertised window
+is RCV_WND, shifted by the session's receive scale and saturated to 16 bits. It
+does not shrink as the receive payload buffer fills, and payload that found the
+buffer full arrives with ``RXE_PAY_OK`` clear and is not taken.
 
 The congestion slice does slow start and congestion avoidance by byte
 counting, with the initial window of RFC 5681 section 3.1 (``4*SMSS``,

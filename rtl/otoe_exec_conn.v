@@ -557,8 +557,16 @@ module otoe_exec_conn (
         e2_rec_out[REC_DACK_SEGS+:2] = 2'd0;
       end
     end
+    // A resend takes rcv_nxt at its first beat, so it settles an owed ACK like new data
     if (is_tx_reg && (tx_kind_reg == TXK_RTX)) begin
       e2_rec_out[REC_CNT_RTX+:32] = e2_rec[REC_CNT_RTX+:32] + 32'd1;
+      if (synced_reg) begin
+        e2_rec_out[REC_LAST_ACK_SENT+:SEQ_W] = ack_reg;
+        if (tx_ack_cur_reg) begin
+          e2_rec_out[REC_ACK_NOW] = 1'b0;
+          e2_rec_out[REC_DACK_SEGS+:2] = 2'd0;
+        end
+      end
     end
     if (tx_rst) begin
       e2_rec_out[REC_CTL+CTL_RST] = 1'b0;

@@ -141,8 +141,11 @@ module otoe_exec_rtt (
   wire tx_syn_arm = is_tx && (tx_kind == TXK_SYN) && syn_sent;
   wire tx_data_arm = is_tx && (tx_kind == TXK_DATA) && can_send && !armed[TMK_RTO];
   wire tx_rtx_arm = is_tx && (tx_kind == TXK_RTX) && synced && flight_nz;
+  // Every frame that settles an owed ACK in the connection slice also stops the delayed-ACK
+  // timer, because its expiry would ask for a pure ACK that repeats that frame's ACK number
   wire tx_dack_clear = is_tx && tx_ack_cur &&
-      (((tx_kind == TXK_DATA) && can_send) || (tx_kind == TXK_ACK));
+      (((tx_kind == TXK_DATA) && (can_send || fin_state)) || (tx_kind == TXK_ACK) ||
+       ((tx_kind == TXK_FIN) && fin_state) || ((tx_kind == TXK_RTX) && synced));
 
   // RTO doubling and the persist backoff
   wire [24:0] rto_twice = {rto, 1'b0};

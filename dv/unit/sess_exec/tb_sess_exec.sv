@@ -747,6 +747,7 @@ module tb_sess_exec;
               if (ack == s.rnxt) begin
                 s.ack_now = 0;
                 s.dack_segs = 0;
+                s.arm[TMK_DACK] = 0;
               end
             end
             if (sending_state(s.st)) begin
@@ -776,6 +777,15 @@ module tb_sess_exec;
               s.arm[TMK_RTO] = 1;
               s.dl[TMK_RTO] = now + 32'(s.rto);
             end
+            // a resend carries the ACK number of its first beat
+            if (synced_state(s.st)) begin
+              s.las = ack;
+              if (ack == s.rnxt) begin
+                s.ack_now = 0;
+                s.dack_segs = 0;
+                s.arm[TMK_DACK] = 0;
+              end
+            end
           end
           // An RST that answered an older segment leaves the answer to the newest one pending
           TXK_RST: begin
@@ -801,6 +811,7 @@ module tb_sess_exec;
               if (ack == s.rnxt) begin
                 s.ack_now = 0;
                 s.dack_segs = 0;
+                s.arm[TMK_DACK] = 0;
               end
               nsw_v = 1;
               nsw_seq = seq + 1;
@@ -2211,6 +2222,44 @@ module tb_sess_exec;
     step(ev_tx(TXK_RTX, una + 1000, 16'd1000, 16'd0, rnxt), rec, fx);
     step(ev_sack(rnxt, una + 4000, una, 0, 0, 0), rec, fx);
     expect_eq("go-back-N over", rec[REC_LR_GBN], 0);
+    end_case();
+
+    // A resend, data granted before the CLOSE and the FIN settle an owed ACK when they
+    // carry rcv_nxt. The delayed-ACK timer stops too, so its hint asks for no pure ACK.
+    begin_case("sess_exec_resend_ack");
+    ts_now = 32'd300;
+    open_session(rec, 32'd1000, 32'd9000, 4'd0, 1'b1, 32'd77);
+    rnxt = rec[REC_RCV_NXT+:32];
+    step(ev_tx(TXK_DATA, 32'd1001, 16'd600, 16'd600, rnxt), rec, fx);
+    step(ev_rx(rnxt, 32'd1001, 16'd4000, F_ACK, 16'd200, 1'b1, 32'd78, 32'd300), rec, fx);
+    expect_eq("delayed ACK armed by the peer's data", {rec[REC_DACK_SEGS+:2],
+              rec[REC_TMW+TMW_ARM+TMK_DACK]}, 3'b011);
+    step(ev_tx(TXK_RTX, 32'd1001, 16'd600, 16'd0, rnxt), rec, fx);
+    expect_eq("resend with the older ACK number: ACK still owed", {rec[REC_DACK_SEGS+:2],
+              rec[REC_TMW+TMW_ARM+TMK_DACK], rec[REC_LAST_ACK_SENT+:32]}, {3'b011, rnxt});
+    step(ev_tx(TXK_RTX, 32'd1001, 16'd600, 16'd0, rnxt + 200), rec, fx);
+    expect_eq("resend with rcv_nxt: ACK settled", {fx[FX_MIR_ACK_NOW], rec[REC_DACK_SEGS+:2],
+              rec[REC_TMW+TMW_ARM+TMK_DACK]}, 4'b0000);
+    expect_eq("Last.ACK.sent after the resend", rec[REC_LAST_ACK_SENT+:32], rnxt + 200);
+    ts_now = ts_now + 32'(cfg_dack_ticks) + 32'd10;
+    step(ev_timer(5'b00010), rec, fx);
+    expect_eq("no pure ACK at the delayed-ACK deadline", {fx[FX_MIR_ACK_NOW], rec[REC_ACK_NOW]}, 2'b00);
+    // The same for data that ends after the CLOSE, and for the FIN
+    step(ev_rx(rnxt + 200, 32'd1001, 16'd4000, F_ACK, 16'd100, 1'b1, 32'd79, 32'd300), rec, fx);
+    step(ev_host(HOP_CLOSE, 16'd3, 32'd0), rec, fx);
+    expect_eq("FIN_WAIT_1 with the delayed ACK armed", {rec[REC_STATE+:4],
+              rec[REC_TMW+TMW_ARM+TMK_DACK]}, {ST_FIN_WAIT_1, 1'b1});
+    step(ev_tx(TXK_DATA, 32'd1601, 16'd50, 16'd50, rnxt + 300), rec, fx);
+    expect_eq("data after the CLOSE with rcv_nxt: ACK settled", {fx[FX_MIR_ACK_NOW],
+              rec[REC_DACK_SEGS+:2], rec[REC_TMW+TMW_ARM+TMK_DACK]}, 4'b0000);
+    step(ev_rx(rnxt + 300, 32'd1001, 16'd4000, F_ACK, 16'd100, 1'b1, 32'd80, 32'd300), rec, fx);
+    expect_eq("delayed ACK armed again", rec[REC_TMW+TMW_ARM+TMK_DACK], 1);
+    step(ev_tx(TXK_FIN, 32'd1651, 16'd0, 16'd0, rnxt + 400), rec, fx);
+    expect_eq("FIN with rcv_nxt: ACK settled", {fx[FX_MIR_ACK_NOW], rec[REC_DACK_SEGS+:2],
+              rec[REC_TMW+TMW_ARM+TMK_DACK]}, 4'b0000);
+    ts_now = ts_now + 32'(cfg_dack_ticks) + 32'd10;
+    step(ev_timer(5'b00010), rec, fx);
+    expect_eq("no pure ACK after the FIN", {fx[FX_MIR_ACK_NOW], rec[REC_ACK_NOW]}, 2'b00);
     end_case();
 
     // DR-22: S2, S3 and S6 of ten lost, and one ACK of S1 SACKs S4 to S5 and S7
