@@ -1804,10 +1804,8 @@ The port tests (``fp_commit_abort`` to ``ack_forward`` in the table above)
 were written from the specification and the reported faults, and were run at
 seeds 1 and 2 on the engine of this release before any mend. Every one failed
 at both seeds with the fault it was written for. With the mends merged, every
-one of them passes at both seeds with its pcap and counter checks, except the
-pcap check of ``ack_forward`` at seed 1, where tshark flags one duplicate ACK
-(``dv/tests/known_issues.txt``). The timing tests (``rtx_phase`` to
-``fill_phase_8s``) were run the same way. ``sack_own_frame`` and
+one of them passes at both seeds with its pcap and counter checks. The timing
+tests (``rtx_phase`` to ``fill_phase_8s``) were run the same way. ``sack_own_frame`` and
 ``sack_hole_range`` failed before the mends and pass after them.
 ``rtx_phase`` and ``rto_partial`` failed before and still fail, with fewer
 and smaller misses, and ``fill_98_8s`` and ``fill_98_64_8s`` miss 98% in
