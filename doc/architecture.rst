@@ -567,9 +567,9 @@ frame that left with the current rcv_nxt, whether new data, a retransmission, a
 FIN or a pure ACK. Such an outcome clears ``ACK_NOW`` and the segment count and
 disarms the timer, since a pure ACK after it would only repeat its ACK number.
 A retransmission counts as well, because the output stage gives it the current
-rcv_nxt at its first beat, and its ACK number becomes Last.ACK.sent for the
-TS.Recent rule of RFC 7323 like that of any other frame. The advertised window
-is RCV_WND, shifted by the session's receive scale and saturated to 16 bits. It
+rcv_nxt at its first beat. The ACK number of each of these frames becomes
+Last.ACK.sent for the TS.Recent rule of RFC 7323. The advertised window is
+RCV_WND, shifted by the session's receive scale and saturated to 16 bits. It
 does not shrink as the receive payload buffer fills, and payload that found the
 buffer full arrives with ``RXE_PAY_OK`` clear and is not taken.
 
