@@ -31,6 +31,7 @@ rtl/otoe_rtx_room.v
 rtl/otoe_rtx_writer.v
 rtl/otoe_rx_cam.v
 rtl/otoe_rx_cut.v
+rtl/otoe_rx_preview.v
 rtl/otoe_rx_deliver.v
 rtl/otoe_rx_payload.v
 rtl/otoe_rx_framing.v

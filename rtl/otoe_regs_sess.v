@@ -342,7 +342,11 @@ module otoe_regs_sess (
       .remote_port (preg_cfg_reg[SCFG_REMOTE_PORT+:16]),
       .local_port  (preg_cfg_reg[SCFG_LOCAL_PORT+:16]),
       .cam_hit     (dup_hit),
-      .cam_sid     (dup_sid)
+      .cam_sid     (dup_sid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .look_hit    (),
+      .look_sid    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign preg_valid = preg_valid_reg;

@@ -1,7 +1,8 @@
 // Four-tuple CAM of rx parse, in flops
 // Entries are written from the session configuration broadcast. The remote
 // address is compared a cycle ahead of the ports, and the hit and session come
-// out of the match register in the cycle after the lookup.
+// out of the match register in the cycle after the lookup. The lookup's own
+// hit and session also come out in its cycle, for a RAM read in that cycle.
 module otoe_rx_cam #(
     parameter SESSIONS = 64
 ) (
@@ -15,7 +16,9 @@ module otoe_rx_cam #(
     remote_port,
     local_port,
     cam_hit,
-    cam_sid
+    cam_sid,
+    look_hit,
+    look_sid
 );
 
   `include "otoe_defs.vh"
@@ -36,6 +39,8 @@ module otoe_rx_cam #(
   input wire [15:0] local_port;
   output reg cam_hit;
   output reg [SID_W-1:0] cam_sid;
+  output reg look_hit;
+  output reg [SID_W-1:0] look_sid;
 
   reg [SESSIONS-1:0] cam_valid_reg;
   reg [SESSIONS-1:0] cam_valid_next;
@@ -77,9 +82,14 @@ module otoe_rx_cam #(
   always @* begin
     cam_hit = |match_reg;
     cam_sid = {SID_W{1'b0}};
+    look_hit = |match_next;
+    look_sid = {SID_W{1'b0}};
     for (s = 0; s < SESSIONS; s = s + 1) begin
       if (match_reg[s]) begin
         cam_sid = cam_sid | s[SID_W-1:0];
+      end
+      if (match_next[s]) begin
+        look_sid = look_sid | s[SID_W-1:0];
       end
     end
   end

@@ -62,7 +62,13 @@ module otoe_rx_hdr #(
     l4_last_reg,
     l4_idx_reg,
     l4_tag_reg,
-    cam_ip_reg
+    cam_ip_reg,
+    cam_ip_next,
+    hold_data_reg,
+    tagged_reg,
+    tcp_beat,
+    raw_ihl_reg,
+    raw_totlen_reg
 );
 
   `include "otoe_defs.vh"
@@ -127,6 +133,12 @@ module otoe_rx_hdr #(
   output [7:0] l4_idx_reg;
   output [FTAG_W-1:0] l4_tag_reg;
   output [31:0] cam_ip_reg;
+  output [31:0] cam_ip_next;
+  output [63:16] hold_data_reg;
+  output tagged_reg;
+  output [7:0] tcp_beat;
+  output [3:0] raw_ihl_reg;
+  output [15:0] raw_totlen_reg;
 
   function automatic [3:0] keep_bytes;
     input [7:0] keep;

@@ -6,6 +6,8 @@
 // then cut down to the TCP payload. A segment without payload issues its receive
 // event as soon as its checks are in. Every other verdict is taken eight cycles
 // after the last beat, when the frame descriptor goes out.
+// The four-tuple is looked up from the raw beats too, so that the ACK preview for
+// the builder hold leaves with the beat that completes the ACK number.
 module otoe_rx_parse #(
     parameter SESSIONS = 64
 ) (
@@ -126,6 +128,7 @@ module otoe_rx_parse #(
   wire [CNT_RXP_W-1:0] cnt_eval;
   wire ev_push;
   wire push_here;
+  wire [31:0] cam_ip_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Between the stages
@@ -173,7 +176,12 @@ module otoe_rx_parse #(
   wire l4_last_reg;
   wire [7:0] l4_idx_reg;
   wire [FTAG_W-1:0] l4_tag_reg;
-  wire [31:0] cam_ip_reg;
+  wire [31:0] cam_ip_next;
+  wire [63:16] hold_data_reg;
+  wire tagged_reg;
+  wire [7:0] tcp_beat;
+  wire [3:0] raw_ihl_reg;
+  wire [15:0] raw_totlen_reg;
   wire [3:0] doff_reg;
   wire [31:0] seq_reg;
   wire [31:0] ack_reg;
@@ -251,13 +259,23 @@ module otoe_rx_parse #(
       .l4_last_reg     (l4_last_reg),
       .l4_idx_reg      (l4_idx_reg),
       .l4_tag_reg      (l4_tag_reg),
-      .cam_ip_reg      (cam_ip_reg)
+      .cam_ip_reg      (cam_ip_reg),
+      .cam_ip_next     (cam_ip_next),
+      .hold_data_reg   (hold_data_reg),
+      .tagged_reg      (tagged_reg),
+      .tcp_beat        (tcp_beat),
+      .raw_ihl_reg     (raw_ihl_reg),
+      .raw_totlen_reg  (raw_totlen_reg)
   );
 
   // Four-tuple CAM
-  wire l4_word0 = l4_valid_reg && (l4_idx_reg == 8'd0);
   wire cam_hit;
   wire [SID_W-1:0] cam_sid;
+  wire look_hit;
+  wire [SID_W-1:0] look_sid;
+  wire cam_lookup;
+  wire [15:0] cam_remote_port;
+  wire [15:0] cam_local_port;
 
   otoe_rx_cam #(
       .SESSIONS(SESSIONS)
@@ -267,12 +285,14 @@ module otoe_rx_parse #(
       .scfg_valid  (scfg_valid),
       .scfg_session(scfg_session),
       .scfg_data   (scfg_data),
-      .src_ip      (cam_ip_reg),
-      .lookup      (l4_word0),
-      .remote_port ({l4_data_reg[7:0], l4_data_reg[15:8]}),
-      .local_port  ({l4_data_reg[23:16], l4_data_reg[31:24]}),
+      .src_ip      (cam_ip_next),
+      .lookup      (cam_lookup),
+      .remote_port (cam_remote_port),
+      .local_port  (cam_local_port),
       .cam_hit     (cam_hit),
-      .cam_sid     (cam_sid)
+      .cam_sid     (cam_sid),
+      .look_hit    (look_hit),
+      .look_sid    (look_sid)
   );
 
   // TCP header and payload decision
@@ -459,43 +479,45 @@ module otoe_rx_parse #(
       .push_here      (push_here)
   );
 
-  // ACK preview for the transmit scheduler
-  // The session is looked up with the second TCP header word, and the ACK number, data
-  // offset and payload length follow a cycle later. We also say whether that frame's last
-  // beat has already been taken, and mark the cycle in which it is.
-  reg rxa_valid_reg;
-  reg [FTAGS-1:0] last_seen_reg;
-  reg [FTAGS-1:0] last_seen_next;
-  wire r1_end = r1_valid_reg && r1_last_reg;
-
-  always @* begin
-    last_seen_next = last_seen_reg;
-    if (r1_first) begin
-      last_seen_next[r1_tag_reg] = 1'b0;
-    end
-    if (r1_end) begin
-      last_seen_next[r1_tag_reg] = 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      rxa_valid_reg <= 1'b0;
-      last_seen_reg <= {FTAGS{1'b0}};
-    end else begin
-      rxa_valid_reg <= rxa_look;
-      last_seen_reg <= last_seen_next;
-    end
-  end
-
-  assign rxa_look = hdr_word1 && cand_now && !len_bad_now;
-  assign rxa_look_session = cam_sid;
-  assign rxa_valid = rxa_valid_reg;
-  assign rxa_ack = ack_reg;
-  assign rxa_doff = doff_reg;
-  assign rxa_pure = da_reg[tcp_tag_reg*DA_W+DA_PLEN+:16] == 16'd0;
-  assign rxa_end = r1_end && (r1_tag_reg == tcp_tag_reg);
-  assign rxa_ended = last_seen_reg[tcp_tag_reg] || rxa_end;
+  // ACK preview and the CAM lookup
+  otoe_rx_preview #(
+      .SESSIONS(SESSIONS)
+  ) u_preview (
+      .clk             (clk),
+      .rst             (rst),
+      .cfg_port_ip     (cfg_port_ip),
+      .r1_valid_reg    (r1_valid_reg),
+      .r1_data_reg     (r1_data_reg),
+      .r1_beat_reg     (r1_beat_reg),
+      .r1_last_reg     (r1_last_reg),
+      .r1_tag_reg      (r1_tag_reg),
+      .r1_first        (r1_first),
+      .hold_data       (hold_data_reg),
+      .vlan_tagged     (tagged_reg),
+      .tcp_lane6       (tcp_lane6),
+      .tcp_beat        (tcp_beat),
+      .tcp_ihl_ok      (tcp_ihl_ok),
+      .raw_ihl         (raw_ihl_reg),
+      .raw_totlen      (raw_totlen_reg),
+      .ea_reg          (ea_reg),
+      .ver_reg         (ver_reg),
+      .frag_reg        (frag_reg),
+      .proto_reg       (proto_reg),
+      .look_hit        (look_hit),
+      .look_sid        (look_sid),
+      .cam_sid         (cam_sid),
+      .cam_lookup      (cam_lookup),
+      .cam_remote_port (cam_remote_port),
+      .cam_local_port  (cam_local_port),
+      .rxa_look        (rxa_look),
+      .rxa_look_session(rxa_look_session),
+      .rxa_valid       (rxa_valid),
+      .rxa_ack         (rxa_ack),
+      .rxa_doff        (rxa_doff),
+      .rxa_pure        (rxa_pure),
+      .rxa_ended       (rxa_ended),
+      .rxa_end         (rxa_end)
+  );
 
   // Delayed raw beats and the stream to rx deliver
   otoe_rx_cut #(

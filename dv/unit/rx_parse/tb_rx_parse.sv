@@ -288,6 +288,7 @@ module tb_rx_parse;
   // Frames sent, numbered from reset as rx parse tags them
   longint unsigned frame_end_cycle[int];
   string frame_layout[int];
+  int frame_bytes[int];
   int frames_sent = 0;
 
   function automatic string layout_of(string hex);
@@ -349,6 +350,67 @@ module tb_rx_parse;
   int rxd_run = 0;
   logic [SID_W-1:0] rxd_run_session = '0;
 
+  // ACK previews for the builder hold
+  // Every segment that raises an event must have been previewed with its session, ACK
+  // number and payload test. The hold must be able to stop a first beat presented in the
+  // cycle after a pure ACK's last beat, so a pure ACK of at least the Ethernet minimum of
+  // 60 bytes must be previewed no later than the cycle of its last beat.
+  typedef struct {
+    longint unsigned  at;
+    logic [SID_W-1:0] sid;
+    logic [31:0]      ack;
+    bit               bare;
+  } preview_t;
+
+  preview_t previews[$];
+  logic [SID_W-1:0] look_session_q = '0;
+  int preview_checked = 0;
+  int preview_lead_min[string];
+  int preview_lead_max[string];
+
+  always @(posedge clk) begin
+    if (!rst && u_parse.rxa_valid)
+      previews.push_back('{cycle, look_session_q, u_parse.rxa_ack, u_parse.rxa_pure});
+    if (!rst && u_parse.rxa_look) look_session_q <= u_parse.rxa_look_session;
+  end
+
+  function automatic void check_preview(event_t ev);
+    int found;
+    int frame;
+    int lead;
+    string layout;
+    preview_t pv;
+    found = -1;
+    for (int i = 0; i < previews.size(); i++) begin
+      if (previews[i].sid == SID_W'(ev.w[0]) && previews[i].ack == ev.w[2] &&
+          previews[i].bare == (ev.w[5] == 0)) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      error($sformatf("event %0d (session %0d ack %h) had no ACK preview", events_seen, ev.w[0],
+                      ev.w[2]));
+      return;
+    end
+    pv = previews[found];
+    for (int i = 0; i <= found; i++) void'(previews.pop_front());
+    frame = ev.w[EV_FRAME];
+    if (ev.w[5] != 0 || !frame_end_cycle.exists(frame) || frame_bytes[frame] < 60) return;
+    lead = int'(frame_end_cycle[frame]) - int'(pv.at);
+    layout = frame_layout[frame];
+    if (!preview_lead_min.exists(layout)) begin
+      preview_lead_min[layout] = lead;
+      preview_lead_max[layout] = lead;
+    end
+    if (lead < preview_lead_min[layout]) preview_lead_min[layout] = lead;
+    if (lead > preview_lead_max[layout]) preview_lead_max[layout] = lead;
+    preview_checked++;
+    if (lead < 0)
+      error($sformatf("event %0d (%s, %0d bytes, no payload): ACK preview %0d cycles after the last beat",
+                      events_seen, layout, frame_bytes[frame], -lead));
+  endfunction
+
   function automatic void check_event(logic [SID_W-1:0] sid, logic [RXE_W-1:0] data);
     event_t ev;
     verdict_t verdict;
@@ -360,6 +422,7 @@ module tb_rx_parse;
     end
     ev = exp_events.pop_front();
     events_seen++;
+    check_preview(ev);
     if (sid != ev.w[0])
       error($sformatf("event %0d session %0d, expected %0d", events_seen, sid, ev.w[0]));
     if (data[RXE_SEQ+:32] != ev.w[1])
@@ -654,6 +717,7 @@ module tb_rx_parse;
       if (b == beats - 1) begin
         frame_end_cycle[frames_sent] = cycle;
         frame_layout[frames_sent] = layout_of(hex);
+        frame_bytes[frames_sent] = (8 * beats > total) ? total : 8 * beats;
         frames_sent++;
       end
     end
@@ -680,6 +744,8 @@ module tb_rx_parse;
     frames_sent = 0;
     frame_end_cycle.delete();
     frame_layout.delete();
+    frame_bytes.delete();
+    previews.delete();
   endtask
 
   task automatic run_line(string line);
@@ -898,6 +964,11 @@ module tb_rx_parse;
              u_deliver.u_deliver_chk.verdicts_paired, verdicts_overlapped, verdicts_reordered,
              verdicts_before_pfd);
     if (events_seen > 0) $display("session held at least %0d cycles before each event", rxd_lead_min);
+    foreach (preview_lead_min[layout])
+      $display("ACK preview %s, no payload: %0d to %0d cycles before the last beat", layout,
+               preview_lead_min[layout], preview_lead_max[layout]);
+    if (bare_events > 0 && preview_checked == 0 && frames_sent > 0)
+      $display("no pure ACK of 60 bytes or more raised an event, so no preview was timed");
     $display("event queue: peak %0d events, %0d segments dropped for want of an entry", evq_peak, evq_drops);
     if (pipe_ready && evq_drops != 0) error($sformatf("%0d segments dropped at the event queue", evq_drops));
     if (u_parse.u_event.u_evq.u_evq_chk.fail_count != 0)

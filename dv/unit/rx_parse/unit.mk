@@ -3,7 +3,7 @@
 RX_PARSE_DIR   := $(BUILD)/unit/rx_parse
 RX_PARSE_RTL   := rtl/otoe_rx_parse.v rtl/otoe_rx_hdr.v rtl/otoe_rx_match.v rtl/otoe_rx_event.v \
                   rtl/otoe_rx_opt.v rtl/otoe_rx_cam.v rtl/otoe_rx_evq.v \
-                  rtl/otoe_rx_cut.v rtl/otoe_rx_deliver.v rtl/otoe_ram_sp.v rtl/otoe_ram_1r1w.v \
+                  rtl/otoe_rx_cut.v rtl/otoe_rx_preview.v rtl/otoe_rx_deliver.v rtl/otoe_ram_sp.v rtl/otoe_ram_1r1w.v \
                   rtl/otoe_rx_payload.v rtl/otoe_rx_framing.v rtl/otoe_rx_records.v \
                   rtl/otoe_rx_parse_chk.sv rtl/otoe_rx_deliver_chk.sv rtl/otoe_rx_evq_chk.sv \
                   dv/binds/otoe_rx_parse_binds.sv
