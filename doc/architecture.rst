@@ -889,7 +889,8 @@ so both are known one cycle after the last beat. The option
 parser (``otoe_rx_opt``) walks the option area eight bytes a cycle, one word
 behind the stream. The four-tuple CAM (``otoe_rx_cam``) is in flops, is written
 from the session configuration broadcast and compares the remote address a
-cycle ahead of the ports.
+cycle ahead of the ports. The ports are looked up from the raw beat that
+completes them, so the match is known long before the second TCP word.
 
 Beside the option parser, the CAM and the cut, the parser has three stages.
 ``otoe_rx_hdr`` takes the beats, parses the Ethernet and IPv4 headers, sums the
@@ -1419,10 +1420,14 @@ and that is up to about 20 cycles after the ACK's last beat. A builder frame
 that starts in between would go out ahead of the resend, which the
 retransmission timing rule does not allow. So the scheduler holds builder
 frames (``otoe_tx_hold``) while an ACK that may reveal a loss is on its way.
-rx parse previews every matched segment on ``rxa_*``. In the cycle of the
-second TCP header word it gives the session, and in the next cycle the ACK
-number, the data offset, whether the segment has payload, and whether its last
-beat has been taken. The hold keeps one 1R1W row per session with snd_una,
+rx parse previews every matched segment on ``rxa_*`` (``otoe_rx_preview``). In
+the cycle of the raw beat that completes the ports it gives the session from
+the CAM lookup of that cycle, and the hold reads the session's row. In the cycle
+of the next beat, which completes the ACK number, it gives the ACK number, the
+data offset, whether the segment has payload and whether this beat is the
+frame's last, all straight from the beat, and the hold compares them with the
+row in that cycle. Gaps between the beats are covered by reading the row again
+in every cycle until the ACK beat. The hold keeps one 1R1W row per session with snd_una,
 whether data is outstanding, whether the session is in recovery or go-back-N,
 and its SACK and timestamp bits. The row is written from the execute output
 (``ex_out_*``) whenever the record is written. A segment is a candidate when it
@@ -1462,15 +1467,19 @@ retransmission is taken while the hold is up and that it never lasts more than
 64 cycles.
 
 Note that the hold starts only once the segment's session and ACK number are
-known. For a pure ACK with timestamps the preview comes one cycle after its last
-beat, which is when the hold starts, and without options a cycle later. A
-builder frame taken in the cycle before the preview presents its first beat no
-earlier than the preview cycle, so the hold keeps it back and the resend
-withdraws it. One whose first beat is presented after the ACK's last beat but
-no later than the preview cycle (one cycle with timestamps, two without
-options) is on the wire and goes ahead of the resend, although the
-retransmission timing rule counts it against the 16 cycles. A pure ACK with
-SACK blocks is previewed before its last beat.
+known. The ACK number is complete in input beat 5 of an untagged frame with a
+20-byte IPv4 header, and in beat 6 when the TCP header starts in lane 6 (a VLAN
+tag with a 20-byte IPv4 header, or no tag and a 24-byte one), and the preview
+comes in the next cycle.
+A pure ACK of 60 bytes or more ends no earlier than that. The preview comes one
+cycle before the last beat of a 60-byte untagged ACK without options, two
+cycles before it with timestamps, and in the cycle of the last beat when the TCP
+header starts in lane 6 and has no options (``make unit-rx_parse`` prints the
+lead for each layout and fails any such ACK previewed after its last beat). The
+hold is thus up in the cycle of the ACK's last beat, so a first beat loaded
+then, which would be presented in the cycle after the ACK, is kept back and the
+resend withdraws its frame. Only a frame shorter than the Ethernet minimum of
+60 bytes could end before its preview.
 
 Some rules are easy to miss. A prepared frame whose session became busy with a
 fast-path frame is dropped and its request comes back, except a host message,

@@ -1,7 +1,7 @@
 // Builder hold for ACKs that may reveal a loss.
-// rx parse previews every matched segment's ACK number, and we compare it with a copy of
-// the session's snd_una, outstanding data and recovery state that follows the execute
-// output. A duplicate-ACK candidate, a segment with SACK blocks or any segment of a session
+// rx parse previews every matched segment's ACK number in the cycle of the beat that
+// completes it, and we compare it in that cycle with a copy of the session's snd_una,
+// outstanding data and recovery state that follows the execute output. A duplicate-ACK candidate, a segment with SACK blocks or any segment of a session
 // in recovery holds new builder frames from the preview, or from its last beat when it
 // carries payload, until its decision has surely left the execute stages.
 module otoe_tx_hold #(
@@ -124,8 +124,9 @@ module otoe_tx_hold #(
   // Arming
   // The timer starts at the last beat, so a segment with payload holds nothing while it
   // is received. A pure ACK also holds from its preview to its last beat. A candidate
-  // holds in its own preview cycle, straight from the compare, because a pure ACK's preview
-  // comes just after its last beat and a frame taken then would start behind the ACK.
+  // holds in its own preview cycle, straight from the compare, because a pure ACK can be
+  // previewed as late as the cycle of its last beat, and a first beat loaded then would be
+  // presented after the ACK.
   wire arm = (cand_reg && (cand_ended_reg || rxa_end)) || (pend_reg && rxa_end);
   wire hold_req = cand || cand_reg || (timer_reg != {TIMER_W{1'b0}}) || (pend_reg && pend_pure_reg);
 
