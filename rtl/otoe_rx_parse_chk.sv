@@ -39,7 +39,11 @@ module otoe_rx_parse_chk #(
     late_push,
     rxd_valid,
     rxd_session,
-    late_here
+    late_here,
+    rxa_look,
+    rxa_look_session,
+    rxa_valid,
+    cam_sid
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -82,6 +86,10 @@ module otoe_rx_parse_chk #(
   input logic rxd_valid;
   input logic [SID_W-1:0] rxd_session;
   input logic late_here;
+  input logic rxa_look;
+  input logic [SID_W-1:0] rxa_look_session;
+  input logic rxa_valid;
+  input logic [SID_W-1:0] cam_sid;
 
   // Failures are counted for the unit testbench's verdict and stop any other run
   int unsigned fail_count = 0;
@@ -205,5 +213,12 @@ module otoe_rx_parse_chk #(
   assert property (@(posedge clk) disable iff (rst)
       HEADER_CHECKS && late_push |-> late_here)
   else fail("late event pushed without its frame's header");
+
+  // The builder hold compares a preview with the row read in the cycle before, so that
+  // read must have been of the previewed frame's session
+  a_preview_row :
+  assert property (@(posedge clk) disable iff (rst)
+      rxa_valid |-> $past(rxa_look) && $past(rxa_look_session) == cam_sid)
+  else fail("ACK preview without a read of its session's row in the cycle before");
 
 endmodule

@@ -37,7 +37,11 @@ bind otoe_rx_parse otoe_rx_parse_chk #(
     .late_push       (ev_push),
     .late_here       (push_here),
     .rxd_valid       (rxd_valid),
-    .rxd_session     (rxd_session)
+    .rxd_session     (rxd_session),
+    .rxa_look        (rxa_look),
+    .rxa_look_session(rxa_look_session),
+    .rxa_valid       (rxa_valid),
+    .cam_sid         (cam_sid)
 );
 
 bind otoe_rx_evq otoe_rx_evq_chk #(.SESSIONS(SESSIONS)) u_evq_chk (.*);
