@@ -1,9 +1,10 @@
 // Builder hold for ACKs that may reveal a loss.
 // rx parse previews every matched segment's ACK number in the cycle of the beat that
 // completes it, and we compare it in that cycle with a copy of the session's snd_una,
-// outstanding data and recovery state that follows the execute output. A duplicate-ACK candidate, a segment with SACK blocks or any segment of a session
-// in recovery holds new builder frames from the preview, or from its last beat when it
-// carries payload, until its decision has surely left the execute stages.
+// outstanding data and recovery state that follows the execute output. A duplicate-ACK
+// candidate, a segment with SACK blocks or any segment of a session in recovery holds new
+// builder frames from the preview, or from its last beat when it carries payload, until
+// its decision has surely left the execute stages.
 module otoe_tx_hold #(
     parameter SESSIONS = 64
 ) (

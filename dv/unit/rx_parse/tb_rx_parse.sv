@@ -407,8 +407,9 @@ module tb_rx_parse;
     if (lead > preview_lead_max[layout]) preview_lead_max[layout] = lead;
     preview_checked++;
     if (lead < 0)
-      error($sformatf("event %0d (%s, %0d bytes, no payload): ACK preview %0d cycles after the last beat",
-                      events_seen, layout, frame_bytes[frame], -lead));
+      error($sformatf(
+            "event %0d (%s, %0d bytes, no payload): ACK preview %0d cycles after the last beat",
+            events_seen, layout, frame_bytes[frame], -lead));
   endfunction
 
   function automatic void check_event(logic [SID_W-1:0] sid, logic [RXE_W-1:0] data);
