@@ -2168,8 +2168,17 @@ module tb_tx_sched;
     dir_look_req = 1;
     hold_take = 0;
     repeat (6) @(posedge clk);
+    valid_latency = -1;
+    idle_latency = -1;
     dir_request(s, segs[s][1].seq, segs[s][1].seq + 1);
     wait_quiet("the resend behind a message taken before the preview", 4000);
+    // The withdrawal must cost the resend nothing against an idle port
+    $display("hold case: rtq_valid to bf_valid of the resend behind the withdrawn message %0d cycles (bound %0d), to bf_take %0d",
+             valid_latency, RTX_LAT_BOUND, idle_latency);
+    if (valid_latency < 0) fail("hold case: the resend was never offered");
+    else if (valid_latency > RTX_LAT_BOUND)
+      fail($sformatf("hold case: rtq_valid to bf_valid of the resend took %0d cycles, bound %0d", valid_latency,
+                     RTX_LAT_BOUND));
     for (int i = from; i < start_log_cyc.size(); i++) begin
       if (start_log_rq[i] == RQ_RTX && start_log_session[i] == s && rtx_start < 0) rtx_start = start_log_cyc[i];
       if (start_log_rq[i] == RQ_HOST && start_log_session[i] == h && host_start < 0) host_start = start_log_cyc[i];
