@@ -244,6 +244,7 @@ module otoe_top #(
   wire [              SEQ_W-1:0] rbu_seq;
   wire                           srel_valid;
   wire [              SID_W-1:0] srel_session;
+  wire                           una_valid;
   wire                           rxv_valid;
   wire [              SID_W-1:0] rxv_session;
   wire [              RXV_W-1:0] rxv_data;
@@ -711,6 +712,9 @@ module otoe_top #(
   assign srel_valid   = rbu_valid && rbu_op == RBU_RELEASE;
   assign srel_session = rbu_session;
 
+  // snd_una moved by an ACK
+  assign una_valid    = rbu_valid && rbu_op == RBU_ACK;
+
   // Grants handed back, by the host DMA for a failed payload read or by the scheduler for a
   // message of a released session. The DMA's comes as a single pulse, so the scheduler's waits.
   assign hb_ready     = !dma_hrel_valid;
@@ -876,6 +880,9 @@ module otoe_top #(
       .wb_src         (wb_src),
       .srel_valid     (srel_valid),
       .srel_session   (srel_session),
+      .una_valid      (una_valid),
+      .una_session    (rbu_session),
+      .una_seq        (rbu_seq),
       .tx_end         (tx_end),
       .bf_drop        (bf_drop),
       .bf_withdraw    (bf_withdraw),

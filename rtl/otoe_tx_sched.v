@@ -38,6 +38,9 @@ module otoe_tx_sched #(
     wb_src,
     srel_valid,
     srel_session,
+    una_valid,
+    una_session,
+    una_seq,
     tx_end,
     bf_drop,
     bf_withdraw,
@@ -195,6 +198,11 @@ module otoe_tx_sched #(
   // Session release, the entry into CLOSED
   input wire srel_valid;
   input wire [SID_W-1:0] srel_session;
+
+  // snd_una of a session moved by an ACK
+  input wire una_valid;
+  input wire [SID_W-1:0] una_session;
+  input wire [SEQ_W-1:0] una_seq;
 
   // Frame ends at the MAC and fast-path outcomes
   input wire tx_end;
@@ -622,17 +630,50 @@ module otoe_tx_sched #(
     end
   end
 
+  // A head dropped while its read was out is served by the answer
   always @* begin
-    rtxq_pop = (rtxq_rsp && !rsp_more) || rtxq_lost || rtxq_skip;
-    rtxq_more = rtxq_rsp && rsp_more;
+    rtxq_pop = (rtxq_rsp && (!rsp_more || rtxq_dead_reg[rtxq_head_reg])) || rtxq_lost || rtxq_skip;
+    rtxq_more = rtxq_rsp && rsp_more && !rtxq_dead_reg[rtxq_head_reg];
     rtxq_more_seq = rsp_next;
   end
+
+  // ACK trim. An ACK that moves snd_una drops the session's waiting requests that lie wholly
+  // below it and starts those that begin below it at snd_una, so that the queue spends no
+  // lookup on acknowledged data and go-back-N goes on from snd_una in one step. The head
+  // whose read is out (or picked in this cycle) keeps its sequence, because its answer
+  // already resumes at snd_una once the buffer has the ACK.
+  wire head_lock = rtxq_busy_reg || (pick_free && rtxq_ready && !head_dead) || direct_now;
+  reg [RTQ_DEPTH-1:0] una_gone;
+  reg [RTQ_DEPTH-1:0] una_trim;
+  reg [SEQ_W-1:0] una_end_gap;
+  reg [SEQ_W-1:0] una_start_gap;
+  reg una_hit;
+
+  always @* begin
+    for (q = 0; q < RTQ_DEPTH; q = q + 1) begin
+      una_hit = una_valid && rtxq_session_mem[q] == una_session;
+      una_end_gap = una_seq - rtxq_end_mem[q];
+      una_start_gap = rtxq_seq_mem[q] - una_seq;
+      una_gone[q] = una_hit && !una_end_gap[SEQ_W-1];
+      una_trim[q] = una_hit && una_start_gap[SEQ_W-1] && una_end_gap[SEQ_W-1] &&
+          !(head_lock && q[RTXQ_AW-1:0] == rtxq_head_reg);
+    end
+  end
+
+  // A request that meets the ACK as it is queued is trimmed the same way
+  wire [SEQ_W-1:0] in_end_gap = una_seq - rtq_end;
+  wire [SEQ_W-1:0] in_start_gap = rtq_seq - una_seq;
+  wire in_hit = una_valid && rtq_session == una_session;
+  wire in_gone = in_hit && !in_end_gap[SEQ_W-1];
+  wire in_below = in_hit && in_start_gap[SEQ_W-1] && in_end_gap[SEQ_W-1];
+  wire in_trim = in_below && !direct_now;
+  wire [SEQ_W-1:0] in_seq = in_trim ? una_seq : rtq_seq;
 
   // Index hints go to the request the builder will make next: a request that
   // finds the queue empty, in its own cycle, and a new head or the next
   // segment of the head's range, one cycle after it is known
-  wire lk_from_rtq = rtq_valid && rtxq_empty;
-  assign lk_valid = lk_from_rtq || (rtxq_hint_reg && rtxq_ready);
+  wire lk_from_rtq = rtq_valid && rtxq_empty && !in_below;
+  assign lk_valid = lk_from_rtq || (rtxq_hint_reg && rtxq_ready && !head_dead);
   assign lk_session = lk_from_rtq ? rtq_session : head_session;
   assign lk_seq = lk_from_rtq ? rtq_seq : head_seq;
   assign rtq_afull = rtxq_afull_reg;
@@ -709,10 +750,15 @@ module otoe_tx_sched #(
     rtxq_count_next = rtxq_count_reg;
     rtxq_hint_next  = rtxq_hint_reg && !lk_valid;
     for (q = 0; q < RTQ_DEPTH; q = q + 1) begin
-      rtxq_dead_next[q] = rtxq_dead_reg[q] || (srel_valid && rtxq_session_mem[q] == srel_session);
+      rtxq_dead_next[q] = rtxq_dead_reg[q] || (srel_valid && rtxq_session_mem[q] == srel_session) ||
+          una_gone[q];
+    end
+    // A trimmed head or a trimmed request that arrives at an empty queue is hinted afresh
+    if ((una_trim[rtxq_head_reg] && !rtxq_empty) || (rtq_valid && in_trim && rtxq_empty)) begin
+      rtxq_hint_next = 1'b1;
     end
     if (rtq_valid) begin
-      rtxq_dead_next[rtxq_tail_reg] = rel_mask[rtq_session];
+      rtxq_dead_next[rtxq_tail_reg] = rel_mask[rtq_session] || in_gone;
       rtxq_tail_next  = rtxq_tail_reg + 1'b1;
       rtxq_count_next = rtxq_count_next + 1'b1;
     end
@@ -727,9 +773,14 @@ module otoe_tx_sched #(
   end
 
   always @(posedge clk) begin
+    for (q = 0; q < RTQ_DEPTH; q = q + 1) begin
+      if (una_trim[q]) begin
+        rtxq_seq_mem[q] <= una_seq;
+      end
+    end
     if (rtq_valid) begin
       rtxq_session_mem[rtxq_tail_reg] <= rtq_session;
-      rtxq_seq_mem[rtxq_tail_reg]     <= rtq_seq;
+      rtxq_seq_mem[rtxq_tail_reg]     <= in_seq;
       rtxq_end_mem[rtxq_tail_reg]     <= rtq_end;
     end
     if (rtxq_more) begin

@@ -79,6 +79,9 @@ module otoe_tx_sched_chk #(
     input logic                        drain_end,
     input logic                        srel_valid,
     input logic [$clog2(SESSIONS)-1:0] srel_session,
+    input logic                        una_valid,
+    input logic [$clog2(SESSIONS)-1:0] una_session,
+    input logic [                31:0] una_seq,
     input logic                        bhold,
     input logic                        first_wait,
     input logic                        first_fire,
@@ -337,12 +340,17 @@ module otoe_tx_sched_chk #(
   // request is kept until its last segment has been looked up, the head's
   // sequence only moves forward inside its range, and every retransmission the
   // builder takes on is the head's next lookup. A request of a session
-  // released after it was made leaves the head unserved.
+  // released after it was made leaves the head unserved, and so does one that
+  // an ACK covers whole. An ACK moves every other request that starts below
+  // snd_una up to it, and the head either moves up too or keeps its sequence
+  // while its read is out.
   typedef struct {
     logic [$clog2(SESSIONS)-1:0] session;
     logic [31:0] seq;
     logic [31:0] fin;
     logic dead;
+    logic una_ok;
+    logic [31:0] una;
   } rtq_entry_t;
   rtq_entry_t shadow[$];
 
@@ -362,6 +370,10 @@ module otoe_tx_sched_chk #(
     if (rst) begin
       shadow.delete();
     end else begin
+      if (shadow.size() != 0 && shadow[0].una_ok && head_seq == shadow[0].una) begin
+        shadow[0].seq    = shadow[0].una;
+        shadow[0].una_ok = 1'b0;
+      end
       if (shadow.size() != 0) begin
         if (head_session != shadow[0].session || head_end != shadow[0].fin || head_seq != shadow[0].seq)
           $error("queue head s%0d %08x-%08x, request s%0d %08x-%08x was overwritten or overtaken", head_session,
@@ -384,7 +396,8 @@ module otoe_tx_sched_chk #(
           if (rtxq_more_seq - shadow[0].seq >= 32'h8000_0000 || rtxq_more_seq == shadow[0].seq ||
               shadow[0].fin - rtxq_more_seq >= 32'h8000_0000 || rtxq_more_seq == shadow[0].fin)
             $error("range moved outside itself: %08x in %08x-%08x", rtxq_more_seq, shadow[0].seq, shadow[0].fin);
-          shadow[0].seq = rtxq_more_seq;
+          shadow[0].seq    = rtxq_more_seq;
+          shadow[0].una_ok = 1'b0;
         end
       end
       if (rtxq_pop) begin
@@ -396,9 +409,24 @@ module otoe_tx_sched_chk #(
           void'(shadow.pop_front());
         end
       end
-      if (rtq_valid) shadow.push_back('{rtq_session, rtq_seq, rtq_end, 1'b0});
+      if (rtq_valid) shadow.push_back('{rtq_session, rtq_seq, rtq_end, 1'b0, 1'b0, 32'd0});
       if (srel_valid) begin
         foreach (shadow[i]) if (shadow[i].session == srel_session) shadow[i].dead = 1'b1;
+      end
+      if (una_valid) begin
+        foreach (shadow[i]) begin
+          if (shadow[i].session != una_session) continue;
+          if (una_seq - shadow[i].fin < 32'h8000_0000) begin
+            shadow[i].dead = 1'b1;
+          end else if (shadow[i].seq - una_seq >= 32'h8000_0000) begin
+            if (i == 0) begin
+              shadow[0].una_ok = 1'b1;
+              shadow[0].una    = una_seq;
+            end else begin
+              shadow[i].seq = una_seq;
+            end
+          end
+        end
       end
     end
   end

@@ -195,6 +195,9 @@ module tb_tx_sched;
   logic [SESSIONS-1:0] mir_closed;
   logic srel_valid;
   logic [SID_W-1:0] srel_session;
+  logic una_valid;
+  logic [SID_W-1:0] una_session;
+  logic [31:0] una_seq;
   logic hb_valid;
   logic hb_ready;
   logic [SID_W-1:0] hb_session;
@@ -314,6 +317,9 @@ module tb_tx_sched;
       .wb_src         (wb_src),
       .srel_valid     (srel_valid),
       .srel_session   (srel_session),
+      .una_valid      (una_valid),
+      .una_session    (una_session),
+      .una_seq        (una_seq),
       .tx_end         (tx_end),
       .bf_drop        (1'b0),
       .bf_withdraw    (bf_withdraw),
@@ -548,6 +554,11 @@ module tb_tx_sched;
   logic [31:0] rr_una = '0;
   logic [31:0] rr_req_at = '0;
   longint rtq_cyc[SESSIONS];
+  // Lookups of one session below the snd_una of its last ACK, while watched
+  bit una_watch = 0;
+  int una_watch_s;
+  logic [31:0] una_watch_seq;
+  int una_below = 0;
   longint rtx_lat_max = 0;
   longint rtx_lat_sum = 0;
   int rtx_lat_n = 0;
@@ -1437,6 +1448,10 @@ module tb_tx_sched;
         fail($sformatf("rr request s%0d seq %08x out of order, expected s%0d seq %08x", s, rr_req_seq,
                        req_q[0].s, head_cur));
       rtq_lookups++;
+      if (una_watch && s == una_watch_s && rr_req_seq - una_watch_seq >= 32'h8000_0000) begin
+        una_below++;
+        $display("lookup s%0d %08x below snd_una %08x", s, rr_req_seq, una_watch_seq);
+      end
       foreach (segs[s][i]) begin
         if (rr_req_seq - segs[s][i].seq < 32'(segs[s][i].len)) found = segs[s][i];
       end
@@ -2084,6 +2099,70 @@ module tb_tx_sched;
     end
   endtask
 
+  // An ACK moves snd_una of s to segment 2 while three requests of s wait behind
+  // a resend of another session that the output stage holds: a range over
+  // segments 0 and 1, the single segment 1, and a range from segment 0 to
+  // segment 3. The ACK covers the first two whole and the third goes on from
+  // segment 2, so the resends are the other session's segment and segments 2
+  // and 3 of s, and no lookup of s names a sequence below snd_una.
+  task automatic ack_trim_case(int s, int other);
+    int from = rtx_log_session.size();
+    int waited = 0;
+    seg_c kept[$] = segs[s];
+    logic [31:0] una = segs[s][2].seq;
+    int want_s[$] = '{other, s, s};
+    logic [31:0] want_seq[$] = '{segs[other][1].seq, segs[s][2].seq, segs[s][3].seq};
+
+    hold_take = 1;
+    dir_request(other, segs[other][1].seq, segs[other][1].seq + 1);
+    dir_request(s, segs[s][0].seq, segs[s][2].seq);
+    dir_request(s, segs[s][1].seq, segs[s][1].seq + 1);
+    dir_request(s, segs[s][0].seq, segs[s][3].seq + 1);
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(bf_valid && bf_kind == TXK_RTX && dir_rtq_session.size() == 0 && u_dut.rtxq_count_reg == 3) &&
+               waited < 400);
+    if (waited >= 400) fail("ACK trim case: the other session's resend was never offered");
+    if (u_dut.rtxq_busy_reg || u_dut.pick_valid_reg) fail("ACK trim case: the head was picked behind a held frame");
+
+    // The ACK, and the buffer and queue as it leaves them
+    una_valid <= 1'b1;
+    una_session <= SID_W'(s);
+    una_seq <= una;
+    segs[s] = segs[s][2:$];
+    for (int i = req_q.size() - 1; i >= 0; i--) begin
+      if (req_q[i].s != s) continue;
+      if (una - req_q[i].fin < 32'h8000_0000) req_q.delete(i);
+      else if (req_q[i].seq - una >= 32'h8000_0000) req_q[i].seq = una;
+    end
+    if (req_q.size() != 0) head_cur = req_q[0].seq;
+    una_watch = 1;
+    una_watch_s = s;
+    una_watch_seq = una;
+    @(posedge clk);
+    una_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    hold_take = 0;
+    wait_quiet("the ACK trim case", 6000);
+    una_watch = 0;
+    segs[s] = kept;
+
+    if (una_below != 0) fail($sformatf("ACK trim case: %0d lookups below snd_una", una_below));
+    if (rtx_log_session.size() - from != want_s.size()) begin
+      fail($sformatf("ACK trim case: %0d resends, expected %0d", rtx_log_session.size() - from, want_s.size()));
+      for (int i = from; i < rtx_log_session.size(); i++)
+        $display("  resend s%0d %08x", rtx_log_session[i], rtx_log_seq[i]);
+    end else begin
+      foreach (want_s[i]) begin
+        if (rtx_log_session[from+i] != want_s[i] || rtx_log_seq[from+i] != want_seq[i])
+          fail($sformatf("ACK trim case: resend %0d is s%0d %08x, expected s%0d %08x", i, rtx_log_session[from+i],
+                         rtx_log_seq[from+i], want_s[i], want_seq[i]));
+      end
+    end
+    $display("ACK trim case: %0d resends, %0d lookups below snd_una", rtx_log_session.size() - from, una_below);
+  endtask
+
   // A release of a session whose message is prepared and offered while a second waits in
   // staging: neither is sent, both are drained and handed back with their lengths
   task automatic release_case(int s);
@@ -2211,6 +2290,9 @@ module tb_tx_sched;
     mir_closed = '0;
     srel_valid = 0;
     srel_session = '0;
+    una_valid = 0;
+    una_session = '0;
+    una_seq = '0;
     hb_ready = 1;
     mir_ack_now = '0;
     mir_ctl = '0;
@@ -2376,6 +2458,7 @@ module tb_tx_sched;
     burst_case("four-session burst", '{1 % SESSIONS, 6 % SESSIONS, 2 % SESSIONS, 7 % SESSIONS}, '{0, 1, 3, 2},
                '{1, 1, 3, 2});
     afull_case();
+    ack_trim_case(5 % SESSIONS, 7 % SESSIONS);
     if (hold_on != 0) hold_cases();
 
     // Random traffic, then drain
