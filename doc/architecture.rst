@@ -201,7 +201,7 @@ W's registers and show the new values one cycle after W:
      - timer wheel
      - the session's deadlines and armed bits (``TMW_*``)
    * - ``rbu_*``
-     - retransmission buffer
+     - retransmission buffer, scheduler
      - ``RBU_ACK`` with the new snd_una, ``RBU_RELEASE`` when the session
        enters CLOSED
    * - ``rxv_*``
@@ -1289,14 +1289,28 @@ which covers the execute stages' own queue and two cycles of decisions. The
 checker keeps a shadow of the queue and asserts that no request is dropped,
 overwritten or overtaken, and that the queue never overflows. A release marks
 every queued request of its session dead (one flag per entry), and a dead
-request leaves the queue when it reaches the head, without a pick. This is
-the only way a request leaves unserved, and the checker allows it only for a
-request whose session was released after the request was made.
+request leaves the queue when it reaches the head, without a pick, in one
+cycle. A head that turns dead while its read is out leaves with the answer.
+
+An ACK that moves snd_una reaches the scheduler on ``una_*`` in the cycle in
+which the buffer takes it (``rbu_*`` with ``RBU_ACK``). Every queued request of
+the session whose range ends at or below the new snd_una is marked dead as
+well, and every one that starts below it starts at snd_una instead. All 32
+entries are compared at once, and a request that arrives in that cycle is
+trimmed on its way in. So after a partial ACK the queue spends no lookup on
+acknowledged data, and go-back-N goes on from snd_una in one step however many
+segments the ACK covered. The head whose read is out keeps its sequence,
+because the buffer answers that read from snd_una once it has the ACK. As an
+example, an RTO's range from offset 0 to 1,448, a partial ACK's segment at 800
+and the go-back-N range from 1,448 to 2,896 are queued when a partial ACK of
+1,800 arrives. The first two leave in one cycle each, and the third is looked
+up at 1,800. The checker allows a request to leave unserved only when its
+session was released or an ACK covered it after it was made.
 
 The scheduler also drives the buffer's lookup hint (``lk_*``). It names the
 lookup the builder will make next: a request that finds the queue empty, in
-its own cycle, and a new head or the next segment of the head's range, in the
-cycle after it is known. The hint's reads are then done by the time the
+its own cycle, and a new head, a head trimmed by an ACK or the next segment of
+the head's range, in the cycle after it is known. A dead head gets no hint. The hint's reads are then done by the time the
 current frame has been taken and the builder asks, and the answer comes in
 about 3 cycles instead of 8. A later hint (or an ACK hint from rx parse)
 replaces it, and the lookup then runs in full.

@@ -461,10 +461,16 @@ and that the builder takes only retransmission-class picks while a host
 message is set aside. It also keeps a shadow of the retransmission request
 queue and asserts that no request is dropped, overwritten or overtaken, that
 no request arrives at a full queue and that ``rtq_afull`` is high whenever
-fewer than ``RTQ_AHEAD`` entries are free. The scheduler's unit testbench
+fewer than ``RTQ_AHEAD`` entries are free. The shadow follows an ACK's trim of
+the queue, so a request may leave unserved only when an ACK covered it or its
+session was released. The scheduler's unit testbench
 makes requests of one session and of several sessions on consecutive cycles
 (the request order case and the one-session and four-session bursts) and
-checks that every segment is resent once, in the order of the requests.
+checks that every segment is resent once, in the order of the requests. In
+the ACK trim case an ACK covers two of three requests of a session waiting
+behind a held resend of another session and cuts into the third, and the
+testbench checks that the resends are exactly the other session's segment and
+the unacknowledged segments, with no lookup below snd_una.
 
 ``otoe_fp_decide_chk`` keeps its own count of each session's reserved bytes
 (grants less returns) and asserts that every accepted trigger and host grant
@@ -2070,10 +2076,15 @@ noted.
 * The scheduler's outcome handshake counts outcomes owed per session from
   the frame end at the MAC. It relies on a session's outcomes being written
   back in wire order, which the checker asserts.
-* A range that skips a segment, or finds one acknowledged, looks up the next
-  one before its next resend, so each such lookup (about 8 cycles, 3 with a
-  hint) delays the resends behind it. The Retransmission timing rule gives
-  no room for these lookups, and no test measures them.
+* A range that skips a segment looks up the next one before its next resend,
+  so each such lookup (about 8 cycles, 3 with a hint) delays the resends
+  behind it. Acknowledged data costs no lookup for a queued request, because
+  an ACK trims the queue at once, but it still costs one for the head whose
+  read is out when the ACK arrives and for a request that is still in the
+  execute stages' own queue. The Retransmission timing rule gives no room for
+  these lookups. The scheduler's unit test (case ``ack_trim_case``) checks
+  that no lookup of a queued request falls below snd_una after an ACK, and no
+  test measures the remaining lookups.
 * The scheduler's lookup hint for its next lookup is replaced by any later
   ACK hint from rx parse, and the lookup then takes its full 8 cycles. The
   unit testbench counts the hints used but does not measure the gap between
