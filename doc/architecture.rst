@@ -1312,8 +1312,8 @@ lookup the builder will make next: a request that finds the queue empty, in
 its own cycle, and a new head, a head trimmed by an ACK or the next segment of
 the head's range, in the cycle after it is known. A dead head gets no hint. The hint's reads are then done by the time the
 current frame has been taken and the builder asks, and the answer comes in
-about 3 cycles instead of 8. A later hint (or an ACK hint from rx parse)
-replaces it, and the lookup then runs in full.
+about 3 cycles instead of 8. A later hint for another lookup (or an ACK hint
+from rx parse) replaces it, and the lookup then runs in full.
 
 .. list-table::
    :header-rows: 1
@@ -1669,7 +1669,10 @@ hint on ``lk_*`` or ``ah_*`` starts the three reads at once,
 and a request for the same session and sequence that arrives while the hint's
 reads run, or just after, takes their result, after checking it again against
 the generation and snd_una. A hint is ignored while an earlier one is still
-waiting for its request. When a commit of the session lands after the hint's
+waiting for its request, and so is a hint that names the session and sequence
+of the current one, unless a commit has marked that one. The ACK hint of a
+partial ACK and the scheduler's hint of a head that the ACK moved to snd_una
+often name the same lookup, and starting it again would only delay the answer. When a commit of the session lands after the hint's
 first read, the request still takes the hint's result if it found the sequence
 inside a segment of the session's current generation, because a later commit of
 that generation holds only higher sequences. Otherwise the request runs its own

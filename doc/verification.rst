@@ -2067,12 +2067,15 @@ noted.
   same path, 51,836 cells and 8,098 flops, with no endpoint under 512 ps of
   slack, where the previous design gave 2.07 ns and 53,606 cells.
 * Area of the transmit scheduler at 8 sessions
-  (``make build/synth/otoe_tx_sched/timing.txt``): 49,083 cells and 8,379
-  flops with the builder hold and the range resume, against the aim of 40,000
-  cells for every unit but the fast path. Without the hold the same target gave 48,903 cells. Its
-  32-entry retransmission request queue is kept in flops (``rtxq_seq_mem``
-  alone is 1,024 flops in the netlist). Moving the
-  queue's sequence numbers and ends into a RAM wrapper has not been tried.
+  (``make build/synth/otoe_tx_sched/timing.txt``): 58,349 cells and 8,421
+  flops with the builder hold, the range resume and the ACK trim of the
+  request queue, against the aim of 40,000 cells for every unit but the fast
+  path. The same target gave 49,224 cells before the ACK trim, whose two
+  32-bit compares on each of the 32 entries account for the difference.
+  Its 32-entry retransmission request queue is kept in flops (``rtxq_seq_mem``
+  alone is 1,024 flops in the netlist), because the trim must see every
+  entry in one cycle. The compares could be cut to 20 bits, since a queued
+  request lies within one flight of snd_una, which has not been tried.
 * The scheduler's outcome handshake counts outcomes owed per session from
   the frame end at the MAC. It relies on a session's outcomes being written
   back in wire order, which the checker asserts.
@@ -2086,7 +2089,10 @@ noted.
   that no lookup of a queued request falls below snd_una after an ACK, and no
   test measures the remaining lookups.
 * The scheduler's lookup hint for its next lookup is replaced by any later
-  ACK hint from rx parse, and the lookup then takes its full 8 cycles. The
+  ACK hint from rx parse for another lookup, and the lookup then takes its
+  full 8 cycles. A hint for the lookup already hinted is ignored, which the
+  buffer's unit test checks in case ``dr15`` (a repeated hint must answer as
+  fast as one given once). The
   unit testbench counts the hints used but does not measure the gap between
   back-to-back resends of a range with short segments.
 * The execute stages' own request queue reaches its hold level only in the

@@ -450,9 +450,14 @@ module otoe_rtx_reader #(
   end
 
   // Lookup hint: taken when the reader leaves the index ports free and waits on no earlier hint.
-  // A commit of its session from its first read on marks it, because it may miss that segment
+  // A commit of its session from its first read on marks it, because it may miss that segment.
+  // A hint for the session and sequence of the current unmarked one is dropped, because
+  // starting it again would only delay the same answer (the ACK hint and the scheduler's
+  // hint of a head that the ACK moved to snd_una name the same lookup).
   wire hint_held = state_reg == R_HINT || (take && hint_match);
-  wire hint_issue = lk_valid && !own_issue && !hint_held;
+  wire hint_same = hint_state_reg != H_NONE && !hint_dirty_reg && hint_session_reg == lk_session &&
+      hint_seq_reg == lk_seq;
+  wire hint_issue = lk_valid && !own_issue && !hint_held && !hint_same;
 
   assign lk_req_valid   = own_issue || hint_issue;
   assign lk_req_tag     = own_issue ? {1'b0, epoch_next} : {1'b1, hint_epoch_reg + 1'b1};

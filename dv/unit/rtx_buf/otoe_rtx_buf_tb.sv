@@ -1852,6 +1852,36 @@ module otoe_rtx_buf_tb;
     end
     timed_read(0, model.nsq[0] + 50000, 0, rsp, data);
     $display("DR-15 far above the stored data: response %0d", rsp);
+
+    // A hint given again for the same lookup while the first one's reads are
+    // done, as the ACK hint and the scheduler's hint of the same head can be,
+    // must not start the reads again
+    begin
+      rtx_seg last = model.live_segs[0][model.live_segs[0].size() - 1];
+      int done_rsp;
+      int again_rsp;
+      wait_req_ready();
+      wait_cycles(4);
+      drive_hint(0, last.seq + 1);
+      wait_cycles(8);
+      drive_request(0, last.seq + 1);
+      wait_read();
+      done_rsp = last_rsp_lat;
+      wait_req_ready();
+      wait_cycles(4);
+      drive_hint(0, last.seq + 2);
+      wait_cycles(7);
+      drive_hint(0, last.seq + 2);
+      next_cycle();
+      drive_request(0, last.seq + 2);
+      wait_read();
+      again_rsp = last_rsp_lat;
+      $display("DR-15 hint done 8 cycles before the request: response %0d, the same hint again a cycle before it: %0d",
+               done_rsp, again_rsp);
+      if (!rd_found) fail("DR-15 repeated hint: segment not found");
+      if (again_rsp > done_rsp)
+        fail($sformatf("DR-15 a repeated hint started the lookup again: response %0d against %0d", again_rsp, done_rsp));
+    end
     ack_now(0, model.nsq[0]);
     settle(0);
 
