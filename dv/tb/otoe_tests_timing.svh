@@ -313,10 +313,15 @@ task automatic t_rtx_phase();
 endtask
 
 // A partial ACK number from the peer, with its current timestamps and window
+// The ACK goes into the log of peer frames, so that acked_before counts it
 function automatic otoe_rx_item send_partial(otoe_peer_sess ps, bit [31:0] ack);
   otoe_seg g = env.peer.make(ps, TCP_ACK, env.cycle);
+  otoe_rx_item item;
   g.ack = ack;
-  return env.mac_rx.send_item(g.build());
+  item = env.mac_rx.send_item(g.build());
+  env.rx_log.push_back(item);
+  if (env.rx_log.size() > 256) void'(env.rx_log.pop_front());
+  return item;
 endfunction
 
 // Highest ACK number of session s whose last beat reached the engine before cycle c
