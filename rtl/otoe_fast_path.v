@@ -111,6 +111,9 @@ module otoe_fast_path #(
     bf_fin,
     bf_store,
     bf_pay_off,
+    bf_lead_ok,
+    bf_lead_data,
+    bf_lead,
     bf_beat_valid,
     bf_beat_ready,
     bf_beat_data,
@@ -260,6 +263,9 @@ module otoe_fast_path #(
   input wire bf_fin;
   input wire bf_store;
   input wire [6:0] bf_pay_off;
+  input wire bf_lead_ok;
+  input wire [63:0] bf_lead_data;
+  output wire bf_lead;
   input wire bf_beat_valid;
   output wire bf_beat_ready;
   input wire [63:0] bf_beat_data;
@@ -1101,6 +1107,9 @@ module otoe_fast_path #(
       .bf_fin          (bf_fin),
       .bf_store        (bf_store),
       .bf_pay_off      (bf_pay_off),
+      .bf_lead_ok      (bf_lead_ok),
+      .bf_lead_data    (bf_lead_data),
+      .bf_lead         (bf_lead),
       .bf_beat_valid   (bf_beat_valid),
       .bf_beat_ready   (bf_beat_ready),
       .bf_beat_data    (bf_beat_data),

@@ -318,6 +318,9 @@ module otoe_top #(
   wire                           bf_fin;
   wire                           bf_store;
   wire [                    6:0] bf_pay_off;
+  wire                           bf_lead_ok;
+  wire [                   63:0] bf_lead_data;
+  wire                           bf_lead;
   wire                           bf_beat_valid;
   wire                           bf_beat_ready;
   wire [                   63:0] bf_beat_data;
@@ -824,6 +827,9 @@ module otoe_top #(
       .bf_fin           (bf_fin),
       .bf_store         (bf_store),
       .bf_pay_off       (bf_pay_off),
+      .bf_lead_ok       (bf_lead_ok),
+      .bf_lead_data     (bf_lead_data),
+      .bf_lead          (bf_lead),
       .bf_beat_valid    (bf_beat_valid),
       .bf_beat_ready    (bf_beat_ready),
       .bf_beat_data     (bf_beat_data),
@@ -970,6 +976,9 @@ module otoe_top #(
       .bf_fin         (bf_fin),
       .bf_store       (bf_store),
       .bf_pay_off     (bf_pay_off),
+      .bf_lead_ok     (bf_lead_ok),
+      .bf_lead_data   (bf_lead_data),
+      .bf_lead        (bf_lead),
       .bf_beat_valid  (bf_beat_valid),
       .bf_beat_ready  (bf_beat_ready),
       .bf_beat_data   (bf_beat_data),

@@ -98,6 +98,9 @@ module otoe_tx_builder #(
     bf_fin,
     bf_store,
     bf_pay_off,
+    bf_lead_ok,
+    bf_lead_data,
+    bf_lead,
     bf_beat_valid,
     bf_beat_ready,
     bf_beat_data,
@@ -220,6 +223,9 @@ module otoe_tx_builder #(
   output wire bf_fin;
   output wire bf_store;
   output wire [6:0] bf_pay_off;
+  output wire bf_lead_ok;
+  output wire [63:0] bf_lead_data;
+  input wire bf_lead;
   output wire bf_beat_valid;
   input wire bf_beat_ready;
   output wire [63:0] bf_beat_data;
@@ -491,6 +497,11 @@ module otoe_tx_builder #(
   wire st_host = st_type_reg == FT_HOST;
   wire st_withdrawable = st_type_reg != FT_RTX && st_type_reg != FT_SYN && st_type_reg != FT_RST;
   wire first_wait_w = stream_first && st_withdrawable;
+
+  // The output stage may load the first beat of an offered frame in the cycle it takes it, when
+  // the port would otherwise go idle. That beat comes from the prepared header, so a raw frame
+  // never leads, and neither does a frame whose first beat would now wait for the hold or a resend.
+  wire pr_withdrawable = !pr_rtx && !pr_syn && !pr_rst;
   wire park_busy = park_valid_reg || (ps_reg != PS_IDLE && pr_host);
   wire withdraw_w = first_wait_w && rtx_wait && !(st_host && park_busy);
   wire first_gate = first_wait_w && (hold || rtx_wait) && !(rtx_wait && !withdraw_w);
@@ -974,6 +985,7 @@ module otoe_tx_builder #(
       .clk           (clk),
       .rst           (rst),
       .take          (take || drain_take),
+      .take_lead     (take && bf_lead),
       .take_drain    (drain_take),
       .take_session  (pr_session_reg),
       .take_raw      (pr_raw_reg || drain_take),
@@ -1109,7 +1121,7 @@ module otoe_tx_builder #(
   assign take_adv_len = pr_host ? pr_hm_len_reg : {{(LEN_W - 1) {1'b0}}, 1'b1};
   assign stream_count = !stream_raw;
   assign first_wait = first_wait_w;
-  assign first_fire = first_wait_w && bf_beat_valid && bf_beat_ready;
+  assign first_fire = (first_wait_w && bf_beat_valid && bf_beat_ready) || (take && bf_lead && !pr_rtx);
   assign withdraw = withdraw_w;
   assign withdraw_adv = withdraw_w && st_adv_reg;
 
@@ -1122,6 +1134,8 @@ module otoe_tx_builder #(
   assign rr_abort = stale_drop && rr_open_reg && !(fifo_push && rr_data_last);
 
   assign bf_valid = offer;
+  assign bf_lead_ok = !pr_raw_reg && !(pr_withdrawable && (hold || rtx_wait));
+  assign bf_lead_data = pr_hdr_reg[63:0];
   assign bf_beat_valid = stream_beat_valid && !first_gate;
   assign bf_kind = f_kind_reg;
   assign bf_raw = pr_raw_reg;

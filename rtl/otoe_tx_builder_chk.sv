@@ -20,6 +20,7 @@ module otoe_tx_builder_chk (
     input logic [15:0] bf_rel,
     input logic        bf_store,
     input logic [ 6:0] bf_pay_off,
+    input logic        bf_lead,
     input logic        bf_beat_valid,
     input logic        bf_beat_ready,
     input logic [ 7:0] bf_beat_keep,
@@ -146,7 +147,7 @@ module otoe_tx_builder_chk (
       if (frame_take) begin
         frame_beats <= (int'(frame_len) + 7) / 8;
         last_keep   <= 8'((9'd1 << (int'(last_lanes) + 1)) - 9'd1);
-        beats_sent  <= 0;
+        beats_sent  <= int'(bf_lead);
       end
     end
   end

@@ -2,7 +2,8 @@
 //
 // One output register feeds m_axis_tx. The next frame is chosen in the cycle
 // before its first beat is loaded, and a fast-path frame always wins over the
-// builder's. As beats transfer, the payload of every stored frame is summed and
+// builder's. A builder frame chosen while no frame feeds the register loads its
+// first beat in the same cycle, from the prepared header. As beats transfer, the payload of every stored frame is summed and
 // realigned into 32-byte words for the retransmission buffer, one 8-byte chunk
 // a beat, and each frame end leaves a transmit outcome in a small FIFO.
 module otoe_tx_out #(
@@ -56,6 +57,9 @@ module otoe_tx_out #(
     bf_fin,
     bf_store,
     bf_pay_off,
+    bf_lead_ok,
+    bf_lead_data,
+    bf_lead,
     bf_beat_valid,
     bf_beat_ready,
     bf_beat_data,
@@ -170,6 +174,9 @@ module otoe_tx_out #(
   input wire bf_fin;
   input wire bf_store;
   input wire [6:0] bf_pay_off;
+  input wire bf_lead_ok;
+  input wire [63:0] bf_lead_data;
+  output wire bf_lead;
   input wire bf_beat_valid;
   output wire bf_beat_ready;
   input wire [63:0] bf_beat_data;
@@ -327,6 +334,8 @@ module otoe_tx_out #(
   wire                                               frame_end;
   wire                                               take_fp;
   wire                                               take_bf;
+  wire                                               lead_w;
+  wire    [TXK_W+SID_W+SEQ_W*2+LEN_W*2+TS_W+3+7-1:0] bf_desc;
 
   // Builder frame taken but held behind a fast-path frame
   localparam BF_FIN_BIT = 8;
@@ -408,6 +417,7 @@ module otoe_tx_out #(
   localparam LIVE_W = SEQ_W + TS_W;
   wire    [                              LIVE_W-1:0] hs_live;
   wire    [                              LIVE_W-1:0] live_rdata;
+  wire    [                              LIVE_W-1:0] live_now;
   wire                                               live_hit;
   reg                                                live_rd_reg;
   reg                                                live_byp_reg;
@@ -500,6 +510,17 @@ module otoe_tx_out #(
   assign withdraw_now = bf_withdraw && feed_reg == FEED_BF;
   assign take_bf = choose_ok && !fp_valid && !fp_accept && bf_valid && !bf_held_reg;
 
+  // A builder frame taken in a cycle in which no beat loads loads its first beat at once, from
+  // the prepared header, so that a frame offered a cycle after the last beat of the one before
+  // still follows it without a gap. That cycle is one with no feed, the cancel of a taken
+  // fast-path frame or the last beat of a dropped frame, but not that of a cut frame, because
+  // the frame behind a cut one starts no earlier than if it had been sent whole.
+  assign lead_w = take_bf && load_ok && bf_lead_ok &&
+                  (feed_reg == FEED_NONE || (feed_reg == FEED_FP && fp_cancel) || (drop_last && !cut_reg));
+  assign bf_desc = {
+    bf_kind, bf_raw, bf_session, bf_seq, bf_len, bf_rel, bf_ack, bf_tsval, bf_fin, bf_store, bf_pay_off
+  };
+
   // A pure ACK passed by a committed fast-path frame of its session is dropped at its first beat,
   // and the rest of its beats are taken without loading. That frame started after the ACK was
   // prepared, so it carried the ACK number and window that the ACK would leave with. The pass in
@@ -577,7 +598,7 @@ module otoe_tx_out #(
       pass_hit_reg   <= pass_hit_next;
       cut_reg        <= cut_next;
       cut_held_reg   <= cut_hold || (cut_held_reg && cut_reg);
-      fix_start_reg  <= bf_keep_w && feed_first_reg;
+      fix_start_reg  <= (bf_keep_w && feed_first_reg) || lead_w;
       pass_ack_hit_reg <= pass_ack_hit_next;
       fix_on_reg     <= fix_on_next;
       live_rd_reg    <= take_bf;
@@ -698,6 +719,15 @@ module otoe_tx_out #(
       if ((fp_load_w && fp_beat_last) || (bf_keep_w && bf_beat_last)) begin
         feed_next = FEED_NONE;
       end
+    end else if (lead_w) begin
+      out_valid_next = 1'b1;
+      out_fresh_next = 1'b1;
+      out_fp_next    = 1'b0;
+      out_data_next  = bf_lead_data;
+      out_keep_next  = 8'hff;
+      out_last_next  = 1'b0;
+      out_user_next  = 1'b0;
+      wire_bf_next   = bf_desc;
     end else if (transfer) begin
       out_valid_next = 1'b0;
     end else begin
@@ -742,21 +772,9 @@ module otoe_tx_out #(
     end else if (withdraw_now) begin
       feed_next = FEED_NONE;
     end else if (take_bf) begin
-      feed_next = FEED_BF;
-      feed_first_next = 1'b1;
-      feed_bf_next = {
-        bf_kind,
-        bf_raw,
-        bf_session,
-        bf_seq,
-        bf_len,
-        bf_rel,
-        bf_ack,
-        bf_tsval,
-        bf_fin,
-        bf_store,
-        bf_pay_off
-      };
+      feed_next       = FEED_BF;
+      feed_first_next = !lead_w;
+      feed_bf_next    = bf_desc;
     end
     if (bf_withdraw) begin
       bf_held_next = 1'b0;
@@ -789,11 +807,12 @@ module otoe_tx_out #(
   assign hs_live  = {hs_wr_data[HS_TSECR+:TS_W], hs_wr_data[HS_RCV_NXT+:SEQ_W]};
   assign live_hit = hs_wr_valid && hs_wr_session == feed_bf_reg[BF_SESSION_LSB+:SID_W];
 
+  // A frame that led with its first beat starts its refresh in the cycle after its take, as
+  // the row read returns, and takes the row as it stood in the take cycle
+  assign live_now = live_rd_reg ? (live_byp_reg ? live_byp_data_reg : live_rdata) : live_reg;
+
   always @* begin
-    live_next = live_reg;
-    if (live_rd_reg) begin
-      live_next = live_byp_reg ? live_byp_data_reg : live_rdata;
-    end
+    live_next = live_now;
     if (live_hit) begin
       live_next = hs_live;
     end
@@ -827,17 +846,17 @@ module otoe_tx_out #(
     if (fix_start_reg) begin
       fix_on_next    = !w_raw && w_kind != TXK_SYN && (w_kind != TXK_RST || pass_hit_reg);
       fix_seq_next   = w_seq + (bf_seq_fix ? pass_add_reg : {SEQ_W{1'b0}});
-      fix_ack_next   = live_reg[0+:SEQ_W];
+      fix_ack_next   = live_now[0+:SEQ_W];
       fix_tsecr_next = feed_tsecr_reg;
       fix_tsval_next = w_tsval;
       if (w_pay_off == PAYLOAD_OFF_TS || w_pay_off == PAYLOAD_OFF_VLAN_TS) begin
-        fix_tsecr_next = live_reg[SEQ_W+:TS_W];
+        fix_tsecr_next = live_now[SEQ_W+:TS_W];
         fix_tsval_next = ts_now;
       end
     end
 
     if (take_bf || bf_resume) begin
-      bbeat_next = 4'd0;
+      bbeat_next = {3'd0, lead_w};
     end else if (bf_load_w && bbeat_reg != 4'd15) begin
       bbeat_next = bbeat_reg + 4'd1;
     end
@@ -1107,6 +1126,7 @@ module otoe_tx_out #(
   assign fp_load = fp_load_w;
   assign fp_room = feed_reg == FEED_FP && load_ok;
   assign bf_take = take_bf;
+  assign bf_lead = lead_w;
   assign bf_beat_ready = (feed_reg == FEED_BF && load_ok) || feed_reg == FEED_DROP;
   assign bf_drop = (drop_now || (feed_reg == FEED_DROP && !cut_reg)) && bf_beat_valid && bf_beat_last;
   assign out_fresh = out_fresh_reg;

@@ -14,6 +14,7 @@ module otoe_tx_out_chk #(
     input wire        m_axis_tx_tuser,
     input wire        bf_valid,
     input wire        bf_take,
+    input wire        bf_lead,
     input wire        bf_beat_valid,
     input wire        bf_beat_ready,
     input wire        fp_valid,
@@ -121,6 +122,10 @@ module otoe_tx_out_chk #(
         wire_pure <= wait_pure;
         dropping  <= drop_now;
       end
+      if (bf_lead) begin
+        wire_ack  <= bf_ack;
+        wire_pure <= bf_pure;
+      end
       if (bf_drop) dropping <= 1'b0;
       if (waiting && srel_valid && srel_session == wait_session) wait_dead <= 1'b1;
       if (bf_take) begin
@@ -155,11 +160,16 @@ module otoe_tx_out_chk #(
         wire_pass_end    <= pass_now && fp_end_commit ? fp_wire_seq + 32'(fp_wire_len) : pass_end;
         wire_pass_tsval  <= pass_now ? fp_wire_tsval : pass_tsval;
         load_age         <= 0;
+      end else if (bf_lead) begin
+        expect_fix       <= !bf_raw && bf_kind != TXK_SYN && bf_kind != TXK_RST;
+        wire_passed      <= 1'b0;
+        wire_pass_commit <= 1'b0;
+        load_age         <= 0;
       end else if (load_age < 100) begin
         load_age <= load_age + 1;
       end
       if (bf_take) begin
-        waiting      <= 1'b1;
+        waiting      <= !bf_lead;
         passed       <= 1'b0;
         pass_commit  <= 1'b0;
         wait_session <= bf_session;
@@ -196,6 +206,8 @@ module otoe_tx_out_chk #(
   assert property (@(posedge clk) disable iff (rst) bf_take |-> bf_valid && !fp_valid && !fp_accept);
   a_fp_take :
   assert property (@(posedge clk) disable iff (rst) fp_take |-> fp_valid);
+  a_bf_lead :
+  assert property (@(posedge clk) disable iff (rst) bf_lead |-> bf_take && !bf_raw);
 
   // Outcome FIFO never overflows
   a_txq_room :
@@ -264,6 +276,10 @@ module otoe_tx_out_chk #(
         bwire         <= 1'b1;
         bwire_session <= wait_session;
         bwire_exempt  <= wait_raw || wait_kind == TXK_RST;
+      end else if (bf_lead) begin
+        bwire         <= 1'b1;
+        bwire_session <= bf_session;
+        bwire_exempt  <= bf_raw || bf_kind == TXK_RST;
       end else if (mac_xfer && m_axis_tx_tlast && !out_fp) begin
         bwire <= 1'b0;
       end

@@ -129,6 +129,9 @@ module otoe_tx_sched #(
     bf_fin,
     bf_store,
     bf_pay_off,
+    bf_lead_ok,
+    bf_lead_data,
+    bf_lead,
     bf_beat_valid,
     bf_beat_ready,
     bf_beat_data,
@@ -309,6 +312,9 @@ module otoe_tx_sched #(
   output wire bf_fin;
   output wire bf_store;
   output wire [6:0] bf_pay_off;
+  output wire bf_lead_ok;
+  output wire [63:0] bf_lead_data;
+  input wire bf_lead;
   output wire bf_beat_valid;
   input wire bf_beat_ready;
   output wire [63:0] bf_beat_data;
@@ -1003,6 +1009,9 @@ module otoe_tx_sched #(
       .bf_fin        (bf_fin),
       .bf_store      (bf_store),
       .bf_pay_off    (bf_pay_off),
+      .bf_lead_ok    (bf_lead_ok),
+      .bf_lead_data  (bf_lead_data),
+      .bf_lead       (bf_lead),
       .bf_beat_valid (bf_beat_valid),
       .bf_beat_ready (bf_beat_ready),
       .bf_beat_data  (bf_beat_data),

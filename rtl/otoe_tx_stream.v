@@ -12,6 +12,7 @@ module otoe_tx_stream #(
     clk,
     rst,
     take,
+    take_lead,
     take_drain,
     take_session,
     take_raw,
@@ -60,8 +61,9 @@ module otoe_tx_stream #(
   input wire clk;
   input wire rst;
 
-  // Frame taken by the output stage
+  // Frame taken by the output stage, with its first beat already loaded when take_lead is set
   input wire take;
+  input wire take_lead;
   input wire take_drain;
   input wire [SID_W-1:0] take_session;
   input wire take_raw;
@@ -283,7 +285,7 @@ module otoe_tx_stream #(
 
     if (take) begin
       st_active_next  = 1'b1;
-      st_beat_next    = {BEAT_W{1'b0}};
+      st_beat_next    = {{(BEAT_W - 1) {1'b0}}, take_lead};
       st_last_next    = take_frame_end[LEN_W-1:3];
       st_keep_next    = (take_frame_len[2:0] == 3'd0) ? 8'hff : ~(8'hff << take_frame_len[2:0]);
       st_mix_next     = take_pay_off[6:3];

@@ -3,6 +3,7 @@ module otoe_tx_stream_chk (
     input logic        clk,
     input logic        rst,
     input logic        take,
+    input logic        take_lead,
     input logic        abort,
     input logic        take_drain,
     input logic        st_drain,
@@ -69,7 +70,7 @@ module otoe_tx_stream_chk (
         source_beats <= (int'(source_len) + 7) / 8;
         source_words <= (int'(take_pay_len) + 31) / 32;
         last_keep    <= 8'((9'd1 << (int'(last_lanes) + 1)) - 9'd1);
-        beats_sent   <= 0;
+        beats_sent   <= int'(take_lead);
         host_taken   <= 0;
         words_taken  <= 0;
       end

@@ -79,6 +79,7 @@ bind otoe_tx_out otoe_tx_out_chk #(
     .m_axis_tx_tuser (m_axis_tx_tuser),
     .bf_valid        (bf_valid),
     .bf_take         (bf_take),
+    .bf_lead         (bf_lead),
     .bf_beat_valid   (bf_beat_valid),
     .bf_beat_ready   (bf_beat_ready),
     .fp_valid        (fp_valid),

@@ -58,6 +58,10 @@ class bf_frame;
   int unsigned pass_add;
   longint take_cyc;
   longint start_cyc;
+  // the builder lets its first beat go in the take cycle
+  bit lead_ok;
+  // taken with the port free, so its first beat is due in the next cycle
+  longint lead_due;
   // on the wire when its session was released, so cut short with tuser
   bit cut;
 endclass
@@ -195,6 +199,9 @@ module otoe_fast_path_tb;
   logic bf_fin;
   logic bf_store;
   logic [6:0] bf_pay_off;
+  logic bf_lead_ok;
+  logic [63:0] bf_lead_data;
+  logic bf_lead;
   logic bf_beat_valid;
   logic bf_beat_ready;
   logic [63:0] bf_beat_data;
@@ -345,6 +352,8 @@ module otoe_fast_path_tb;
   int cov_status[8];
   int cov_cut, cov_held, cov_prestart, cov_idle_lat, cov_busy_lat, cov_bf, cov_bf_store;
   int cov_bf_pass;
+  int cov_bf_lead;
+  int cov_bf_free;
   int cov_bf_cut;
   int cov_srel;
   int cov_stale_late, cov_comp;
@@ -892,6 +901,8 @@ module otoe_fast_path_tb;
     for (int j = 0; j < plen; j++) f.bytes.push_back(byte'($urandom));
     for (int j = 0; j < 6; j++) f.bytes[j] = byte'(BF_MAC >> (8 * (5 - j)));
     f.beat = 0;
+    f.lead_ok = !f.raw && ($urandom % 4 != 0);
+    f.lead_due = 0;
     return f;
   endfunction
 
@@ -1241,6 +1252,9 @@ module otoe_fast_path_tb;
               else begin
                 wire_bf = bf_wire.pop_front();
                 wire_bf.start_cyc = cycle;
+                if (wire_bf.lead_due != 0 && cycle != wire_bf.lead_due)
+                  fail($sformatf("builder frame s%0d taken at %0d with the port free, first beat at %0d",
+                                 wire_bf.session, wire_bf.take_cyc, cycle));
                 if ($test$plusargs("trace"))
                   $display("@%0d builder frame s%0d kind %0d starts", cycle, wire_bf.session, wire_bf.kind);
                 if (wire_bf.store && !wire_bf.raw) begin
@@ -1766,6 +1780,18 @@ module otoe_fast_path_tb;
         if (bf_offer == null) fail("bf_take with nothing offered");
         else begin
           bf_offer.take_cyc = cycle;
+          // Fill: a frame taken with the port free (no beat held, nothing on its way) and
+          // free to lead is presented in the next cycle, so no slot goes idle before it
+          if (bf_offer.lead_ok && !in_frame && !(m_axis_tx_tvalid && !m_axis_tx_tready) &&
+              bf_stream.size() == 0) begin
+            bf_offer.lead_due = cycle + 1;
+            cov_bf_free++;
+          end
+          if (bf_lead === 1'b1) begin
+            if (!bf_offer.lead_ok) fail("first beat taken from a frame that may not lead");
+            bf_offer.beat = 1;
+            cov_bf_lead++;
+          end
           if ($test$plusargs("trace"))
             $display("@%0d builder frame s%0d kind %0d raw %0d pure-like %0d taken", cycle,
                      bf_offer.session, bf_offer.kind, bf_offer.raw, bf_offer.len);
@@ -1819,6 +1845,8 @@ module otoe_fast_path_tb;
         bf_beat_last <= (f.beat + 1) * 8 >= f.bytes.size();
       end
       bf_valid <= bf_offer != null;
+      bf_lead_ok <= bf_offer != null && bf_offer.lead_ok;
+      for (int l = 0; l < 8; l++) bf_lead_data[l*8+:8] <= bf_offer != null ? bf_offer.bytes[l] : 8'd0;
       if (bf_offer != null) begin
         bf_kind <= 3'(bf_offer.kind);
         bf_raw <= bf_offer.raw;
@@ -1947,12 +1975,15 @@ module otoe_fast_path_tb;
                        cov_cut, cov_held, cov_prestart, cov_idle_lat, cov_busy_lat,
                        cov_bf_store, cov_comp, cov_end_beat));
     end
+    if (max_cycles >= 20000 && cov_bf_free == 0) fail("no builder frame taken with the port free");
     if (reset_at > 0 && resets == 0) fail("the reset in mid-traffic did not happen");
     $display("resets in mid-traffic %0d", resets);
     $display("template writes held %0d cycles, sum reads behind beat reads %0d", cov_tpl_wait,
              cov_eng_yield);
     $display("builder frames passed by a fast-path frame of their session %0d", cov_bf_pass);
     $display("builder frames cut short by a release of their session %0d", cov_bf_cut);
+    $display("builder frames taken with the port free %0d, leading with their first beat %0d",
+             cov_bf_free, cov_bf_lead);
     $display("session releases %0d", cov_srel);
     $display("cycles %0d accepted %0d refused %0d committed %0d aborted %0d (cut %0d held %0d before start %0d, ending beats %b) misses %0d no-decision %0d reset %0d stale %0d builder %0d idle starts %0d decision with late %0d",
              cycle, exp_accept, exp_refuse, exp_commit, exp_abort, cov_cut, cov_held,

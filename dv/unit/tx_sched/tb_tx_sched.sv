@@ -262,6 +262,7 @@ module tb_tx_sched;
   logic [LEN_W-1:0] adj_len = '0;
   int adj_clear = -1;
   int withdrawals = 0;
+  int leads = 0;
   longint start_log_cyc[$];
   int start_log_rq[$];
   int start_log_session[$];
@@ -277,6 +278,10 @@ module tb_tx_sched;
   logic bf_fin;
   logic bf_store;
   logic [6:0] bf_pay_off;
+  logic bf_lead_ok;
+  logic [63:0] bf_lead_data;
+  logic bf_lead;
+  logic lead_en = 1'b0;
   logic bf_beat_valid;
   logic bf_beat_ready;
   logic [63:0] bf_beat_data;
@@ -405,6 +410,9 @@ module tb_tx_sched;
       .bf_fin         (bf_fin),
       .bf_store       (bf_store),
       .bf_pay_off     (bf_pay_off),
+      .bf_lead_ok     (bf_lead_ok),
+      .bf_lead_data   (bf_lead_data),
+      .bf_lead        (bf_lead),
       .bf_beat_valid  (bf_beat_valid),
       .bf_beat_ready  (bf_beat_ready),
       .bf_beat_data   (bf_beat_data),
@@ -644,6 +652,8 @@ module tb_tx_sched;
   bit gen_on = 0;
 
   assign bf_take = take_en && bf_valid && (!out_active || (bf_beat_ready && bf_beat_valid && bf_beat_last));
+  // With nothing on its way the output stage may load the first beat in the take cycle
+  assign bf_lead = bf_take && !out_active && bf_lead_ok && lead_en;
   assign rr_req_ready = rr_ready_en && (rr_state == 0);
 
   // ---------------------------------------------------------------------------
@@ -1120,6 +1130,14 @@ module tb_tx_sched;
       if (!bf_raw && (cur.rq == RQ_HOST || cur.rq == RQ_SYN || cur.rq == RQ_FIN)) begin
         inflight_len[s] = (cur.rq == RQ_HOST) ? int'(bf_len) : 1;
       end
+      if (bf_lead) begin
+        if (bf_raw) fail("a raw frame leads with its first beat");
+        start_log_cyc.push_back(cyc);
+        start_log_rq.push_back(cur.rq);
+        start_log_session.push_back(s);
+        for (int i = 0; i < 8; i++) cur.bytes.push_back(bf_lead_data[8*i+:8]);
+        leads++;
+      end
       take_log_session.push_back(s);
       take_log_class.push_back(class_of(cur.rq));
       if (cur.rq == RQ_RTX && cur.seg != null) begin
@@ -1137,6 +1155,7 @@ module tb_tx_sched;
       bf_beat_ready <= fast || $urandom_range(0, 99) < 80;
     else bf_beat_ready <= 1'b0;
     take_en <= !hold_take && (fast || $urandom_range(0, 99) < 60);
+    lead_en <= $urandom_range(0, 99) < 50;
   endtask
 
   task automatic pipeline();
@@ -1688,6 +1707,7 @@ module tb_tx_sched;
     $display("withdrawn offers %0d, rtx not found %0d, skipped %0d, fast-path commits %0d aborts %0d", withdrawn,
              rtx_not_found, rtx_skipped, fp_commits, fp_aborts);
     $display("taken frames withdrawn for a resend %0d", withdrawals);
+    $display("taken frames that led with their first beat %0d", leads);
     $display("rtx request to take: max %0d mean %0d cycles, longest request wait %0d", rtx_lat_max,
              rtx_lat_n > 0 ? rtx_lat_sum / rtx_lat_n : 0, max_wait);
     $display("stale reads: %0d dropped before the take, %0d aborted, %0d after the take", stale_drops, stale_aborts,
