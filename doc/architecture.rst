@@ -264,7 +264,29 @@ The scheduler's builder offers one prepared frame at a time to the output stage
 in the cycle before its first beat would be loaded, unless a fast-path frame is
 ready, which always wins. After ``bf_take`` the beats stream on ``bf_beat_*``
 and the builder guarantees one beat every cycle that ``bf_beat_ready`` asks for,
-up to the beat with ``bf_beat_last``. The descriptor says what the output stage
+up to the beat with ``bf_beat_last``.
+
+A frame can also be taken in a cycle in which no beat loads: with no frame
+feeding the output register, at the cancel of a taken fast-path frame, or at the
+last beat of a dropped pure ACK. Loading its first beat only in the next cycle
+would leave a slot empty although the frame was ready, for example when the
+frame is offered one cycle after the last beat of the frame before it loaded.
+The builder therefore also offers the first beat of the prepared header
+(``bf_lead_data``) and says whether it may go at once (``bf_lead_ok``, never for
+a raw frame, whose first beat is host data, and never for a frame whose first
+beat would wait for the builder hold or a resend). The output stage then loads
+that beat in the take cycle and raises ``bf_lead``, and the stream starts the
+frame at its second beat. The header refresh of such a frame starts one cycle
+later, as the shadow row it reads in the take cycle returns, so the refreshed
+fields and the checksum difference keep their distance from the first beat. The
+frame behind a frame cut at a release never leads, because it starts no earlier
+than if the cut frame had been sent whole.
+
+For example, a 15-beat frame whose last beat loads in cycle ``c`` is on the
+wire in cycles ``c-13`` to ``c+1``. A builder frame offered in ``c`` loads its
+first beat in ``c+1`` from the stream, and one offered in ``c+1`` leads and
+loads it in ``c+1`` as well, so in both cases the port carries a beat in
+``c+2``. The descriptor says what the output stage
 reports at the end (``bf_kind``, sequence, payload length, reservation bytes,
 ACK, TSval, FIN), whether the payload is written into cells (``bf_store``), and
 where the payload starts in the frame (``bf_pay_off``). A raw host frame has
