@@ -267,8 +267,8 @@ and the builder guarantees one beat every cycle that ``bf_beat_ready`` asks for,
 up to the beat with ``bf_beat_last``.
 
 A frame can also be taken in a cycle in which no beat loads: with no frame
-feeding the output register, at the cancel of a taken fast-path frame, or at the
-last beat of a dropped pure ACK. Loading its first beat only in the next cycle
+feeding the output register, at the cancel of a taken fast-path frame, or when a
+fast-path frame aborted at a beat shown for the first time ends with that beat. Loading its first beat only in the next cycle
 would leave a slot empty although the frame was ready, for example when the
 frame is offered one cycle after the last beat of the frame before it loaded.
 The builder therefore also offers the first beat of the prepared header
@@ -278,9 +278,10 @@ beat would wait for the builder hold or a resend). The output stage then loads
 that beat in the take cycle and raises ``bf_lead``, and the stream starts the
 frame at its second beat. The header refresh of such a frame starts one cycle
 later, as the shadow row it reads in the take cycle returns, so the refreshed
-fields and the checksum difference keep their distance from the first beat. The
-frame behind a frame cut at a release never leads, because it starts no earlier
-than if the cut frame had been sent whole.
+fields and the checksum difference keep their distance from the first beat. A frame
+taken at the last beat of a dropped pure ACK or of a frame cut at a release does
+not lead. The frame behind a cut frame starts no earlier than if the cut frame
+had been sent whole.
 
 For example, a 15-beat frame whose last beat loads in cycle ``c`` is on the
 wire in cycles ``c-13`` to ``c+1``. A builder frame offered in ``c`` loads its

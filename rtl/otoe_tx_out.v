@@ -335,6 +335,7 @@ module otoe_tx_out #(
   wire                                               take_fp;
   wire                                               take_bf;
   wire                                               lead_w;
+  wire                                               fp_late_end;
   wire    [TXK_W+SID_W+SEQ_W*2+LEN_W*2+TS_W+3+7-1:0] bf_desc;
 
   // Builder frame taken but held behind a fast-path frame
@@ -508,15 +509,17 @@ module otoe_tx_out #(
   // The builder withdraws a taken frame before its first beat so that a resend goes first.
   // A frame held for a fast-path frame already left the projection when it yielded.
   assign withdraw_now = bf_withdraw && feed_reg == FEED_BF;
-  assign take_bf = choose_ok && !fp_valid && !fp_accept && bf_valid && !bf_held_reg;
+  // A fast-path frame aborted at a beat shown for the first time ends with that beat, and no
+  // beat of it loads in that cycle, so a builder frame may be chosen then as well
+  assign fp_late_end = feed_reg == FEED_FP && out_fresh_reg && out_fp_reg && fp_or_last && !fp_load_w;
+  assign take_bf = (choose_ok || fp_late_end) && !fp_valid && !fp_accept && bf_valid && !bf_held_reg;
 
   // A builder frame taken in a cycle in which no beat loads loads its first beat at once, from
   // the prepared header, so that a frame offered a cycle after the last beat of the one before
   // still follows it without a gap. That cycle is one with no feed, the cancel of a taken
-  // fast-path frame or the last beat of a dropped frame, but not that of a cut frame, because
-  // the frame behind a cut one starts no earlier than if it had been sent whole.
+  // fast-path frame or the late end of an aborted one.
   assign lead_w = take_bf && load_ok && bf_lead_ok &&
-                  (feed_reg == FEED_NONE || (feed_reg == FEED_FP && fp_cancel) || (drop_last && !cut_reg));
+                  (feed_reg == FEED_NONE || (feed_reg == FEED_FP && fp_cancel) || fp_late_end);
   assign bf_desc = {
     bf_kind, bf_raw, bf_session, bf_seq, bf_len, bf_rel, bf_ack, bf_tsval, bf_fin, bf_store, bf_pay_off
   };

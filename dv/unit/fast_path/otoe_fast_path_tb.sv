@@ -354,6 +354,7 @@ module otoe_fast_path_tb;
   int cov_bf_pass;
   int cov_bf_lead;
   int cov_bf_free;
+  int cov_lead_idle, cov_lead_cancel, cov_lead_late;
   int cov_bf_cut;
   int cov_srel;
   int cov_stale_late, cov_comp;
@@ -1179,6 +1180,14 @@ module otoe_fast_path_tb;
         end
       end
       if (s_decide_valid && s_late_valid && s_decide_tag == s_late_tag) cov_same_cycle++;
+      // Cycles in which a builder frame leads: no feed, a cancelled or late-ending fast-path
+      // frame
+      if (bf_lead === 1'b1) begin
+        if (dut.u_tx_out.feed_reg == 2'd0) cov_lead_idle++;
+        else if (dut.u_tx_out.fp_cancel) cov_lead_cancel++;
+        else if (dut.u_tx_out.fp_late_end) cov_lead_late++;
+        else fail("builder frame leads in a cycle in which a beat loads");
+      end
       if (dut.u_tpl_store.pend_valid_reg && dut.u_tpl_store.write_blocked) cov_tpl_wait++;
       if (dut.u_tpl_store.eng_state_reg == 2'd1 && !dut.u_tpl_store.eng_wait_reg && dut.br_en)
         cov_eng_yield++;
@@ -1776,6 +1785,15 @@ module otoe_fast_path_tb;
       end
 
       // Builder: offer, take and stream
+      // Fill: with the port free and no fast-path frame waiting, an offered frame that may lead
+      // is taken at once
+      if (bf_valid && bf_lead_ok && !bf_take && !in_frame && !(m_axis_tx_tvalid && !m_axis_tx_tready) &&
+          bf_stream.size() == 0 && !dut.fp_valid && !s_trig_accept) begin
+        bit fp_waiting = 0;
+        foreach (active[j]) if (!active[j].started && !active[j].outcome_seen) fp_waiting = 1;
+        if (!fp_waiting) fail($sformatf("builder frame s%0d offered with the port free and not taken",
+                                        bf_offer.session));
+      end
       if (bf_take) begin
         if (bf_offer == null) fail("bf_take with nothing offered");
         else begin
@@ -1975,7 +1993,8 @@ module otoe_fast_path_tb;
                        cov_cut, cov_held, cov_prestart, cov_idle_lat, cov_busy_lat,
                        cov_bf_store, cov_comp, cov_end_beat));
     end
-    if (max_cycles >= 20000 && cov_bf_free == 0) fail("no builder frame taken with the port free");
+    if (max_cycles >= 20000 && (cov_bf_free == 0 || cov_lead_idle == 0 || cov_lead_late == 0))
+      fail("no builder frame taken with the port free, or none led with no feed or at a late end");
     if (reset_at > 0 && resets == 0) fail("the reset in mid-traffic did not happen");
     $display("resets in mid-traffic %0d", resets);
     $display("template writes held %0d cycles, sum reads behind beat reads %0d", cov_tpl_wait,
@@ -1984,6 +2003,8 @@ module otoe_fast_path_tb;
     $display("builder frames cut short by a release of their session %0d", cov_bf_cut);
     $display("builder frames taken with the port free %0d, leading with their first beat %0d",
              cov_bf_free, cov_bf_lead);
+    $display("leads with no feed %0d, at a fast-path cancel %0d, at a late fast-path end %0d",
+             cov_lead_idle, cov_lead_cancel, cov_lead_late);
     $display("session releases %0d", cov_srel);
     $display("cycles %0d accepted %0d refused %0d committed %0d aborted %0d (cut %0d held %0d before start %0d, ending beats %b) misses %0d no-decision %0d reset %0d stale %0d builder %0d idle starts %0d decision with late %0d",
              cycle, exp_accept, exp_refuse, exp_commit, exp_abort, cov_cut, cov_held,
