@@ -877,8 +877,13 @@ module otoe_tx_sched #(
   wire bhold;
   wire bld_valid;
   wire bld_held = bhold && bf_kind != TXK_RTX;
+  wire bld_lead_ok;
 
   assign bf_valid = bld_valid && !bld_held;
+
+  // A first beat that leads is presented in the cycle after the take, and an ACK preview then
+  // may start the hold, so no frame that the hold stops leads in the cycle before a preview
+  assign bf_lead_ok = bld_lead_ok && !(rxa_look && bf_kind != TXK_RTX);
   assign bf_withdraw = withdraw;
 
   otoe_tx_hold #(
@@ -1009,7 +1014,7 @@ module otoe_tx_sched #(
       .bf_fin        (bf_fin),
       .bf_store      (bf_store),
       .bf_pay_off    (bf_pay_off),
-      .bf_lead_ok    (bf_lead_ok),
+      .bf_lead_ok    (bld_lead_ok),
       .bf_lead_data  (bf_lead_data),
       .bf_lead       (bf_lead),
       .bf_beat_valid (bf_beat_valid),

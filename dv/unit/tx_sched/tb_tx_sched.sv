@@ -282,6 +282,8 @@ module tb_tx_sched;
   logic [63:0] bf_lead_data;
   logic bf_lead;
   logic lead_en = 1'b0;
+  // Directed cases let every frame lead that may
+  bit lead_all = 0;
   logic bf_beat_valid;
   logic bf_beat_ready;
   logic [63:0] bf_beat_data;
@@ -1155,7 +1157,7 @@ module tb_tx_sched;
       bf_beat_ready <= fast || $urandom_range(0, 99) < 80;
     else bf_beat_ready <= 1'b0;
     take_en <= !hold_take && (fast || $urandom_range(0, 99) < 60);
-    lead_en <= $urandom_range(0, 99) < 50;
+    lead_en <= lead_all || $urandom_range(0, 99) < 50;
   endtask
 
   task automatic pipeline();
@@ -2154,6 +2156,7 @@ module tb_tx_sched;
     longint host_start = -1;
 
     fast = 1;
+    lead_all = 1;
     hold_take = 1;
     dir_row_session = s;
     dir_row_una = una;
@@ -2200,6 +2203,7 @@ module tb_tx_sched;
       fail($sformatf("hold case: message taken before the preview started at %0d, ahead of the resend at %0d",
                      host_start, rtx_start));
     $display("hold case: resend started at %0d, the message taken before the preview at %0d", rtx_start, host_start);
+    lead_all = 0;
     fast = 0;
   endtask
 
