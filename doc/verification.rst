@@ -454,8 +454,9 @@ number and TSval no older than those of the frames that passed it, that a pure
 ACK is dropped exactly when a committed frame of its session passed it and
 otherwise leaves with an ACK number no older than the one it was taken with
 (``a_drop_iff_same``, ``a_pure_ack_fresh``), that a SYN
-never goes ahead of a queued fast-path frame of its own session, and that the
-checksum difference is ready before beat 6 loads. The scheduler's checker
+never goes ahead of a queued fast-path frame of its own session, that the
+checksum difference is ready before beat 6 loads, and that only a taken frame
+that is not raw leads with its first beat (``a_bf_lead``). The scheduler's checker
 asserts that an offered frame never stays ahead of a waiting retransmission
 and that the builder takes only retransmission-class picks while a host
 message is set aside. It also keeps a shadow of the retransmission request
@@ -465,6 +466,15 @@ fewer than ``RTQ_AHEAD`` entries are free. The scheduler's unit testbench
 makes requests of one session and of several sessions on consecutive cycles
 (the request order case and the one-session and four-session bursts) and
 checks that every segment is resent once, in the order of the requests.
+The fast-path unit testbench checks the fill at the output stage: with the port
+free (no beat held, no taken frame waiting) and no fast-path frame accepted and
+not started, an offered builder frame that may lead is taken at once and its
+first beat is presented in the next cycle. It counts the leads with no feed, at
+the cancel of a fast-path frame and at the late end of an aborted one, and fails
+if the first or last of these never happened. The scheduler's unit testbench
+lets frames lead at random, and every frame that may in its directed hold case,
+where a message taken in the cycle before an ACK preview must still start after
+the resend.
 
 ``otoe_fp_decide_chk`` keeps its own count of each session's reserved bytes
 (grants less returns) and asserts that every accepted trigger and host grant
