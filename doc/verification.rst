@@ -1100,6 +1100,34 @@ files are named the same way in ``build/top/run/``. A single test runs as
        of 65 to 300 bytes moves the phase before each of 30 measurements of
        2,000 cycles, and every measurement must reach 98%. The worst is
        printed
+   * - ``hold_flood``
+     - NewReno session 0 loses the first of four segments. After the first
+       two duplicate ACKs, session 1 (SACK) floods the receive port with
+       pure ACKs that each carry one D-SACK block below the ACK number, one
+       a cycle apart for 900 cycles, which keeps the builder hold up. Once
+       the first flood ACK has ended, sessions 2 and 3 submit two
+       1,448-byte SENDs each. The third duplicate ACK is aimed to end 40 to
+       90 cycles after the first flood ACK's last beat, 2 cycles apart,
+       across the first lift of the hold on an idle port, and 100 to 400
+       cycles after it, 20 apart, across the later lifts while the SENDs'
+       frames hold the port (42 trials). Every resend is measured by the
+       Retransmission timing rule, the port may stay idle for at most 88
+       cycles (a hold of 64 and 24 to start the frame) while a fetched
+       message waits, and every message must reach the peer exact. Each
+       trial prints the first beats of the SENDs' frames against the ACK
+   * - ``hold_syn_rst``
+     - NewReno sessions 0 (66-byte ACKs) and 1 (54-byte ACKs) in turn lose
+       the first of four segments. With the host's polls held and a fixed
+       memory latency, an OPEN of a configured session (its SYN) or an
+       ABORT of an established one (its RST) is submitted so that on an
+       idle port its first beat would come 6 cycles before to 3 after the
+       third duplicate ACK's last beat, one trial for each offset, ACK size
+       and kind (40 trials). The latency from submission to first beat is
+       first timed on an idle port and must not vary by more than 3 cycles.
+       The resend is measured by the Retransmission timing rule. The opened
+       session must reach ESTABLISHED and carry a message, and the aborted
+       one must send exactly one RST, at its next new byte, and nothing
+       else
 
 Cover points
 ------------

@@ -858,6 +858,7 @@ endtask
 `include "otoe_tests_tpl.svh"
 `include "otoe_tests_ports.svh"
 `include "otoe_tests_timing.svh"
+`include "otoe_tests_hold.svh"
 
 // Each test runs in a process of its own, so that the generated C++ has one
 // function per test rather than one function holding every test.
@@ -946,6 +947,8 @@ endtask
 `OTOE_TEST("sack_own_frame", t_sack_own_frame())
 `OTOE_TEST("sack_hole_range", t_sack_hole_range())
 `OTOE_TEST("fill_phase_8s", t_fill_phase())
+`OTOE_TEST("hold_flood", t_hold_flood())
+`OTOE_TEST("hold_syn_rst", t_hold_syn_rst())
 `OTOE_TEST("fill_98_8s", t_fill("fill_98_8s", 64, 1448, 40, 1, 8, FILL_SLOTS))
 `OTOE_TEST("fill_98_1460_8s", t_fill("fill_98_1460_8s", 1460, 1460, 24, 0, 8, FILL_SLOTS))
 `OTOE_TEST("fill_98_64_8s", t_fill("fill_98_64_8s", 64, 64, 250, 1, 8, FILL_SLOTS))
