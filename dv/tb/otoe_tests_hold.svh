@@ -1,6 +1,6 @@
 // Builder hold under a flood of candidate ACKs, and a SYN or RST made ready around a loss-revealing ACK
 
-// Longest run of idle transmit cycles allowed while a fetched host message
+// Longest run of idle transmit cycles allowed while a ready host message
 // waits in a flood: the 64 cycles of one hold and 24 to start the frame
 localparam int FLOOD_IDLE_MAX = 64 + 24;
 localparam int FLOOD_CYCLES = 900;  // length of one flood, from its first frame
@@ -8,6 +8,8 @@ localparam int FLOOD_LOSSY = 0;  // NewReno, timestamps
 localparam int FLOOD_SACK = 1;  // sends the flood
 localparam int FLOOD_MSG = 1448;  // one full segment with timestamps
 localparam int FLOOD_PARSE = 5;  // beats of a flood ACK after the one with its ACK number
+localparam int FLOOD_EARLY = 40;  // cycles of hold before the first message is ready
+localparam int FLOOD_SPREAD = 3;  // largest spread of the timed SEND latency
 
 // A pure ACK of session ps with one D-SACK block just below its ACK number.
 // With SACK agreed every such segment is a candidate for the builder hold,
@@ -72,23 +74,30 @@ endfunction
 // Figures of hold_flood
 int flood_trials = 0;
 int flood_behind = 0;  // resends behind a builder frame that started after their ACK
-int flood_idle_max = 0;  // longest idle run with a fetched message waiting
-int flood_first_lo = 1 << 30;  // first builder frame after the first flood ACK
-int flood_first_hi = -(1 << 30);
+int flood_idle_max = 0;  // longest idle run with a ready message waiting
+int flood_first_lo[2] = '{1 << 30, 1 << 30};  // first SEND frame from the first flood ACK
+int flood_first_hi[2] = '{-(1 << 30), -(1 << 30)};
+int flood_lat = 0;  // cycles from a 1,448-byte SEND's submission to its first beat, idle port
+string flood_hits = "";
 
-// One trial: the flood starts on an idle port, four 1,448-byte SENDs of
-// sessions 2 and 3 follow its first ACK, and the third duplicate ACK of the
-// lossy session is aimed to end x cycles after the first flood ACK's last
-// beat. The flood goes on for FLOOD_CYCLES.
-task automatic flood_trial(otoe_rng rng, int x);
+// One trial. Four 1,448-byte SENDs of sessions 2 and 3 are submitted either
+// (early set) so that the first is ready FLOOD_EARLY cycles after the flood's
+// hold has started, and waits for the hold's lift, or once the first flood
+// ACK has ended, so that it becomes ready while the hold is lifted. The
+// third duplicate ACK of the lossy session is aimed to end x cycles after
+// the first flood ACK's last beat, and the flood goes on for FLOOD_CYCLES.
+// The host's polls are held during the flood, so that each submission
+// reaches the engine at once.
+task automatic flood_trial(otoe_rng rng, int x, bit early);
   otoe_peer_sess ps = env.peer.by_index(FLOOD_LOSSY);
   otoe_peer_sess fs = env.peer.by_index(FLOOD_SACK);
   int            beats = DUPACK_BEATS;
   int            flood_beats = frame_beats(dsack_ack(fs));
-  string         label = $sformatf("flood, ACK at +%0d", x);
+  string         label = $sformatf("flood, SENDs %s, ACK at +%0d", early ? "early" : "late", x);
   bit            ok;
   bit     [31:0] seq;
   longint        t0;
+  longint        sub_at;
   longint        f0 = -1;
   longint        rl;
   longint        d;
@@ -97,32 +106,47 @@ task automatic flood_trial(otoe_rng rng, int x);
   otoe_rx_item   first = null;
   otoe_rx_item   third = null;
   otoe_sq_entry  msgs[$];
+  longint        ready[$];
   otoe_tx_rec    r;
   otoe_tx_rec    b;
   string         starts = "";
+  longint        first_start = -1;
 
   hold_loss_setup(rng, FLOOD_LOSSY, label, seq, ok);
   if (!ok) return;
 
   // The hold of the second duplicate ACK ends first, so that the flood's
-  // own hold starts with its first ACK. The messages go in once that ACK
-  // has ended, so that they are fetched under the hold.
+  // own hold starts with its first ACK.
+  env.host.hold_polls();
   wait_cycles(30);
-  t0 = env.cycle;
+  t0     = env.cycle;
+  sub_at = early ? t0 : -1;
+  if (early) begin
+    for (int k = 0; k < 4; k++) begin
+      otoe_sq_entry e = env.host.submit(OP_SEND, 2 + k % 2, random_bytes(rng, FLOOD_MSG));
+      e.exp_status = 0;
+      msgs.push_back(e);
+      ready.push_back(t0 + flood_lat);
+    end
+    wait_cycles(flood_lat - FLOOD_EARLY);
+  end
   first = env.mac_rx.send_item(dsack_ack(fs), 0, "dupack");
-  rl = t0 + 1 + flood_beats + x - beats;
-  if (rl < t0 + flood_beats + 4) rl = t0 + flood_beats + 4;
-  stop = t0 + FLOOD_CYCLES;
+  rl    = env.cycle + 1 + flood_beats + x - beats;
+  stop  = env.cycle + FLOOD_CYCLES;
   while ((env.cycle < stop || third == null) && env.cycle < stop + 5000) begin
-    int fetched = 0;
+    int ready_n = 0;
     int started = 0;
     @(negedge clk);
     if (f0 < 0 && first.end_cycle >= 0) begin
       f0 = first.end_cycle;
-      for (int k = 0; k < 4; k++) begin
-        otoe_sq_entry e = env.host.submit(OP_SEND, 2 + k % 2, random_bytes(rng, FLOOD_MSG));
-        e.exp_status = 0;
-        msgs.push_back(e);
+      if (!early) begin
+        sub_at = env.cycle;
+        for (int k = 0; k < 4; k++) begin
+          otoe_sq_entry e = env.host.submit(OP_SEND, 2 + k % 2, random_bytes(rng, FLOOD_MSG));
+          e.exp_status = 0;
+          msgs.push_back(e);
+          ready.push_back(env.cycle + flood_lat);
+        end
       end
     end
     if (env.cycle == rl - 1) begin
@@ -133,20 +157,22 @@ task automatic flood_trial(otoe_rng rng, int x);
         (third != null || env.cycle <= rl - 1 - flood_beats))
       void'(env.mac_rx.send_item(dsack_ack(fs), 0, "dupack"));
 
-    // idle port while a fetched message waits
-    foreach (msgs[i]) if (msgs[i].completions != 0) fetched++;
+    // Idle port while a message waits that would have started by now on an
+    // idle port. The later messages are fetched while the first is sent.
+    foreach (ready[i]) if (env.cycle >= ready[i]) ready_n++;
     foreach (env.tx_hist[i]) begin
       otoe_tx_rec o = env.tx_hist[i];
       if (o.f.present[0] > t0 && (o.session == 2 || o.session == 3) && o.len != 0 && !o.resend)
         started++;
     end
-    if (!env.mac_tx.busy() && fetched > started) idle_run++;
+    if (!env.mac_tx.busy() && ready_n > started) idle_run++;
     else idle_run = 0;
     if (idle_run > flood_idle_max) flood_idle_max = int'(idle_run);
     if (idle_run == FLOOD_IDLE_MAX + 1)
-      fail_now($sformatf("%s: transmit port idle for %0d cycles with a fetched message waiting under the flood",
+      fail_now($sformatf("%s: transmit port idle for %0d cycles with a ready message waiting under the flood",
                          label, idle_run));
   end
+  env.host.release_polls(env.cycle);
   `OTOE_WAIT(third.end_cycle >= 0, 3000, $sformatf("%s: third duplicate ACK", label))
   d = third.end_cycle;
 
@@ -161,24 +187,29 @@ task automatic flood_trial(otoe_rng rng, int x);
     return;
   end
   b = builder_in(d, r.f.present[0]);
-  if (b != null) flood_behind++;
+  if (b != null) begin
+    flood_behind++;
+    flood_hits = {flood_hits, $sformatf(" %s+%0d:+%0d", early ? "early" : "late", x, b.f.present[0] - d)};
+  end
   foreach (env.tx_hist[i]) begin
     otoe_tx_rec o = env.tx_hist[i];
     if (o.f.present[0] > t0 && (o.session == 2 || o.session == 3) && o.len != 0 && !o.resend) begin
-      if (starts == "") begin
-        if (o.f.present[0] - f0 < flood_first_lo) flood_first_lo = int'(o.f.present[0] - f0);
-        if (o.f.present[0] - f0 > flood_first_hi) flood_first_hi = int'(o.f.present[0] - f0);
-        // The hold starts at the latest with the first flood ACK's last beat
-        // and at the earliest when its ACK number is in, FLOOD_PARSE beats before it.
-        if (o.f.present[0] - f0 < 64 - FLOOD_PARSE)
-          fail_now($sformatf("%s: a SEND's frame started %0d cycles after the first flood ACK, under the hold",
-                             label, o.f.present[0] - f0));
-      end
+      if (first_start < 0) first_start = o.f.present[0];
       starts = {starts, $sformatf(" %0d", o.f.present[0] - f0)};
     end
   end
-  $display("hold_flood: ACK aimed at +%0d ended at +%0d, resend at +%0d, builder frames of sessions 2 and 3 started at%s (cycles from the first flood ACK's last beat at %0d)%s",
-           x, d - f0, r.f.present[0] - f0, starts, f0,
+  if (first_start >= 0) begin
+    int k = int'(first_start - f0);
+    if (k < flood_first_lo[early]) flood_first_lo[early] = k;
+    if (k > flood_first_hi[early]) flood_first_hi[early] = k;
+    // The hold starts at the latest with the first flood ACK's last beat
+    // and at the earliest when its ACK number is in, FLOOD_PARSE beats before it.
+    if (k < 64 - FLOOD_PARSE)
+      fail_now($sformatf("%s: a SEND's frame started %0d cycles after the first flood ACK, under the hold",
+                         label, k));
+  end
+  $display("hold_flood: %s, SENDs submitted at %0d, ACK ended at +%0d, resend at +%0d, SEND frames started at%s (cycles from the first flood ACK's last beat at %0d)%s",
+           label, sub_at - f0, d - f0, r.f.present[0] - f0, starts, f0,
            b != null ? $sformatf(", resend behind the frame of session %0d started %0d cycles after the ACK",
                                  b.session, b.f.present[0] - d) : "");
   void'(dr25_rule(label, d, r));
@@ -192,32 +223,78 @@ task automatic flood_trial(otoe_rng rng, int x);
   env.watch.points = {};
 endtask
 
+// A 1,448-byte SEND of session 2 or 3 on an idle port, polls held
+task automatic flood_time_send(otoe_rng rng, int s, output int lat);
+  longint at;
+  lat = -1;
+  `OTOE_WAIT(trial_idle(), 40000, {"quiet before a timed SEND:", not_settled()})
+  env.host.hold_polls();
+  wait_cycles(20);
+  at = env.cycle;
+  host_send(s, random_bytes(rng, FLOOD_MSG));
+  `OTOE_WAIT(env.tx_hist.size() != 0 && env.tx_hist[$].session == s &&
+             env.tx_hist[$].len == FLOOD_MSG && env.tx_hist[$].f.present[0] > at, 4000,
+             "frame of the timed SEND")
+  env.host.release_polls(env.cycle);
+  if (env.tx_hist.size() != 0 && env.tx_hist[$].session == s && env.tx_hist[$].f.present[0] > at)
+    lat = int'(env.tx_hist[$].f.present[0] - at);
+endtask
+
 // The flood trials: the third duplicate ACK swept across the first lift of
-// the hold on an idle port, then across the later lifts while 1,448-byte
-// frames keep the port busy
+// the hold with a message waiting, across the start of a message that
+// becomes ready while the hold is lifted, and across the later lifts while
+// 1,448-byte frames keep the port busy. Host memory answers with a fixed
+// latency, so that a message is ready at the same time in every trial.
 task automatic t_hold_flood();
   otoe_rng rng = new(64'(seed));
   int      planned = 0;
+  int      lo = 1 << 30;
+  int      hi = -(1 << 30);
+  int      total = 0;
+  env.mac_tx.ready_pct = 100;
+  env.mem.lat_min      = 10;
+  env.mem.lat_max      = 10;
+  env.mem.ready_pct    = 100;
   timing_up(4, 1 << FLOOD_SACK, 'b1111);
   timing_loss_mode();
   reg_wr(R_RTO_MIN, 400);
-  env.mac_tx.ready_pct = 100;
   if (!env.peer.by_index(FLOOD_SACK).sack_on) fail_now("flood session without SACK");
   host_send(FLOOD_SACK, random_bytes(rng, 300));
   wait_quiet();
+  for (int k = 0; k < 4; k++) begin
+    int lat;
+    flood_time_send(rng, 2 + k % 2, lat);
+    if (lat < lo) lo = lat;
+    if (lat > hi) hi = lat;
+    total += lat;
+  end
+  flood_lat = (total + 2) / 4;
+  $display("hold_flood: a 1,448-byte SEND's frame starts %0d to %0d cycles after its submission on an idle port",
+           lo, hi);
+  if (lo < FLOOD_EARLY + 20 || hi - lo > FLOOD_SPREAD) begin
+    fail_now($sformatf("SEND latency %0d to %0d cycles, so the messages cannot be aimed at the hold", lo, hi));
+    final_checks();
+    return;
+  end
 
-  for (int x = 40; x <= 90; x += 2) begin
-    flood_trial(rng, x);
+  for (int x = 50; x <= 80; x++) begin
+    flood_trial(rng, x, 1);
+    planned++;
+  end
+  for (int x = flood_lat - 12; x <= flood_lat + 3; x++) begin
+    flood_trial(rng, x, 0);
     planned++;
   end
   for (int x = 100; x <= 400; x += 20) begin
-    flood_trial(rng, x);
+    flood_trial(rng, x, 0);
     planned++;
   end
   wait_quiet(100000);
-  $display("hold_flood: %0d of %0d trials measured, largest %0d cycles against a bound of %0d, %0d over the rule, %0d behind a builder frame started after the ACK, first builder frame %0d to %0d cycles after the first flood ACK, longest idle run with a message waiting %0d cycles",
-           flood_trials, planned, dr25_max, dr25_max_bound, dr25_over, flood_behind,
-           flood_first_lo, flood_first_hi, flood_idle_max);
+  $display("hold_flood: %0d of %0d trials measured, largest %0d cycles against a bound of %0d, %0d over the rule, first SEND frame %0d to %0d cycles after the first flood ACK with the SENDs early and %0d to %0d with them late, longest idle run with a ready message waiting %0d cycles",
+           flood_trials, planned, dr25_max, dr25_max_bound, dr25_over, flood_first_lo[1],
+           flood_first_hi[1], flood_first_lo[0], flood_first_hi[0], flood_idle_max);
+  $display("hold_flood: %0d resends behind a SEND frame that started after their ACK (SENDs+ACK offset:first beat of that frame from the ACK)%s",
+           flood_behind, flood_hits);
   if (flood_trials != planned) fail_now($sformatf("%0d of %0d trials measured", flood_trials, planned));
   final_checks();
 endtask
@@ -226,7 +303,7 @@ endtask
 // SYN_FIRST on are opened in the trials, RST_FIRST on are opened at the start
 // and aborted in the trials, and the last two time the ABORT.
 localparam int SR_OFF_LO = -6;
-localparam int SR_OFF_HI = 3;
+localparam int SR_OFF_HI = 5;
 localparam int SR_TRIALS = 2 * (SR_OFF_HI - SR_OFF_LO + 1);
 localparam int SYN_FIRST = 2;
 localparam int RST_FIRST = SYN_FIRST + SR_TRIALS;
