@@ -1102,27 +1102,34 @@ files are named the same way in ``build/top/run/``. A single test runs as
        printed
    * - ``hold_flood``
      - NewReno session 0 loses the first of four segments. After the first
-       two duplicate ACKs, session 1 (SACK) floods the receive port with
-       pure ACKs that each carry one D-SACK block below the ACK number, one
-       a cycle apart for 900 cycles, which keeps the builder hold up. Once
-       the first flood ACK has ended, sessions 2 and 3 submit two
-       1,448-byte SENDs each. The third duplicate ACK is aimed to end 40 to
-       90 cycles after the first flood ACK's last beat, 2 cycles apart,
-       across the first lift of the hold on an idle port, and 100 to 400
-       cycles after it, 20 apart, across the later lifts while the SENDs'
-       frames hold the port (42 trials). Every resend is measured by the
-       Retransmission timing rule, the port may stay idle for at most 88
-       cycles (a hold of 64 and 24 to start the frame) while a fetched
-       message waits, and every message must reach the peer exact. Each
-       trial prints the first beats of the SENDs' frames against the ACK
+       two duplicate ACKs, session 1 (SACK) floods the receive port for 900
+       cycles with pure ACKs, one idle cycle between them, each with one
+       D-SACK block below the ACK number, which keeps the builder hold up. Sessions 2 and
+       3 submit two 1,448-byte SENDs each. Host memory answers with a fixed
+       latency, so a SEND's frame starts a fixed time after its submission
+       on an idle port, which is timed first and must not vary by more than
+       3 cycles. In 31 trials the SENDs are submitted so that the first is
+       ready 40 cycles after the flood's hold has started and waits for the
+       lift, and the third duplicate ACK is aimed to end 50 to 80 cycles
+       after the first flood ACK's last beat, one trial a cycle. In 16 trials
+       the SENDs follow the first flood ACK, so that the first becomes ready
+       while the hold is lifted, and the ACK is aimed from 12 cycles before
+       to 3 after its frame's start. In 16 more the ACK ends 100 to 400
+       cycles after the first flood ACK, 20 apart, across the later lifts
+       while the SENDs' frames hold the port. Every resend is measured by
+       the Retransmission timing rule, no SEND frame may start within 59
+       cycles of the first flood ACK's last beat, the port may stay idle for
+       at most 88 cycles (a hold of 64 and 24 to start the frame) while a
+       ready message waits, and every message must reach the peer exact.
+       Each trial prints the SEND frames' first beats against the ACK
    * - ``hold_syn_rst``
      - NewReno sessions 0 (66-byte ACKs) and 1 (54-byte ACKs) in turn lose
        the first of four segments. With the host's polls held and a fixed
        memory latency, an OPEN of a configured session (its SYN) or an
        ABORT of an established one (its RST) is submitted so that on an
-       idle port its first beat would come 6 cycles before to 3 after the
+       idle port its first beat would come 6 cycles before to 5 after the
        third duplicate ACK's last beat, one trial for each offset, ACK size
-       and kind (40 trials). The latency from submission to first beat is
+       and kind (48 trials). The latency from submission to first beat is
        first timed on an idle port and must not vary by more than 3 cycles.
        The resend is measured by the Retransmission timing rule. The opened
        session must reach ESTABLISHED and carry a message, and the aborted
@@ -1886,6 +1893,17 @@ frame carried. At seed 1 a pure ACK of session 1 was taken with ACK number
 number, window and sequence and sent an exact repeat of the frame, which the
 pcap check flagged. These fail, each on the list with its figures:
 
+* ``hold_flood``: under the flood of D-SACK ACKs, a SEND frame that the
+  lifted hold let start just after a third duplicate ACK goes ahead of the
+  resend that the ACK reveals, and the rule gives it no allowance.
+  In the first version of the test (SENDs submitted after the first flood
+  ACK, host memory with its usual random latency) the first SEND frame
+  started 261 cycles after the first flood ACK at both seeds, once its
+  payload had been fetched, long after the hold had reached 64 cycles. The
+  trial whose third duplicate ACK ended 260 cycles after the first flood ACK
+  had its resend start 191 cycles after the ACK against 16 (seed 1, cycle
+  48147, and seed 2, cycle 48134), behind that frame, which started 1 cycle
+  after the ACK. The other 41 trials of each seed passed.
 * ``rtx_hold``: in the keepalive trials, where a keepalive falls due just
   before the third duplicate ACK (DR-19), the resend starts 17 to 23 cycles
   after the ACK against 16 with no frame on the wire at the ACK (4 of 76
@@ -2244,6 +2262,16 @@ through the execute-stage unit test and the credit proof only.
    * - ``sack_rtx_race``
      - a resend is judged against the SACK blocks that arrived before its
        first beat, and none resent SACKed bytes
+   * - ``hold_syn_rst``
+     - passes at seeds 1 and 2. Every SYN and RST started exactly 41 cycles
+       after its submission on an idle port, so the offsets were exact. A
+       SYN or RST aimed 6 cycles before to 2 after the ACK's last beat (3
+       after, for a 54-byte ACK) started there, and the ones 1 to 3 cycles
+       after the ACK went ahead of the resend (5 SYN and 5 RST trials a
+       seed). The resend started 14 cycles after the ACK in every trial,
+       within the rule, because a frame of at most 10 beats that starts by
+       3 cycles after the ACK ends before the resend is ready. This run
+       swept the offsets up to 3 cycles after the ACK
    * - ``rtx_stale``, ``dr20_top``
      - no covered segment resent, and after the peer's RST the session sent
        nothing and posted the reset event
