@@ -1896,14 +1896,21 @@ pcap check flagged. These fail, each on the list with its figures:
 * ``hold_flood``: under the flood of D-SACK ACKs, a SEND frame that the
   lifted hold let start just after a third duplicate ACK goes ahead of the
   resend that the ACK reveals, and the rule gives it no allowance.
-  In the first version of the test (SENDs submitted after the first flood
-  ACK, host memory with its usual random latency) the first SEND frame
-  started 261 cycles after the first flood ACK at both seeds, once its
-  payload had been fetched, long after the hold had reached 64 cycles. The
-  trial whose third duplicate ACK ended 260 cycles after the first flood ACK
-  had its resend start 191 cycles after the ACK against 16 (seed 1, cycle
-  48147, and seed 2, cycle 48134), behind that frame, which started 1 cycle
-  after the ACK. The other 41 trials of each seed passed.
+  A 1,448-byte SEND's frame started 233 cycles after its submission on an
+  idle port. With the first SEND ready 40 cycles into the hold, its frame
+  started 66 cycles after the first flood ACK's last beat at both seeds, so
+  the hold was lifted as specified, and the five trials whose third
+  duplicate ACK ended 61 to 65 cycles after that beat had their resend
+  start 191 to 195 cycles after the ACK against 16 (seed 1, first at cycle
+  19762), behind the SEND's frame, which started 1 to 5 cycles after the
+  ACK. With the SENDs submitted after the first flood ACK, their first frame
+  started 261 cycles after it, and the trial whose ACK ended at 260 failed
+  in the same way (seed 1, cycle 81097). The late fine sweep, aimed from
+  the idle-port latency, ended at 236 and so missed that start. One more
+  trial at each seed, with the ACK at 221 and no frame ahead, had its resend
+  17 cycles after the ACK, which has not been traced. The other 56 trials
+  of each seed pass, no SEND frame started under the hold, and the port
+  was never idle for more than 64 cycles with a ready message waiting.
 * ``rtx_hold``: in the keepalive trials, where a keepalive falls due just
   before the third duplicate ACK (DR-19), the resend starts 17 to 23 cycles
   after the ACK against 16 with no frame on the wire at the ACK (4 of 76
@@ -2263,15 +2270,15 @@ through the execute-stage unit test and the credit proof only.
      - a resend is judged against the SACK blocks that arrived before its
        first beat, and none resent SACKed bytes
    * - ``hold_syn_rst``
-     - passes at seeds 1 and 2. Every SYN and RST started exactly 41 cycles
-       after its submission on an idle port, so the offsets were exact. A
-       SYN or RST aimed 6 cycles before to 2 after the ACK's last beat (3
-       after, for a 54-byte ACK) started there, and the ones 1 to 3 cycles
-       after the ACK went ahead of the resend (5 SYN and 5 RST trials a
-       seed). The resend started 14 cycles after the ACK in every trial,
-       within the rule, because a frame of at most 10 beats that starts by
-       3 cycles after the ACK ends before the resend is ready. This run
-       swept the offsets up to 3 cycles after the ACK
+     - passes at seeds 1 and 2 (48 trials each). Every SYN and RST started
+       exactly 41 cycles after its submission on an idle port, so the
+       offsets were exact. A SYN or RST aimed 6 cycles before to 2 after the
+       ACK's last beat (3 after, for a 54-byte ACK) started there, and the
+       ones 1 to 3 cycles after the ACK went ahead of the resend (5 SYN and
+       5 RST trials a seed). Later ones were held behind the resend. The
+       resend started 14 cycles after the ACK in every trial, within the
+       rule, because a frame of at most 10 beats that starts by 3 cycles
+       after the ACK ends before the resend is ready
    * - ``rtx_stale``, ``dr20_top``
      - no covered segment resent, and after the peer's RST the session sent
        nothing and posted the reset event
