@@ -1290,7 +1290,13 @@ the buffer's answer (``rr_rsp_*``). If the segment found ends at
 and the next segment of the range is picked as soon as the builder is free.
 Otherwise, and when the segment is not found, the request leaves the queue. A
 request that finds the queue empty and the builder idle goes to the builder in
-its own cycle, so the shadow read and the buffer read start in that cycle.
+its own cycle, so the shadow read and the buffer read start in that cycle. It
+goes ahead of a waiting probe or keepalive, as the queue head does, and a pick
+of any other frame that the builder has not yet taken is cancelled for it. That
+frame's request comes back from the mirror, and a host message is picked again
+later. Were the pick taken, the builder would set it aside a cycle later and the
+request would go through the queue, two or three cycles later than on an idle
+port.
 ``rtq_afull`` is high while fewer than ``RTQ_AHEAD`` (15) entries are free,
 which covers the execute stages' own queue and two cycles of decisions. The
 checker keeps a shadow of the queue and asserts that no request is dropped,

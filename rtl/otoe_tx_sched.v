@@ -574,12 +574,18 @@ module otoe_tx_sched #(
   wire head_dead = rtxq_dead_reg[rtxq_head_reg] || rel_mask[head_session];
   wire rtxq_skip = rtxq_ready && head_dead;
 
-  // A request that finds the queue empty and no probe waiting is picked as it
-  // arrives. With the builder free it goes straight in, which starts the
-  // shadow read and the buffer read in the request's own cycle.
-  wire rtq_direct = rtq_valid && rtxq_empty && (class_rtx == {SESSIONS{1'b0}}) && !rel_mask[rtq_session];
+  // A request that finds the queue empty is picked as it arrives, ahead of probes and
+  // keepalives as the queue is. With the builder free it goes straight in, which starts
+  // the shadow read and the buffer read in the request's own cycle.
+  wire rtq_direct = rtq_valid && rtxq_empty && !rel_mask[rtq_session];
   assign rtx_wait = !rtxq_empty || rtq_valid;
-  wire direct_now = pick_free && rtq_direct;
+
+  // A pick of another frame that the builder has not taken gives way to such a request.
+  // Taken, it would only be displaced a cycle later, and the request would wait for the
+  // queue. Its request comes back from the mirror, and a host message is picked again.
+  wire pick_give = init_done && pick_valid_reg && !pick_dead_reg && pick_type_reg != FT_RTX &&
+      rtq_direct && (!slot_valid || slot_yield);
+  wire direct_now = (pick_free || pick_give) && rtq_direct;
 
   // A pick of the released session that the builder has not taken is cancelled, unless it
   // is a raw frame or already a drain. A host pick is also cancelled while a taken frame
@@ -588,12 +594,13 @@ module otoe_tx_sched #(
   wire host_wait = first_wait || park_valid;
   wire pick_cancel = (pick_valid_reg && rel_mask[pick_session_reg] && !pick_dead_reg &&
                       !(pick_type_reg == FT_HOST && hm_raw)) ||
-      (pick_valid_reg && pick_type_reg == FT_HOST && host_wait);
+      (pick_valid_reg && pick_type_reg == FT_HOST && host_wait) || pick_give;
   wire bpick_valid = (pick_valid_reg && !pick_cancel) || direct_now;
   wire bpick_dead = pick_valid_reg && pick_dead_reg;
-  wire [2:0] bpick_type = pick_valid_reg ? pick_type_reg : FT_RTX;
-  wire [SID_W-1:0] bpick_session = pick_valid_reg ? pick_session_reg : rtq_session;
-  wire [SEQ_W-1:0] bpick_seq = pick_valid_reg ? pick_seq_reg : rtq_seq;
+  wire pick_held = pick_valid_reg && !pick_give;
+  wire [2:0] bpick_type = pick_held ? pick_type_reg : FT_RTX;
+  wire [SID_W-1:0] bpick_session = pick_held ? pick_session_reg : rtq_session;
+  wire [SEQ_W-1:0] bpick_seq = pick_held ? pick_seq_reg : rtq_seq;
 
   // The head's read answers while the builder holds its frame. The next
   // segment of the range starts where the found one ends. A read that finds
@@ -660,6 +667,8 @@ module otoe_tx_sched #(
         pick_seq_next     = head_seq;
         pick_type_next    = FT_RTX;
         rtxq_busy_next    = 1'b1;
+      end else if (rtq_direct) begin
+        rtxq_busy_next = 1'b1;
       end else if (pick_rtx[SID_W]) begin
         pick_valid_next   = 1'b1;
         pick_session_next = sel_rtx;
@@ -669,8 +678,6 @@ module otoe_tx_sched #(
         end else begin
           pick_type_next = FT_KEEP;
         end
-      end else if (rtq_direct) begin
-        rtxq_busy_next = 1'b1;
       end else if (park_valid) begin
         // The builder's displaced host message goes next
       end else if (pick_ctl[SID_W]) begin
@@ -695,6 +702,10 @@ module otoe_tx_sched #(
         pick_type_next    = FT_HOST;
         pick_dead_next    = host_dead;
       end
+    end
+
+    if (pick_give) begin
+      rtxq_busy_next = 1'b1;
     end
 
     if (rtxq_pop || rtxq_more) begin

@@ -2192,6 +2192,58 @@ module tb_tx_sched;
     fast = 0;
   endtask
 
+  // Builder hold with a request of another session armed from 8 cycles before to 3 cycles
+  // after the resend request. That frame is prepared and held, picked and not yet taken, or
+  // still waiting in its class when the resend request comes, and in every phase the resend
+  // must be offered as soon as on an idle port.
+  task automatic beside_cases(int rq);
+    string names[RQ_N] = '{"ACK", "SYN", "FIN", "RST", "probe", "keepalive"};
+    int s = 0;
+    int other = 2 % SESSIONS;
+    int worst = -1;
+    int worst_lead = 0;
+    string lats = "";
+    fast = 1;
+    for (int lead = 8; lead >= -3; lead--) begin
+      dir_row_session = s;
+      dir_row_una = segs[s][1].seq;
+      dir_row_req = 1;
+      repeat (2) @(posedge clk);
+      dir_look_session = s;
+      dir_look_ack = segs[s][1].seq;
+      dir_look_cand = 1;
+      dir_look_offered = 0;
+      dir_look_req = 1;
+      repeat (3) @(posedge clk);
+      valid_latency = -1;
+      if (lead > 0) begin
+        dir_arm_session.push_back(other);
+        dir_arm_rq.push_back(rq);
+        repeat (lead) @(posedge clk);
+      end
+      dir_request(s, segs[s][1].seq, segs[s][1].seq + 1);
+      if (lead <= 0) begin
+        repeat (-lead) @(posedge clk);
+        dir_arm_session.push_back(other);
+        dir_arm_rq.push_back(rq);
+      end
+      wait_quiet("the resend beside another request", 4000);
+      lats = {lats, $sformatf(" %0d", valid_latency)};
+      if (valid_latency < 0) fail($sformatf("%s beside a resend, armed %0d cycles ahead: the resend was never offered",
+                                            names[rq], lead));
+      if (valid_latency > worst) begin
+        worst = int'(valid_latency);
+        worst_lead = lead;
+      end
+    end
+    $display("hold case, %s of another session armed 8 to -3 cycles ahead of the resend request: rtq_valid to bf_valid%s",
+             names[rq], lats);
+    if (worst > RTX_LAT_BOUND)
+      fail($sformatf("hold case: rtq_valid to bf_valid took %0d cycles with a %s armed %0d cycles ahead, bound %0d",
+                     worst, names[rq], worst_lead, RTX_LAT_BOUND));
+    fast = 0;
+  endtask
+
   task automatic run_test();
     int vlan = 0;
     void'($value$plusargs("vlan=%d", vlan));
@@ -2386,6 +2438,7 @@ module tb_tx_sched;
                '{1, 1, 3, 2});
     afull_case();
     if (hold_on != 0) hold_cases();
+    if (hold_on != 0) for (int rq = 0; rq < RQ_N; rq++) beside_cases(rq);
 
     // Random traffic, then drain
     gen_on = 1;
