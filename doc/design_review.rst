@@ -303,12 +303,12 @@ requirements and the changed plan.
        cycles of wait for a receive event), pipeline model (``make model``),
        scheduler unit test (``+hold=1`` run), top-level tests ``rtx_latency``
        and ``rtx_hold`` (keepalive trials for the timer case)
-     - ``rtx_hold`` fails at seeds 1 and 2 and is a known issue. Its 80
-       outcome and status-read trials are within the rule at both seeds, and
-       the timer case is reached. In the keepalive trials 4 of 76 resends at
-       each seed are over 16 cycles. Three at each seed take 17 cycles with no
-       builder frame after the ACK, and one at each seed (22 and 23 cycles)
-       follows a keepalive that the output stage took before the hold started
+     - ``rtx_hold`` passes at seeds 1 and 2. Its 80 outcome and status-read
+       trials are within the rule, the timer case is reached on both
+       sessions, and no resend of the 76 keepalive trials starts later than
+       14 cycles after its ACK. A resend request that finds a keepalive
+       registered or picked goes to the builder in its own cycle, ahead of
+       the keepalive, which then goes out after the resend.
    * - DR-20
      - A retransmission of session 3 is looked up and then loses the final
        choice to a fast-path frame. A reordered ACK covering the segment
@@ -467,4 +467,4 @@ its release.
        stimulus, and ``dr22_holes`` and ``loss_1pct`` pass at both seeds.
        ``loss_scale`` at seed 1 measured 33 resends, the largest 219 cycles
        against a bound of 235, and one broke the 3-cycle gap after the frame
-       ahead of it (9 cycles). It is a known issue, as is ``rtx_hold``
+       ahead of it (9 cycles). It is a known issue.

@@ -1820,9 +1820,9 @@ line an issue. A line that excuses a failure has the form
 is an extended regular expression that must match the failure message. For a
 top-level test, every error line that the test printed must match it too,
 and the test must have printed all of its errors, so a hang or a wrong stream
-in the same run still fails. The pattern of ``rtx_hold``, for example,
-matches only a keepalive trial's resend 17 to 23 cycles after its ACK with no
-frame ahead. A line without a pattern records a weakness and excuses nothing.
+in the same run still fails. The pattern of ``fill_98_8s``, for example,
+matches only a run in which exactly one window of 2,000 cycles is below 98 %.
+A line without a pattern records a weakness and excuses nothing.
 A pattern line whose result ran and was not excused is printed as a
 ``NOTICE``, because the issue may be gone. The same rule holds for the unit
 tests, the formal proofs, the coverage report and the mutant runs.
@@ -1856,13 +1856,6 @@ frame carried. At seed 1 a pure ACK of session 1 was taken with ACK number
 number, window and sequence and sent an exact repeat of the frame, which the
 pcap check flagged. These fail, each on the list with its figures:
 
-* ``rtx_hold``: in the keepalive trials, where a keepalive falls due just
-  before the third duplicate ACK (DR-19), the resend starts 17 to 23 cycles
-  after the ACK against 16 with no frame on the wire at the ACK (4 of 76
-  trials at seed 1, largest 22, and 5 of 76 at seed 2, largest 23). In 6 of
-  the 9 a builder frame started 1 to 7 cycles after the ACK, before the
-  resend's request reached the scheduler, and the rule gives such a frame no
-  extra time. The 80 earlier trials pass at both seeds.
 * ``loss_scale`` (outside CI, ``make test-loss-scale``): the test now sends
   host messages in bursts per session, starts its window-scale-14 sessions
   below 2^32 and requires 100 fast or SACK resends measured against the
@@ -2170,16 +2163,18 @@ through the execute-stage unit test and the credit proof only.
    * - ``rtx_latency``
      - 53 resends, none over the rule
    * - ``rtx_hold``
-     - 80 resends, largest 20 cycles (seed 1) and 16 (seed 2), none over the
-       rule. In the keepalive sweep the keepalive's expiry reached the
-       pipeline between third duplicate ACKs that ended 39 and 42 cycles
-       after its tick on both sessions at seed 1, and 51 and 54 at seed 2, so
-       the timer case of DR-19 was reached on both sessions at both seeds. In
-       the last 8 trials of each sweep, with the ACK latest, no keepalive was
-       seen, which we cannot explain from the ports. The RTO resends came 58
-       to 59 cycles (seed 1) and 68 to 69 (seed 2) after the tick of the
-       original's last beat plus the RTO, so the RTO runs from the frame's
-       end. Failing trials are listed above
+     - 80 resends, largest 17 cycles (seed 1) and 15 (seed 2), none over the
+       rule. No resend of the 76
+       keepalive trials of a seed started later than 14 cycles after its
+       ACK. The keepalive's expiry reached the pipeline between third
+       duplicate ACKs that ended 3 and 6 cycles after its tick on session 0
+       and 39 and 42 on session 1 at seed 1, and 36 and 39 and 39 and 42 at
+       seed 2, so the timer case of DR-19 was reached on both sessions at
+       both seeds. In the last 8 trials of each sweep, with the ACK latest,
+       no keepalive was seen, which we cannot explain from the ports. The RTO
+       resends came 56 to 57 cycles (seed 1) and 57 to 58 (seed 2) after the
+       tick of the original's last beat plus the RTO, so the RTO runs from
+       the frame's end
    * - ``dr22_holes``
      - segments 2, 3 and 6 resent once each, in order, each within its
        bound: at 15, 242 and 473 cycles after the ACK (seed 1, session 0),
