@@ -465,9 +465,9 @@ fewer than ``RTQ_AHEAD`` entries are free. The scheduler's unit testbench
 makes requests of one session and of several sessions on consecutive cycles
 (the request order case and the one-session and four-session bursts) and
 checks that every segment is resent once, in the order of the requests. With
-the hold stimulus (``+hold=1``) it also arms an ACK, SYN, FIN, RST, probe or
-keepalive of another session from 8 cycles before to 3 cycles after a resend
-request under the builder hold, and fails any resend that is offered later
+the hold stimulus (``+hold=1``) it also arms an ACK, SYN, FIN, RST, probe,
+keepalive or host message of another session from 8 cycles before to 3 cycles
+after a resend request under the builder hold, and fails any resend that is offered later
 than ``RTX_LAT_BOUND`` (6) cycles after its request, the figure of an idle
 port.
 

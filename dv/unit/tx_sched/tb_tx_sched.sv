@@ -2192,12 +2192,20 @@ module tb_tx_sched;
     fast = 0;
   endtask
 
-  // Builder hold with a request of another session armed from 8 cycles before to 3 cycles
-  // after the resend request. That frame is prepared and held, picked and not yet taken, or
+  // Builder hold with a request or host message of another session arriving from 8 cycles
+  // before to 3 cycles after the resend request. That frame is prepared and held, picked and not yet taken, or
   // still waiting in its class when the resend request comes, and in every phase the resend
   // must be offered as soon as on an idle port.
+  task automatic arm_other(int s, int rq);
+    if (rq == RQ_HOST) host_q.push_back(new_msg(s, 0, 200));
+    else begin
+      dir_arm_session.push_back(s);
+      dir_arm_rq.push_back(rq);
+    end
+  endtask
+
   task automatic beside_cases(int rq);
-    string names[RQ_N] = '{"ACK", "SYN", "FIN", "RST", "probe", "keepalive"};
+    string names[RQ_HOST+1] = '{"ACK", "SYN", "FIN", "RST", "probe", "keepalive", "host message"};
     int s = 0;
     int other = 2 % SESSIONS;
     int worst = -1;
@@ -2217,15 +2225,13 @@ module tb_tx_sched;
       repeat (3) @(posedge clk);
       valid_latency = -1;
       if (lead > 0) begin
-        dir_arm_session.push_back(other);
-        dir_arm_rq.push_back(rq);
+        arm_other(other, rq);
         repeat (lead) @(posedge clk);
       end
       dir_request(s, segs[s][1].seq, segs[s][1].seq + 1);
       if (lead <= 0) begin
         repeat (-lead) @(posedge clk);
-        dir_arm_session.push_back(other);
-        dir_arm_rq.push_back(rq);
+        arm_other(other, rq);
       end
       wait_quiet("the resend beside another request", 4000);
       lats = {lats, $sformatf(" %0d", valid_latency)};
@@ -2438,7 +2444,7 @@ module tb_tx_sched;
                '{1, 1, 3, 2});
     afull_case();
     if (hold_on != 0) hold_cases();
-    if (hold_on != 0) for (int rq = 0; rq < RQ_N; rq++) beside_cases(rq);
+    if (hold_on != 0) for (int rq = 0; rq <= RQ_HOST; rq++) beside_cases(rq);
 
     // Random traffic, then drain
     gen_on = 1;
