@@ -471,7 +471,12 @@ checks that every segment is resent once, in the order of the requests. In
 the ACK trim case an ACK covers two of three requests of a session waiting
 behind a held resend of another session and cuts into the third, and the
 testbench checks that the resends are exactly the other session's segment and
-the unacknowledged segments, with no lookup below snd_una.
+the unacknowledged segments, with no lookup below snd_una. With
+the hold stimulus (``+hold=1``) it also arms an ACK, SYN, FIN, RST, probe,
+keepalive or host message of another session from 8 cycles before to 3 cycles
+after a resend request under the builder hold, and fails any resend that is offered later
+than ``RTX_LAT_BOUND`` (6) cycles after its request, the figure of an idle
+port.
 The fast-path unit testbench checks the fill at the output stage: with the port
 free (no beat held, no taken frame waiting) and no fast-path frame accepted and
 not started, an offered builder frame that may lead is taken at once and its
@@ -1871,9 +1876,9 @@ line an issue. A line that excuses a failure has the form
 is an extended regular expression that must match the failure message. For a
 top-level test, every error line that the test printed must match it too,
 and the test must have printed all of its errors, so a hang or a wrong stream
-in the same run still fails. The pattern of ``rtx_hold``, for example,
-matches only a keepalive trial's resend 17 to 23 cycles after its ACK with no
-frame ahead. A line without a pattern records a weakness and excuses nothing.
+in the same run still fails. The pattern of ``fill_98_8s``, for example,
+matches only a run in which exactly one window of 2,000 cycles is below 98 %.
+A line without a pattern records a weakness and excuses nothing.
 A pattern line whose result ran and was not excused is printed as a
 ``NOTICE``, because the issue may be gone. The same rule holds for the unit
 tests, the formal proofs, the coverage report and the mutant runs.
@@ -1925,13 +1930,6 @@ pcap check flagged. These fail, each on the list with its figures:
   17 cycles after the ACK, which has not been traced. The other 56 trials
   of each seed pass, no SEND frame started under the hold, and the port
   was never idle for more than 64 cycles with a ready message waiting.
-* ``rtx_hold``: in the keepalive trials, where a keepalive falls due just
-  before the third duplicate ACK (DR-19), the resend starts 17 to 23 cycles
-  after the ACK against 16 with no frame on the wire at the ACK (4 of 76
-  trials at seed 1, largest 22, and 5 of 76 at seed 2, largest 23). In 6 of
-  the 9 a builder frame started 1 to 7 cycles after the ACK, before the
-  resend's request reached the scheduler, and the rule gives such a frame no
-  extra time. The 80 earlier trials pass at both seeds.
 * ``loss_scale`` (outside CI, ``make test-loss-scale``): the test now sends
   host messages in bursts per session, starts its window-scale-14 sessions
   below 2^32 and requires 100 fast or SACK resends measured against the
@@ -2250,16 +2248,18 @@ through the execute-stage unit test and the credit proof only.
    * - ``rtx_latency``
      - 53 resends, none over the rule
    * - ``rtx_hold``
-     - 80 resends, largest 20 cycles (seed 1) and 16 (seed 2), none over the
-       rule. In the keepalive sweep the keepalive's expiry reached the
-       pipeline between third duplicate ACKs that ended 39 and 42 cycles
-       after its tick on both sessions at seed 1, and 51 and 54 at seed 2, so
-       the timer case of DR-19 was reached on both sessions at both seeds. In
-       the last 8 trials of each sweep, with the ACK latest, no keepalive was
-       seen, which we cannot explain from the ports. The RTO resends came 58
-       to 59 cycles (seed 1) and 68 to 69 (seed 2) after the tick of the
-       original's last beat plus the RTO, so the RTO runs from the frame's
-       end. Failing trials are listed above
+     - 80 resends, largest 17 cycles (seed 1) and 15 (seed 2), none over the
+       rule. No resend of the 76
+       keepalive trials of a seed started later than 14 cycles after its
+       ACK. The keepalive's expiry reached the pipeline between third
+       duplicate ACKs that ended 3 and 6 cycles after its tick on session 0
+       and 39 and 42 on session 1 at seed 1, and 36 and 39 and 39 and 42 at
+       seed 2, so the timer case of DR-19 was reached on both sessions at
+       both seeds. In the last 8 trials of each sweep, with the ACK latest,
+       no keepalive was seen, which we cannot explain from the ports. The RTO
+       resends came 56 to 57 cycles (seed 1) and 57 to 58 (seed 2) after the
+       tick of the original's last beat plus the RTO, so the RTO runs from
+       the frame's end
    * - ``dr22_holes``
      - segments 2, 3 and 6 resent once each, in order, each within its
        bound: at 15, 242 and 473 cycles after the ACK (seed 1, session 0),

@@ -2295,6 +2295,64 @@ module tb_tx_sched;
     fast = 0;
   endtask
 
+  // Builder hold with a request or host message of another session arriving from 8 cycles
+  // before to 3 cycles after the resend request. That frame is prepared and held, picked and not yet taken, or
+  // still waiting in its class when the resend request comes, and in every phase the resend
+  // must be offered as soon as on an idle port.
+  task automatic arm_other(int s, int rq);
+    if (rq == RQ_HOST) host_q.push_back(new_msg(s, 0, 200));
+    else begin
+      dir_arm_session.push_back(s);
+      dir_arm_rq.push_back(rq);
+    end
+  endtask
+
+  task automatic beside_cases(int rq);
+    string names[RQ_HOST+1] = '{"ACK", "SYN", "FIN", "RST", "probe", "keepalive", "host message"};
+    int s = 0;
+    int other = 2 % SESSIONS;
+    int worst = -1;
+    int worst_lead = 0;
+    string lats = "";
+    fast = 1;
+    for (int lead = 8; lead >= -3; lead--) begin
+      dir_row_session = s;
+      dir_row_una = segs[s][1].seq;
+      dir_row_req = 1;
+      repeat (2) @(posedge clk);
+      dir_look_session = s;
+      dir_look_ack = segs[s][1].seq;
+      dir_look_cand = 1;
+      dir_look_offered = 0;
+      dir_look_req = 1;
+      repeat (3) @(posedge clk);
+      valid_latency = -1;
+      if (lead > 0) begin
+        arm_other(other, rq);
+        repeat (lead) @(posedge clk);
+      end
+      dir_request(s, segs[s][1].seq, segs[s][1].seq + 1);
+      if (lead <= 0) begin
+        repeat (-lead) @(posedge clk);
+        arm_other(other, rq);
+      end
+      wait_quiet("the resend beside another request", 4000);
+      lats = {lats, $sformatf(" %0d", valid_latency)};
+      if (valid_latency < 0) fail($sformatf("%s beside a resend, armed %0d cycles ahead: the resend was never offered",
+                                            names[rq], lead));
+      if (valid_latency > worst) begin
+        worst = int'(valid_latency);
+        worst_lead = lead;
+      end
+    end
+    $display("hold case, %s of another session armed 8 to -3 cycles ahead of the resend request: rtq_valid to bf_valid%s",
+             names[rq], lats);
+    if (worst > RTX_LAT_BOUND)
+      fail($sformatf("hold case: rtq_valid to bf_valid took %0d cycles with a %s armed %0d cycles ahead, bound %0d",
+                     worst, names[rq], worst_lead, RTX_LAT_BOUND));
+    fast = 0;
+  endtask
+
   task automatic run_test();
     int vlan = 0;
     void'($value$plusargs("vlan=%d", vlan));
@@ -2493,6 +2551,7 @@ module tb_tx_sched;
     afull_case();
     ack_trim_case(5 % SESSIONS, 7 % SESSIONS);
     if (hold_on != 0) hold_cases();
+    if (hold_on != 0) for (int rq = 0; rq <= RQ_HOST; rq++) beside_cases(rq);
 
     // Random traffic, then drain
     gen_on = 1;
