@@ -1861,13 +1861,14 @@ were written from the specification and the reported faults, and were run at
 seeds 1 and 2 on the engine of this release before any mend. Every one failed
 at both seeds with the fault it was written for. With the mends merged, every
 one of them passes at both seeds with its pcap and counter checks. The timing
-tests (``rtx_phase`` to ``fill_phase_8s``) were run the same way. ``sack_own_frame`` and
-``sack_hole_range`` failed before the mends and pass after them.
-``rtx_phase`` and ``rto_partial`` failed before and still fail, with fewer
-and smaller misses, and ``fill_98_8s`` and ``fill_98_64_8s`` miss 98% in
-their first window only. ``fill_phase_8s`` passed before the mends too, so it
-does not reproduce the phase fault it was written for. The figures are in
-``dv/tests/known_issues.txt``.
+tests (``rtx_phase`` to ``fill_phase_8s``) were run the same way.
+``sack_own_frame``, ``sack_hole_range``, ``rtx_phase``, ``rto_partial`` and
+``rtx_hold`` failed before the mends and pass after them. ``fill_98_8s`` and
+``fill_98_64_8s`` still miss 98% in their first window only, where the host
+DMA offers the builder no message in most of the empty slots, and
+``fill_phase_8s`` passed before the mends too, so it does not reproduce the
+phase fault it was written for. ``hold_syn_rst`` passes and ``hold_flood``
+fails (below). The figures are in ``dv/tests/known_issues.txt``.
 
 The list that the test targets read is ``dv/tests/known_issues.txt``, one
 line an issue. A line that excuses a failure has the form
@@ -1912,24 +1913,30 @@ frame carried. At seed 1 a pure ACK of session 1 was taken with ACK number
 number, window and sequence and sent an exact repeat of the frame, which the
 pcap check flagged. These fail, each on the list with its figures:
 
+* ``fill_98_8s`` and ``fill_98_64_8s``: only the first window of 2,000
+  cycles after every session has started a data segment misses 98% (1,618
+  and 1,815 beats at seeds 1 and 2 with 64 to 1,448 bytes, 1,490 and 1,463
+  with 64 bytes), and every later window reaches it. In the first window of
+  ``fill_98_8s`` at seed 1, 338 of the 382 empty slots had the builder idle
+  with no host message offered by the host DMA, and every reservation was
+  granted, so no session was limited by its window or cwnd. With 16
+  messages a session queued up front every window reaches 100%. The host
+  DMA's supply while it absorbs the up-front queue has not been traced.
 * ``hold_flood``: under the flood of D-SACK ACKs, a SEND frame that the
   lifted hold let start just after a third duplicate ACK goes ahead of the
   resend that the ACK reveals, and the rule gives it no allowance.
-  A 1,448-byte SEND's frame started 233 cycles after its submission on an
+  A 1,448-byte SEND's frame started 232 cycles after its submission on an
   idle port. With the first SEND ready 40 cycles into the hold, its frame
-  started 66 cycles after the first flood ACK's last beat at both seeds, so
+  started 62 cycles after the first flood ACK's last beat at both seeds, so
   the hold was lifted as specified, and the five trials whose third
-  duplicate ACK ended 61 to 65 cycles after that beat had their resend
+  duplicate ACK ended 57 to 61 cycles after that beat had their resend
   start 191 to 195 cycles after the ACK against 16 (seed 1, first at cycle
-  19762), behind the SEND's frame, which started 1 to 5 cycles after the
-  ACK. With the SENDs submitted after the first flood ACK, their first frame
-  started 261 cycles after it, and the trial whose ACK ended at 260 failed
-  in the same way (seed 1, cycle 81097). The late fine sweep, aimed from
-  the idle-port latency, ended at 236 and so missed that start. One more
-  trial at each seed, with the ACK at 221 and no frame ahead, had its resend
-  17 cycles after the ACK, which has not been traced. The other 56 trials
-  of each seed pass, no SEND frame started under the hold, and the port
-  was never idle for more than 64 cycles with a ready message waiting.
+  14012), behind the SEND's frame, which started 1 to 5 cycles after the
+  ACK. The lift of the Builder hold section and the Retransmission timing
+  rule can both hold only when such an ACK reveals no loss or the frame
+  ends in time, so the case needs a decision on the rules. The other 58
+  trials of each seed pass, no SEND frame started under the hold, and the
+  port was never idle for more than 88 cycles with a ready message waiting.
 * ``loss_scale`` (outside CI, ``make test-loss-scale``): the test now sends
   host messages in bursts per session, starts its window-scale-14 sessions
   below 2^32 and requires 100 fast or SACK resends measured against the
@@ -2102,11 +2109,11 @@ noted.
   and 2.88 ns in the execute stage) are gone. Every unit meets the period
   alone at full size (``make synth-full-<unit>``).
 * Timing and area of the execute stages, from ``make synth-units`` before
-  layout at 8 sessions on the merged RTL of commit 21b817f: the worst path
-  is 2.00 ns, over the 1.9 ns aim and under the 2.56 ns period, from the
-  count of lost holes through pipe to the registered credit room in E3
-  (``u_sack.lost3_reg`` to ``u_sack.room_o_reg``), with 51,065 cells and
-  8,074 flops, since a hole goes whole whenever it fits in cwnd less pipe. The rest of this item is from the design before that compare: the
+  layout at 8 sessions on the merged RTL of commit ca145bd: the worst path
+  is 1.96 ns, over the 1.9 ns aim and under the 2.56 ns period, from the
+  SACK loss count through pipe to the registered credit room in E3
+  (``u_sack.room_o_reg``), with 51,698 cells and 8,074 flops (2.00 ns and
+  51,065 cells on commit 21b817f), since a hole goes whole whenever it fits in cwnd less pipe. The rest of this item is from the design before that compare: the
   worst path was 1.87 ns, from the count of lost holes
   (``u_sack.lost3_reg``) to the same register. Listing the slowest path
   to every endpoint with OpenSTA on that netlist, none arrives later than

@@ -148,7 +148,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 |---|---|---|---|
 | Trigger to first beat, idle port | 3 cycles on every trigger checked | 3 cycles | `make test` (`trig_latency`) |
 | Trigger to first beat behind a frame on the wire | within 3 cycles of its last beat on every trigger checked, 10,000 random triggers a seed with no order overtaken | 3 cycles | `make test` (`trig_latency`, `trig_10k`) |
-| Fast retransmission, third duplicate ACK or partial ACK to first beat | all within the rule in `rtx_latency` (53), `newreno_two` and `newreno_stream`; in `rtx_hold` 2 of the 76 keepalive trials at seed 1 and 4 at seed 2 take 17 cycles, in `rtx_phase` 1 of 76 trials at seed 1 and 2 at seed 2 are over the rule behind a builder frame that started 1 cycle after the ACK (up to 155 cycles), and after an RTO `rto_partial` sees the segment at a partial ACK 3 cycles past the gap allowed behind the frame ahead, in one session at seed 1 (known issues) | 16 cycles plus the frames ahead | `make test` |
+| Fast retransmission, third duplicate ACK or partial ACK to first beat | all within the rule in `rtx_latency`, `rtx_phase` (76 trials a seed, builder frames on the port), `rtx_hold` (keepalive trials 13 cycles at most), `rto_partial` (the segment at a partial ACK after an RTO), `hold_syn_rst`, `newreno_two` and `newreno_stream`; in `hold_flood` 5 of 63 trials a seed are over the rule, behind a frame that the 64-cycle lift of the builder hold let start 1 to 5 cycles after the ACK (known issue) | 16 cycles plus the frames ahead | `make test` |
 | SACK retransmission, ACK that reveals the hole to first beat | every hole within the rule, a second hole of the same ACK counting the resend ahead of it (`dr15_sack`, `wrap_ws14`), also right after a frame of the session (`sack_own_frame`), and a 15,000-byte hole that fits goes as one range with no segment twice (`sack_hole_range`) | 16 cycles plus the frames ahead | `make test` |
 | Beat fill with 16 sessions sending | 99.3% with 64-byte messages, 100.0% with 64 to 1,448 bytes and with 1,460 bytes | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`) |
 | Beat fill with 8 sessions sending, worst window of 2,000 cycles | 64-byte messages: 73.15% (seed 2), 64 to 1,448 bytes: 80.90% (seed 1), in the first window after every session has started and 98% or more in every later window (known issue); 1,460 bytes and the 30-window phase sweep: 98% or more in every window | 98% | `make test` (`fill_98_64_8s`, `fill_98_8s`, `fill_98_1460_8s`, `fill_phase_8s`) |
@@ -156,7 +156,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | 1% loss both ways, 8 sessions | every stream exact and every resend within its budget at both seeds | exact streams | `make test` (`loss_1pct`) |
 | 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seed 1, with the builder hold and the earlier traffic and measurement: 316 and 300 segments dropped, every stream exact, all 318 resends explained by the channel; 33 fast and SACK resends measured against the rule (100 wanted), 1 over it (9 cycles after the frame ahead against 3); the changed traffic and measurement not yet run (known issue) | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
-| Top-level tests (76 tests on 154 seed lines, each run with a tshark check and most with a session-counter check) | 451 result lines pass; the 11 failing lines (`rtx_hold`, `rtx_phase`, `rto_partial`, `fill_98_8s`, `fill_98_64_8s` and the pcap check of `ack_forward` at seed 1) are known issues, each excused only by the pattern of its named miss | all pass | `make test` |
+| Top-level tests (78 tests on 158 seed lines, each run with a tshark check and most with a session-counter check) | 468 result lines pass; the 6 failing lines (`hold_flood`, `fill_98_8s` and `fill_98_64_8s` at both seeds) are known issues, each excused only by the pattern of its named miss | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit 38e287c, M39 and M40 included (drawn to replace M10 and M20, whose lines are gone) | every row killed, at most two waived | `make mutants-ci` |
@@ -199,30 +199,37 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
-`make synth-units` on the RTL of commit 21b817f, the run that the layout
+`make synth-units` on the RTL of commit ca145bd, the run that the layout
 constraints come from. The full size is 64 sessions, 2,048 cells and 256
-templates, from `make synth-full-<unit>` on older trees: commit 58ca6e3 for
-most units, da74dc3 for the retransmission buffer and the host DMA, f50396d
-for the execute stage. The full-size columns were not rerun on this RTL. The
-scheduler keeps its 32-entry retransmission request queue in flops, 1,024 of
-them for the sequence numbers alone, and is over the 40,000-cell aim, as are
-the fast path and the execute stage:
+templates, from `make synth-full-<unit>` on the same RTL for the fast path,
+the execute stage, rx parse, the scheduler and the retransmission buffer, and
+on older trees for the others (commit 58ca6e3, and da74dc3 for the host DMA).
+No unit has a failing endpoint at either size. The scheduler keeps its
+32-entry retransmission request queue in flops, 1,024 of them for the sequence
+numbers alone, and compares all 32 entries with each acknowledgement, and it
+is over the 40,000-cell aim, as are the fast path, the execute stage and the
+retransmission buffer:
 
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
-| `otoe_fast_path` | 57,204 | 8,608 | 1.83 ns | 88,294 | 9,192 | 1.97 ns |
-| `otoe_sess_exec` | 51,065 | 8,074 | 2.00 ns (SACK loss count to the credit room) | 51,836 | 8,098 | 1.88 ns |
-| `otoe_rx_parse` | 38,626 | 5,534 | 1.54 ns | 57,675 | 9,311 | 1.52 ns |
-| `otoe_rtx_buf` | 39,220 | 4,728 | 1.80 ns | 109,589 | 10,606 | 1.87 ns |
-| `otoe_tx_sched` | 49,224 | 8,421 | 1.81 ns | 89,766 | 13,262 | 1.74 ns |
+| `otoe_fast_path` | 57,053 | 8,608 | 1.87 ns | 91,634 | 9,605 | 1.89 ns |
+| `otoe_sess_exec` | 51,698 | 8,074 | 1.96 ns (SACK loss count to the credit room) | 52,098 | 8,107 | 1.88 ns |
+| `otoe_rx_parse` | 38,736 | 5,545 | 1.39 ns | 57,057 | 9,331 | 1.59 ns |
+| `otoe_rtx_buf` | 38,818 | 4,728 | 1.75 ns | 108,306 | 10,607 | 1.89 ns |
+| `otoe_tx_sched` | 58,469 | 8,421 | 1.76 ns | 110,069 | 13,596 | 1.83 ns |
 | `otoe_host_dma` | 30,733 | 6,027 | 1.61 ns | 47,509 | 8,727 | 2.02 ns |
 | `otoe_rx_deliver` | 26,684 | 4,029 | 1.65 ns | 29,782 | 4,638 | 1.75 ns |
-| `otoe_regs` | 17,202 | 3,472 | 0.99 ns | 37,027 | 7,204 | 1.00 ns |
+| `otoe_regs` | 17,758 | 3,472 | 0.98 ns | 37,027 | 7,204 | 1.00 ns |
 | `otoe_sess_table` | 15,485 | 4,407 | 0.65 ns | 23,904 | 6,770 | 0.64 ns |
 | `otoe_timer_wheel` | 940 | 81 | 0.97 ns | 984 | 90 | 0.97 ns |
 
-The full-size columns come from older trees, so the growth from 8 to 64
-sessions is only a guide. The retransmission buffer grows most (its cells
+The ACK preview goes from rx parse to the scheduler's hold compare in one
+cycle. At full size its worst net, `rxa_ack`, needs 1.95 ns from the two
+units' boundary figures (`syn/pnr/io_figures.tcl` on the full-size netlists of
+commit 86a7ad2: 0.75 ns out of rx parse and 1.21 ns into the scheduler).
+
+Half of the full-size columns come from older trees, so the growth from 8 to
+64 sessions is only a guide. The retransmission buffer grows most (its cells
 grow eightfold as well), then the scheduler, the fast path, the registers,
 rx parse and the host DMA, while the execute stage and the timer wheel barely
 change. By reading the RTL, the growth is per-session state kept in
