@@ -1847,6 +1847,17 @@ entry to the store in the cycle its last word arrives. An error response halts
 the ring, drains the reads still outstanding and drops them, and a restart
 resumes from SQ_CI.
 
+Ring reads and payload reads share the read channel, and host memory may
+answer them in the order they were issued. An entry burst of 32 beats is as
+long as the payload of four 64-byte messages, so a ring read at full rate while
+the store absorbs a full ring would hold the payload back and leave staging
+empty. The address channel therefore takes a waiting payload burst first, and
+while any payload read is under way (a burst waiting or outstanding, or a fetch
+still issuing) the ring reader may read only as many entries as messages have
+been fetched, counted up to eight. With no payload read under way it reads at
+full rate, so a SEND that waits for credit never keeps the store from taking in
+the entries behind it.
+
 The descriptor store (``otoe_dma_desc``) puts every entry into one of 256 slots
 and links it onto a queue, one per session, one for raw frames and one for
 entries that complete at once (NOP, bad opcode, bad session or length). The
@@ -1904,7 +1915,7 @@ length.
    * - Item
      - Value
    * - submission reads
-     - bursts of up to 8 entries, 4 bursts outstanding
+     - bursts of up to 8 entries, 4 bursts outstanding, one entry a fetched message while payload is read
    * - descriptor store
      - 256 slots, ``SESSIONS + 2`` queues
    * - staging

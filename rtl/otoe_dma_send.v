@@ -24,6 +24,8 @@ module otoe_dma_send #(
     input  wire        ar_ready,
     output wire [63:0] ar_addr,
     output wire [ 7:0] ar_len,
+    output wire        ar_busy,
+    output wire        ar_start,
 
     input  wire        r_valid,
     input  wire [63:0] r_data,
@@ -131,6 +133,11 @@ module otoe_dma_send #(
   end
   wire gen_issue = gen_active_reg && !ar_valid_reg && (bursts_reg != MAX_BURSTS);
 
+  // Payload reads under way, and fetch starts, for the ring reader's share
+  reg busy_reg;
+  reg start_reg;
+  wire busy_next = ar_valid_next || gen_active_next || (bursts_next != 4'd0);
+
   always @* begin
     used_next = used_reg;
     alloc_next = alloc_reg;
@@ -183,6 +190,8 @@ module otoe_dma_send #(
       gen_active_reg <= 1'b0;
       ar_valid_reg   <= 1'b0;
       bursts_reg     <= 4'd0;
+      busy_reg       <= 1'b0;
+      start_reg      <= 1'b0;
     end else begin
       used_reg       <= used_next;
       alloc_reg      <= alloc_next;
@@ -191,10 +200,14 @@ module otoe_dma_send #(
       gen_active_reg <= gen_active_next;
       ar_valid_reg   <= ar_valid_next;
       bursts_reg     <= bursts_next;
+      busy_reg       <= busy_next;
+      start_reg      <= fetch_start;
     end
   end
 
   assign fj_ready = fetch_start;
+  assign ar_busy  = busy_reg;
+  assign ar_start = start_reg;
   assign ar_valid = ar_valid_reg;
   assign ar_addr  = ar_addr_reg;
   assign ar_len   = ar_len_reg;

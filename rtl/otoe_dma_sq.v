@@ -1,7 +1,8 @@
 // Submission ring reader of the host DMA
 //
 // We read entries in order with bursts of up to eight entries, only as many as
-// the descriptor store has reserved room for, and hand each entry to the store
+// the descriptor store has reserved room for and, while payload reads are under
+// way, one entry per fetched message, and hand each entry to the store
 // in the cycle its last word arrives. An error response halts the ring, the
 // rest of the outstanding reads is drained and dropped, and a restart resumes
 // from the consumer index.
@@ -30,6 +31,8 @@ module otoe_dma_sq (
 
     input wire credit_return,
     input wire payload_error,
+    input wire payload_busy,
+    input wire payload_start,
 
     output wire        ap_valid,
     output wire [ 7:0] ap_op,
@@ -122,8 +125,36 @@ module otoe_dma_sq (
   wire [8:0] burst_entries = (limit_ring < limit_room) ? limit_ring : limit_room;
 
   wire running = init_done && cfg_enable && !halted_reg && !discard_reg;
+
+  // Entries allowed while payload reads are under way, one per fetched message. Host memory
+  // may answer reads in order, and an entry burst is as long as the payload of four small
+  // messages, so a ring read ahead at full rate would leave staging empty while the store
+  // absorbs a full ring. With no payload read under way the ring is read at full rate.
+  reg  [3:0] allow_reg;
+  reg  [4:0] allow_sum;
+  wire       allowed = !payload_busy || ({5'd0, allow_reg} >= burst_entries);
+
   wire issue = running && !ar_valid_reg && !stale_reg && (bursts_reg != MAX_BURSTS)
-      && (burst_entries != 9'd0);
+      && (burst_entries != 9'd0) && allowed;
+
+  always @* begin
+    allow_sum = {1'b0, allow_reg} + {4'd0, payload_start};
+    if (issue) begin
+      allow_sum = ({4'd0, allow_sum} > burst_entries) ? allow_sum - burst_entries[4:0] : 5'd0;
+    end
+    if (allow_sum > BURST_ENTRIES) begin
+      allow_sum = BURST_ENTRIES[4:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      allow_reg <= 4'd0;
+    end else begin
+      allow_reg <= allow_sum[3:0];
+    end
+  end
+
   wire beat_error = r_valid && r_resp[1];
   wire entry_done = r_valid && (beat_reg == 2'd3);
   wire entry_ok = entry_done && !discard_reg && !entry_bad_reg && !beat_error;

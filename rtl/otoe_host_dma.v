@@ -4,7 +4,8 @@
 // per session, commands go to the pipeline, and SEND payload is fetched only
 // after the fast path grants a reservation. The receive ring takes records
 // from rx deliver and headers built from host events and completions. Read ID
-// 0 carries ring entries and ID 1 payload, and all writes use ID 0.
+// 0 carries ring entries and ID 1 payload, and payload reads go first. All
+// writes use ID 0.
 module otoe_host_dma #(
     parameter SESSIONS = 64
 ) (
@@ -150,6 +151,8 @@ module otoe_host_dma #(
 
   // Payload
   wire        pl_ar_valid;
+  wire        pl_ar_busy;
+  wire        pl_ar_start;
   wire        pl_ar_ready;
   wire [63:0] pl_ar_addr;
   wire [ 7:0] pl_ar_len;
@@ -183,22 +186,19 @@ module otoe_host_dma #(
   wire        rq_axi_error;
   wire        drop_event;
 
-  // Read address, held with its source until taken
+  // Read address, held with its source until taken, payload first
   localparam AR_SQ = 1'b0;
   localparam AR_PAYLOAD = 1'b1;
 
   reg ar_lock_reg;
   reg ar_owner_reg;
-  reg ar_last_reg;
   reg ar_select;
 
   always @* begin
     if (ar_lock_reg) begin
       ar_select = ar_owner_reg;
-    end else if (sq_ar_valid && pl_ar_valid) begin
-      ar_select = (ar_last_reg == AR_SQ) ? AR_PAYLOAD : AR_SQ;
     end else begin
-      ar_select = sq_ar_valid ? AR_SQ : AR_PAYLOAD;
+      ar_select = pl_ar_valid ? AR_PAYLOAD : AR_SQ;
     end
   end
 
@@ -206,12 +206,8 @@ module otoe_host_dma #(
     ar_owner_reg <= ar_select;
     if (rst) begin
       ar_lock_reg <= 1'b0;
-      ar_last_reg <= AR_SQ;
     end else begin
       ar_lock_reg <= m_axi_arvalid && !m_axi_arready;
-      if (m_axi_arvalid && m_axi_arready) begin
-        ar_last_reg <= ar_select;
-      end
     end
   end
 
@@ -250,6 +246,8 @@ module otoe_host_dma #(
       .r_last          (m_axi_rlast),
       .credit_return   (credit_return),
       .payload_error   (payload_error),
+      .payload_busy    (pl_ar_busy),
+      .payload_start   (pl_ar_start),
       .ap_valid        (ap_valid),
       .ap_op           (ap_op),
       .ap_session      (ap_session),
@@ -326,6 +324,8 @@ module otoe_host_dma #(
       .ar_ready       (pl_ar_ready),
       .ar_addr        (pl_ar_addr),
       .ar_len         (pl_ar_len),
+      .ar_busy        (pl_ar_busy),
+      .ar_start       (pl_ar_start),
       .r_valid        (pl_r_valid),
       .r_data         (m_axi_rdata),
       .r_resp         (m_axi_rresp),

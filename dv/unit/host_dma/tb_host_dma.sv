@@ -192,6 +192,8 @@ module tb_host_dma;
   int axi_slow;
   bit fast;
   longint hd_first, hd_last_cycle, hd_beats;
+  bit in_order;
+  bit ids_in_order[$];
 
   function automatic byte unsigned rd8(longint unsigned a);
     return mem.exists(a) ? mem[a] : 8'h00;
@@ -242,22 +244,34 @@ module tb_host_dma;
         if (m_axi_arid == 0) rq0.push_back(b);
         else if (m_axi_arid == 1) rq1.push_back(b);
         else fail("unexpected read ID");
+        if (in_order) ids_in_order.push_back(m_axi_arid == 1);
       end
       m_axi_arready <= fast || ($urandom_range(0, 3) != 0);
 
       if (m_axi_rvalid && m_axi_rready) begin
         if (m_axi_rid == 0) begin
           rq0[0].beat++;
-          if (rq0[0].beat == rq0[0].len) void'(rq0.pop_front());
+          if (rq0[0].beat == rq0[0].len) begin
+            void'(rq0.pop_front());
+            if (in_order) void'(ids_in_order.pop_front());
+          end
         end else begin
           rq1[0].beat++;
-          if (rq1[0].beat == rq1[0].len) void'(rq1.pop_front());
+          if (rq1[0].beat == rq1[0].len) begin
+            void'(rq1.pop_front());
+            if (in_order) void'(ids_in_order.pop_front());
+          end
         end
       end
       if (!m_axi_rvalid || m_axi_rready) begin
         automatic bit can0 = rq0.size() > 0 && rq0[0].due <= cycle;
         automatic bit can1 = rq1.size() > 0 && rq1[0].due <= cycle;
         bit use1;
+        // In order: only the oldest burst of either ID may send
+        if (in_order && ids_in_order.size() > 0) begin
+          can0 = can0 && !ids_in_order[0];
+          can1 = can1 && ids_in_order[0];
+        end
         m_axi_rvalid <= 0;
         if ((can0 || can1) && (fast || $urandom_range(0, 4) != 0)) begin
           longint unsigned a;
@@ -393,6 +407,7 @@ module tb_host_dma;
   int next_tag;
   int sq_pi;
   int blocked_sess = -1;
+  bit grant_all;
   int notest_sess = -1;
   int granted, refused_final, retried;
   int hm_count, rec_count, cpl_count;
@@ -410,7 +425,7 @@ module tb_host_dma;
       if (int'(hr_session) == blocked_sess) hr_reason = 4'd3;
       else if (int'(hr_session) == notest_sess) hr_reason = 4'd2;
       else if (hr_len > MSS_LIMIT) hr_reason = 4'd9;
-      else if (hr_dice[1:0] != 0) hr_grant = 1;
+      else if (grant_all || hr_dice[1:0] != 0) hr_grant = 1;
       else
         hr_reason = (hr_dice[4:2] == 0) ? 4'd6 : (hr_dice[4:2] == 1) ? 4'd5 :
                        (hr_dice[4:2] == 2) ? 4'd8 : (hr_dice[4:2] == 3) ? 4'd4 : 4'd3;
@@ -604,10 +619,32 @@ module tb_host_dma;
         cur_raw  = hm_raw;
         cur_sess = hm_session;
       end
-      hm_ready <= fast || ($urandom_range(0, 3) == 0);
+      // Line stand-in: a message is taken when the frame before it leaves the wire
+      if (line_builder) begin
+        if (wire_left > 0) wire_busy++;
+        if (hm_valid && hm_ready) begin
+          wire_left = (int'(hm_len) + FRAME_OVERHEAD + 7) / 8;
+          wire_takes++;
+          if (wire_takes == line_from) begin
+            line_lo   = cycle;
+            busy_lo   = wire_busy;
+          end
+          if (wire_takes == line_to) begin
+            line_hi   = cycle;
+            busy_hi   = wire_busy;
+          end
+        end else if (wire_left > 0) wire_left--;
+      end
+      hm_ready <= line_builder ? (wire_left <= 1) : (fast || ($urandom_range(0, 3) == 0));
       hd_ready <= fast || ($urandom_range(0, 2) != 0);
     end
   end
+
+  // Wire of the line stand-in, Ethernet, IPv4 and TCP headers ahead of the message
+  localparam int FRAME_OVERHEAD = 54;
+  bit line_builder;
+  int wire_left, wire_takes, line_from, line_to;
+  longint wire_busy, line_lo, line_hi, busy_lo, busy_hi;
 
   // rx deliver stand-in
   longint unsigned rx_words[$];
@@ -1141,6 +1178,47 @@ module tb_host_dma;
       rate = real'(hd_beats) / real'(hd_last_cycle - hd_first + 1);
       $display("payload rate %0.3f beats a cycle over %0d beats", rate, hd_beats);
       if (rate < 0.90) fail($sformatf("payload rate %0.3f beats a cycle", rate));
+      fast = 0;
+      axi_slow = 12;
+    end
+
+    // Message supply while the store absorbs a backlog. Host memory answers reads in order
+    // at one beat a cycle, every SEND is granted, and a line stand-in takes each message as
+    // the frame ahead of it leaves the wire. Once every session has had a message taken, the
+    // wire must be busy for 98% of the cycles up to the last message but one, which is the
+    // fill that use case 3 of the requirements asks for. Rings of fewer than 16 entries are
+    // left out, because there the host's own refill of the ring sets the pace.
+    if (SQ_LOG2 >= 4) begin
+      automatic int sessions = 8;
+      automatic int count = 320;
+      automatic real fill;
+      fast = 1;
+      axi_slow = 6;
+      in_order = 1;
+      grant_all = 1;
+      line_builder = 1;
+      wire_left = 0;
+      wire_takes = 0;
+      wire_busy = 0;
+      line_from = sessions;
+      line_to = count - 1;
+      line_lo = -1;
+      line_hi = -1;
+      for (int i = 0; i < count; i++) begin
+        wait_room();
+        submit(OP_SEND, 2 + (i % sessions), 64, new_payload(64));
+      end
+      drain(50000, "message supply");
+      fill = (line_hi <= line_lo) ? 0.0
+          : 100.0 * real'(busy_hi - busy_lo) / real'(line_hi - line_lo);
+      $display("message supply: wire busy %0d of %0d cycles (%0.2f %%), messages %0d to %0d",
+               busy_hi - busy_lo, line_hi - line_lo, fill, line_from, line_to);
+      if (line_lo < 0 || line_hi < 0) fail("message supply window never closed");
+      else if (fill < 98.0)
+        fail($sformatf("message supply filled %0.2f %% of the wire while the store absorbed a backlog", fill));
+      line_builder = 0;
+      grant_all = 0;
+      in_order = 0;
       fast = 0;
       axi_slow = 12;
     end
