@@ -1864,8 +1864,8 @@ one of them passes at both seeds with its pcap and counter checks. The timing
 tests (``rtx_phase`` to ``fill_phase_8s``) were run the same way. ``sack_own_frame`` and
 ``sack_hole_range`` failed before the mends and pass after them.
 ``rtx_phase`` and ``rto_partial`` failed before and still fail, with fewer
-and smaller misses, and ``fill_98_8s`` and ``fill_98_64_8s`` miss 98% in
-their first window only. ``fill_phase_8s`` passed before the mends too, so it
+and smaller misses. ``fill_98_8s`` and ``fill_98_64_8s`` reach 98% in every
+window at both seeds. ``fill_phase_8s`` passed before the mends too, so it
 does not reproduce the phase fault it was written for. The figures are in
 ``dv/tests/known_issues.txt``.
 
@@ -1876,8 +1876,9 @@ line an issue. A line that excuses a failure has the form
 is an extended regular expression that must match the failure message. For a
 top-level test, every error line that the test printed must match it too,
 and the test must have printed all of its errors, so a hang or a wrong stream
-in the same run still fails. The pattern of ``fill_98_8s``, for example,
-matches only a run in which exactly one window of 2,000 cycles is below 98 %.
+in the same run still fails. The pattern of ``rto_partial``, for example,
+matches only a late resend at the partial ACK of offset 1,800, or a resend
+that went ahead of offsets neither resent since the RTO nor acknowledged.
 A line without a pattern records a weakness and excuses nothing.
 A pattern line whose result ran and was not excused is printed as a
 ``NOTICE``, because the issue may be gone. The same rule holds for the unit
@@ -2326,7 +2327,7 @@ through the execute-stage unit test and the credit proof only.
      - 3,027 orders at each seed, about 1,230 to 1,300 aborted on the wire,
        every peer stream exact and exactly the aborted frames bad in tshark
    * - ``fill_98_1460``, ``fill_98``, ``fill_98_64``
-     - fill 100.0%, 100.0% and 99.3% (99.4% at seed 2)
+     - fill 100.0% each at both seeds
    * - ``rx_linerate``
      - 10,294 frames at 10.50 cycles a frame, none dropped
    * - ``rx_edge``

@@ -1186,9 +1186,9 @@ module tb_host_dma;
     // at one beat a cycle, every SEND is granted, and a line stand-in takes each message as
     // the frame ahead of it leaves the wire. Once every session has had a message taken, the
     // wire must be busy for 98% of the cycles up to the last message but one, which is the
-    // fill that use case 3 of the requirements asks for. Rings of fewer than 16 entries are
-    // left out, because there the host's own refill of the ring sets the pace.
-    if (SQ_LOG2 >= 4) begin
+    // fill that use case 3 of the requirements asks for. A receive ring under 256 bytes is
+    // left out, because there the host's reading of the completions sets the pace.
+    if (RQ_LOG2 >= 8) begin
       automatic int sessions = 8;
       automatic int count = 320;
       automatic real fill;

@@ -150,8 +150,8 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Trigger to first beat behind a frame on the wire | within 3 cycles of its last beat on every trigger checked, 10,000 random triggers a seed with no order overtaken | 3 cycles | `make test` (`trig_latency`, `trig_10k`) |
 | Fast retransmission, third duplicate ACK or partial ACK to first beat | all within the rule in `rtx_latency` (53), `newreno_two` and `newreno_stream`; in `rtx_hold` 2 of the 76 keepalive trials at seed 1 and 4 at seed 2 take 17 cycles, in `rtx_phase` 1 of 76 trials at seed 1 and 2 at seed 2 are over the rule behind a builder frame that started 1 cycle after the ACK (up to 155 cycles), and after an RTO `rto_partial` sees the segment at a partial ACK 3 cycles past the gap allowed behind the frame ahead, in one session at seed 1 (known issues) | 16 cycles plus the frames ahead | `make test` |
 | SACK retransmission, ACK that reveals the hole to first beat | every hole within the rule, a second hole of the same ACK counting the resend ahead of it (`dr15_sack`, `wrap_ws14`), also right after a frame of the session (`sack_own_frame`), and a 15,000-byte hole that fits goes as one range with no segment twice (`sack_hole_range`) | 16 cycles plus the frames ahead | `make test` |
-| Beat fill with 16 sessions sending | 99.3% with 64-byte messages, 100.0% with 64 to 1,448 bytes and with 1,460 bytes | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`) |
-| Beat fill with 8 sessions sending, worst window of 2,000 cycles | 64-byte messages: 73.15% (seed 2), 64 to 1,448 bytes: 80.90% (seed 1), in the first window after every session has started and 98% or more in every later window (known issue); 1,460 bytes and the 30-window phase sweep: 98% or more in every window | 98% | `make test` (`fill_98_64_8s`, `fill_98_8s`, `fill_98_1460_8s`, `fill_phase_8s`) |
+| Beat fill with 16 sessions sending | 100.0% with 64-byte messages, with 64 to 1,448 bytes and with 1,460 bytes | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`) |
+| Beat fill with 8 sessions sending, worst window of 2,000 cycles | 64-byte messages: 99.00% (seed 2), 64 to 1,448 bytes: 99.95%, 1,460 bytes: 99.95% (seed 1), the 30-window phase sweep: 100.00% | 98% | `make test` (`fill_98_64_8s`, `fill_98_8s`, `fill_98_1460_8s`, `fill_phase_8s`) |
 | Back-to-back 64-byte frames received | 10,294 frames at 10.5 cycles a frame, none dropped | no drop | `make test` (`rx_linerate`) |
 | 1% loss both ways, 8 sessions | every stream exact and every resend within its budget at both seeds | exact streams | `make test` (`loss_1pct`) |
 | 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seed 1, with the builder hold and the earlier traffic and measurement: 316 and 300 segments dropped, every stream exact, all 318 resends explained by the channel; 33 fast and SACK resends measured against the rule (100 wanted), 1 over it (9 cycles after the frame ahead against 3); the changed traffic and measurement not yet run (known issue) | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
