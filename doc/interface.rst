@@ -1139,7 +1139,12 @@ The submission ring holds ``2^SQ_SIZE`` entries of 32 bytes at ``SQ_BASE``.
 The host writes entries and then the producer index ``SQ_PI``. Indices run
 free over 16 bits, and entry ``i`` sits at ``SQ_BASE + 32 * (i mod 2^SQ_SIZE)``.
 The engine reads entries in order, absorbs each at once into its descriptor
-store and advances ``SQ_CI``. The entry format, as 64-bit little-endian words:
+store and advances ``SQ_CI``. Payload reads go ahead of ring reads. While
+payload is being read, the engine reads only as many entries as it has fetched
+messages (up to eight ahead), so a full ring is taken in without starving the
+messages on a host memory that answers reads in order. With no payload read
+under way the ring is read at full rate. The entry format, as 64-bit
+little-endian words:
 
 .. list-table::
    :header-rows: 1
