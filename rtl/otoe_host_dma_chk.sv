@@ -53,6 +53,7 @@ module otoe_host_dma_chk #(
     input wire [8:0] store_credit,
     input wire [8:0] free_count,
     input wire       payload_beat,
+    input wire       payload_ar_valid,
     input wire       fill_job_valid,
     input wire       staged,
     input wire       staged_push_ready,
@@ -89,6 +90,12 @@ module otoe_host_dma_chk #(
   assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |-> m_axi_araddr[2:0] == 3'd0);
   a_aw_aligned :
   assert property (@(posedge clk) disable iff (rst) m_axi_awvalid |-> m_axi_awaddr[2:0] == 3'd0);
+
+  // A waiting payload burst goes first unless a ring burst already holds the channel
+  a_ar_payload_first :
+  assert property (@(posedge clk) disable iff (rst)
+      payload_ar_valid && !$past(m_axi_arvalid && !m_axi_arready && (m_axi_arid == 4'd0))
+      |-> m_axi_arvalid && (m_axi_arid == 4'd1));
 
   // Valid held and payload stable until ready
   a_ar_hold :

@@ -11,6 +11,7 @@ bind otoe_host_dma otoe_host_dma_chk #(
     .store_credit       (u_sq.credit_reg),
     .free_count         (u_desc.free_count_reg),
     .payload_beat       (u_send.r_valid),
+    .payload_ar_valid   (u_send.ar_valid),
     .fill_job_valid     (u_send.fill_valid),
     .staged             (u_send.e3_valid_reg),
     .staged_push_ready  (u_send.msg_push_ready),
