@@ -156,7 +156,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | 1% loss both ways, 8 sessions | every stream exact and every resend within its budget at both seeds | exact streams | `make test` (`loss_1pct`) |
 | 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seed 1, with the builder hold and the earlier traffic and measurement: 316 and 300 segments dropped, every stream exact, all 318 resends explained by the channel; 33 fast and SACK resends measured against the rule (100 wanted), 1 over it (9 cycles after the frame ahead against 3); the changed traffic and measurement not yet run (known issue) | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
-| Top-level tests (76 tests on 154 seed lines, each run with a tshark check and most with a session-counter check) | 451 result lines pass; the 11 failing lines (`rtx_hold`, `rtx_phase`, `rto_partial`, `fill_98_8s`, `fill_98_64_8s` and the pcap check of `ack_forward` at seed 1) are known issues, each excused only by the pattern of its named miss | all pass | `make test` |
+| Top-level tests (78 tests on 158 seed lines, each run with a tshark check and most with a session-counter check) | 472 result lines pass; the 2 failing lines (`hold_flood` at both seeds) are a known issue, excused only by the pattern of its named miss | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit 38e287c, M39 and M40 included (drawn to replace M10 and M20, whose lines are gone) | every row killed, at most two waived | `make mutants-ci` |
