@@ -508,7 +508,13 @@ The checkers of the host DMA and of the retransmission buffer also assert
 that every SEND grant ends exactly once, taken by the builder or handed back
 after a failed payload read, in the session's order and with its own length
 (``a_grant_ends_once``), and that the cells handed back are held in the
-session's reservation (``a_hrel_held``, ``a_hrel_entry``).
+session's reservation (``a_hrel_held``, ``a_hrel_entry``). The host DMA
+checker also asserts that a waiting payload burst takes the read address
+channel unless a ring burst already holds it (``a_ar_payload_first``). The
+host DMA unit testbench has host memory answer in order in one phase, where
+a line stand-in takes each of 320 granted 64-byte messages as the frame ahead
+of it leaves the wire, and the wire must be busy in 98% of the cycles while
+the store absorbs the backlog.
 
 The release rule for builder frames is checked at two places. The builder
 checker counts the releases of each session and remembers the count under
