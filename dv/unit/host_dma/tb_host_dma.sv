@@ -640,7 +640,7 @@ module tb_host_dma;
     end
   end
 
-  // Wire of the line stand-in, Ethernet, IPv4 and TCP headers ahead of the message
+  // Line stand-in, with the Ethernet, IPv4 and TCP headers ahead of each message
   localparam int FRAME_OVERHEAD = 54;
   bit line_builder;
   int wire_left, wire_takes, line_from, line_to;
@@ -1194,6 +1194,7 @@ module tb_host_dma;
       automatic real fill;
       fast = 1;
       axi_slow = 6;
+      ids_in_order.delete();
       in_order = 1;
       grant_all = 1;
       line_builder = 1;
