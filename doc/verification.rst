@@ -508,7 +508,13 @@ The checkers of the host DMA and of the retransmission buffer also assert
 that every SEND grant ends exactly once, taken by the builder or handed back
 after a failed payload read, in the session's order and with its own length
 (``a_grant_ends_once``), and that the cells handed back are held in the
-session's reservation (``a_hrel_held``, ``a_hrel_entry``).
+session's reservation (``a_hrel_held``, ``a_hrel_entry``). The host DMA
+checker also asserts that a waiting payload burst takes the read address
+channel unless a ring burst already holds it (``a_ar_payload_first``). The
+host DMA unit testbench has host memory answer in order in one phase, where
+a line stand-in takes each of 320 granted 64-byte messages as the frame ahead
+of it leaves the wire, and the wire must be busy in 98% of the cycles while
+the store absorbs the backlog.
 
 The release rule for builder frames is checked at two places. The builder
 checker counts the releases of each session and remembers the count under
@@ -1864,11 +1870,12 @@ one of them passes at both seeds with its pcap and counter checks. The timing
 tests (``rtx_phase`` to ``fill_phase_8s``) were run the same way.
 ``sack_own_frame``, ``sack_hole_range``, ``rtx_phase``, ``rto_partial`` and
 ``rtx_hold`` failed before the mends and pass after them. ``fill_98_8s`` and
-``fill_98_64_8s`` still miss 98% in their first window only, where the host
-DMA offers the builder no message in most of the empty slots, and
-``fill_phase_8s`` passed before the mends too, so it does not reproduce the
-phase fault it was written for. ``hold_syn_rst`` passes and ``hold_flood``
-fails (below). The figures are in ``dv/tests/known_issues.txt``.
+``fill_98_64_8s`` missed 98% in their first window, where the host DMA's ring
+reads held back the payload reads, and now reach 98% in every window at both
+seeds. ``fill_phase_8s`` passed before the mends too, so it does not
+reproduce the phase fault it was written for. ``hold_syn_rst`` passes and
+``hold_flood`` fails (below). The figures are in
+``dv/tests/known_issues.txt``.
 
 The list that the test targets read is ``dv/tests/known_issues.txt``, one
 line an issue. A line that excuses a failure has the form
@@ -1877,8 +1884,9 @@ line an issue. A line that excuses a failure has the form
 is an extended regular expression that must match the failure message. For a
 top-level test, every error line that the test printed must match it too,
 and the test must have printed all of its errors, so a hang or a wrong stream
-in the same run still fails. The pattern of ``fill_98_8s``, for example,
-matches only a run in which exactly one window of 2,000 cycles is below 98 %.
+in the same run still fails. The pattern of ``rto_partial``, for example,
+matches only a late resend at the partial ACK of offset 1,800, or a resend
+that went ahead of offsets neither resent since the RTO nor acknowledged.
 A line without a pattern records a weakness and excuses nothing.
 A pattern line whose result ran and was not excused is printed as a
 ``NOTICE``, because the issue may be gone. The same rule holds for the unit
@@ -1913,15 +1921,6 @@ frame carried. At seed 1 a pure ACK of session 1 was taken with ACK number
 number, window and sequence and sent an exact repeat of the frame, which the
 pcap check flagged. These fail, each on the list with its figures:
 
-* ``fill_98_8s`` and ``fill_98_64_8s``: only the first window of 2,000
-  cycles after every session has started a data segment misses 98% (1,618
-  and 1,815 beats at seeds 1 and 2 with 64 to 1,448 bytes, 1,490 and 1,463
-  with 64 bytes), and every later window reaches it. In the first window of
-  ``fill_98_8s`` at seed 1, 338 of the 382 empty slots had the builder idle
-  with no host message offered by the host DMA, and every reservation was
-  granted, so no session was limited by its window or cwnd. With 16
-  messages a session queued up front every window reaches 100%. The host
-  DMA's supply while it absorbs the up-front queue has not been traced.
 * ``hold_flood``: under the flood of D-SACK ACKs, a SEND frame that the
   lifted hold let start just after a third duplicate ACK goes ahead of the
   resend that the ACK reveals, and the rule gives it no allowance.
@@ -2333,7 +2332,7 @@ through the execute-stage unit test and the credit proof only.
      - 3,027 orders at each seed, about 1,230 to 1,300 aborted on the wire,
        every peer stream exact and exactly the aborted frames bad in tshark
    * - ``fill_98_1460``, ``fill_98``, ``fill_98_64``
-     - fill 100.0%, 100.0% and 99.3% (99.4% at seed 2)
+     - fill 100.0% each at both seeds
    * - ``rx_linerate``
      - 10,294 frames at 10.50 cycles a frame, none dropped
    * - ``rx_edge``
