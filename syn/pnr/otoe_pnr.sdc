@@ -1,6 +1,6 @@
 # Layout constraints of the units, written by syn/pnr/io_budget.py from the
 # boundary figures of make synth-units (syn/pnr/io_figures.tcl), do not edit
-# Syntheses of the RTL of commit ca145bd
+# Syntheses of the RTL of commit 0bae232
 
 # Engine clock, 390.625 MHz
 set clk_period 2560
@@ -50,8 +50,8 @@ switch -- [current_design] {
     set_input_delay -max 130 -clock clk_in [get_ports {dma_status}]
     set_input_delay -min 50 -clock clk_in [get_ports {dma_status}]
     # inputs, from otoe_host_dma
-    set_input_delay -max 910 -clock clk_in [get_ports {irq_event}]
-    set_input_delay -min 10 -clock clk_in [get_ports {irq_event}]
+    set_input_delay -max 800 -clock clk_in [get_ports {irq_event}]
+    set_input_delay -min 30 -clock clk_in [get_ports {irq_event}]
     # inputs, from otoe_host_dma
     set_input_delay -max 970 -clock clk_in [get_ports {cnt_dma}]
     set_input_delay -min 0 -clock clk_in [get_ports {cnt_dma}]
@@ -119,32 +119,29 @@ switch -- [current_design] {
     set_output_delay -max 300 -clock clk_out [get_ports {cfg_vlan_pcp}]
     set_output_delay -min 0 -clock clk_out [get_ports {cfg_vlan_pcp}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 720 -clock clk_out [get_ports {cfg_sq_pi}]
+    set_output_delay -max 690 -clock clk_out [get_ports {cfg_sq_pi}]
     set_output_delay -min 10 -clock clk_out [get_ports {cfg_sq_pi}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 810 -clock clk_out [get_ports {cfg_dma_en}]
-    set_output_delay -min 0 -clock clk_out [get_ports {cfg_dma_en}]
+    set_output_delay -max 810 -clock clk_out [get_ports {cfg_irq_mod_count}]
+    set_output_delay -min 40 -clock clk_out [get_ports {cfg_irq_mod_count}]
     # outputs, to otoe_host_dma
     set_output_delay -max 820 -clock clk_out [get_ports {cfg_irq_mod_time}]
     set_output_delay -min 40 -clock clk_out [get_ports {cfg_irq_mod_time}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 970 -clock clk_out [get_ports {cfg_irq_mod_count}]
-    set_output_delay -min 50 -clock clk_out [get_ports {cfg_irq_mod_count}]
+    set_output_delay -max 1040 -clock clk_out [get_ports {cfg_dma_en cfg_rq_ci}]
+    set_output_delay -min 0 -clock clk_out [get_ports {cfg_dma_en cfg_rq_ci}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 1070 -clock clk_out [get_ports {cfg_rq_ci}]
-    set_output_delay -min 0 -clock clk_out [get_ports {cfg_rq_ci}]
-    # outputs, to otoe_host_dma
-    set_output_delay -max 1180 -clock clk_out [get_ports {cfg_rq_size_log2}]
+    set_output_delay -max 1370 -clock clk_out [get_ports {cfg_rq_size_log2}]
     set_output_delay -min 20 -clock clk_out [get_ports {cfg_rq_size_log2}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 1340 -clock clk_out [get_ports {cfg_rq_base}]
-    set_output_delay -min 0 -clock clk_out [get_ports {cfg_rq_base}]
-    # outputs, to otoe_host_dma
-    set_output_delay -max 1460 -clock clk_out [get_ports {cfg_sq_base}]
+    set_output_delay -max 1410 -clock clk_out [get_ports {cfg_sq_base}]
     set_output_delay -min -20 -clock clk_out [get_ports {cfg_sq_base}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 1550 -clock clk_out [get_ports {cfg_sq_size_log2}]
-    set_output_delay -min 10 -clock clk_out [get_ports {cfg_sq_size_log2}]
+    set_output_delay -max 1490 -clock clk_out [get_ports {cfg_sq_size_log2}]
+    set_output_delay -min 30 -clock clk_out [get_ports {cfg_sq_size_log2}]
+    # outputs, to otoe_host_dma
+    set_output_delay -max 1510 -clock clk_out [get_ports {cfg_rq_base}]
+    set_output_delay -min 10 -clock clk_out [get_ports {cfg_rq_base}]
     # outputs, to otoe_sess_exec
     set_output_delay -max 20 -clock clk_out [get_ports {cfg_dack_ticks cfg_rto_min}]
     set_output_delay -min -20 -clock clk_out [get_ports {cfg_dack_ticks cfg_rto_min}]
@@ -304,13 +301,13 @@ switch -- [current_design] {
     set_output_delay -max 150 -clock clk_out [get_ports {hev_session}]
     set_output_delay -min 30 -clock clk_out [get_ports {hev_session}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 400 -clock clk_out [get_ports {hev_valid}]
+    set_output_delay -max 430 -clock clk_out [get_ports {hev_valid}]
     set_output_delay -min 10 -clock clk_out [get_ports {hev_valid}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 430 -clock clk_out [get_ports {hev_data}]
+    set_output_delay -max 470 -clock clk_out [get_ports {hev_data}]
     set_output_delay -min 20 -clock clk_out [get_ports {hev_data}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 570 -clock clk_out [get_ports {hce_ready}]
+    set_output_delay -max 610 -clock clk_out [get_ports {hce_ready}]
     set_output_delay -min 10 -clock clk_out [get_ports {hce_ready}]
     # outputs, to otoe_regs
     set_output_delay -max 50 -clock clk_out [get_ports {presp_rec}]
@@ -576,8 +573,8 @@ switch -- [current_design] {
     set_input_delay -max 512 -clock clk_in [get_ports {rst}]
     set_input_delay -min 0 -clock clk_in [get_ports {rst}]
     # inputs, from otoe_host_dma
-    set_input_delay -max 350 -clock clk_in [get_ports {rxr_ready}]
-    set_input_delay -min 0 -clock clk_in [get_ports {rxr_ready}]
+    set_input_delay -max 340 -clock clk_in [get_ports {rxr_ready}]
+    set_input_delay -min 20 -clock clk_in [get_ports {rxr_ready}]
     # inputs, from otoe_regs
     set_input_delay -max 100 -clock clk_in [get_ports {td_data td_valid}]
     set_input_delay -min 40 -clock clk_in [get_ports {td_data td_valid}]
@@ -609,11 +606,11 @@ switch -- [current_design] {
     set_output_delay -max 470 -clock clk_out [get_ports {rxr_data}]
     set_output_delay -min 0 -clock clk_out [get_ports {rxr_data}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 590 -clock clk_out [get_ports {rxr_valid}]
-    set_output_delay -min 0 -clock clk_out [get_ports {rxr_valid}]
+    set_output_delay -max 690 -clock clk_out [get_ports {rxr_valid}]
+    set_output_delay -min 20 -clock clk_out [get_ports {rxr_valid}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 750 -clock clk_out [get_ports {entries_done}]
-    set_output_delay -min 40 -clock clk_out [get_ports {entries_done}]
+    set_output_delay -max 800 -clock clk_out [get_ports {entries_done}]
+    set_output_delay -min 50 -clock clk_out [get_ports {entries_done}]
     # outputs, to otoe_regs
     set_output_delay -max 800 -clock clk_out [get_ports {cnt_rxd}]
     set_output_delay -min 0 -clock clk_out [get_ports {cnt_rxd}]
@@ -632,7 +629,7 @@ switch -- [current_design] {
     set_input_delay -max 110 -clock clk_in [get_ports {hr_len hr_session}]
     set_input_delay -min 40 -clock clk_in [get_ports {hr_len hr_session}]
     # inputs, from otoe_host_dma
-    set_input_delay -max 370 -clock clk_in [get_ports {hr_valid}]
+    set_input_delay -max 380 -clock clk_in [get_ports {hr_valid}]
     set_input_delay -min 70 -clock clk_in [get_ports {hr_valid}]
     # inputs, from otoe_host_dma, otoe_tx_sched through the glue of the top
     set_input_delay -max 100 -clock clk_in [get_ports {hrel_len hrel_session hrel_valid}]
@@ -725,11 +722,11 @@ switch -- [current_design] {
     set_output_delay -max 512 -clock clk_out [get_ports {m_outcome_session m_outcome_valid}]
     set_output_delay -min 0 -clock clk_out [get_ports {m_outcome_session m_outcome_valid}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 580 -clock clk_out [get_ports {hr_grant}]
+    set_output_delay -max 590 -clock clk_out [get_ports {hr_grant}]
     set_output_delay -min 30 -clock clk_out [get_ports {hr_grant}]
     # outputs, to otoe_host_dma
     set_output_delay -max 640 -clock clk_out [get_ports {hr_reason}]
-    set_output_delay -min 50 -clock clk_out [get_ports {hr_reason}]
+    set_output_delay -min 40 -clock clk_out [get_ports {hr_reason}]
     # outputs, to otoe_regs
     set_output_delay -max 470 -clock clk_out [get_ports {tpl_busy}]
     set_output_delay -min 10 -clock clk_out [get_ports {tpl_busy}]
@@ -886,10 +883,10 @@ switch -- [current_design] {
     set_input_delay -max 320 -clock clk_in [get_ports {hd_data}]
     set_input_delay -min 50 -clock clk_in [get_ports {hd_data}]
     # inputs, from otoe_host_dma
-    set_input_delay -max 550 -clock clk_in [get_ports {hm_raw}]
+    set_input_delay -max 580 -clock clk_in [get_ports {hm_raw}]
     set_input_delay -min 70 -clock clk_in [get_ports {hm_raw}]
     # inputs, from otoe_host_dma
-    set_input_delay -max 590 -clock clk_in [get_ports {hm_session}]
+    set_input_delay -max 600 -clock clk_in [get_ports {hm_session}]
     set_input_delay -min 80 -clock clk_in [get_ports {hm_session}]
     # inputs, from otoe_host_dma
     set_input_delay -max 680 -clock clk_in [get_ports {hm_sum}]
@@ -898,10 +895,10 @@ switch -- [current_design] {
     set_input_delay -max 690 -clock clk_in [get_ports {hm_len}]
     set_input_delay -min 70 -clock clk_in [get_ports {hm_len}]
     # inputs, from otoe_host_dma
-    set_input_delay -max 810 -clock clk_in [get_ports {hd_last}]
+    set_input_delay -max 820 -clock clk_in [get_ports {hd_last}]
     set_input_delay -min 80 -clock clk_in [get_ports {hd_last}]
     # inputs, from otoe_host_dma
-    set_input_delay -max 890 -clock clk_in [get_ports {hd_keep}]
+    set_input_delay -max 910 -clock clk_in [get_ports {hd_keep}]
     set_input_delay -min 90 -clock clk_in [get_ports {hd_keep}]
     # inputs, from otoe_host_dma through the glue of the top
     set_input_delay -max 100 -clock clk_in [get_ports {hb_ready}]
@@ -1048,7 +1045,7 @@ switch -- [current_design] {
     set_output_delay -max 1080 -clock clk_out [get_ports {hb_session}]
     set_output_delay -min 10 -clock clk_out [get_ports {hb_session}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 560 -clock clk_out [get_ports {hm_ready}]
+    set_output_delay -max 570 -clock clk_out [get_ports {hm_ready}]
     set_output_delay -min 20 -clock clk_out [get_ports {hm_ready}]
     # outputs, to otoe_host_dma
     set_output_delay -max 710 -clock clk_out [get_ports {hd_ready}]
@@ -1173,7 +1170,7 @@ switch -- [current_design] {
     set_output_delay -max 810 -clock clk_out [get_ports {cells_room}]
     set_output_delay -min 60 -clock clk_out [get_ports {cells_room}]
     # outputs, to otoe_host_dma
-    set_output_delay -max 830 -clock clk_out [get_ports {sess_drained}]
+    set_output_delay -max 790 -clock clk_out [get_ports {sess_drained}]
     set_output_delay -min 70 -clock clk_out [get_ports {sess_drained}]
     # outputs, to otoe_tx_sched
     set_output_delay -max 70 -clock clk_out [get_ports {rr_rsp_skip}]
