@@ -199,11 +199,11 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
-`make synth-units` on the RTL of commit ca145bd, the run that the layout
+`make synth-units` on the RTL of commit 0bae232, the run that the layout
 constraints come from. The full size is 64 sessions, 2,048 cells and 256
-templates, from `make synth-full-<unit>` on the same RTL for the fast path,
-the execute stage, rx parse, the scheduler and the retransmission buffer, and
-on older trees for the others (commit 58ca6e3, and da74dc3 for the host DMA).
+templates, from `make synth-full-<unit>` on the RTL of commit ca145bd, which
+differs only in the host DMA, for the fast path, the execute stage, rx parse,
+the scheduler and the retransmission buffer, and on older trees for the others (commit 58ca6e3, and da74dc3 for the host DMA).
 No unit has a failing endpoint at either size. The scheduler keeps its
 32-entry retransmission request queue in flops, 1,024 of them for the sequence
 numbers alone, and compares all 32 entries with each acknowledgement, and it
@@ -216,8 +216,8 @@ retransmission buffer:
 | `otoe_sess_exec` | 51,698 | 8,074 | 1.96 ns (SACK loss count to the credit room) | 52,098 | 8,107 | 1.88 ns |
 | `otoe_rx_parse` | 38,736 | 5,545 | 1.39 ns | 57,057 | 9,331 | 1.59 ns |
 | `otoe_rtx_buf` | 38,818 | 4,728 | 1.75 ns | 108,306 | 10,607 | 1.89 ns |
-| `otoe_tx_sched` | 58,469 | 8,421 | 1.76 ns | 110,069 | 13,596 | 1.83 ns |
-| `otoe_host_dma` | 30,733 | 6,027 | 1.61 ns | 47,509 | 8,727 | 2.02 ns |
+| `otoe_tx_sched` | 58,421 | 8,421 | 1.67 ns | 110,069 | 13,596 | 1.83 ns |
+| `otoe_host_dma` | 30,705 | 6,032 | 1.69 ns | 47,509 | 8,727 | 2.02 ns |
 | `otoe_rx_deliver` | 26,684 | 4,029 | 1.65 ns | 29,782 | 4,638 | 1.75 ns |
 | `otoe_regs` | 17,758 | 3,472 | 0.98 ns | 37,027 | 7,204 | 1.00 ns |
 | `otoe_sess_table` | 15,485 | 4,407 | 0.65 ns | 23,904 | 6,770 | 0.64 ns |
