@@ -163,30 +163,23 @@ minutes at 7.8 GB, and the whole run 174 minutes on three cores of a busy
 machine. The hold buffers are about a sixth of the unit's cells, so a smaller
 margin may do for the larger units.
 
-``otoe_regs`` was last laid out on the RTL of commit ``7f35f1b`` with the
-final constraints, which come from the syntheses of commit ``21b817f``, on
-four cores, and passed: 27,258 cells, 3,515 um2 at 48.4%, no DRC violation,
-no unrouted net, no port without a delay, setup slack +274 ps at WC and +653
-ps at BC, hold slack +101 ps at WC and +31 ps at BC (``make pnr-report``).
-The worst setup path starts at ``cnt_fp``, and the worst hold path at BC ends
-at ``cfg_vlan_pcp``. The run took 36 minutes, 25 of them in detailed routing
-at 8.8 GB. The run before it, on the constraints of commit ``ff6fef6``, had
-passed with similar figures (27,342 cells, setup +196 ps and +612 ps, hold
-+101 ps and +30 ps).
-
-``otoe_timer_wheel`` (8 sessions, RTL unchanged since commit ``1284da5``)
-was laid out on the constraints from the syntheses of commit ``ff6fef6``,
-whose timer wheel block is the final one, and passed: 10,198 cells,
-1,351 um2 at 46.1%, no DRC violation, no unrouted net, no port without a
-delay, setup slack +668 ps at WC and +942 ps at BC, hold slack +84 ps at WC
-and +36 ps at BC, in 13 minutes on four cores with the router at 4.1 GB.
-An earlier run on the older constraints had passed with similar figures: 10,195 cells, 1,352 um2 at 46.1%, no DRC violation, no
-unrouted net, setup slack +678 ps at WC and +952 ps at BC, hold slack +85 ps
-at WC and +34 ps at BC. The flow's own synthesis, without ABC, gives
-far more cells than the 940 of ``make synth``, and hold repair inserted
-1,781 buffers.
-Detailed routing took 67 minutes at 3.6 GB, and the whole run about 130
-minutes on three cores of a machine loaded with other builds.
+``otoe_regs`` and ``otoe_timer_wheel`` were last laid out on the RTL of
+commit ``0bae232`` with the final constraints, which ``make pnr-sdc`` wrote
+from ``make synth-units`` on that RTL, on four cores, and both passed
+(``make pnr-report``). The regs unit has 27,495 cells, 3,508 um2 at 49.0%, no
+DRC violation, no unrouted net, no port without a delay, setup slack +194 ps
+at WC and +626 ps at BC and hold slack +97 ps at WC and +31 ps at BC. Its
+worst setup path starts at ``cnt_fp``, and its worst hold path at BC ends at
+``td_data``. The run took 41 minutes, 30 of them in detailed routing at
+8.7 GB. The timer wheel has 10,206 cells, 1,350 um2 at 46.1%, no DRC
+violation, no unrouted net, no port without a delay, setup slack +725 ps at
+WC and +1,003 ps at BC and hold slack +89 ps at WC and +37 ps at BC, with its
+worst setup path ending at ``ts_now``. It took 12 minutes, with the router at
+4.1 GB. Earlier runs on older constraints had passed with similar figures:
+the regs unit on those of commit ``21b817f`` with 27,258 cells (setup +274 ps
+and +653 ps, hold +101 ps and +31 ps), and the timer wheel on those of commit
+``ff6fef6`` with 10,198 cells (setup +668 ps and +942 ps, hold +84 ps and
++36 ps).
 
 ``otoe_sess_table`` (8 sessions, 20% utilisation) failed in its first run, on
 the RTL of commit ``1284da5``, at clock tree synthesis. Hold repair stopped at

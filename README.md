@@ -305,18 +305,17 @@ the OpenROAD flow (ASAP7, corners WC and BC), one unit after the other, from
 constraints that `make pnr-sdc` writes from the unit syntheses. `make pnr`
 first checks that every port of every unit has a -max and a -min delay, and
 the flow fails a unit with a port or endpoint that is not constrained.
-`otoe_regs` and `otoe_timer_wheel` pass on the final constraints, which come
-from the syntheses of commit 21b817f (`make pnr-report`, 60 ps hold margin).
-`otoe_regs` was laid out on the RTL of commit 7f35f1b, and the timer wheel,
-whose RTL has not changed since, on that of commit ff6fef6:
+`otoe_regs` and `otoe_timer_wheel` pass on the RTL of commit 0bae232 with the
+final constraints, which come from the syntheses of that RTL (`make pnr PNR_UNITS="otoe_regs otoe_timer_wheel"`,
+then `make pnr-report`, 60 ps hold margin):
 
 | Unit | Cells | Area | Utilisation | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted | Ports without a delay | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `otoe_regs` | 27,258 | 3,515 um2 | 48.4% | +274 ps / +653 ps | +101 ps / +31 ps | 0 | 0 | 0 | pass |
-| `otoe_timer_wheel` | 10,198 | 1,351 um2 | 46.1% | +668 ps / +942 ps | +84 ps / +36 ps | 0 | 0 | 0 | pass |
+| `otoe_regs` | 27,495 | 3,508 um2 | 49.0% | +194 ps / +626 ps | +97 ps / +31 ps | 0 | 0 | 0 | pass |
+| `otoe_timer_wheel` | 10,206 | 1,350 um2 | 46.1% | +725 ps / +1,003 ps | +89 ps / +37 ps | 0 | 0 | 0 | pass |
 
-The `otoe_regs` run took 36 minutes on four cores, 25 of them in detailed
-routing at 8.8 GB, and the timer wheel's 13 minutes.
+The `otoe_regs` run took 41 minutes on four cores, 30 of them in detailed
+routing at 8.7 GB, and the timer wheel's 12 minutes. No ECO was needed.
 
 `otoe_sess_table` failed in its first
 run at clock tree synthesis, where hold repair reached the flow's buffer limit
