@@ -3,9 +3,10 @@
 // One output register feeds m_axis_tx. The next frame is chosen in the cycle
 // before its first beat is loaded, and a fast-path frame always wins over the
 // builder's. A builder frame chosen while no frame feeds the register loads its
-// first beat in the same cycle, from the prepared header. As beats transfer, the payload of every stored frame is summed and
-// realigned into 32-byte words for the retransmission buffer, one 8-byte chunk
-// a beat, and each frame end leaves a transmit outcome in a small FIFO.
+// first beat in the same cycle, from the prepared header. As beats transfer, the
+// payload of every stored frame is summed and realigned into 32-byte words for
+// the retransmission buffer, one 8-byte chunk a beat, and each frame end leaves
+// a transmit outcome in a small FIFO.
 module otoe_tx_out #(
     parameter SESSIONS = 64
 ) (
