@@ -134,7 +134,8 @@ def known_line(name, message):
     base = re.sub(r"_seed\d+$", "", name)
     with open(KNOWN, encoding="utf-8") as handle:
         for line in handle:
-            match = re.match(r"^(\w+): /(.*?)/ ", line)
+            # Cover bin names carry dots and brackets
+            match = re.match(r"^([\w.\[\]]+): /(.*?)/ ", line)
             if match and match.group(1) in (name, base) and re.search(match.group(2), message):
                 return line.strip()
     return None

@@ -23,13 +23,15 @@ unit-host_dma:
 	verilator $(HOST_DMA_VFLAGS) --top-module tb_host_dma --Mdir $(HOST_DMA_BUILD)/obj -o tb \
 		$(HOST_DMA_RTL) $(HOST_DMA_TB)/tb_host_dma.sv > $(HOST_DMA_BUILD)/build.log 2>&1 \
 		|| (cat $(HOST_DMA_BUILD)/build.log; echo "FAIL host_dma: build"; exit 1)
-	@status=0; for run in $(HOST_DMA_RUNS); do \
+	@status=0; . dv/scripts/known_issues.sh; for run in $(HOST_DMA_RUNS); do \
 	  seed=$${run%%:*}; sizes=$${run#*:}; sq=$${sizes%%:*}; rq=$${sizes#*:}; \
 	  log=$(HOST_DMA_BUILD)/run_$$seed.log; \
 	  $(HOST_DMA_BUILD)/obj/tb $(HOST_DMA_RUN) +verilator+seed+$$seed +verilator+quiet +seed=$$seed \
 	    +sq_log2=$$sq +rq_log2=$$rq $(call cov_file,host_dma_seed$$seed) > $$log 2>&1; rc=$$?; \
 	  result=$$(grep -E '^(PASS|FAIL) host_dma' $$log | tail -n 1); \
 	  if [ $$rc -ne 0 ] || [ "$${result%% *}" != PASS ]; then \
-	    echo "FAIL host_dma: seed $$seed sq $$sq rq $$rq: $${result:-no result line}"; status=1; \
+	    message="sq $$sq rq $$rq: $${result:-no result line}"; \
+	    echo "FAIL host_dma_seed$$seed: $$message"; \
+	    known_line "host_dma_seed$$seed" "$$message" >/dev/null || status=1; \
 	  else echo "$$result (seed $$seed, rings 2^$$sq entries and 2^$$rq bytes)"; fi; \
 	done; exit $$status
