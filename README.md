@@ -159,13 +159,13 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Top-level tests (78 tests on 158 seed lines, each run with a tshark check and most with a session-counter check) | 472 result lines pass; the 2 failing lines (`hold_flood` at both seeds) are a known issue, excused only by the pattern of its named miss | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
-| Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit 38e287c, M39 and M40 included (drawn to replace M10 and M20, whose lines are gone) | every row killed, at most two waived | `make mutants-ci` |
-| RTL line and branch coverage over the unit and top-level tests | 99.5% of lines and 98.6% of branches over 248 instrumented runs in the clean-clone CI run of commit 38e287c, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
-| Cover points of the test plan | all 334 hit in the clean-clone CI run of commit 38e287c, every covergroup sampled from a clocked block | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
+| Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit a57e4e7 | every row killed, at most two waived | `make mutants-ci` |
+| RTL line and branch coverage over the unit and top-level tests | 99.5% of lines and 98.7% of branches over 259 instrumented runs in the clean-clone CI run of commit a57e4e7, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
+| Cover points of the test plan | 333 of 334 hit in the clean-clone CI run of commit a57e4e7, every covergroup sampled from a clocked block; the late-miss outcome bin of session 31 had no hit (known issue) | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
 | Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.31 ns, no failing endpoint, on commit 1284da5 | 2.56 ns, aim 2.3 ns | `make synth-full` |
-| Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles | every control output known | `make gate-reset` |
-| `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | passes at seed 1 with its tshark and session-counter checks, pcap equal to the RTL run's; 3.4 s run, about 70 minutes to build on a loaded machine, 7.3 GB peak | passes | `make gate-e2e` |
-| CI wall-clock time on this machine | 1,620 s in a clean-clone run of commit 38e287c (lint 147 s, elab 138 s, formal 174 s, top-level build 608 s and tests 326 s, unit tests 1,144 s, mutants 1,620 s, coverage report 3 s, side by side), 606 passed, 0 failed, formal 14 of 14, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
+| Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles, on commit 031dc0f | every control output known | `make gate-reset` |
+| `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | on commit 031dc0f, passes at seed 1 with its tshark and session-counter checks, pcap equal to the RTL run's; 3.4 s run, about 70 minutes to build on a loaded machine, 7.3 GB peak | passes | `make gate-e2e` |
+| CI wall-clock time on this machine | 1,749 s in a clean-clone run of commit a57e4e7 (lint 162 s, elab 124 s, formal 162 s, top-level build 629 s and tests 343 s, unit tests 1,222 s, mutants 1,749 s, coverage report 3 s, side by side), 628 passed, 0 failed, formal 14 of 14, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
 
 ## Formal proofs
 
