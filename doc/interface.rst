@@ -539,7 +539,8 @@ enters recovery with cwnd 5000 and pipe 0, and asks for S2 to S3 and for S6
 on that ACK. HighRxt moves past S6 and pipe becomes 3000. A partial ACK that
 leaves the scoreboard empty resends from the ACK number, one SMSS, as NewReno
 does, because NextSeg finds nothing without a SACKed range above. A NewReno
-session resends the segment at the ACK number for every partial ACK.
+session resends the segment at the ACK number for every partial ACK, unless
+go-back-N after an RTO has already resent it (HighRxt lies past it).
 
 A request that cannot be queued is not made. While the retransmission queue
 is nearly full, an ACK that would ask for a range changes the congestion state

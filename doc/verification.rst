@@ -2194,10 +2194,10 @@ noted.
 * A held SYN goes ahead of a queued fast-path frame of its own session. No
   trigger of a session in SYN_SENT can be accepted, so this is not reached,
   and the output stage's checker asserts it (``a_syn_after_fp``).
-* A retransmission goes ahead of a frame that the builder has prepared, but
-  not of one that the output stage has already taken and holds behind a beat
-  held by ``tready`` or behind fast-path frames. The plan puts it ahead of
-  every builder frame whose first beat has not been presented.
+* A SYN or an RST that the output stage took before the builder hold started
+  goes out ahead of a resend, and behind a frame already on the wire it adds
+  its length to the resend's wait (``builder_hold_syn_rst`` in the known-issues
+  list).
 * A host message set aside for retransmissions waits as long as
   retransmissions keep arriving, so heavy loss on other sessions can delay it
   without bound.
