@@ -1492,7 +1492,10 @@ it up for ``HOLD_CYCLES`` (20) cycles from the segment's last beat. That is the
 queue bound), two cycles to the execute stages, ``EXEC_LAT`` cycles to the
 execute output, by which every request of the event has left, and one spare.
 Apart from its preview, a segment with payload holds nothing until its last
-beat, because a frame that starts before then is on the wire at the ACK. While
+beat, because a frame that starts before then is on the wire at the ACK. rx
+parse sees a last beat a cycle after the port takes it, so the hold takes that
+cycle from the port itself (``rx_port_last``) and stays up in the next one,
+before the timer starts. While
 the hold is up the scheduler masks ``bf_valid`` for every frame but a
 retransmission, and the prepared frame stays in the builder. A frame taken
 before the hold started keeps its first beat back. The resend request then
@@ -1510,10 +1513,16 @@ file. The row follows the execute output and can be a few events old, which
 does no harm for duplicate ACKs, because none of them moves snd_una. A hold
 that has lasted ``HOLD_MAX`` (64) cycles in a row is lifted until the builder
 has presented the first beat of the frame it offers or has taken, or offers
-none, so a stream of candidates cannot stop the builder. A resend revealed while
-the hold is lifted still waits behind that frame. The checker asserts that no builder frame but a
-retransmission is taken while the hold is up and that it never lasts more than
-64 cycles.
+none. The lift only covers candidates that are still being received. From the
+cycle in which the port takes a candidate's last beat until its timer has run
+out, the hold stays up, so a frame started under the lift is on the wire at
+every candidate's last beat and never delays a resend. For example, D-SACK ACKs
+of one session that end 12 cycles apart always leave a timer running, so a
+message held behind them starts only when the last one's timer runs out. The run
+counter rests while the hold is lifted. The checker asserts that no builder
+frame but a retransmission is taken while the hold is up, that the hold is up
+from a candidate's last beat at the port for 20 cycles, and that after 64
+cycles in a row with a frame waiting it is up only in such cycles.
 
 Note that the hold starts only once the segment's session and ACK number are
 known. The ACK number is complete in input beat 5 of an untagged frame with a

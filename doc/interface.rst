@@ -306,10 +306,11 @@ other than a SYN or an RST that the output stage has taken keeps its first beat
 back as well, but one that has presented its first beat is never held. A held frame that a resend request
 finds waiting is set aside, and it goes out after the resend, a host message
 with its reservation. If no resend is requested, the frame starts when the hold
-ends. A hold never lasts more than 64 cycles in a row. When it
-reaches 64 cycles it is lifted until one held frame has started, so a stream of
-such ACKs delays the other frames but never stops them. The Retransmission
-timing rule above still holds for a resend that such a frame delays.
+ends. Once a hold has lasted 64 cycles in a row, a held frame may start in a
+cycle in which its first beat is presented no later than the last beat of every
+such ACK still being received, and no earlier one ended in the 22 cycles before.
+A stream of such ACKs that end 22 cycles apart or closer leaves no such cycle,
+and the held frames then wait for the stream to end.
 
 Late fields. Each template has up to four late fields (index 0 to 3). Byte
 ``i`` of a late field is ``s_late_data[8*i+7:8*i]``, and the field's width (1

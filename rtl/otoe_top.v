@@ -910,6 +910,7 @@ module otoe_top #(
       .rxa_pure       (rxa_pure),
       .rxa_ended      (rxa_ended),
       .rxa_end        (rxa_end),
+      .rx_port_last   (s_axis_rx_tvalid && s_axis_rx_tready && s_axis_rx_tlast),
       .ex_out_valid   (ex_out_valid),
       .ex_out_session (ex_out_session),
       .ex_out_rec_wr  (ex_out_rec_wr),

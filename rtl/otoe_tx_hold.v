@@ -18,6 +18,7 @@ module otoe_tx_hold #(
     rxa_pure,
     rxa_ended,
     rxa_end,
+    rx_port_last,
     ex_out_valid,
     ex_out_session,
     ex_out_rec_wr,
@@ -62,6 +63,9 @@ module otoe_tx_hold #(
   input wire rxa_pure;
   input wire rxa_ended;
   input wire rxa_end;
+
+  // Last beat taken at the receive port, a cycle before rx parse sees it
+  input wire rx_port_last;
 
   // Execute output
   input wire ex_out_valid;
@@ -129,7 +133,14 @@ module otoe_tx_hold #(
   // previewed as late as the cycle of its last beat, and a first beat loaded then would be
   // presented after the ACK.
   wire arm = (cand_reg && (cand_ended_reg || rxa_end)) || (pend_reg && rxa_end);
-  wire hold_req = cand || cand_reg || (timer_reg != {TIMER_W{1'b0}}) || (pend_reg && pend_pure_reg);
+
+  // Candidates past their last beat
+  // A first beat loaded in a cycle is presented in the next, so the hold must be up from
+  // the cycle in which the port takes the candidate's last beat. rx parse sees that beat
+  // a cycle later, so we take it from the port, and hold in the arming cycle as well.
+  wire port_end = rx_port_last && (cand || cand_reg || pend_reg);
+  wire hold_late = (cand && rxa_ended) || port_end || arm || (timer_reg != {TIMER_W{1'b0}});
+  wire hold_req = hold_late || cand || cand_reg || (pend_reg && pend_pure_reg);
 
   always @* begin
     pend_next = pend_reg;
@@ -152,13 +163,16 @@ module otoe_tx_hold #(
 
   // Length limit
   // A hold that reaches HOLD_MAX cycles is lifted until the builder has started the frame
-  // it offers, or offers none, so that a flood of candidate ACKs cannot stop the builder.
-  assign bhold = hold_req && !lift_reg;
+  // it offers, or offers none. The lift only opens cycles in which every candidate is still
+  // being received and none waits for its outcome, so a frame started then is on the wire
+  // at each of their last beats and never delays a resend. A stream of candidates that
+  // leaves no such cycle holds the builder until it ends. The count rests while lifted.
+  assign bhold = hold_late || (hold_req && !lift_reg);
 
   always @* begin
-    run_next  = bhold ? run_reg + 1'b1 : {RUN_W{1'b0}};
+    run_next  = (bhold && !lift_reg) ? run_reg + 1'b1 : {RUN_W{1'b0}};
     lift_next = lift_reg;
-    if (bhold && run_reg == HOLD_MAX[RUN_W-1:0] - 1'b1) begin
+    if (bhold && !lift_reg && run_reg == HOLD_MAX[RUN_W-1:0] - 1'b1) begin
       lift_next = 1'b1;
     end
     if (lift_reg && (bld_start || !bld_offer || !hold_req)) begin

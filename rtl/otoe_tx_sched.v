@@ -62,6 +62,7 @@ module otoe_tx_sched #(
     rxa_pure,
     rxa_ended,
     rxa_end,
+    rx_port_last,
     ex_out_valid,
     ex_out_session,
     ex_out_rec_wr,
@@ -235,6 +236,7 @@ module otoe_tx_sched #(
   input wire rxa_pure;
   input wire rxa_ended;
   input wire rxa_end;
+  input wire rx_port_last;
   input wire ex_out_valid;
   input wire [SID_W-1:0] ex_out_session;
   input wire ex_out_rec_wr;
@@ -961,6 +963,7 @@ module otoe_tx_sched #(
       .rxa_pure        (rxa_pure),
       .rxa_ended       (rxa_ended),
       .rxa_end         (rxa_end),
+      .rx_port_last    (rx_port_last),
       .ex_out_valid    (ex_out_valid),
       .ex_out_session  (ex_out_session),
       .ex_out_rec_wr   (ex_out_rec_wr),

@@ -83,6 +83,11 @@ module otoe_tx_sched_chk #(
     input logic [$clog2(SESSIONS)-1:0] una_session,
     input logic [                31:0] una_seq,
     input logic                        bhold,
+    input logic                        rxa_ended,
+    input logic                        rx_port_last,
+    // Candidate test and held frame of the hold
+    input logic                        hold_cand,
+    input logic                        hold_offer,
     input logic                        first_wait,
     input logic                        first_fire,
     input logic                        withdraw,
@@ -145,11 +150,29 @@ module otoe_tx_sched_chk #(
 
   // Builder hold
   localparam int HOLD_MAX = 64;
+  localparam int HOLD_CYCLES = 20;
   int hold_run;
+  int since_end;
+  logic receiving;
+
+  // A candidate's last beat is taken at the port, or was taken before its preview
+  wire cand_end = (hold_cand && rxa_ended) || (rx_port_last && (hold_cand || receiving));
+  wire late_must = cand_end || since_end <= HOLD_CYCLES;
+  wire late_may = cand_end || since_end <= HOLD_CYCLES + 1;
 
   always_ff @(posedge clk) begin
-    if (rst || !bhold) hold_run <= 0;
+    if (rst || !bhold || !hold_offer) hold_run <= 0;
     else hold_run <= hold_run + 1;
+
+    if (rst) begin
+      receiving <= 1'b0;
+      since_end <= HOLD_CYCLES + 2;
+    end else begin
+      if (rx_port_last) receiving <= 1'b0;
+      if (hold_cand && !rxa_ended && !rx_port_last) receiving <= 1'b1;
+      if (cand_end) since_end <= 1;
+      else if (since_end <= HOLD_CYCLES + 1) since_end <= since_end + 1;
+    end
   end
 
   a_hold_no_start :
@@ -166,9 +189,15 @@ module otoe_tx_sched_chk #(
   assert property (first_wait && rtx_wait && !withdraw |-> withdraw_blocked)
   else $error("taken frame kept ahead of a waiting retransmission");
 
+  // From a candidate's last beat until its outcome has surely left the execute stages
+  a_hold_late :
+  assert property (late_must |-> bhold)
+  else $error("builder hold down within %0d cycles of a candidate's last beat", HOLD_CYCLES);
+
+  // Past HOLD_MAX cycles the hold stays up only for a candidate past its last beat
   a_hold_bound :
-  assert property (bhold |-> hold_run < HOLD_MAX)
-  else $error("builder hold longer than %0d cycles", HOLD_MAX);
+  assert property (bhold && hold_run >= HOLD_MAX |-> late_may)
+  else $error("builder hold of %0d cycles with a frame waiting and no candidate past its last beat", hold_run);
 
   // A waiting retransmission displaces an offered frame that is not taken
   a_rtx_displaces :

@@ -5,7 +5,9 @@ bind otoe_tx_sched otoe_tx_sched_chk #(.SESSIONS(SESSIONS)) u_chk (
     .drain_take(u_builder.drain_take),
     .drain_end (u_builder.drain_end),
     .withdraw_blocked(u_builder.st_host && u_builder.park_busy),
-    .first_gate(u_builder.first_gate)
+    .first_gate(u_builder.first_gate),
+    .hold_cand(u_hold.cand),
+    .hold_offer(u_hold.bld_offer)
 );
 
 bind otoe_tx_builder otoe_tx_builder_chk u_builder_chk (

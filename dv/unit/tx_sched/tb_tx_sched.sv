@@ -90,6 +90,7 @@ module tb_tx_sched;
   logic rxa_pure = 1'b0;
   logic rxa_ended = 1'b0;
   logic rxa_end = 1'b0;
+  logic rx_port_last = 1'b0;
   logic ex_out_valid = 1'b0;
   logic [SID_W-1:0] ex_out_session = '0;
   logic [REC_W-1:0] ex_out_rec = '0;
@@ -113,13 +114,41 @@ module tb_tx_sched;
   int dir_look_checks = 0;
   bit dir_look_offered;
 
+  // Stream of candidate ACKs for the lift case: a pure ACK of stream_session whose ACK
+  // number is snd_una every stream_period cycles, its last beat at the port stream_lead
+  // cycles after its preview
+  bit stream_on = 0;
+  int stream_period;
+  int stream_lead;
+  int stream_phase = 0;
+  int stream_session;
+  logic [31:0] stream_ack;
+  longint stream_ends[$];
+
   always @(posedge clk) begin
     rxa_look <= 1'b0;
     rxa_valid <= rxa_look;
-    rxa_end <= 1'b0;
+    rx_port_last <= 1'b0;
+    rxa_end <= rx_port_last;
     ex_out_valid <= 1'b0;
-    // Every frame ends, also after the stimulus stops
-    if ($urandom_range(0, 3) == 0) rxa_end <= 1'b1;
+    // Every frame ends, also after the stimulus stops. rx parse sees the port's last beat a
+    // cycle later, and no frame is shorter than two beats.
+    if (stream_on) begin
+      stream_phase <= (stream_phase == stream_period - 1) ? 0 : stream_phase + 1;
+      if (stream_phase == 0) begin
+        rxa_look <= 1'b1;
+        rxa_look_session <= SID_W'(stream_session);
+      end
+      if (stream_phase == 1) begin
+        rxa_ack <= stream_ack;
+        rxa_doff <= 4'd5;
+        rxa_pure <= 1'b1;
+        rxa_ended <= 1'b0;
+      end
+      if (stream_phase == 1 + stream_lead) rx_port_last <= 1'b1;
+    end else if (!rx_port_last && $urandom_range(0, 3) == 0) begin
+      rx_port_last <= 1'b1;
+    end
     if (dir_row_req) begin
       dir_row_req <= 1'b0;
       ex_out_valid <= 1'b1;
@@ -170,7 +199,7 @@ module tb_tx_sched;
         rxa_ack <= 32'($urandom_range(0, 3));
         rxa_doff <= 4'($urandom_range(5, 15));
         rxa_pure <= $urandom_range(0, 3) != 0;
-        rxa_ended <= $urandom_range(0, 1);
+        rxa_ended <= rx_port_last;
       end
       if (u_dut.bhold) bhold_up++;
       if (u_dut.bhold && u_dut.u_hold.run_reg == 63) hold_lifts++;
@@ -348,6 +377,7 @@ module tb_tx_sched;
       .rxa_pure       (rxa_pure),
       .rxa_ended      (rxa_ended),
       .rxa_end        (rxa_end),
+      .rx_port_last   (rx_port_last),
       .ex_out_valid   (ex_out_valid),
       .ex_out_session (ex_out_session),
       .ex_out_rec_wr  (ex_out_valid),
@@ -1693,6 +1723,7 @@ module tb_tx_sched;
         $display("[%0d] rtq s%0d seq %08x", cyc, trace_s, rtq_seq);
       if (trace_s >= 0 && cyc > trace_from && cyc < trace_until && rr_req_valid && rr_req_ready)
         $display("[%0d] rr_req s%0d seq %08x", cyc, rr_req_session, rr_req_seq);
+      if (stream_on && rx_port_last) stream_ends.push_back(cyc);
       fast_path_read();
       output_stage();
       pipeline();
@@ -2295,6 +2326,69 @@ module tb_tx_sched;
     fast = 0;
   endtask
 
+  // Builder hold lifted under a stream of candidate ACKs. A host message of session h waits
+  // while pure ACKs of session s whose ACK number is snd_una arrive every period cycles,
+  // previewed lead cycles before their last beat. The hold reaches its length limit and
+  // is lifted, but the message may only start where its first beat is on the wire by the
+  // last beat of every candidate, so it must not start from one candidate's last beat to
+  // 20 cycles after it. With lead 3 and period 12 an earlier candidate is always waiting
+  // for its outcome, so the message waits for the stream to end. With lead 10 and period
+  // 30 the message must start under the lift, while the stream goes on.
+  task automatic lift_case(int period, int lead, int count, bit start_in_stream);
+    int s = 0;
+    int h = 1 % SESSIONS;
+    int waited = 0;
+    int from;
+    longint stream_stop;
+    longint host_start = -1;
+    string what = $sformatf("lift case, ACKs %0d cycles apart previewed %0d before their last beat", period, lead);
+
+    fast = 1;
+    hold_take = 1;
+    dir_row_session = s;
+    dir_row_una = segs[s][1].seq;
+    dir_row_req = 1;
+    host_q.push_back(new_msg(h, 0, 1000));
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(bf_valid && bf_kind == TXK_DATA && int'(bf_session) == h) && waited < 400);
+    if (waited >= 400) fail({what, ": host message never offered"});
+
+    from = start_log_cyc.size();
+    stream_ends = {};
+    stream_session = s;
+    stream_ack = segs[s][1].seq;
+    stream_period = period;
+    stream_lead = lead;
+    stream_phase = 0;
+    stream_on = 1;
+    repeat (4) @(posedge clk);
+    hold_take = 0;
+    repeat (period * count - 4) @(posedge clk);
+    stream_on = 0;
+    stream_stop = cyc;
+    wait_quiet(what, 4000);
+
+    for (int i = from; i < start_log_cyc.size(); i++)
+      if (start_log_rq[i] == RQ_HOST && start_log_session[i] == h && host_start < 0) host_start = start_log_cyc[i];
+    if (host_start < 0) fail({what, ": the message never started"});
+    foreach (stream_ends[i])
+      if (host_start >= stream_ends[i] && host_start <= stream_ends[i] + 20)
+        fail($sformatf("%s: message started at %0d, %0d cycles after the last beat of a candidate at %0d", what,
+                       host_start, host_start - stream_ends[i], stream_ends[i]));
+    // The hold starts with the first preview
+    if (stream_ends.size() == 0 || host_start - (stream_ends[0] - lead) < 64)
+      fail($sformatf("%s: message started %0d cycles after the first preview, under the length limit", what,
+                     stream_ends.size() ? host_start - (stream_ends[0] - lead) : -1));
+    if (start_in_stream && host_start > stream_stop)
+      fail($sformatf("%s: message started at %0d, after the stream ended at %0d", what, host_start, stream_stop));
+    $display("%s: %0d candidates, message started %0d cycles after the first one's last beat, stream ended at +%0d",
+             what, stream_ends.size(), stream_ends.size() ? host_start - stream_ends[0] : -1,
+             stream_ends.size() ? stream_stop - stream_ends[0] : -1);
+    fast = 0;
+  endtask
+
   // Builder hold with a request or host message of another session arriving from 8 cycles
   // before to 3 cycles after the resend request. That frame is prepared and held, picked and not yet taken, or
   // still waiting in its class when the resend request comes, and in every phase the resend
@@ -2551,6 +2645,10 @@ module tb_tx_sched;
     afull_case();
     ack_trim_case(5 % SESSIONS, 7 % SESSIONS);
     if (hold_on != 0) hold_cases();
+    if (hold_on != 0) begin
+      lift_case(12, 3, 40, 0);
+      lift_case(30, 10, 20, 1);
+    end
     if (hold_on != 0) for (int rq = 0; rq <= RQ_HOST; rq++) beside_cases(rq);
 
     // Random traffic, then drain
