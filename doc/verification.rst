@@ -1921,21 +1921,18 @@ frame carried. At seed 1 a pure ACK of session 1 was taken with ACK number
 number, window and sequence and sent an exact repeat of the frame, which the
 pcap check flagged. These fail, each on the list with its figures:
 
-* ``hold_flood``: under the flood of D-SACK ACKs, a SEND frame that the
-  lifted hold let start just after a third duplicate ACK goes ahead of the
-  resend that the ACK reveals, and the rule gives it no allowance.
-  A 1,448-byte SEND's frame started 232 cycles after its submission on an
-  idle port. With the first SEND ready 40 cycles into the hold, its frame
-  started 62 cycles after the first flood ACK's last beat at both seeds, so
-  the hold was lifted as specified, and the five trials whose third
-  duplicate ACK ended 57 to 61 cycles after that beat had their resend
-  start 191 to 195 cycles after the ACK against 16 (seed 1, first at cycle
-  14012), behind the SEND's frame, which started 1 to 5 cycles after the
-  ACK. The lift of the Builder hold section and the Retransmission timing
-  rule can both hold only when such an ACK reveals no loss or the frame
-  ends in time, so the case needs a decision on the rules. The other 58
-  trials of each seed pass, no SEND frame started under the hold, and the
-  port was never idle for more than 88 cycles with a ready message waiting.
+* ``hold_flood``: every resend meets the Retransmission timing rule (63 of
+  63 trials a seed, largest 13 cycles against 16, none behind a SEND frame
+  that started after its ACK), but the test fails its idle bound. It allows
+  the port to stay idle for at most 88 cycles while a ready message waits,
+  which assumes that a 64-cycle lift always lets a held frame start. The
+  Builder hold section opens the lift only in cycles in which no candidate
+  ACK waits for its outcome, and the flood's ACKs end 12 to 18 cycles apart,
+  each held for 20 cycles after its last beat, so the SEND frames wait for
+  the flood to end. The longest idle run was 802 cycles at seed 1 and 799 at
+  seed 2, with 68 idle errors a seed. The testbench prints only 20 of them,
+  so the known-issue line cannot excuse the failure and the test fails the
+  suite. The idle bound and the Builder hold section need a decision.
 * ``loss_scale`` (outside CI, ``make test-loss-scale``): the test now sends
   host messages in bursts per session, starts its window-scale-14 sessions
   below 2^32 and requires 100 fast or SACK resends measured against the
