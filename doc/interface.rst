@@ -306,10 +306,10 @@ other than a SYN or an RST that the output stage has taken keeps its first beat
 back as well, but one that has presented its first beat is never held. A held frame that a resend request
 finds waiting is set aside, and it goes out after the resend, a host message
 with its reservation. If no resend is requested, the frame starts when the hold
-ends. Once a hold has lasted 64 cycles in a row, a held frame may start in a
-cycle in which its first beat is presented no later than the last beat of every
-such ACK still being received, and no earlier one ended in the 22 cycles before.
-A stream of such ACKs that end 22 cycles apart or closer leaves no such cycle,
+ends. Once a hold has lasted 64 cycles in a row, a held frame may start if its
+first beat is presented no later than the last beat of every such ACK still
+being received and no earlier one ended in the 22 cycles before that beat. A
+stream of such ACKs that end 22 cycles apart or closer leaves no such cycle,
 and the held frames then wait for the stream to end.
 
 Late fields. Each template has up to four late fields (index 0 to 3). Byte
