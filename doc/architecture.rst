@@ -1057,11 +1057,21 @@ FINs. The oldest late FIN moves to the tail of the frame queue in any cycle in
 which the frame queue has room, and a frame that ends in the same cycle is
 written behind it. A frame is kept only when no late FIN would still be
 waiting after that cycle, so the frame queue holds entries in the order in
-which they arrived, a late FIN counting from its verdict or descriptor. The
-late queue has ``SESSIONS`` entries, one for each session's FIN of the current
-connection, so a full frame queue never loses a peer-closed record. After a
+which they arrived, a late FIN counting from its verdict or descriptor. After a
 frame whose verdict has ``RXV_FIN`` the engine writes a SESSION EVENT record
 with code 6 (one header word).
+
+One late FIN per session is not a bound, because a session can be reopened and
+closed by its peer again while the first peer-closed record still waits behind
+a stalled ring. So rx deliver raises ``fin_hold`` while ``SESSIONS`` late FINs
+wait, and the execute stage then takes no peer FIN (E1 clears the FIN
+candidate). The segment is handled without its FIN, and the peer sends the FIN
+again. A FIN taken before the hold was seen may still have its verdict on the
+way, at most one for each of the eight receive tags, so the late queue has
+``SESSIONS`` + 8 entries and a full frame queue never loses a peer-closed
+record. The hold delays a FIN only after some session was reopened while its
+earlier peer-closed record was still waiting. Otherwise a session whose FIN
+arrives has no record waiting, and at most ``SESSIONS`` - 1 others do.
 
 rx deliver also gives the host DMA two free-running 12-bit counts
 (``ORD_W``) on which the receive ring writer orders host events. The entries

@@ -1301,9 +1301,13 @@ when that is full further payload is dropped and counted (``RX_PAYLOAD_FULL``)
 without advancing ``rcv_nxt``. Records are never overwritten. The same holds
 while ``DMA_CTRL.RQ_ENABLE`` is clear or the ring is halted: every record, raw
 frames included, waits for the ring, and the payload buffer fills as if the
-ring were full. OPEN, CLOSE and ABORT wait in the descriptor store while the
-commands in flight and the queued events number four or more. An event that finds the
-queue of 128 entries full, and a record larger than the ring, is dropped and counted in
+ring were full. A peer-closed record that finds the payload buffer's frame
+queue full waits in a queue of its own, and while ``SESSIONS`` of them wait
+the engine takes no peer FIN. The rest of such a segment is processed as
+usual, and the FIN is taken when the peer sends it again. OPEN, CLOSE and
+ABORT wait in the descriptor store while the commands in flight and the
+queued events number four or more. An event that finds the queue of 128
+entries full, and a record larger than the ring, is dropped and counted in
 ``RQ_DROP``.
 
 An error response to a record's write loses that record and every record whose

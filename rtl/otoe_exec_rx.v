@@ -13,6 +13,7 @@ module otoe_exec_rx (
     cfg_rcv_wnd,
     cfg_tw_ticks,
     cfg_fw2_ticks,
+    fin_hold,
     e1_sync,
     e1_adv,
     e1_dup,
@@ -50,6 +51,7 @@ module otoe_exec_rx (
   input wire [31:0] cfg_rcv_wnd;
   input wire [31:0] cfg_tw_ticks;
   input wire [29:0] cfg_fw2_ticks;
+  input wire fin_hold;
   output wire e1_sync;
   output wire e1_adv;
   output wire e1_dup;
@@ -268,7 +270,9 @@ module otoe_exec_rx (
     wnd_upd_next = e1_sync && ack_proc && (ack_adv || ack_same) && wl_ok;
     ts_upd_next = e1_sync && ts_update;
     ack_want_next = e1_sync && ack_want_e1;
-    fin_next = e1_sync && fin_cand;
+    // While rx deliver holds its limit of late FINs, a peer FIN is not taken and the
+    // peer sends it again. The rest of the segment is taken as usual.
+    fin_next = e1_sync && fin_cand && !fin_hold;
     discarded_next = e1_sync && discarded;
     data_ok_next = e1_sync && data_ok;
     ack_proc_next = ack_proc;

@@ -36,7 +36,8 @@ module otoe_rx_deliver #(
     rxr_last,
     entries_in,
     entries_done,
-    cnt_rxd
+    cnt_rxd,
+    fin_hold
 );
 
   `include "otoe_defs.vh"
@@ -77,6 +78,7 @@ module otoe_rx_deliver #(
   output wire [ORD_W-1:0] entries_in;
   output wire [ORD_W-1:0] entries_done;
   output wire [CNT_RXD_W-1:0] cnt_rxd;
+  output wire fin_hold;
 
 
   // Frame queue and buffer writes
@@ -178,7 +180,8 @@ module otoe_rx_deliver #(
       .vq_set        (vq_set),
       .vq_set_slot   (vq_set_slot),
       .vq_put        (vq_put),
-      .entries_in    (entries_in)
+      .entries_in    (entries_in),
+      .fin_hold_reg  (fin_hold)
   );
 
   otoe_rx_framing #(

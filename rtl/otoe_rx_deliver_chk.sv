@@ -253,7 +253,7 @@ module otoe_rx_deliver_chk #(
       VERDICT_CHECKS && verdict_en |-> 32'(vq_count) == $countones(vq_valid))
   else fail("verdict count differs from the slots held");
 
-  // The late FINs of one connection per session never fill their queue
+  // The late-FIN queue never overflows
   a_late_fin_room :
   assert property (@(posedge clk) disable iff (rst)
       VERDICT_CHECKS && verdict_en && fin_push |-> fin_count < LATE_FINS)

@@ -5,7 +5,8 @@
 // paired with their frames by the receive tag, so a TCP frame at the head of the queue
 // carries its own verdict when the delivery engine takes it. A peer FIN that finds no
 // room waits in a late-FIN queue, which goes into the frame queue ahead of any later
-// frame, so the frame queue always holds entries in the order they arrived.
+// frame, so the frame queue always holds entries in the order they arrived. The
+// pipeline stops taking peer FINs while SESSIONS late FINs wait (fin_hold_reg).
 module otoe_rx_payload #(
     parameter SESSIONS = 64,
     parameter BUF_ROWS = 1024
@@ -44,7 +45,8 @@ module otoe_rx_payload #(
     vq_set,
     vq_set_slot,
     vq_put,
-    entries_in
+    entries_in,
+    fin_hold_reg
 );
 
   `include "otoe_defs.vh"
@@ -105,6 +107,7 @@ module otoe_rx_payload #(
   output reg [VQ_AW-1:0] vq_set_slot;
   output reg vq_put;
   output reg [ORD_W-1:0] entries_in;
+  output reg fin_hold_reg;
 
   // Buffer write side
   reg [ROW_AW:0] wp_next;
@@ -145,8 +148,11 @@ module otoe_rx_payload #(
   // Verdict of a late FIN, which is the FIN flag alone
   wire [RXV_W-1:0] late_verdict = {1'b1, {(RXV_W - 1) {1'b0}}};
   // Late FINs waiting for a frame queue entry
-  localparam FP_AW = SID_W;
-  localparam FP_DEPTH = 1 << FP_AW;
+  // The pipeline takes a peer FIN only while fewer than SESSIONS late FINs wait, and
+  // it may have taken one more FIN for every receive tag that has not yet reached the
+  // queue, so SESSIONS + RX_TAGS entries never overflow.
+  localparam FP_DEPTH = SESSIONS + RX_TAGS;
+  localparam FP_AW = $clog2(FP_DEPTH);
   reg [FP_DEPTH*SID_W-1:0] fin_sid_reg;
   reg [FP_DEPTH*SID_W-1:0] fin_sid_next;
   reg [FP_AW-1:0] fin_wr_reg;
@@ -163,14 +169,27 @@ module otoe_rx_payload #(
   reg [FQ_AW:0] fq_room_count;
   reg [ORD_W-1:0] entries_in_next;
 
+  // Late-FIN pointer step, with the wrap of a depth that need not be a power of two
+  function automatic [FP_AW-1:0] fin_step;
+    input [FP_AW-1:0] ptr;
+    input [1:0] inc;
+    reg [FP_AW:0] sum;
+    begin
+      sum = {1'b0, ptr} + {{(FP_AW - 1) {1'b0}}, inc};
+      if (sum >= FP_DEPTH[FP_AW:0]) begin
+        sum = sum - FP_DEPTH[FP_AW:0];
+      end
+      fin_step = sum[FP_AW-1:0];
+    end
+  endfunction
+
   wire pfd_tcp = pfd_valid && (pfd_kind == PFD_TCP);
   wire [RX_TAG_W-1:0] rxv_tag = rxv_data[RXV_TAG+:RX_TAG_W];
 
   // A FIN without payload still needs a queue entry for its peer-closed record. With
   // its verdict already here the frame is kept with no rows, or queued as a late entry
   // when the frame queue has no room for it. A verdict that comes after the frame was
-  // discarded also queues a late entry. A session has at most one peer FIN per
-  // connection, so SESSIONS late entries are enough.
+  // discarded also queues a late entry.
   wire fin_now = rxv_valid && (rxv_tag == rx_tag_reg) && rxv_data[RXV_FIN];
   wire fin_early = (vt_state_reg[rx_tag_reg*2+:2] == VT_EARLY) &&
       vt_data_reg[rx_tag_reg*RXV_W+RXV_FIN];
@@ -314,7 +333,7 @@ module otoe_rx_payload #(
         vt_slot_next[rx_tag_reg*FQ_AW+:FQ_AW] = frame_slot;
       end
     end
-    fin_wr_now = fin_wr_reg + {{(FP_AW - 1) {1'b0}}, fin_push};
+    fin_wr_now = fin_step(fin_wr_reg, {1'b0, fin_push});
     if (fin_push_now) begin
       fin_sid_next[fin_wr_now*SID_W+:SID_W] = pfd_session;
     end
@@ -322,9 +341,8 @@ module otoe_rx_payload #(
     // The late FIN taken above carries a verdict of its own
     late_put = fin_pop;
 
-    fin_wr_next = fin_wr_reg + {{(FP_AW - 1) {1'b0}}, fin_push} +
-        {{(FP_AW - 1) {1'b0}}, fin_push_now};
-    fin_rd_next = fin_rd_reg + {{(FP_AW - 1) {1'b0}}, fin_pop};
+    fin_wr_next = fin_step(fin_wr_reg, {1'b0, fin_push} + {1'b0, fin_push_now});
+    fin_rd_next = fin_step(fin_rd_reg, {1'b0, fin_pop});
     fin_count_next = fin_count_reg + {{FP_AW{1'b0}}, fin_push} +
         {{FP_AW{1'b0}}, fin_push_now} - {{FP_AW{1'b0}}, fin_pop};
 
@@ -387,6 +405,7 @@ module otoe_rx_payload #(
       fin_wr_reg <= {FP_AW{1'b0}};
       fin_rd_reg <= {FP_AW{1'b0}};
       fin_count_reg <= {(FP_AW + 1) {1'b0}};
+      fin_hold_reg <= 1'b0;
       entries_in <= {ORD_W{1'b0}};
     end else begin
       wp_reg <= wp_next;
@@ -404,6 +423,7 @@ module otoe_rx_payload #(
       fin_wr_reg <= fin_wr_next;
       fin_rd_reg <= fin_rd_next;
       fin_count_reg <= fin_count_next;
+      fin_hold_reg <= (fin_count_next >= SESSIONS[FP_AW:0]);
       entries_in <= entries_in_next;
     end
     lo_reg <= lo_next;

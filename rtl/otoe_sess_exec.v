@@ -38,7 +38,8 @@ module otoe_sess_exec #(
     cfg_syn_retries,
     cfg_keep_probes,
     cfg_rto_limit,
-    cfg_fw2_ticks
+    cfg_fw2_ticks,
+    fin_hold
 );
 
   `include "otoe_defs.vh"
@@ -77,6 +78,7 @@ module otoe_sess_exec #(
   input wire [31:0] cfg_tw_ticks;
   input wire [3:0] cfg_syn_retries;
   input wire [3:0] cfg_keep_probes;
+  input wire fin_hold;
 
   // E1: slices
   wire rx_sync;
@@ -153,6 +155,7 @@ module otoe_sess_exec #(
       .cfg_rcv_wnd (cfg_rcv_wnd),
       .cfg_tw_ticks(cfg_tw_ticks),
       .cfg_fw2_ticks(cfg_fw2_ticks),
+      .fin_hold    (fin_hold),
       .e1_sync     (rx_sync),
       .e1_adv      (rx_adv),
       .e1_dup      (rx_dup),

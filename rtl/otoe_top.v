@@ -390,6 +390,7 @@ module otoe_top #(
   wire                           rxr_last;
   wire [                   11:0] rxd_entries_in;
   wire [                   11:0] rxd_entries_done;
+  wire                           rxd_fin_hold;
 
   // rx parse to rx deliver
   wire                           pbw_valid;
@@ -606,7 +607,8 @@ module otoe_top #(
       .cfg_syn_retries(cfg_syn_retries),
       .cfg_keep_probes(cfg_keep_probes),
       .cfg_rto_limit (cfg_rto_limit),
-      .cfg_fw2_ticks (cfg_fw2_ticks)
+      .cfg_fw2_ticks (cfg_fw2_ticks),
+      .fin_hold      (rxd_fin_hold)
   );
 
   otoe_timer_wheel #(
@@ -708,7 +710,8 @@ module otoe_top #(
       .rxr_last      (rxr_last),
       .entries_in    (rxd_entries_in),
       .entries_done  (rxd_entries_done),
-      .cnt_rxd       (cnt_rxd)
+      .cnt_rxd       (cnt_rxd),
+      .fin_hold      (rxd_fin_hold)
   );
 
   // Session release, the entry into CLOSED

@@ -49,7 +49,7 @@ bind otoe_rx_evq otoe_rx_evq_chk #(.SESSIONS(SESSIONS)) u_evq_chk (.*);
 bind otoe_rx_deliver otoe_rx_deliver_chk #(
     .BUF_ROWS      (BUF_ROWS),
     .VERDICT_CHECKS(1'b1),
-    .LATE_FINS     (1 << $clog2(SESSIONS))
+    .LATE_FINS     (SESSIONS + 8)
 ) u_deliver_chk (
     .clk       (clk),
     .rst       (rst),

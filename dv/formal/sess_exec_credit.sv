@@ -61,7 +61,8 @@ module sess_exec_credit (
       .cfg_tw_ticks   (cfg_tw_ticks),
       .cfg_syn_retries(cfg_syn_retries),
       .cfg_keep_probes(cfg_keep_probes),
-      .cfg_rto_limit  (cfg_rto_limit)
+      .cfg_rto_limit  (cfg_rto_limit),
+      .fin_hold       (1'b0)
   );
 
   // Whether the SACK slice counted pipe for this write-back

@@ -1,7 +1,7 @@
 // Peer-closed records of rx deliver: after the FIN segment's data, and for a FIN
 // without payload whose verdict comes before, with or after the frame's end, also
-// while the frame queue is full, what RX_RING_DROP counts, and the entry counts
-// that order host events behind the records
+// while the frame queue is full, what RX_RING_DROP counts, the entry counts that
+// order host events behind the records, and the late-FIN limit with its hold
 module tb_rx_fin;
 
 `include "otoe_defs.vh"
@@ -35,6 +35,7 @@ module tb_rx_fin;
   logic [CNT_RXD_W-1:0] cnt_rxd;
   logic [ORD_W-1:0] entries_in;
   logic [ORD_W-1:0] entries_done;
+  logic fin_hold;
   logic rxr_ready = 1'b1;
 
   otoe_rx_deliver #(
@@ -69,7 +70,8 @@ module tb_rx_fin;
       .rxr_last      (rxr_last),
       .entries_in    (entries_in),
       .entries_done  (entries_done),
-      .cnt_rxd       (cnt_rxd)
+      .cnt_rxd       (cnt_rxd),
+      .fin_hold      (fin_hold)
   );
 
   // Every word the engine writes, in order
@@ -282,6 +284,71 @@ module tb_rx_fin;
     if (ring_drops != 1) begin
       errors++;
       $display("ERROR ring drops: %0d counted, expected the one raw frame", ring_drops);
+    end
+
+    // Late-FIN limit. Behind a stalled ring, every session's FIN waits as a late FIN
+    // and the hold goes up with the last of them. The pipeline may already have taken
+    // one FIN per receive tag by then, session 0's FIN of a new connection among them,
+    // and each of those still gets its record, in order.
+    begin
+      int base_in;
+      logic [SID_W-1:0] late_order[$];
+      base_in = int'(entries_in);
+      rxr_ready = 1'b0;
+      for (int i = 0; i < FRAME_QUEUE; i++) begin
+        frame(1, 8);
+        verdict(1, tag, 8, 0);
+        tag++;
+      end
+      for (int s = 0; s < SESSIONS; s++) begin
+        checks++;
+        if (fin_hold !== 1'b0) begin
+          errors++;
+          $display("ERROR late-FIN hold up with %0d late FINs", s);
+        end
+        frame(SID_W'(s), 0);
+        verdict(SID_W'(s), tag, 0, 1);
+        late_order.push_back(SID_W'(s));
+        tag++;
+      end
+      @(negedge clk);
+      checks++;
+      if (fin_hold !== 1'b1) begin
+        errors++;
+        $display("ERROR late-FIN hold down with %0d late FINs", SESSIONS);
+      end
+      for (int i = 0; i < 7; i++) begin
+        frame(SID_W'((i * 3) % SESSIONS), 0);
+        verdict(SID_W'((i * 3) % SESSIONS), tag, 0, 1);
+        late_order.push_back(SID_W'((i * 3) % SESSIONS));
+        tag++;
+      end
+      repeat (20) @(negedge clk);
+      checks++;
+      if (int'(ORD_W'(entries_in - ORD_W'(base_in))) != FRAME_QUEUE + SESSIONS + 7) begin
+        errors++;
+        $display("ERROR late-FIN limit: %0d entries in, expected %0d",
+                 ORD_W'(entries_in - ORD_W'(base_in)), FRAME_QUEUE + SESSIONS + 7);
+      end
+      rxr_ready = 1'b1;
+      repeat (FRAME_QUEUE * 12 + 200) @(negedge clk);
+      checks++;
+      if (fin_hold !== 1'b0) begin
+        errors++;
+        $display("ERROR late-FIN hold still up after the ring took every record");
+      end
+      for (int i = 0; i < FRAME_QUEUE; i++) begin
+        expect_header("data queued before the late FINs", RQ_REC_MSG, 8'd0, 1, 8);
+      end
+      foreach (late_order[i]) begin
+        expect_header($sformatf("late FIN %0d of %0d", i + 1, late_order.size()), RQ_REC_EVENT,
+                      8'd6, late_order[i], 0);
+      end
+      checks++;
+      if (words.size() != 0) begin
+        errors++;
+        $display("ERROR late-FIN limit: %0d words left over", words.size());
+      end
     end
 
     if (errors == 0) $display("PASS rx_fin: %0d checks", checks);

@@ -135,7 +135,8 @@ module tb_rx_parse;
       .rxr_ready     (rxr_ready),
       .rxr_data      (rxr_data),
       .rxr_last      (rxr_last),
-      .cnt_rxd       (cnt_rxd)
+      .cnt_rxd       (cnt_rxd),
+      .fin_hold      ()
   );
 
   // ---------------------------------------------------------------------------

@@ -46,6 +46,7 @@ module tb_sess_exec;
   logic [3:0] cfg_syn_retries = 4'd6;
   logic [3:0] cfg_keep_probes = 4'd9;
   logic [3:0] cfg_rto_limit = 4'd8;
+  logic fin_hold = 1'b0;
   logic [CNT_LR_W-1:0] cnt_lr;
 
   otoe_sess_exec #(
@@ -80,7 +81,8 @@ module tb_sess_exec;
       .cfg_syn_retries(cfg_syn_retries),
       .cfg_keep_probes(cfg_keep_probes),
       .cfg_rto_limit (cfg_rto_limit),
-      .cfg_fw2_ticks (30'd0)
+      .cfg_fw2_ticks (30'd0),
+      .fin_hold      (fin_hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -1162,7 +1164,8 @@ module tb_sess_exec;
                     logic [15:0] take = (32'(rest) > rwnd) ? rwnd[15:0] : rest;
                     logic [15:0] got = pay_ok ? take : 16'd0;
                     bit ack_pending_in = s.ack_now;
-                    fin_taken = f_fin && (rest == 0 || (pay_ok && 32'(rest) <= rwnd));
+                    // rx deliver's late-FIN limit leaves the FIN for the peer to resend
+                    fin_taken = f_fin && !fin_hold && (rest == 0 || (pay_ok && 32'(rest) <= rwnd));
                     if (got != 0) begin
                       rxv_del = 1;
                       rxv_trim = skip[15:0];
@@ -1667,6 +1670,7 @@ module tb_sess_exec;
   localparam logic [7:0] F_ACK = 8'h10;
   localparam logic [7:0] F_SYNACK = 8'h12;
   localparam logic [7:0] F_RST = 8'h04;
+  localparam logic [7:0] F_FINACK = 8'h11;
 
   // ---------------------------------------------------------------------------
   // Directed cases
@@ -1885,6 +1889,29 @@ module tb_sess_exec;
     step(ev_host(HOP_ABORT, 16'd9, 32'd0), rec, fx);
     expect_eq("abort closes and asks for RST", {rec[REC_STATE+:4], fx[FX_MIR_CTL+CTL_RST]},
               {ST_CLOSED, 1'b1});
+    end_case();
+
+    // Peer FIN while rx deliver holds its limit of late FINs: the data is taken, the FIN is
+    // not, and the peer's resend of the FIN is taken once the hold is down
+    begin_case("sess_exec_fin_hold");
+    ts_now = 32'd70;
+    open_session(rec, 32'd3000, 32'd4000, 4'd0, 1'b0, 32'd0);
+    rnxt = rec[REC_RCV_NXT+:32];
+    fin_hold = 1'b1;
+    step(ev_rx(rnxt, 32'd3001, 16'd4000, F_FINACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("held FIN: state, rcv_nxt", {rec[REC_STATE+:4], rec[REC_RCV_NXT+:32]},
+              {ST_ESTABLISHED, rnxt});
+    expect_eq("held FIN: no peer-closed verdict", {fx[FX_RXV_VALID], fx[FX_RXV_FIN]}, 2'b10);
+    step(ev_rx(rnxt, 32'd3001, 16'd4000, F_FINACK, 16'd20, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("held FIN with data: data taken",
+              {fx[FX_RXV_DELIVER], fx[FX_RXV_LEN+:16], fx[FX_RXV_FIN]}, {1'b1, 16'd20, 1'b0});
+    expect_eq("held FIN with data: state, rcv_nxt", {rec[REC_STATE+:4], rec[REC_RCV_NXT+:32]},
+              {ST_ESTABLISHED, rnxt + 20});
+    fin_hold = 1'b0;
+    step(ev_rx(rnxt + 20, 32'd3001, 16'd4000, F_FINACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("resent FIN taken", {rec[REC_STATE+:4], rec[REC_RCV_NXT+:32], fx[FX_RXV_FIN]},
+              {ST_CLOSE_WAIT, rnxt + 21, 1'b1});
+    expect_eq("resent FIN acknowledged", fx[FX_MIR_ACK_NOW], 1);
     end_case();
 
     // Of two segments to a CLOSED session the last one is answered: an RST that left with the
@@ -2604,9 +2631,11 @@ module tb_sess_exec;
         int span = $urandom_range(1, 20);
         for (int c = 3; c < 3 + span; c++) afull_at[cycle+c] = 1'b1;
       end
+      fin_hold = ($urandom_range(0, 15) == 0);
       if ($urandom_range(0, 3) == 0) drive(0, '0, '0, '0);
       else drive(1, SID_W'($urandom), random_event(rec, ts_now), rec);
     end
+    fin_hold = 1'b0;
     idle(4);
     $display("  random events with two ranges: %0d", two_ranges);
     foreach (hits[i]) begin

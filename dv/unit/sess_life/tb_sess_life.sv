@@ -73,7 +73,8 @@ module tb_sess_life;
       .cfg_syn_retries(cfg_syn_retries),
       .cfg_keep_probes(cfg_keep_probes),
       .cfg_rto_limit  (cfg_rto_limit),
-      .cfg_fw2_ticks  (cfg_fw2_ticks)
+      .cfg_fw2_ticks  (cfg_fw2_ticks),
+      .fin_hold       (1'b0)
   );
 
   // Event builders
