@@ -851,6 +851,18 @@ rcv_nxt, which the builder reads as the ACK number from the header shadow. In
 SYN_SENT the RST outcome writes snd_nxt back into the table, so a later SYN
 resend is not disturbed.
 
+A segment that arrives after the RST took its numbers rewrites the answer, so
+the RST's outcome clears ``CTL_RST`` only when it carried the answer's numbers.
+The record keeps the answer's sequence number in ``REC_SND_WL2``, which has no
+other use before the connection is synchronized, and ``REC_RST_ANSWER`` marks
+it valid. The outcome compares its sequence number with that field and its ACK
+number with rcv_nxt. For example, two pure ACKs with the same SEG.SEQ but
+different SEG.ACK leave rcv_nxt unchanged, and only the sequence number tells
+the first RST from the answer to the second. ``REC_RST_ANSWER`` is clear in
+every synchronized state, so the outcome of a release RST (ABORT, RTO or
+keepalive limit) compares the ACK number alone. Only a later answer can change
+what such an RST should carry, and that answer sets the mark.
+
 Every entry into CLOSED releases the session's chain in the retransmission
 buffer, which advances the session's 4-bit generation. We do not widen the
 generation. Instead an OPEN waits in the descriptor store until the buffer

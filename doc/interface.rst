@@ -1733,10 +1733,11 @@ SEG.LEN counts the payload, SYN and FIN. The session stays in its state after
 the last two cases, and a SYN in SYN_SENT is resent with its own ISS. A session
 in CLOSED holds at most one such RST answer. A segment that arrives after the
 RST was prepared rewrites the answer, and the RST's transmit outcome leaves
-the answer pending when its ACK number is no longer ``rcv_nxt``, so the last
-segment is always answered with its own numbers, by the next RST. TCP segments whose four-tuple
-matches no configured session are not answered. They go to the host whole as
-raw-frame records, like other frames the engine does not handle.
+the answer pending when its sequence number or ACK number is no longer the
+answer's, so the last segment is always answered with its own numbers, by the
+next RST. TCP segments whose four-tuple matches no configured session are not
+answered. They go to the host whole as raw-frame records, like other frames
+the engine does not handle.
 
 Limits. An OPEN fails with event 4 when the RTO expires after the SYN was sent
 ``SYN_RETRIES`` + 1 times in all. The RTO starts at ``RTO_INIT`` and doubles

@@ -150,6 +150,8 @@ module otoe_exec_conn (
   wire [SEQ_W-1:0] tx_ahead = tx_end - e1_rec[REC_SND_NXT+:SEQ_W];
   wire tx_extends = !tx_ahead[SEQ_W-1] && (tx_ahead != 32'd0);
   wire tx_ack_cur = (tx_ack == e1_rec[REC_RCV_NXT+:SEQ_W]);
+  wire tx_rst_cur = tx_ack_cur &&
+      (!e1_rec[REC_RST_ANSWER] || (tx_seq == e1_rec[REC_SND_WL2+:SEQ_W]));
 
   // Segments before synchronization
   wire is_rx = e1_valid && (src == EVS_RX);
@@ -230,6 +232,8 @@ module otoe_exec_conn (
   reg tx_extends_next;
   reg tx_ack_cur_reg;
   reg tx_ack_cur_next;
+  reg tx_rst_cur_reg;
+  reg tx_rst_cur_next;
   reg rx_early_reg;
   reg rx_early_next;
   reg rx_reset_reg;
@@ -321,6 +325,7 @@ module otoe_exec_conn (
     syn_sent_next = syn_sent;
     tx_extends_next = tx_extends;
     tx_ack_cur_next = tx_ack_cur;
+    tx_rst_cur_next = tx_rst_cur;
     rx_early_next = rx_early;
     rx_reset_next = rx_reset;
     rx_est_next = rx_est;
@@ -378,6 +383,7 @@ module otoe_exec_conn (
       syn_sent_reg <= 1'b0;
       tx_extends_reg <= 1'b0;
       tx_ack_cur_reg <= 1'b0;
+      tx_rst_cur_reg <= 1'b0;
       rx_early_reg <= 1'b0;
       rx_reset_reg <= 1'b0;
       rx_est_reg <= 1'b0;
@@ -413,6 +419,7 @@ module otoe_exec_conn (
       syn_sent_reg <= syn_sent_next;
       tx_extends_reg <= tx_extends_next;
       tx_ack_cur_reg <= tx_ack_cur_next;
+      tx_rst_cur_reg <= tx_rst_cur_next;
       rx_early_reg <= rx_early_next;
       rx_reset_reg <= rx_reset_next;
       rx_est_reg <= rx_est_next;
@@ -459,9 +466,11 @@ module otoe_exec_conn (
   wire tx_sent = is_tx_reg && (tx_kind_reg != TXK_DATA_ABORT);
   wire tx_syn = is_tx_reg && (tx_kind_reg == TXK_SYN) && syn_sent_reg;
   wire tx_fin = is_tx_reg && (tx_kind_reg == TXK_FIN) && fin_state_reg;
-  // An RST takes its numbers at its first beat, so one whose ACK number is no longer rcv_nxt
-  // left before a later segment rewrote the answer. The answer stays pending for that segment.
-  wire tx_rst = is_tx_reg && (tx_kind_reg == TXK_RST) && tx_ack_cur_reg;
+  // An RST takes its numbers at its first beat, so one whose sequence or ACK number is no
+  // longer the answer's left before a later segment rewrote the answer. The answer stays
+  // pending for that segment. A release RST is never rewritten but by an answer, so its ACK
+  // number alone is compared.
+  wire tx_rst = is_tx_reg && (tx_kind_reg == TXK_RST) && tx_rst_cur_reg;
   // The FIN_WAIT_2 timeout keeps the lifecycle slot, and ends the session long
   // before an idle ACK would be due
   wire idle_arm = tx_sent && idle_state_reg && ts_on_reg && !fw2_hold_reg;
@@ -489,6 +498,7 @@ module otoe_exec_conn (
       e2_rec_out[REC_SND_WND+:SEQ_W] = 32'd0;
       e2_rec_out[REC_SND_WL1+:SEQ_W] = 32'd0;
       e2_rec_out[REC_SND_WL2+:SEQ_W] = 32'd0;
+      e2_rec_out[REC_RST_ANSWER] = 1'b0;
       e2_rec_out[REC_TS_OK] = 1'b0;
       e2_rec_out[REC_SACK_OK] = 1'b0;
       e2_rec_out[REC_WS_OK] = 1'b0;
@@ -521,6 +531,7 @@ module otoe_exec_conn (
     if (abort_reg) begin
       e2_rec_out[REC_STATE+:ST_W] = ST_CLOSED;
       e2_rec_out[REC_ACK_NOW] = 1'b0;
+      e2_rec_out[REC_RST_ANSWER] = 1'b0;
       e2_rec_out[REC_CTL+:CTL_W] = abort_rst_reg ? ({{(CTL_W - 1) {1'b0}}, 1'b1} << CTL_RST) :
           {CTL_W{1'b0}};
     end
@@ -570,6 +581,7 @@ module otoe_exec_conn (
     end
     if (tx_rst) begin
       e2_rec_out[REC_CTL+CTL_RST] = 1'b0;
+      e2_rec_out[REC_RST_ANSWER] = 1'b0;
     end
 
     // FIN sent: it takes one sequence number, and the resend timer starts
@@ -605,6 +617,8 @@ module otoe_exec_conn (
     if (rx_answer_reg) begin
       e2_rec_out[REC_CTL+CTL_RST] = 1'b1;
       e2_rec_out[REC_RCV_NXT+:SEQ_W] = seg_end_reg;
+      e2_rec_out[REC_RST_ANSWER] = 1'b1;
+      e2_rec_out[REC_SND_WL2+:SEQ_W] = rst_seq_reg;
     end
     if (rx_reset_reg) begin
       e2_rec_out[REC_STATE+:ST_W] = ST_CLOSED;
@@ -620,6 +634,7 @@ module otoe_exec_conn (
       e2_rec_out[REC_SND_WND+:SEQ_W] = {16'd0, wnd_reg};
       e2_rec_out[REC_SND_WL1+:SEQ_W] = seq_reg;
       e2_rec_out[REC_SND_WL2+:SEQ_W] = ack_reg;
+      e2_rec_out[REC_RST_ANSWER] = 1'b0;
       e2_rec_out[REC_WS_OK] = ws_ok_reg;
       e2_rec_out[REC_TS_OK] = ts_ok_reg;
       e2_rec_out[REC_SACK_OK] = sack_ok_reg;

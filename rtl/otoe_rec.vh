@@ -58,7 +58,10 @@ localparam REC_KEEP_SENT   = REC_CTL_AGAIN + 1;
 localparam REC_FIN_TRIES   = REC_KEEP_SENT + 4;
 // Loss recovery: go-back-N after an RTO
 localparam REC_LR_GBN      = REC_FIN_TRIES + 4;
-localparam REC_W           = REC_LR_GBN + 1;
+// The pending RST answers a segment. REC_SND_WL2, which has no use before the
+// connection is synchronized, then holds the answer's sequence number.
+localparam REC_RST_ANSWER  = REC_LR_GBN + 1;
+localparam REC_W           = REC_RST_ANSWER + 1;
 
 // Bits of REC_CFG_OPT
 localparam RCFG_TS   = 0;

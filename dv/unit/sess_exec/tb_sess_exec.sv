@@ -118,6 +118,7 @@ module tb_sess_exec;
     logic [31:0] sl[4], sr[4];
     logic [31:0] hrxt, pipe;
     logic        lr_gbn;
+    logic        rst_answer;
   } sess_t;
 
   function automatic sess_t unpack_rec(rec_t r);
@@ -182,6 +183,7 @@ module tb_sess_exec;
     s.hrxt = r[REC_HIGH_RXT+:32];
     s.pipe = r[REC_PIPE+:32];
     s.lr_gbn = r[REC_LR_GBN];
+    s.rst_answer = r[REC_RST_ANSWER];
     return s;
   endfunction
 
@@ -248,6 +250,7 @@ module tb_sess_exec;
     r[REC_HIGH_RXT+:32] = s.hrxt;
     r[REC_PIPE+:32] = s.pipe;
     r[REC_LR_GBN] = s.lr_gbn;
+    r[REC_RST_ANSWER] = s.rst_answer;
     return r;
   endfunction
 
@@ -654,6 +657,7 @@ module tb_sess_exec;
             s.swnd = 0;
             s.wl1 = 0;
             s.wl2 = 0;
+            s.rst_answer = 0;
             s.ts_ok = 0;
             s.sack_ok = 0;
             s.ws_ok = 0;
@@ -690,6 +694,7 @@ module tb_sess_exec;
             // RFC 9293 3.10.5: no RST from CLOSING, LAST_ACK or TIME_WAIT
             s.ctl = (sending_state(s.st) || s.st == ST_FIN_WAIT_1 || s.st == ST_FIN_WAIT_2) ?
                 (5'd1 << CTL_RST) : 5'd0;
+            s.rst_answer = 0;
             go_closed(s);
             rbu_op = RBU_RELEASE;
           end else hev_status = CPL_BAD_STATE;
@@ -789,10 +794,12 @@ module tb_sess_exec;
               end
             end
           end
-          // An RST that answered an older segment leaves the answer to the newest one pending
+          // An RST that answered an older segment leaves the answer to the newest one pending.
+          // Before synchronization wl2 holds the pending answer's sequence number.
           TXK_RST: begin
-            if (ack == s.rnxt) begin
+            if (ack == s.rnxt && (!s.rst_answer || seq == s.wl2)) begin
               s.ctl[CTL_RST] = 0;
+              s.rst_answer = 0;
               if (s.st == ST_SYN_SENT) begin
                 nsw_v = 1;
                 nsw_seq = s.nxt;
@@ -959,6 +966,7 @@ module tb_sess_exec;
             s.swnd = 32'(wnd);
             s.wl1 = seq;
             s.wl2 = ack;
+            s.rst_answer = 0;
             if (ts) s.tsrec = tsval;
             s.dack_segs = 0;
             s.ack_now = 1;
@@ -994,6 +1002,8 @@ module tb_sess_exec;
               s.rnxt = seq + 32'(plen) + 32'(f_syn) + 32'(f_fin);
               nsw_v = 1;
               nsw_seq = ack;
+              s.rst_answer = 1;
+              s.wl2 = ack;
             end
           end
         end else if (!synced_state(s.st)) begin
@@ -1004,6 +1014,8 @@ module tb_sess_exec;
             s.rnxt = seq + 32'(plen) + 32'(f_syn) + 32'(f_fin);
             nsw_v = 1;
             nsw_seq = f_ack ? ack : 32'd0;
+            s.rst_answer = 1;
+            s.wl2 = nsw_seq;
           end
         end else begin : synced_rx
           logic [31:0] field = cfg_rcv_wnd >> s.rscale;
@@ -1948,6 +1960,43 @@ module tb_sess_exec;
               {rec[REC_CTL+CTL_RST], fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32]}, {2'b01, 32'h5000_0001});
     end_case();
 
+    // Two segments with the same SEG.SEQ and different SEG.ACK leave rcv_nxt as it was, so
+    // only its sequence number tells the first segment's RST from the answer to the second
+    begin_case("sess_exec_closed_rst_same_seq");
+    rec = '0;
+    step(ev_reg(ROP_CONFIG, 16'd1460, 1'b0, 1'b0, 1'b0), rec, fx);
+    step(ev_rx(32'h1111_0000, 32'h2222_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    step(ev_rx(32'h1111_0000, 32'h2233_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("last answer", {fx[FX_MIR_CTL+CTL_RST], fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32],
+              rec[REC_RCV_NXT+:32]}, {2'b11, 32'h2233_0000, 32'h1111_0000});
+    step(ev_tx(TXK_RST, 32'h2222_0000, 16'd0, 16'd0, 32'h1111_0000), rec, fx);
+    expect_eq("RST of the first segment leaves the answer pending",
+              {rec[REC_CTL+CTL_RST], fx[FX_MIR_CTL+CTL_RST]}, 2'b11);
+    step(ev_tx(TXK_RST, 32'h2233_0000, 16'd0, 16'd0, 32'h1111_0000), rec, fx);
+    expect_eq("RST of the last segment clears it", {rec[REC_CTL+CTL_RST], fx[FX_MIR_CTL+CTL_RST]},
+              2'b00);
+    // The same in SYN_SENT, where only the last RST gives the SYN its sequence back
+    rec = '0;
+    step(ev_reg(ROP_CONFIG, 16'd1460, 1'b0, 1'b0, 1'b0), rec, fx);
+    step(ev_host(HOP_OPEN, 16'd7, 32'h5000_0000), rec, fx);
+    step(ev_tx(TXK_SYN, 32'h5000_0000, 16'd0, 16'd0, 32'd0), rec, fx);
+    step(ev_rx(32'h6000_0000, 32'h7000_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    step(ev_rx(32'h6000_0000, 32'h7100_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    step(ev_tx(TXK_RST, 32'h7000_0000, 16'd0, 16'd0, 32'h6000_0000), rec, fx);
+    expect_eq("older RST in SYN_SENT: answer pending, sequence kept",
+              {rec[REC_CTL+CTL_RST], fx[FX_NSW_VALID]}, 2'b10);
+    step(ev_tx(TXK_RST, 32'h7100_0000, 16'd0, 16'd0, 32'h6000_0000), rec, fx);
+    expect_eq("last RST in SYN_SENT: cleared, SYN sequence back",
+              {rec[REC_CTL+CTL_RST], fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32]}, {2'b01, 32'h5000_0001});
+    // A release RST is cleared by its own outcome whatever sequence number it took
+    open_session(rec, 32'd10, 32'd20, 4'd0, 1'b0, 32'd0);
+    rnxt = rec[REC_RCV_NXT+:32];
+    step(ev_host(HOP_ABORT, 16'd9, 32'd0), rec, fx);
+    step(ev_tx(TXK_RST, 32'd911, 16'd0, 16'd0, rnxt), rec, fx);
+    expect_eq("abort RST cleared by its outcome", {rec[REC_CTL+CTL_RST], fx[FX_MIR_CTL+CTL_RST]},
+              2'b00);
+    end_case();
+
     // RTO expiry with data outstanding
     begin_case("sess_exec_rto");
     ts_now = 32'd10;
@@ -2524,6 +2573,7 @@ module tb_sess_exec;
       end
       s.hrxt = ($urandom_range(0, 4) == 0) ? $urandom : s.una + 32'($urandom_range(0, 20000));
       s.lr_gbn = ($urandom_range(0, 3) == 0);
+      s.rst_answer = !synced_state(s.st) && ($urandom_range(0, 1) == 0);
       s.pipe = $urandom;
       if ($urandom_range(0, 1)) s.in_rec = 1'b1;
       if ($urandom_range(0, 1)) s.sack_ok = 1'b1;
@@ -2598,6 +2648,7 @@ module tb_sess_exec;
       logic [31:0] ack = ($urandom_range(0, 2) != 0) ? s.rnxt : $urandom;
       e = ev_tx(3'($urandom_range(0, 7)), near(s.nxt, 2000), 16'($urandom_range(0, 1460)),
                 16'($urandom), ack);
+      if ($urandom_range(0, 3) == 0) e[EV_BODY+TXE_SEQ+:32] = s.wl2;
     end else if (r < 88) begin
       e = ev_timer(5'($urandom_range(1, 31)));
     end else if (r < 95) begin
