@@ -851,6 +851,18 @@ rcv_nxt, which the builder reads as the ACK number from the header shadow. In
 SYN_SENT the RST outcome writes snd_nxt back into the table, so a later SYN
 resend is not disturbed.
 
+A segment that arrives after the RST took its numbers rewrites the answer, so
+the RST's outcome clears ``CTL_RST`` only when it carried the answer's numbers.
+The record keeps the answer's sequence number in ``REC_SND_WL2``, which has no
+other use before the connection is synchronized, and ``REC_RST_ANSWER`` marks
+it valid. The outcome compares its sequence number with that field and its ACK
+number with rcv_nxt. For example, two pure ACKs with the same SEG.SEQ but
+different SEG.ACK leave rcv_nxt unchanged, and only the sequence number tells
+the first RST from the answer to the second. ``REC_RST_ANSWER`` is clear in
+every synchronized state, so the outcome of a release RST (ABORT, RTO or
+keepalive limit) compares the ACK number alone. Only a later answer can change
+what such an RST should carry, and that answer sets the mark.
+
 Every entry into CLOSED releases the session's chain in the retransmission
 buffer, which advances the session's 4-bit generation. We do not widen the
 generation. Instead an OPEN waits in the descriptor store until the buffer
@@ -1057,11 +1069,21 @@ FINs. The oldest late FIN moves to the tail of the frame queue in any cycle in
 which the frame queue has room, and a frame that ends in the same cycle is
 written behind it. A frame is kept only when no late FIN would still be
 waiting after that cycle, so the frame queue holds entries in the order in
-which they arrived, a late FIN counting from its verdict or descriptor. The
-late queue has ``SESSIONS`` entries, one for each session's FIN of the current
-connection, so a full frame queue never loses a peer-closed record. After a
+which they arrived, a late FIN counting from its verdict or descriptor. After a
 frame whose verdict has ``RXV_FIN`` the engine writes a SESSION EVENT record
 with code 6 (one header word).
+
+One late FIN per session is not a bound, because a session can be reopened and
+closed by its peer again while the first peer-closed record still waits behind
+a stalled ring. So rx deliver raises ``fin_hold`` while ``SESSIONS`` late FINs
+wait, and the execute stage then takes no peer FIN (E1 clears the FIN
+candidate). The segment is handled without its FIN, and the peer sends the FIN
+again. A FIN taken before the hold was seen may still have its verdict on the
+way, at most one for each of the eight receive tags, so the late queue has
+``SESSIONS`` + 8 entries and a full frame queue never loses a peer-closed
+record. The hold delays a FIN only after some session was reopened while its
+earlier peer-closed record was still waiting. Otherwise a session whose FIN
+arrives has no record waiting, and at most ``SESSIONS`` - 1 others do.
 
 rx deliver also gives the host DMA two free-running 12-bit counts
 (``ORD_W``) on which the receive ring writer orders host events. The entries

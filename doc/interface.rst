@@ -1303,9 +1303,13 @@ when that is full further payload is dropped and counted (``RX_PAYLOAD_FULL``)
 without advancing ``rcv_nxt``. Records are never overwritten. The same holds
 while ``DMA_CTRL.RQ_ENABLE`` is clear or the ring is halted: every record, raw
 frames included, waits for the ring, and the payload buffer fills as if the
-ring were full. OPEN, CLOSE and ABORT wait in the descriptor store while the
-commands in flight and the queued events number four or more. An event that finds the
-queue of 128 entries full, and a record larger than the ring, is dropped and counted in
+ring were full. A peer-closed record that finds the payload buffer's frame
+queue full waits in a queue of its own, and while ``SESSIONS`` of them wait
+the engine takes no peer FIN. The rest of such a segment is processed as
+usual, and the FIN is taken when the peer sends it again. OPEN, CLOSE and
+ABORT wait in the descriptor store while the commands in flight and the
+queued events number four or more. An event that finds the queue of 128
+entries full, and a record larger than the ring, is dropped and counted in
 ``RQ_DROP``.
 
 An error response to a record's write loses that record and every record whose
@@ -1731,10 +1735,11 @@ SEG.LEN counts the payload, SYN and FIN. The session stays in its state after
 the last two cases, and a SYN in SYN_SENT is resent with its own ISS. A session
 in CLOSED holds at most one such RST answer. A segment that arrives after the
 RST was prepared rewrites the answer, and the RST's transmit outcome leaves
-the answer pending when its ACK number is no longer ``rcv_nxt``, so the last
-segment is always answered with its own numbers, by the next RST. TCP segments whose four-tuple
-matches no configured session are not answered. They go to the host whole as
-raw-frame records, like other frames the engine does not handle.
+the answer pending when its sequence number or ACK number is no longer the
+answer's, so the last segment is always answered with its own numbers, by the
+next RST. TCP segments whose four-tuple matches no configured session are not
+answered. They go to the host whole as raw-frame records, like other frames
+the engine does not handle.
 
 Limits. An OPEN fails with event 4 when the RTO expires after the SYN was sent
 ``SYN_RETRIES`` + 1 times in all. The RTO starts at ``RTO_INIT`` and doubles

@@ -46,6 +46,7 @@ module tb_sess_exec;
   logic [3:0] cfg_syn_retries = 4'd6;
   logic [3:0] cfg_keep_probes = 4'd9;
   logic [3:0] cfg_rto_limit = 4'd8;
+  logic fin_hold = 1'b0;
   logic [CNT_LR_W-1:0] cnt_lr;
 
   otoe_sess_exec #(
@@ -80,7 +81,8 @@ module tb_sess_exec;
       .cfg_syn_retries(cfg_syn_retries),
       .cfg_keep_probes(cfg_keep_probes),
       .cfg_rto_limit (cfg_rto_limit),
-      .cfg_fw2_ticks (30'd0)
+      .cfg_fw2_ticks (30'd0),
+      .fin_hold      (fin_hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -116,6 +118,7 @@ module tb_sess_exec;
     logic [31:0] sl[4], sr[4];
     logic [31:0] hrxt, pipe;
     logic        lr_gbn;
+    logic        rst_answer;
   } sess_t;
 
   function automatic sess_t unpack_rec(rec_t r);
@@ -180,6 +183,7 @@ module tb_sess_exec;
     s.hrxt = r[REC_HIGH_RXT+:32];
     s.pipe = r[REC_PIPE+:32];
     s.lr_gbn = r[REC_LR_GBN];
+    s.rst_answer = r[REC_RST_ANSWER];
     return s;
   endfunction
 
@@ -246,6 +250,7 @@ module tb_sess_exec;
     r[REC_HIGH_RXT+:32] = s.hrxt;
     r[REC_PIPE+:32] = s.pipe;
     r[REC_LR_GBN] = s.lr_gbn;
+    r[REC_RST_ANSWER] = s.rst_answer;
     return r;
   endfunction
 
@@ -652,6 +657,7 @@ module tb_sess_exec;
             s.swnd = 0;
             s.wl1 = 0;
             s.wl2 = 0;
+            s.rst_answer = 0;
             s.ts_ok = 0;
             s.sack_ok = 0;
             s.ws_ok = 0;
@@ -688,6 +694,7 @@ module tb_sess_exec;
             // RFC 9293 3.10.5: no RST from CLOSING, LAST_ACK or TIME_WAIT
             s.ctl = (sending_state(s.st) || s.st == ST_FIN_WAIT_1 || s.st == ST_FIN_WAIT_2) ?
                 (5'd1 << CTL_RST) : 5'd0;
+            s.rst_answer = 0;
             go_closed(s);
             rbu_op = RBU_RELEASE;
           end else hev_status = CPL_BAD_STATE;
@@ -787,10 +794,12 @@ module tb_sess_exec;
               end
             end
           end
-          // An RST that answered an older segment leaves the answer to the newest one pending
+          // An RST that answered an older segment leaves the answer to the newest one pending.
+          // Before synchronization wl2 holds the pending answer's sequence number.
           TXK_RST: begin
-            if (ack == s.rnxt) begin
+            if (ack == s.rnxt && (!s.rst_answer || seq == s.wl2)) begin
               s.ctl[CTL_RST] = 0;
+              s.rst_answer = 0;
               if (s.st == ST_SYN_SENT) begin
                 nsw_v = 1;
                 nsw_seq = s.nxt;
@@ -957,6 +966,7 @@ module tb_sess_exec;
             s.swnd = 32'(wnd);
             s.wl1 = seq;
             s.wl2 = ack;
+            s.rst_answer = 0;
             if (ts) s.tsrec = tsval;
             s.dack_segs = 0;
             s.ack_now = 1;
@@ -992,6 +1002,8 @@ module tb_sess_exec;
               s.rnxt = seq + 32'(plen) + 32'(f_syn) + 32'(f_fin);
               nsw_v = 1;
               nsw_seq = ack;
+              s.rst_answer = 1;
+              s.wl2 = ack;
             end
           end
         end else if (!synced_state(s.st)) begin
@@ -1002,6 +1014,8 @@ module tb_sess_exec;
             s.rnxt = seq + 32'(plen) + 32'(f_syn) + 32'(f_fin);
             nsw_v = 1;
             nsw_seq = f_ack ? ack : 32'd0;
+            s.rst_answer = 1;
+            s.wl2 = nsw_seq;
           end
         end else begin : synced_rx
           logic [31:0] field = cfg_rcv_wnd >> s.rscale;
@@ -1162,7 +1176,8 @@ module tb_sess_exec;
                     logic [15:0] take = (32'(rest) > rwnd) ? rwnd[15:0] : rest;
                     logic [15:0] got = pay_ok ? take : 16'd0;
                     bit ack_pending_in = s.ack_now;
-                    fin_taken = f_fin && (rest == 0 || (pay_ok && 32'(rest) <= rwnd));
+                    // rx deliver's late-FIN limit leaves the FIN for the peer to resend
+                    fin_taken = f_fin && !fin_hold && (rest == 0 || (pay_ok && 32'(rest) <= rwnd));
                     if (got != 0) begin
                       rxv_del = 1;
                       rxv_trim = skip[15:0];
@@ -1667,6 +1682,7 @@ module tb_sess_exec;
   localparam logic [7:0] F_ACK = 8'h10;
   localparam logic [7:0] F_SYNACK = 8'h12;
   localparam logic [7:0] F_RST = 8'h04;
+  localparam logic [7:0] F_FINACK = 8'h11;
 
   // ---------------------------------------------------------------------------
   // Directed cases
@@ -1887,6 +1903,29 @@ module tb_sess_exec;
               {ST_CLOSED, 1'b1});
     end_case();
 
+    // Peer FIN while rx deliver holds its limit of late FINs: the data is taken, the FIN is
+    // not, and the peer's resend of the FIN is taken once the hold is down
+    begin_case("sess_exec_fin_hold");
+    ts_now = 32'd70;
+    open_session(rec, 32'd3000, 32'd4000, 4'd0, 1'b0, 32'd0);
+    rnxt = rec[REC_RCV_NXT+:32];
+    fin_hold = 1'b1;
+    step(ev_rx(rnxt, 32'd3001, 16'd4000, F_FINACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("held FIN: state, rcv_nxt", {rec[REC_STATE+:4], rec[REC_RCV_NXT+:32]},
+              {ST_ESTABLISHED, rnxt});
+    expect_eq("held FIN: no peer-closed verdict", {fx[FX_RXV_VALID], fx[FX_RXV_FIN]}, 2'b10);
+    step(ev_rx(rnxt, 32'd3001, 16'd4000, F_FINACK, 16'd20, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("held FIN with data: data taken",
+              {fx[FX_RXV_DELIVER], fx[FX_RXV_LEN+:16], fx[FX_RXV_FIN]}, {1'b1, 16'd20, 1'b0});
+    expect_eq("held FIN with data: state, rcv_nxt", {rec[REC_STATE+:4], rec[REC_RCV_NXT+:32]},
+              {ST_ESTABLISHED, rnxt + 20});
+    fin_hold = 1'b0;
+    step(ev_rx(rnxt + 20, 32'd3001, 16'd4000, F_FINACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("resent FIN taken", {rec[REC_STATE+:4], rec[REC_RCV_NXT+:32], fx[FX_RXV_FIN]},
+              {ST_CLOSE_WAIT, rnxt + 21, 1'b1});
+    expect_eq("resent FIN acknowledged", fx[FX_MIR_ACK_NOW], 1);
+    end_case();
+
     // Of two segments to a CLOSED session the last one is answered: an RST that left with the
     // first one's numbers keeps the answer pending, and the RST with the last one's numbers clears it
     begin_case("sess_exec_closed_rst_last");
@@ -1919,6 +1958,43 @@ module tb_sess_exec;
     step(ev_tx(TXK_RST, 32'h7100_0000, 16'd0, 16'd0, 32'h6100_0000), rec, fx);
     expect_eq("last RST in SYN_SENT: cleared, SYN sequence back",
               {rec[REC_CTL+CTL_RST], fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32]}, {2'b01, 32'h5000_0001});
+    end_case();
+
+    // Two segments with the same SEG.SEQ and different SEG.ACK leave rcv_nxt as it was, so
+    // only its sequence number tells the first segment's RST from the answer to the second
+    begin_case("sess_exec_closed_rst_same_seq");
+    rec = '0;
+    step(ev_reg(ROP_CONFIG, 16'd1460, 1'b0, 1'b0, 1'b0), rec, fx);
+    step(ev_rx(32'h1111_0000, 32'h2222_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    step(ev_rx(32'h1111_0000, 32'h2233_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    expect_eq("last answer", {fx[FX_MIR_CTL+CTL_RST], fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32],
+              rec[REC_RCV_NXT+:32]}, {2'b11, 32'h2233_0000, 32'h1111_0000});
+    step(ev_tx(TXK_RST, 32'h2222_0000, 16'd0, 16'd0, 32'h1111_0000), rec, fx);
+    expect_eq("RST of the first segment leaves the answer pending",
+              {rec[REC_CTL+CTL_RST], fx[FX_MIR_CTL+CTL_RST]}, 2'b11);
+    step(ev_tx(TXK_RST, 32'h2233_0000, 16'd0, 16'd0, 32'h1111_0000), rec, fx);
+    expect_eq("RST of the last segment clears it", {rec[REC_CTL+CTL_RST], fx[FX_MIR_CTL+CTL_RST]},
+              2'b00);
+    // The same in SYN_SENT, where only the last RST gives the SYN its sequence back
+    rec = '0;
+    step(ev_reg(ROP_CONFIG, 16'd1460, 1'b0, 1'b0, 1'b0), rec, fx);
+    step(ev_host(HOP_OPEN, 16'd7, 32'h5000_0000), rec, fx);
+    step(ev_tx(TXK_SYN, 32'h5000_0000, 16'd0, 16'd0, 32'd0), rec, fx);
+    step(ev_rx(32'h6000_0000, 32'h7000_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    step(ev_rx(32'h6000_0000, 32'h7100_0000, 16'd100, F_ACK, 16'd0, 1'b0, 32'd0, 32'd0), rec, fx);
+    step(ev_tx(TXK_RST, 32'h7000_0000, 16'd0, 16'd0, 32'h6000_0000), rec, fx);
+    expect_eq("older RST in SYN_SENT: answer pending, sequence kept",
+              {rec[REC_CTL+CTL_RST], fx[FX_NSW_VALID]}, 2'b10);
+    step(ev_tx(TXK_RST, 32'h7100_0000, 16'd0, 16'd0, 32'h6000_0000), rec, fx);
+    expect_eq("last RST in SYN_SENT: cleared, SYN sequence back",
+              {rec[REC_CTL+CTL_RST], fx[FX_NSW_VALID], fx[FX_NSW_SEQ+:32]}, {2'b01, 32'h5000_0001});
+    // A release RST is cleared by its own outcome whatever sequence number it took
+    open_session(rec, 32'd10, 32'd20, 4'd0, 1'b0, 32'd0);
+    rnxt = rec[REC_RCV_NXT+:32];
+    step(ev_host(HOP_ABORT, 16'd9, 32'd0), rec, fx);
+    step(ev_tx(TXK_RST, 32'd911, 16'd0, 16'd0, rnxt), rec, fx);
+    expect_eq("abort RST cleared by its outcome", {rec[REC_CTL+CTL_RST], fx[FX_MIR_CTL+CTL_RST]},
+              2'b00);
     end_case();
 
     // RTO expiry with data outstanding
@@ -2497,6 +2573,7 @@ module tb_sess_exec;
       end
       s.hrxt = ($urandom_range(0, 4) == 0) ? $urandom : s.una + 32'($urandom_range(0, 20000));
       s.lr_gbn = ($urandom_range(0, 3) == 0);
+      s.rst_answer = !synced_state(s.st) && ($urandom_range(0, 1) == 0);
       s.pipe = $urandom;
       if ($urandom_range(0, 1)) s.in_rec = 1'b1;
       if ($urandom_range(0, 1)) s.sack_ok = 1'b1;
@@ -2571,6 +2648,7 @@ module tb_sess_exec;
       logic [31:0] ack = ($urandom_range(0, 2) != 0) ? s.rnxt : $urandom;
       e = ev_tx(3'($urandom_range(0, 7)), near(s.nxt, 2000), 16'($urandom_range(0, 1460)),
                 16'($urandom), ack);
+      if ($urandom_range(0, 3) == 0) e[EV_BODY+TXE_SEQ+:32] = s.wl2;
     end else if (r < 88) begin
       e = ev_timer(5'($urandom_range(1, 31)));
     end else if (r < 95) begin
@@ -2604,9 +2682,11 @@ module tb_sess_exec;
         int span = $urandom_range(1, 20);
         for (int c = 3; c < 3 + span; c++) afull_at[cycle+c] = 1'b1;
       end
+      fin_hold = ($urandom_range(0, 15) == 0);
       if ($urandom_range(0, 3) == 0) drive(0, '0, '0, '0);
       else drive(1, SID_W'($urandom), random_event(rec, ts_now), rec);
     end
+    fin_hold = 1'b0;
     idle(4);
     $display("  random events with two ranges: %0d", two_ranges);
     foreach (hits[i]) begin
