@@ -1851,12 +1851,18 @@ Ring reads and payload reads share the read channel, and host memory may
 answer them in the order they were issued. An entry burst of 32 beats is as
 long as the payload of four 64-byte messages, so a ring read at full rate while
 the store absorbs a full ring would hold the payload back and leave staging
-empty. The address channel therefore takes a waiting payload burst first, and
-while any payload read is under way (a burst waiting or outstanding, or a fetch
-still issuing) the ring reader may read only as many entries as messages have
-been fetched, counted up to eight. With no payload read under way it reads at
-full rate, so a SEND that waits for credit never keeps the store from taking in
-the entries behind it.
+empty. The address channel therefore takes a waiting payload burst first. Once
+the store holds entries of eight sessions, and while any payload read is under
+way (a burst waiting or outstanding, or a fetch still issuing), the ring reader
+may read only one entry per fetched message and one more per eight payload
+bursts of a long message, counted up to eight. The store keeps a count of the
+sessions with entries for this. Below eight sessions, or with no payload read
+under way, the ring is read at full rate. Frames of one session in a row leave
+the line idle for a few cycles in between, so the store must hold SENDs of
+several sessions for the dispatch to interleave, and a SEND that waits for
+credit never keeps the store from taking in the entries behind it. The extra
+entry per eight bursts lets a 16 KiB RAW frame take in the entries behind it
+during its read.
 
 The descriptor store (``otoe_dma_desc``) puts every entry into one of 256 slots
 and links it onto a queue, one per session, one for raw frames and one for
@@ -1915,7 +1921,7 @@ length.
    * - Item
      - Value
    * - submission reads
-     - bursts of up to 8 entries, 4 bursts outstanding, one entry a fetched message while payload is read
+     - bursts of up to 8 entries, 4 bursts outstanding, one entry a fetched message while payload is read and the store holds 8 sessions
    * - descriptor store
      - 256 slots, ``SESSIONS + 2`` queues
    * - staging

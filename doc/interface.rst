@@ -1139,11 +1139,13 @@ The submission ring holds ``2^SQ_SIZE`` entries of 32 bytes at ``SQ_BASE``.
 The host writes entries and then the producer index ``SQ_PI``. Indices run
 free over 16 bits, and entry ``i`` sits at ``SQ_BASE + 32 * (i mod 2^SQ_SIZE)``.
 The engine reads entries in order, absorbs each at once into its descriptor
-store and advances ``SQ_CI``. Payload reads go ahead of ring reads. While
-payload is being read, the engine reads only as many entries as it has fetched
-messages (up to eight ahead), so a full ring is taken in without starving the
-messages on a host memory that answers reads in order. With no payload read
-under way the ring is read at full rate. The entry format, as 64-bit
+store and advances ``SQ_CI``. Payload reads go ahead of ring reads. Once the
+store holds entries of eight sessions, and while payload is being read, the
+engine reads one entry per fetched message and one more per eight payload
+bursts of a longer message (up to eight entries ahead), so a full ring is taken
+in without starving the messages on a host memory that answers reads in order.
+Otherwise the ring is read at full rate, so the store holds SENDs of enough
+sessions to interleave their frames. The entry format, as 64-bit
 little-endian words:
 
 .. list-table::

@@ -511,10 +511,16 @@ after a failed payload read, in the session's order and with its own length
 session's reservation (``a_hrel_held``, ``a_hrel_entry``). The host DMA
 checker also asserts that a waiting payload burst takes the read address
 channel unless a ring burst already holds it (``a_ar_payload_first``). The
-host DMA unit testbench has host memory answer in order in one phase, where
-a line stand-in takes each of 320 granted 64-byte messages as the frame ahead
-of it leaves the wire, and the wire must be busy in 98% of the cycles while
-the store absorbs the backlog.
+host DMA unit testbench has host memory answer in order in two phases, where
+a line stand-in takes each granted message as the frame ahead of it leaves the
+wire. With 320 messages of 64 bytes on 8 sessions, the wire must be busy in 98%
+of the cycles while the store absorbs the backlog. With 384 messages of 1,460
+bytes posted in runs of twelve per session on 16 sessions, a frame of the same
+session as the one before it starts 7 cycles late, host memory leaves a cycle
+out after 30% of its bursts, and the wire must again be busy in 98% of the
+cycles over messages 24 to 216. A third phase posts eight NOPs behind a 16 KiB
+RAW frame while the store holds SENDs of eight sessions that wait for credit,
+and all eight must be taken in before the RAW frame's payload read ends.
 
 The release rule for builder frames is checked at two places. The builder
 checker counts the releases of each session and remembers the count under

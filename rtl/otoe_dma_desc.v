@@ -22,8 +22,9 @@ module otoe_dma_desc #(
     input wire [63:0] ap_addr,
     input wire [31:0] ap_iss,
 
-    output wire credit_return,
-    input  wire cmd_allow,
+    output wire       credit_return,
+    output wire [7:0] store_sessions,
+    input  wire       cmd_allow,
 
     output wire                        hr_valid,
     output wire [$clog2(SESSIONS)-1:0] hr_session,
@@ -471,6 +472,7 @@ module otoe_dma_desc #(
   end
 
   wire [CNT_W-1:0] ap_count = count_reg[ap_list*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] q_count = count_reg[q_list_reg*CNT_W+:CNT_W];
   wire ap_link = ap_valid && (ap_count != {CNT_W{1'b0}});
 
   always @(posedge clk) begin
@@ -497,10 +499,24 @@ module otoe_dma_desc #(
       refill_reg   <= refill_next;
       q_valid_reg  <= pick_valid;
       rr_reg       <= rr_next;
-      r1_valid_reg <= q_pop && (count_reg[q_list_reg*CNT_W+:CNT_W] != 9'd1);
+      r1_valid_reg <= q_pop && (q_count != 9'd1);
       r2_valid_reg <= r1_valid_reg;
     end
   end
+
+  // Sessions with entries in the store
+  wire held_add = ap_valid && (ap_list < SESSIONS[LIST_W-1:0]) && (ap_count == {CNT_W{1'b0}});
+  wire held_drop = q_pop && (q_list_reg < SESSIONS[LIST_W-1:0]) && (q_count == 9'd1)
+      && !(ap_valid && (ap_list == q_list_reg));
+  reg [SID_W:0] held_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      held_reg <= {(SID_W + 1) {1'b0}};
+    end else begin
+      held_reg <= held_reg + {{SID_W{1'b0}}, held_add} - {{SID_W{1'b0}}, held_drop};
+    end
+  end
+  assign store_sessions = {{(7 - SID_W) {1'b0}}, held_reg};
 
   otoe_ram_1r1w #(
       .DEPTH(SLOTS),

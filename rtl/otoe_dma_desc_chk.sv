@@ -9,6 +9,7 @@ module otoe_dma_desc_chk #(
     clk,
     rst,
     count_reg,
+    held_reg,
     refill_reg,
     kind_reg,
     len_reg,
@@ -44,6 +45,7 @@ module otoe_dma_desc_chk #(
   input logic clk;
   input logic rst;
   input logic [LISTS*CNT_W-1:0] count_reg;
+  input logic [SID_W:0] held_reg;
   input logic [LISTS-1:0] refill_reg;
   input logic [LISTS*2-1:0] kind_reg;
   input logic [LISTS*16-1:0] len_reg;
@@ -135,6 +137,16 @@ module otoe_dma_desc_chk #(
       end
       cycle <= cycle + 1;
       if (held) held_total <= held_total + 1;
+    end
+  end
+
+  // Sessions with entries, as the ring reader's pacing counts them
+  always_ff @(posedge clk) begin
+    if (!rst) begin
+      automatic int held = 0;
+      for (int s = 0; s < SESSIONS; s++) if (count_reg[s*CNT_W+:CNT_W] != '0) held++;
+      if (int'(held_reg) != held)
+        fail($sformatf("store counts %0d sessions with entries, the queues hold %0d", held_reg, held));
     end
   end
 

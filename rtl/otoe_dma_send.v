@@ -26,6 +26,7 @@ module otoe_dma_send #(
     output wire [ 7:0] ar_len,
     output wire        ar_busy,
     output wire        ar_start,
+    output wire        ar_burst,
 
     input  wire        r_valid,
     input  wire [63:0] r_data,
@@ -133,9 +134,10 @@ module otoe_dma_send #(
   end
   wire gen_issue = gen_active_reg && !ar_valid_reg && (bursts_reg != MAX_BURSTS);
 
-  // Payload reads under way, and fetch starts, for the ring reader's share
+  // Payload reads under way, fetch starts and bursts, for the ring reader's share
   reg busy_reg;
   reg start_reg;
+  reg burst_reg;
   wire busy_next = ar_valid_next || gen_active_next || (bursts_next != 4'd0);
 
   always @* begin
@@ -192,6 +194,7 @@ module otoe_dma_send #(
       bursts_reg     <= 4'd0;
       busy_reg       <= 1'b0;
       start_reg      <= 1'b0;
+      burst_reg      <= 1'b0;
     end else begin
       used_reg       <= used_next;
       alloc_reg      <= alloc_next;
@@ -202,12 +205,14 @@ module otoe_dma_send #(
       bursts_reg     <= bursts_next;
       busy_reg       <= busy_next;
       start_reg      <= fetch_start;
+      burst_reg      <= gen_issue;
     end
   end
 
   assign fj_ready = fetch_start;
   assign ar_busy  = busy_reg;
   assign ar_start = start_reg;
+  assign ar_burst = burst_reg;
   assign ar_valid = ar_valid_reg;
   assign ar_addr  = ar_addr_reg;
   assign ar_len   = ar_len_reg;

@@ -2,10 +2,10 @@
 //
 // We read entries in order with bursts of up to eight entries, only as many as
 // the descriptor store has reserved room for and, while payload reads are under
-// way, one entry per fetched message, and hand each entry to the store
-// in the cycle its last word arrives. An error response halts the ring, the
-// rest of the outstanding reads is drained and dropped, and a restart resumes
-// from the consumer index.
+// way and the store holds entries of eight sessions, about one entry per fetched
+// message. Each entry goes to the store in the cycle its last word arrives. An
+// error response halts the ring, the rest of the outstanding reads is drained and
+// dropped, and a restart resumes from the consumer index.
 module otoe_dma_sq (
     input wire clk,
     input wire rst,
@@ -31,8 +31,10 @@ module otoe_dma_sq (
 
     input wire credit_return,
     input wire payload_error,
-    input wire payload_busy,
-    input wire payload_start,
+    input wire       payload_busy,
+    input wire       payload_start,
+    input wire       payload_burst,
+    input wire [7:0] store_sessions,
 
     output wire        ap_valid,
     output wire [ 7:0] ap_op,
@@ -126,19 +128,28 @@ module otoe_dma_sq (
 
   wire running = init_done && cfg_enable && !halted_reg && !discard_reg;
 
-  // Entries allowed while payload reads are under way, one per fetched message. Host memory
-  // may answer reads in order, and an entry burst is as long as the payload of four small
-  // messages, so a ring read ahead at full rate would leave staging empty while the store
-  // absorbs a full ring. With no payload read under way the ring is read at full rate.
+  // Ring reads give way to payload reads only once the store holds entries of eight
+  // sessions, enough for the dispatch to interleave them. From then on, while payload is
+  // read, the ring reader may read one entry per fetched message and one more per eight
+  // payload bursts of a long message. Host memory may answer reads in order, and an entry
+  // burst is as long as the payload of four small messages, so reading ahead at full rate
+  // would leave staging empty while the store absorbs a full ring. Below eight sessions
+  // the ring is read at full rate, because back-to-back frames of one session leave the
+  // line idle in between.
+  localparam PACE_SESSIONS = 8;
+
   reg  [3:0] allow_reg;
   reg  [4:0] allow_sum;
-  wire       allowed = !payload_busy || ({5'd0, allow_reg} >= burst_entries);
+  reg  [2:0] long_count_reg;
+  wire       long_tick = payload_burst && (long_count_reg == 3'd7);
+  wire       paced = payload_busy && (store_sessions >= PACE_SESSIONS[7:0]);
+  wire       allowed = !paced || ({5'd0, allow_reg} >= burst_entries);
 
   wire issue = running && !ar_valid_reg && !stale_reg && (bursts_reg != MAX_BURSTS)
       && (burst_entries != 9'd0) && allowed;
 
   always @* begin
-    allow_sum = {1'b0, allow_reg} + {4'd0, payload_start};
+    allow_sum = {1'b0, allow_reg} + {4'd0, payload_start} + {4'd0, long_tick};
     if (issue) begin
       allow_sum = ({4'd0, allow_sum} > burst_entries) ? allow_sum - burst_entries[4:0] : 5'd0;
     end
@@ -149,9 +160,15 @@ module otoe_dma_sq (
 
   always @(posedge clk) begin
     if (rst) begin
-      allow_reg <= 4'd0;
+      allow_reg      <= 4'd0;
+      long_count_reg <= 3'd0;
     end else begin
       allow_reg <= allow_sum[3:0];
+      if (payload_start) begin
+        long_count_reg <= 3'd0;
+      end else if (payload_burst) begin
+        long_count_reg <= long_count_reg + 3'd1;
+      end
     end
   end
 

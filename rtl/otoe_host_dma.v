@@ -153,6 +153,8 @@ module otoe_host_dma #(
   wire        pl_ar_valid;
   wire        pl_ar_busy;
   wire        pl_ar_start;
+  wire        pl_ar_burst;
+  wire [ 7:0] store_sessions;
   wire        pl_ar_ready;
   wire [63:0] pl_ar_addr;
   wire [ 7:0] pl_ar_len;
@@ -248,6 +250,8 @@ module otoe_host_dma #(
       .payload_error   (payload_error),
       .payload_busy    (pl_ar_busy),
       .payload_start   (pl_ar_start),
+      .payload_burst   (pl_ar_burst),
+      .store_sessions  (store_sessions),
       .ap_valid        (ap_valid),
       .ap_op           (ap_op),
       .ap_session      (ap_session),
@@ -277,6 +281,7 @@ module otoe_host_dma #(
       .ap_addr      (ap_addr),
       .ap_iss       (ap_iss),
       .credit_return(credit_return),
+      .store_sessions(store_sessions),
       .cmd_allow    (cmd_allow),
       .hr_valid     (hr_valid),
       .hr_session   (hr_session),
@@ -326,6 +331,7 @@ module otoe_host_dma #(
       .ar_len         (pl_ar_len),
       .ar_busy        (pl_ar_busy),
       .ar_start       (pl_ar_start),
+      .ar_burst       (pl_ar_burst),
       .r_valid        (pl_r_valid),
       .r_data         (m_axi_rdata),
       .r_resp         (m_axi_rresp),

@@ -193,6 +193,7 @@ module tb_host_dma;
   bit fast;
   longint hd_first, hd_last_cycle, hd_beats;
   bit in_order;
+  int burst_gap;
   bit ids_in_order[$];
 
   function automatic byte unsigned rd8(longint unsigned a);
@@ -263,7 +264,9 @@ module tb_host_dma;
           end
         end
       end
-      if (!m_axi_rvalid || m_axi_rready) begin
+      if (burst_gap != 0 && m_axi_rvalid && m_axi_rready && m_axi_rlast && ($urandom_range(0, 99) < burst_gap)) begin
+        m_axi_rvalid <= 0;
+      end else if (!m_axi_rvalid || m_axi_rready) begin
         automatic bit can0 = rq0.size() > 0 && rq0[0].due <= cycle;
         automatic bit can1 = rq1.size() > 0 && rq1[0].due <= cycle;
         bit use1;
@@ -407,6 +410,7 @@ module tb_host_dma;
   int next_tag;
   int sq_pi;
   int blocked_sess = -1;
+  bit blocked_set[SESSIONS];
   bit grant_all;
   int notest_sess = -1;
   int granted, refused_final, retried;
@@ -422,7 +426,7 @@ module tb_host_dma;
     hr_grant  = 0;
     hr_reason = 4'd0;
     if (hr_valid) begin
-      if (int'(hr_session) == blocked_sess) hr_reason = 4'd3;
+      if (int'(hr_session) == blocked_sess || blocked_set[hr_session]) hr_reason = 4'd3;
       else if (int'(hr_session) == notest_sess) hr_reason = 4'd2;
       else if (hr_len > MSS_LIMIT) hr_reason = 4'd9;
       else if (grant_all || hr_dice[1:0] != 0) hr_grant = 1;
@@ -621,9 +625,12 @@ module tb_host_dma;
       end
       // Line stand-in: a message is taken when the frame before it leaves the wire
       if (line_builder) begin
-        if (wire_left > 0) wire_busy++;
+        if (wire_hold > 0) wire_hold--;
+        else if (wire_left > 0) wire_busy++;
         if (hm_valid && hm_ready) begin
           wire_left = (int'(hm_len) + FRAME_OVERHEAD + 7) / 8;
+          if (int'(hm_session) == wire_session) wire_hold = line_gap;
+          wire_session = int'(hm_session);
           wire_takes++;
           if (wire_takes == line_from) begin
             line_lo   = cycle;
@@ -633,17 +640,20 @@ module tb_host_dma;
             line_hi   = cycle;
             busy_hi   = wire_busy;
           end
-        end else if (wire_left > 0) wire_left--;
+        end else if (wire_hold == 0 && wire_left > 0) wire_left--;
       end
-      hm_ready <= line_builder ? (wire_left <= 1) : (fast || ($urandom_range(0, 3) == 0));
+      hm_ready <= line_builder ? (wire_hold == 0 && wire_left <= 1) : (fast || ($urandom_range(0, 3) == 0));
       hd_ready <= fast || ($urandom_range(0, 2) != 0);
     end
   end
 
-  // Line stand-in, with the Ethernet, IPv4 and TCP headers ahead of each message
+  // Line stand-in, with the Ethernet, IPv4 and TCP headers ahead of each message. With
+  // line_gap set, a frame of the same session as the frame before it starts that many
+  // cycles late, as back-to-back frames of one session do at the top level.
   localparam int FRAME_OVERHEAD = 54;
   bit line_builder;
-  int wire_left, wire_takes, line_from, line_to;
+  int line_gap;
+  int wire_left, wire_hold, wire_session, wire_takes, line_from, line_to;
   longint wire_busy, line_lo, line_hi, busy_lo, busy_hi;
 
   // rx deliver stand-in
@@ -1220,6 +1230,94 @@ module tb_host_dma;
       line_builder = 0;
       grant_all = 0;
       in_order = 0;
+      fast = 0;
+      axi_slow = 12;
+    end
+
+    // Full-size messages posted in runs of twelve SENDs of one session. The store must take
+    // in entries of enough sessions for the dispatch to interleave them, because two frames
+    // of one session in a row leave the wire idle in between. Host memory is barely faster
+    // than the wire, so payload is read all the time, and the first SEND's payload read is
+    // under way before the others are posted. A ring of one or two entries is left out,
+    // because there every entry read waits behind the payload bursts ahead of it and the
+    // store gains about one entry a frame.
+    if (RQ_LOG2 >= 8 && SQ_LOG2 >= 2) begin
+      automatic int sessions = 16;
+      automatic int run = 12;
+      automatic int count = 384;
+      automatic real fill;
+      fast = 1;
+      axi_slow = 6;
+      ids_in_order.delete();
+      in_order = 1;
+      burst_gap = 30;
+      grant_all = 1;
+      line_builder = 1;
+      line_gap = 7;
+      wire_left = 0;
+      wire_hold = 0;
+      wire_session = -1;
+      wire_takes = 0;
+      wire_busy = 0;
+      line_from = 2 * run;
+      line_to = count / 2 + 2 * run;
+      line_lo = -1;
+      line_hi = -1;
+      for (int i = 0; i < count; i++) begin
+        wait_room();
+        submit(OP_SEND, 2 + (i / run) % sessions, 1460, new_payload(1460));
+        if (i == 0) while (!dut.pl_ar_busy) @(posedge clk);
+      end
+      drain(150000, "full-size supply");
+      fill = (line_hi <= line_lo) ? 0.0
+          : 100.0 * real'(busy_hi - busy_lo) / real'(line_hi - line_lo);
+      $display("full-size supply: wire busy %0d of %0d cycles (%0.2f %%), messages %0d to %0d",
+               busy_hi - busy_lo, line_hi - line_lo, fill, line_from, line_to);
+      if (line_lo < 0 || line_hi < 0) fail("full-size supply window never closed");
+      else if (fill < 98.0)
+        fail($sformatf("full-size supply filled %0.2f %% of the wire with SENDs queued in runs", fill));
+      line_gap = 0;
+      burst_gap = 0;
+      line_builder = 0;
+      grant_all = 0;
+      in_order = 0;
+      fast = 0;
+      axi_slow = 12;
+    end
+
+    // A long RAW frame does not hold back the entries behind it while the store already
+    // holds SENDs of eight sessions, which wait for credit. The NOPs posted once its payload
+    // read is under way must be taken in before that read ends.
+    begin
+      automatic int raw_tag;
+      automatic int ci_before;
+      automatic int nops = 8;
+      automatic int absorbed;
+      fast = 1;
+      axi_slow = 6;
+      for (int s = 20; s < 28; s++) begin
+        blocked_set[s] = 1;
+        wait_room();
+        submit(OP_SEND, s, 100, new_payload(100));
+      end
+      wait_cycles(300);
+      if (256 - int'(dut.u_sq.credit_reg) < 8) fail("store does not hold the eight waiting SENDs");
+      raw_tag = next_tag;
+      wait_room();
+      submit(OP_RAW, 0, 16384, new_payload(16384));
+      while (!dut.pl_ar_busy) @(posedge clk);
+      ci_before = dma_sq_ci;
+      for (int i = 0; i < nops; i++) begin
+        wait_room();
+        submit(OP_NOP, 3, 0, 0);
+      end
+      while (dut.pl_ar_busy) @(posedge clk);
+      absorbed = 16'(dma_sq_ci - ci_before);
+      $display("long RAW: %0d of %0d entries behind it taken in during its payload read", absorbed, nops);
+      if (absorbed < nops)
+        fail($sformatf("long RAW held back the entries behind it (%0d of %0d taken in)", absorbed, nops));
+      for (int s = 20; s < 28; s++) blocked_set[s] = 0;
+      drain(50000, "long RAW");
       fast = 0;
       axi_slow = 12;
     end
