@@ -1090,7 +1090,11 @@ session.
      - oldest unacknowledged sequence number
    * - 0x0148
      - SND_NXT
-     - highest sequence number sent, plus one
+     - highest sequence number sent, plus one. A frame counts as sent from
+       its transmit outcome, so a segment of the session whose last beat
+       transfers up to 4 cycles after the frame's last beat may find it not
+       yet sent (frames of the session ending at least 10 cycles apart, as
+       at the line rate)
    * - 0x014C
      - RCV_NXT
      - next sequence number expected from the peer
