@@ -2,10 +2,10 @@
 
 // Sessions with their own options: bit s of sack_mask gives session s SACK
 // and bit s of ts_mask timestamps.
-task automatic timing_up(int sessions, int sack_mask, int ts_mask);
+task automatic timing_up(int sessions, int sack_mask, int ts_mask, int rq_log = 16);
   reset_engine();
   init_port(7);
-  init_rings(8, 16);
+  init_rings(8, rq_log);
   for (int s = 0; s < sessions; s++) begin
     otoe_peer_sess ps;
     config_session(s, 1460, 0, 0, 0, 0, 2048, 7, ts_mask[s] ? 'h70 : 'h60);
@@ -677,4 +677,81 @@ task automatic fill_keep(otoe_rng rng, int sessions, ref int queued[int], input 
       end
     end
   end
+endtask
+
+// Use case 3 with full rings: 16 sessions (timestamps on the even ones) each
+// keep 12 SENDs submitted and not yet completed, with message lengths from
+// min_len to the session's SMSS (min_len 0 sends one SMSS each). The fill is
+// measured over 15,000 cycles after a ramp of 4,000.
+localparam int KEEP_SENDS = 12;
+localparam int KEEP_RAMP = 4000;
+localparam int KEEP_SLOTS = 15000;
+
+otoe_sq_entry keep_open[int][$];
+
+function automatic void keep_step(otoe_rng rng, int sessions, int min_len);
+  for (int s = 0; s < sessions; s++) begin
+    int smss = env.peer.by_index(s).ts_on ? 1448 : 1460;
+    foreach (keep_open[s][i])
+      if (keep_open[s][i].completions != 0) begin
+        keep_open[s].delete(i);
+        break;
+      end
+    while (keep_open[s].size() < KEEP_SENDS) begin
+      otoe_sq_entry e = env.host.submit(OP_SEND, s, random_bytes(rng, min_len == 0 ? smss :
+                                                                  rng.range(min_len, smss)));
+      e.exp_status = 0;
+      keep_open[s].push_back(e);
+    end
+  end
+endfunction
+
+task automatic t_fill_keep(string name, int min_len);
+  otoe_rng rng = new(64'(seed));
+  int      sessions = 16;
+  longint  lo;
+  longint  ready = 0;
+  longint  beats = 0;
+  real     fill;
+
+  // host memory in order, 1 to 12 cycles after the address
+  env.mem.ready_pct = 100;
+  env.mem.lat_min   = 1;
+  env.mem.lat_max   = 12;
+  void'($value$plusargs("MEM_READY=%d", env.mem.ready_pct));
+  void'($value$plusargs("MEM_LAT=%d", env.mem.lat_max));
+  if (env.mem.lat_min > env.mem.lat_max) env.mem.lat_min = env.mem.lat_max;
+  timing_up(sessions, 'hFFFF, 'h5555, 20);
+  env.mac_tx.ready_pct = 100;
+
+  for (int s = 0; s < sessions; s++) keep_open[s] = {};
+  env.mac_tx.trace       = {};
+  env.mac_tx.trace_start = env.cycle + 1;
+  env.mac_tx.tracing     = 1;
+  repeat (KEEP_RAMP) begin
+    @(negedge clk);
+    keep_step(rng, sessions, min_len);
+  end
+  lo = env.cycle + 1;
+  repeat (KEEP_SLOTS) begin
+    @(negedge clk);
+    keep_step(rng, sessions, min_len);
+  end
+  env.mac_tx.tracing = 0;
+
+  for (longint c = lo; c < lo + KEEP_SLOTS; c++) begin
+    longint i = c - env.mac_tx.trace_start;
+    if (i < 0 || i >= env.mac_tx.trace.size()) continue;
+    if (env.mac_tx.trace[i][0]) ready++;
+    if (env.mac_tx.trace[i][1]) beats++;
+  end
+  fill = ready == 0 ? 0.0 : 100.0 * real'(beats) / real'(ready);
+  $display("%s: %0d beats in %0d ready slots from cycle %0d, %0d idle cycles inside frames", name,
+           beats, ready, lo, env.mac_tx.idle_in_frame);
+  $display("%s fill %0.2f %%", name, fill);
+  if (ready != KEEP_SLOTS) fail_now($sformatf("tready high in %0d of %0d cycles", ready, KEEP_SLOTS));
+  if (fill < 98.0) fail_now($sformatf("fill %0.2f %% is below 98 %%", fill));
+
+  wait_quiet(200000);
+  final_checks();
 endtask
