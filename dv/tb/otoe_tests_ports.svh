@@ -233,6 +233,147 @@ function automatic bit peer_all_acked(int s, bit fin);
   return ps.snd_una == ps.iss + 1 + 32'(ps.out.size());
 endfunction
 
+// Peer FINs while the receive ring is off and its frame queue is full, with
+// one session aborted, reopened and closed by its new peer before the ring
+// runs again. Every peer-closed record must reach the ring in its place.
+localparam int STALL_SESSIONS = 8;
+localparam int STALL_SEGMENTS = 32;
+
+function automatic bit peer_fin_acked(int s);
+  otoe_life_sess l = life.get(s);
+  return l.fin_out && env.peer.by_index(s).snd_una == l.fin_out_seq + 1;
+endfunction
+
+// Event records of session s, and the model's count
+function automatic bit events_in(int s);
+  int n = 0;
+  foreach (env.host.records[i])
+    if (env.host.records[i].kind == REC_EVENT && env.host.records[i].session == s) n++;
+  return n >= (lm.events.exists(s) ? lm.events[s].size() : 0);
+endfunction
+
+// Event codes of session s in ring order
+function automatic string event_list(int s);
+  string list = "";
+  foreach (env.host.records[i])
+    if (env.host.records[i].kind == REC_EVENT && env.host.records[i].session == s)
+      list = {list, $sformatf(" %0d", env.host.records[i].code)};
+  return list;
+endfunction
+
+task automatic t_fin_reopen_stall();
+  otoe_rng              rng = new(64'(seed));
+  int                   sent[int];
+  otoe_peer_sess        ps;
+  otoe_sq_entry         ab;
+  otoe_sq_entry         op;
+  bit            [31:0] nxt;
+  bit            [31:0] rcv;
+  bit            [31:0] iss = 32'h4A4A_0101;
+  longint               c0;
+  life_port();
+  for (int s = 0; s < STALL_SESSIONS; s++) config_session(s);
+  for (int s = 0; s < STALL_SESSIONS; s++) begin
+    life_open(s, s == 0 ? iss : 32'h4B00_0101 + 32'h0101_0000 * s);
+    sent[s] = 0;
+  end
+  env.rst_expected[0] = 1;
+  life_quiet();
+  reg_wr(R_DMA_CTRL, 1);
+  wait_cycles(100);
+
+  // 32 short segments of sessions 1 to 7 fill the frame queue
+  for (int k = 0; k < STALL_SEGMENTS; k++) begin
+    int s = 1 + k % (STALL_SESSIONS - 1);
+    sent[s] += peer_bytes(rng, s, 16);
+    wait_cycles(40);
+  end
+  begin
+    longint limit = env.cycle + 10000;
+    bit     all = 0;
+    while (!all && env.cycle < limit) begin
+      @(negedge clk);
+      all = 1;
+      for (int s = 1; s < STALL_SESSIONS; s++) if (!peer_all_acked(s, 0)) all = 0;
+    end
+    if (!all) begin
+      fail_now("the engine did not acknowledge the 32 segments with the ring off");
+      return;
+    end
+  end
+
+  // a FIN from every peer, 30 cycles apart
+  for (int s = 0; s < STALL_SESSIONS; s++) begin
+    life.close(s);
+    void'(lm.apply(s, CAUSE_PEER_FIN));
+    wait_cycles(30);
+  end
+  begin
+    longint limit = env.cycle + 20000;
+    bit     all = 0;
+    while (!all && env.cycle < limit) begin
+      @(negedge clk);
+      all = 1;
+      for (int s = 0; s < STALL_SESSIONS; s++) if (!peer_fin_acked(s)) all = 0;
+    end
+    if (!all) begin
+      string which = "";
+      for (int s = 0; s < STALL_SESSIONS; s++) if (!peer_fin_acked(s)) which = {which, $sformatf(" %0d", s)};
+      fail_now($sformatf("no ACK of the peer's FIN on sessions%s with the ring off", which));
+      return;
+    end
+  end
+
+  // ABORT and OPEN of session 0
+  ps  = env.peer.by_index(0);
+  nxt = ps.rcv_nxt;
+  rcv = ps.snd_nxt;
+  c0  = env.cycle;
+  ab  = host_cmd(OP_ABORT, 0);
+  env.aborted[0] = 1;
+  `OTOE_WAIT(ps.state == PEER_CLOSED, 10000, "the ABORT's RST at the peer of session 0")
+  check_rst(seen_after(0, c0, TCP_RST), nxt, rcv, TCP_RST | TCP_ACK, "ABORT of session 0");
+  void'(life.relisten(env.peer, 0));
+  env.trig.ms[0] = new();
+  env.trig.ms[0].configured = 1;
+  env.aborted.delete(0);
+  iss = iss + 32'h0555_0000;
+  op  = host_cmd(OP_OPEN, 0, iss);
+  void'(lm.apply(0, CAUSE_SYNACK));
+  ps = env.peer.by_index(0);
+  `OTOE_WAIT(ps.state == PEER_ESTABLISHED, 20000, "handshake of the reopened session 0")
+  if (ps.irs != iss) fail_now($sformatf("reopened session 0 SYN seq %0d, ISS %0d", ps.irs, iss));
+  env.trig.ms[0].established = 1;
+  env.trig.ms[0].iss         = iss;
+
+  // the new peer closes
+  wait_cycles(500);
+  life.close(0);
+  void'(lm.apply(0, CAUSE_PEER_FIN));
+  `OTOE_WAIT(peer_fin_acked(0), 10000, "ACK of the second FIN of session 0")
+  wait_cycles(500);
+  for (int s = 0; s < STALL_SESSIONS; s++) check_state(s, "ring off, after the FINs");
+
+  // the ring runs again
+  reg_wr(R_DMA_CTRL, 3);
+  `OTOE_WAIT(ab.completions != 0 && op.completions != 0 && events_in(0), 40000, "records of session 0")
+  for (int s = 1; s < STALL_SESSIONS; s++)
+    wait_event(s, EV_PEER_CLOSED, 20000, $sformatf("peer-closed record of session %0d", s));
+  `OTOE_WAIT(rx_all_delivered(), 20000, "MESSAGE records")
+  if (event_list(0) != " 1 6 1 6")
+    fail_now($sformatf("session 0 events [%s ], expected [ 1 6 1 6 ] (first connection, peer closed, reopen, peer closed)",
+                       event_list(0)));
+  for (int s = 1; s < STALL_SESSIONS; s++) begin
+    if (event_count(s, EV_PEER_CLOSED) != 1)
+      fail_now($sformatf("session %0d has %0d peer-closed records, expected 1", s,
+                         event_count(s, EV_PEER_CLOSED)));
+    check_record_order(s, "ring off", sent[s]);
+  end
+  check_counter(C_RQ_DROP, 0, "RQ_DROP");
+  check_counter(C_RX_RING_DROP, 0, "RX_RING_DROP");
+  life_final();
+endtask
+
 // The end event of a connection behind its data and peer-closed records
 task automatic t_event_order();
   otoe_rng rng = new(64'(seed));
