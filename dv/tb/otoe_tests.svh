@@ -938,6 +938,7 @@ endtask
 `OTOE_TEST("abort_behind_send", t_abort_behind_send())
 `OTOE_TEST("rx_fin_flood", t_rx_fin_flood())
 `OTOE_TEST("fin_reopen_stall", t_fin_reopen_stall())
+`OTOE_TEST("fin_reopen_stall_rand", t_fin_reopen_stall_rand())
 `OTOE_TEST("event_order", t_event_order())
 `OTOE_TEST("wscale_change", t_wscale_change())
 `OTOE_TEST("init_window", t_init_window())

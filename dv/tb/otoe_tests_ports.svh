@@ -374,6 +374,183 @@ task automatic t_fin_reopen_stall();
   life_final();
 endtask
 
+// Waits until every session in the list has its data, and with fin its FIN,
+// acknowledged. Returns the sessions still waiting.
+task automatic wait_peer_acked(int list[$], bit fin, int limit, output string waiting);
+  longint end_at = env.cycle + limit;
+  do begin
+    waiting = "";
+    foreach (list[i]) if (!(fin ? peer_fin_acked(list[i]) : peer_all_acked(list[i], 0)))
+      waiting = {waiting, $sformatf(" %0d", list[i])};
+    if (waiting != "") @(negedge clk);
+  end while (waiting != "" && env.cycle < end_at);
+endtask
+
+// ABORT of a connection the peer has closed, its RST, and a new OPEN with the
+// ring running
+task automatic stall_reopen(int s, bit [31:0] iss);
+  otoe_peer_sess ps = env.peer.by_index(s);
+  otoe_sq_entry  e;
+  void'(host_cmd(OP_ABORT, s));
+  env.aborted[s] = 1;
+  `OTOE_WAIT(ps.state == PEER_CLOSED, 10000, $sformatf("the ABORT's RST at the peer of session %0d", s))
+  wait_cycles(300);
+  retire_connection(s);
+  env.aborted.delete(s);
+  e = host_cmd(OP_OPEN, s, iss);
+  void'(lm.apply(s, CAUSE_SYNACK));
+  `OTOE_WAIT(has_event(s, EV_ESTABLISHED) && env.peer.by_index(s).state == PEER_ESTABLISHED, 20000,
+             $sformatf("reopen of session %0d", s))
+  env.trig.ms[s].established = 1;
+  env.trig.ms[s].iss         = iss;
+endtask
+
+// Rounds of fin_reopen_stall with random choices. In each round the ring is
+// off while the peers send 0 to 32 segments of 1 to 400 bytes, a random set
+// of peers closes, 0 to 60 cycles apart, and one of them is reset (ABORT or
+// an RST from the peer), reopened and closed again by its new peer. One
+// reopen a round is the most the ring allows, because its ending record,
+// the OPEN's completion and event 1 wait in the event queue, and a fourth
+// would hold the next OPEN back until the ring runs.
+task automatic t_fin_reopen_stall_rand();
+  otoe_rng rng = new(64'(seed));
+  int      rounds = 6;
+  int      reopens = 0;
+  int      fins = 0;
+  int      segments = 0;
+  bit [31:0] iss[int];
+  bit        carried[int];
+  life_port();
+  for (int s = 0; s < STALL_SESSIONS; s++) config_session(s);
+  for (int s = 0; s < STALL_SESSIONS; s++) begin
+    iss[s]     = 32'h4C00_0101 + 32'h0101_0000 * s;
+    carried[s] = 0;
+    life_open(s, iss[s]);
+    env.rst_expected[s] = 1;
+  end
+  life_quiet();
+
+  for (int r = 0; r < rounds; r++) begin
+    int            closing[$];
+    int            others[$];
+    int            data_sessions[$];
+    int            n = rng.range(0, STALL_SESSIONS - 1);
+    int            again;
+    bit            by_rst = rng.chance(50);
+    string         waiting;
+    string         what = $sformatf("round %0d", r);
+    otoe_peer_sess ps;
+
+    // A random set of closing sessions, led by the one to be reopened. That
+    // one is taken from the sessions whose connection has carried no data,
+    // because the data check of a connection needs its peer, which the reopen
+    // replaces before the ring runs.
+    for (int s = 0; s < STALL_SESSIONS; s++) if (!carried[s]) others.push_back(s);
+    again = others[rng.range(0, others.size() - 1)];
+    others = {};
+    for (int s = 0; s < STALL_SESSIONS; s++) if (s != again) others.push_back(s);
+    others.shuffle();
+    closing.push_back(again);
+    for (int k = 0; k < n; k++) closing.push_back(others.pop_front());
+    for (int s = 0; s < STALL_SESSIONS; s++) if (s != again) data_sessions.push_back(s);
+    reg_wr(R_DMA_CTRL, 1);
+    wait_cycles(rng.range(0, 200));
+
+    // data from the others, at most the frame queue's 32 frames
+    begin
+      int count = rng.range(0, 32);
+      for (int k = 0; k < count; k++) begin
+        int s = data_sessions[rng.range(0, data_sessions.size() - 1)];
+        void'(peer_bytes(rng, s, rng.range(1, 400)));
+        carried[s] = 1;
+        wait_cycles(rng.range(20, 60));
+      end
+      segments += count;
+    end
+    wait_peer_acked(data_sessions, 0, 20000, waiting);
+    if (waiting != "") begin
+      fail_now($sformatf("%s: data of sessions%s not acknowledged with the ring off", what, waiting));
+      return;
+    end
+
+    // FINs in random order
+    closing.shuffle();
+    foreach (closing[i]) begin
+      life.close(closing[i]);
+      void'(lm.apply(closing[i], CAUSE_PEER_FIN));
+      wait_cycles(rng.range(0, 60));
+    end
+    fins += closing.size();
+    wait_peer_acked(closing, 1, 20000, waiting);
+    if (waiting != "") begin
+      fail_now($sformatf("%s: FINs of sessions%s not acknowledged with the ring off", what, waiting));
+      return;
+    end
+
+    // one session reset, reopened and closed again
+    ps = env.peer.by_index(again);
+    if (by_rst) begin
+      longint done;
+      peer_rst(again, ps.snd_nxt, TCP_RST | TCP_ACK, done);
+      peer_forget(again);
+      void'(lm.apply(again, CAUSE_RST_EXACT));
+      env.trig.ms[again].established = 0;
+    end else begin
+      longint c0 = env.cycle;
+      bit [31:0] nxt = ps.rcv_nxt;
+      bit [31:0] rcv = ps.snd_nxt;
+      void'(host_cmd(OP_ABORT, again));
+      `OTOE_WAIT(ps.state == PEER_CLOSED, 10000, $sformatf("%s: the ABORT's RST", what))
+      check_rst(seen_after(again, c0, TCP_RST), nxt, rcv, TCP_RST | TCP_ACK, {what, ": ABORT"});
+    end
+    wait_cycles(rng.range(0, 100));
+    void'(life.relisten(env.peer, again));
+    env.trig.ms[again] = new();
+    env.trig.ms[again].configured = 1;
+    iss[again] += 32'h0555_0000;
+    void'(host_cmd(OP_OPEN, again, iss[again]));
+    void'(lm.apply(again, CAUSE_SYNACK));
+    ps = env.peer.by_index(again);
+    `OTOE_WAIT(ps.state == PEER_ESTABLISHED, 20000, $sformatf("%s: handshake of the reopened session %0d", what, again))
+    env.trig.ms[again].established = 1;
+    env.trig.ms[again].iss         = iss[again];
+    reopens++;
+    wait_cycles(rng.range(0, 600));
+    life.close(again);
+    void'(lm.apply(again, CAUSE_PEER_FIN));
+    `OTOE_WAIT(peer_fin_acked(again), 10000, $sformatf("%s: ACK of the second FIN of session %0d", what, again))
+    fins++;
+    wait_cycles(rng.range(0, 300));
+    for (int s = 0; s < STALL_SESSIONS; s++) check_state(s, {what, ", ring off"});
+
+    // the ring runs again, and every session's records come in order
+    reg_wr(R_DMA_CTRL, 3);
+    `OTOE_WAIT(all_complete() && rx_all_delivered(), 40000, {what, ": records after the ring ran again"})
+    for (int s = 0; s < STALL_SESSIONS; s++)
+      `OTOE_WAIT(events_in(s), 20000, $sformatf("%s: event records of session %0d", what, s))
+    begin
+      string list = "";
+      foreach (closing[i]) list = {list, $sformatf(" %0d", closing[i])};
+      otoe_log::info($sformatf("%s: sessions%s closed, session %0d %s and reopened, its events:%s", what,
+                               list, again, by_rst ? "reset by the peer" : "aborted", event_list(again)));
+    end
+    for (int s = 0; s < STALL_SESSIONS; s++) check_events(s);
+
+    // every closed session back to ESTABLISHED
+    foreach (closing[i]) begin
+      iss[closing[i]] += 32'h0333_0000;
+      stall_reopen(closing[i], iss[closing[i]]);
+      carried[closing[i]] = 0;
+    end
+    life_quiet();
+  end
+  $display("fin_reopen_stall_rand: %0d rounds, %0d peer segments, %0d FINs, %0d reopens with the ring off",
+           rounds, segments, fins, reopens);
+  check_counter(C_RQ_DROP, 0, "RQ_DROP");
+  check_counter(C_RX_RING_DROP, 0, "RX_RING_DROP");
+  life_final();
+endtask
+
 // The end event of a connection behind its data and peer-closed records
 task automatic t_event_order();
   otoe_rng rng = new(64'(seed));
