@@ -943,6 +943,7 @@ endtask
 `OTOE_TEST("wscale_change", t_wscale_change())
 `OTOE_TEST("init_window", t_init_window())
 `OTOE_TEST("rst_closed_last", t_rst_closed_last())
+`OTOE_TEST("closed_rst_rewrite", t_closed_rst_rewrite())
 `OTOE_TEST("ack_forward", t_ack_forward())
 `OTOE_TEST("rtx_phase", t_rtx_phase())
 `OTOE_TEST("rto_partial", t_rto_partial())

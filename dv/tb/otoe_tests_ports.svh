@@ -778,6 +778,129 @@ task automatic t_rst_closed_last();
   life_final();
 endtask
 
+// Two pure ACKs with the same SEG.SEQ and different SEG.ACK to a session
+// that answers with RSTs (CLOSED, or SYN_SENT with a bad ACK), the second's
+// first beat gap idle cycles after the first's last beat. The last RST must
+// answer the second segment, and every RST must answer one of the two, once.
+// What is wrong goes back in last_wrong and other_wrong, so that a sweep
+// makes one error of each kind.
+task automatic rst_rewrite_trial(otoe_rng rng, int s, int gap, bit [31:0] iss, output string last_wrong,
+                                 output string other_wrong);
+  otoe_seg              g1;
+  otoe_seg              g2;
+  otoe_rx_item          it1;
+  otoe_rx_item          it2;
+  otoe_life_sess        l = life.get(s);
+  bit            [31:0] seq1;
+  bit            [31:0] ack1;
+  bit            [31:0] seq2;
+  bit            [31:0] ack2;
+  bit            [ 7:0] flags;
+  otoe_life_seen        last = null;
+  int                   count1 = 0;
+  int                   count2 = 0;
+  int                   idle;
+  string                seen = "";
+  last_wrong  = "";
+  other_wrong = "";
+
+  `OTOE_WAIT(env.mac_rx.idle() && env.to_engine.items.size() == 0 && !env.mac_tx.busy(), 5000,
+             "quiet ports before a trial")
+  wait_cycles(50);
+  g1 = life.craft(env.peer, s, TCP_ACK, env.cycle);
+  g1.seq = rng.next32();
+  do g1.ack = rng.next32(); while (g1.ack == iss + 1);
+  g2 = life.craft(env.peer, s, TCP_ACK, env.cycle);
+  g2.seq = g1.seq;
+  do g2.ack = rng.next32(); while (g2.ack == iss + 1 || g2.ack == g1.ack);
+  lm.rst_reply(g1, seq1, ack1, flags);
+  lm.rst_reply(g2, seq2, ack2, flags);
+
+  env.mac_rx.gap_fixed = gap;
+  it1 = inject(g1);
+  it2 = inject(g2);
+  `OTOE_WAIT(it2.end_cycle >= 0, 2000, "second segment sent")
+  env.mac_rx.gap_fixed = -1;
+  idle = int'(it2.end_cycle - (it2.bytes.size() + 7) / 8 + 1 - it1.end_cycle - 1);
+  if (idle != gap)
+    fail_now($sformatf("test bug: %0d idle cycles between the segments, wanted %0d", idle, gap));
+  wait_cycles(1000);
+
+  foreach (l.seen[i]) begin
+    otoe_life_seen v = l.seen[i];
+    if (v.cycle <= it1.end_cycle || !(v.flags & TCP_RST)) continue;
+    seen = {seen, $sformatf(" (seq %0d ack %0d)", v.seq, v.ack)};
+    last = v;
+    if (v.flags == flags && v.len == 0 && v.seq == seq1 && v.ack == ack1) count1++;
+    else if (v.flags == flags && v.len == 0 && v.seq == seq2 && v.ack == ack2) count2++;
+    else if (other_wrong == "")
+      other_wrong = $sformatf("RST seq %0d ack %0d flags %02x len %0d answers neither segment (seq %0d ack %0d, seq %0d ack %0d)",
+                              v.seq, v.ack, v.flags, v.len, seq1, ack1, seq2, ack2);
+  end
+  if ((count1 > 1 || count2 > 1) && other_wrong == "")
+    other_wrong = $sformatf("%0d RSTs for the first segment and %0d for the second, at most one each",
+                            count1, count2);
+  if (last == null || last.seq != seq2 || last.ack != ack2)
+    last_wrong = $sformatf("the last RST is %s, expected (seq %0d ack %0d) for the second segment (SEG.SEQ %0d, SEG.ACK %0d then %0d), RSTs seen:%s",
+                           last == null ? "missing" : $sformatf("(seq %0d ack %0d)", last.seq, last.ack),
+                           seq2, ack2, g1.seq, g1.ack, g2.ack, seen == "" ? " none" : seen);
+endtask
+
+// Gaps 0 to 60 on one session
+task automatic rst_rewrite_sweep(otoe_rng rng, int s, string where, bit [31:0] iss);
+  string last_gaps = "";
+  string other_gaps = "";
+  string last_first = "";
+  string other_first = "";
+  int    last_count = 0;
+  int    other_count = 0;
+  for (int gap = 0; gap <= 60; gap++) begin
+    string last_wrong;
+    string other_wrong;
+    rst_rewrite_trial(rng, s, gap, iss, last_wrong, other_wrong);
+    if (last_wrong != "") begin
+      if (last_count == 0) last_first = $sformatf("gap %0d: %s", gap, last_wrong);
+      last_gaps = {last_gaps, $sformatf(" %0d", gap)};
+      last_count++;
+    end
+    if (other_wrong != "") begin
+      if (other_count == 0) other_first = $sformatf("gap %0d: %s", gap, other_wrong);
+      other_gaps = {other_gaps, $sformatf(" %0d", gap)};
+      other_count++;
+    end
+  end
+  $display("closed_rst_rewrite: %s, last RST wrong at %0d of 61 gaps%s, other RSTs wrong at %0d", where,
+           last_count, last_gaps, other_count);
+  if (last_count != 0)
+    fail_now($sformatf("%s: the last RST does not answer the second segment at gaps%s (%0d of 61), first %s",
+                       where, last_gaps, last_count, last_first));
+  if (other_count != 0)
+    fail_now($sformatf("%s: RSTs that the specification does not allow at gaps%s, first %s", where,
+                       other_gaps, other_first));
+endtask
+
+task automatic t_closed_rst_rewrite();
+  otoe_rng rng = new(64'(seed));
+  bit [31:0] iss = 32'h7C7C_0101;
+  life_port();
+  config_session(0);
+  config_session(1);
+  rst_rewrite_sweep(rng, 0, "CLOSED", 0);
+  check_state(0, "after the CLOSED trials");
+
+  // SYN_SENT, with a silent peer and the SYN resends kept out of the way
+  reg_wr(R_RTO_INIT, 1000);
+  life.get(1).dead = 1;
+  void'(host_cmd(OP_OPEN, 1, iss));
+  `OTOE_WAIT(life.get(1).syns != 0, 5000, "SYN of session 1")
+  rst_rewrite_sweep(rng, 1, "SYN_SENT", iss);
+  check_state(1, "after the SYN_SENT trials");
+  void'(host_cmd(OP_ABORT, 1));
+  life.get(1).dead = 0;
+  reg_wr(R_RTO_INIT, 100);
+  life_final();
+endtask
+
 // ACK number and TSecr of every frame against the peer's segments
 task automatic ack_trial(otoe_rng rng, int s, int k);
   otoe_peer_sess ps = env.peer.by_index(s);
