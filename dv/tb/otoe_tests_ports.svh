@@ -233,6 +233,324 @@ function automatic bit peer_all_acked(int s, bit fin);
   return ps.snd_una == ps.iss + 1 + 32'(ps.out.size());
 endfunction
 
+// Peer FINs while the receive ring is off and its frame queue is full, with
+// one session aborted, reopened and closed by its new peer before the ring
+// runs again. Every peer-closed record must reach the ring in its place.
+localparam int STALL_SESSIONS = 8;
+localparam int STALL_SEGMENTS = 32;
+
+function automatic bit peer_fin_acked(int s);
+  otoe_life_sess l = life.get(s);
+  return l.fin_out && env.peer.by_index(s).snd_una == l.fin_out_seq + 1;
+endfunction
+
+// Event records of session s, and the model's count
+function automatic bit events_in(int s);
+  int n = 0;
+  foreach (env.host.records[i])
+    if (env.host.records[i].kind == REC_EVENT && env.host.records[i].session == s) n++;
+  return n >= (lm.events.exists(s) ? lm.events[s].size() : 0);
+endfunction
+
+// Event codes of session s in ring order
+function automatic string event_list(int s);
+  string list = "";
+  foreach (env.host.records[i])
+    if (env.host.records[i].kind == REC_EVENT && env.host.records[i].session == s)
+      list = {list, $sformatf(" %0d", env.host.records[i].code)};
+  return list;
+endfunction
+
+task automatic t_fin_reopen_stall();
+  otoe_rng              rng = new(64'(seed));
+  int                   sent[int];
+  otoe_peer_sess        ps;
+  otoe_sq_entry         ab;
+  otoe_sq_entry         op;
+  bit            [31:0] nxt;
+  bit            [31:0] rcv;
+  bit            [31:0] iss = 32'h4A4A_0101;
+  longint               c0;
+  life_port();
+  for (int s = 0; s < STALL_SESSIONS; s++) config_session(s);
+  for (int s = 0; s < STALL_SESSIONS; s++) begin
+    life_open(s, s == 0 ? iss : 32'h4B00_0101 + 32'h0101_0000 * s);
+    sent[s] = 0;
+  end
+  env.rst_expected[0] = 1;
+  life_quiet();
+  reg_wr(R_DMA_CTRL, 1);
+  wait_cycles(100);
+
+  // 32 short segments of sessions 1 to 7 fill the frame queue
+  for (int k = 0; k < STALL_SEGMENTS; k++) begin
+    int s = 1 + k % (STALL_SESSIONS - 1);
+    sent[s] += peer_bytes(rng, s, 16);
+    wait_cycles(40);
+  end
+  begin
+    longint limit = env.cycle + 10000;
+    bit     all = 0;
+    while (!all && env.cycle < limit) begin
+      @(negedge clk);
+      all = 1;
+      for (int s = 1; s < STALL_SESSIONS; s++) if (!peer_all_acked(s, 0)) all = 0;
+    end
+    if (!all) begin
+      fail_now("the engine did not acknowledge the 32 segments with the ring off");
+      return;
+    end
+  end
+
+  // a FIN from every peer, 30 cycles apart
+  for (int s = 0; s < STALL_SESSIONS; s++) begin
+    life.close(s);
+    void'(lm.apply(s, CAUSE_PEER_FIN));
+    wait_cycles(30);
+  end
+  begin
+    longint limit = env.cycle + 20000;
+    bit     all = 0;
+    while (!all && env.cycle < limit) begin
+      @(negedge clk);
+      all = 1;
+      for (int s = 0; s < STALL_SESSIONS; s++) if (!peer_fin_acked(s)) all = 0;
+    end
+    if (!all) begin
+      string which = "";
+      for (int s = 0; s < STALL_SESSIONS; s++) if (!peer_fin_acked(s)) which = {which, $sformatf(" %0d", s)};
+      fail_now($sformatf("no ACK of the peer's FIN on sessions%s with the ring off", which));
+      return;
+    end
+  end
+
+  // ABORT and OPEN of session 0
+  ps  = env.peer.by_index(0);
+  nxt = ps.rcv_nxt;
+  rcv = ps.snd_nxt;
+  c0  = env.cycle;
+  ab  = host_cmd(OP_ABORT, 0);
+  env.aborted[0] = 1;
+  `OTOE_WAIT(ps.state == PEER_CLOSED, 10000, "the ABORT's RST at the peer of session 0")
+  check_rst(seen_after(0, c0, TCP_RST), nxt, rcv, TCP_RST | TCP_ACK, "ABORT of session 0");
+  void'(life.relisten(env.peer, 0));
+  env.trig.ms[0] = new();
+  env.trig.ms[0].configured = 1;
+  env.aborted.delete(0);
+  iss = iss + 32'h0555_0000;
+  op  = host_cmd(OP_OPEN, 0, iss);
+  void'(lm.apply(0, CAUSE_SYNACK));
+  ps = env.peer.by_index(0);
+  `OTOE_WAIT(ps.state == PEER_ESTABLISHED, 20000, "handshake of the reopened session 0")
+  if (ps.irs != iss) fail_now($sformatf("reopened session 0 SYN seq %0d, ISS %0d", ps.irs, iss));
+  env.trig.ms[0].established = 1;
+  env.trig.ms[0].iss         = iss;
+
+  // the new peer closes
+  wait_cycles(500);
+  life.close(0);
+  void'(lm.apply(0, CAUSE_PEER_FIN));
+  `OTOE_WAIT(peer_fin_acked(0), 10000, "ACK of the second FIN of session 0")
+  wait_cycles(500);
+  for (int s = 0; s < STALL_SESSIONS; s++) check_state(s, "ring off, after the FINs");
+
+  // the ring runs again
+  reg_wr(R_DMA_CTRL, 3);
+  `OTOE_WAIT(ab.completions != 0 && op.completions != 0 && events_in(0), 40000, "records of session 0")
+  for (int s = 1; s < STALL_SESSIONS; s++)
+    wait_event(s, EV_PEER_CLOSED, 20000, $sformatf("peer-closed record of session %0d", s));
+  `OTOE_WAIT(rx_all_delivered(), 20000, "MESSAGE records")
+  if (event_list(0) != " 1 6 1 6")
+    fail_now($sformatf("session 0 events [%s ], expected [ 1 6 1 6 ] (first connection, peer closed, reopen, peer closed)",
+                       event_list(0)));
+  for (int s = 1; s < STALL_SESSIONS; s++) begin
+    if (event_count(s, EV_PEER_CLOSED) != 1)
+      fail_now($sformatf("session %0d has %0d peer-closed records, expected 1", s,
+                         event_count(s, EV_PEER_CLOSED)));
+    check_record_order(s, "ring off", sent[s]);
+  end
+  check_counter(C_RQ_DROP, 0, "RQ_DROP");
+  check_counter(C_RX_RING_DROP, 0, "RX_RING_DROP");
+  life_final();
+endtask
+
+// Waits until every session in the list has its data, and with fin its FIN,
+// acknowledged. Returns the sessions still waiting.
+task automatic wait_peer_acked(int list[$], bit fin, int limit, output string waiting);
+  longint end_at = env.cycle + limit;
+  do begin
+    waiting = "";
+    foreach (list[i]) if (!(fin ? peer_fin_acked(list[i]) : peer_all_acked(list[i], 0)))
+      waiting = {waiting, $sformatf(" %0d", list[i])};
+    if (waiting != "") @(negedge clk);
+  end while (waiting != "" && env.cycle < end_at);
+endtask
+
+// ABORT of a connection the peer has closed, its RST, and a new OPEN with the
+// ring running
+task automatic stall_reopen(int s, bit [31:0] iss);
+  otoe_peer_sess ps = env.peer.by_index(s);
+  otoe_sq_entry  e;
+  void'(host_cmd(OP_ABORT, s));
+  env.aborted[s] = 1;
+  `OTOE_WAIT(ps.state == PEER_CLOSED, 10000, $sformatf("the ABORT's RST at the peer of session %0d", s))
+  wait_cycles(300);
+  retire_connection(s);
+  env.aborted.delete(s);
+  e = host_cmd(OP_OPEN, s, iss);
+  void'(lm.apply(s, CAUSE_SYNACK));
+  `OTOE_WAIT(has_event(s, EV_ESTABLISHED) && env.peer.by_index(s).state == PEER_ESTABLISHED, 20000,
+             $sformatf("reopen of session %0d", s))
+  env.trig.ms[s].established = 1;
+  env.trig.ms[s].iss         = iss;
+endtask
+
+// Rounds of fin_reopen_stall with random choices. In each round the ring is
+// off while the peers send 0 to 32 segments of 1 to 400 bytes, a random set
+// of peers closes, 0 to 60 cycles apart, and one of them is reset (ABORT or
+// an RST from the peer), reopened and closed again by its new peer. One
+// reopen a round is the most the ring allows, because its ending record,
+// the OPEN's completion and event 1 wait in the event queue, and a fourth
+// would hold the next OPEN back until the ring runs.
+task automatic t_fin_reopen_stall_rand();
+  otoe_rng rng = new(64'(seed));
+  int      rounds = 6;
+  int      reopens = 0;
+  int      fins = 0;
+  int      segments = 0;
+  bit [31:0] iss[int];
+  bit        carried[int];
+  life_port();
+  for (int s = 0; s < STALL_SESSIONS; s++) config_session(s);
+  for (int s = 0; s < STALL_SESSIONS; s++) begin
+    iss[s]     = 32'h4C00_0101 + 32'h0101_0000 * s;
+    carried[s] = 0;
+    life_open(s, iss[s]);
+    env.rst_expected[s] = 1;
+  end
+  life_quiet();
+
+  for (int r = 0; r < rounds; r++) begin
+    int            closing[$];
+    int            others[$];
+    int            data_sessions[$];
+    int            n = rng.range(0, STALL_SESSIONS - 1);
+    int            again;
+    bit            by_rst = rng.chance(50);
+    string         waiting;
+    string         what = $sformatf("round %0d", r);
+    otoe_peer_sess ps;
+
+    // A random set of closing sessions, led by the one to be reopened. That
+    // one is taken from the sessions whose connection has carried no data,
+    // because the data check of a connection needs its peer, which the reopen
+    // replaces before the ring runs.
+    for (int s = 0; s < STALL_SESSIONS; s++) if (!carried[s]) others.push_back(s);
+    again = others[rng.range(0, others.size() - 1)];
+    others = {};
+    for (int s = 0; s < STALL_SESSIONS; s++) if (s != again) others.push_back(s);
+    others.shuffle();
+    closing.push_back(again);
+    for (int k = 0; k < n; k++) closing.push_back(others.pop_front());
+    for (int s = 0; s < STALL_SESSIONS; s++) if (s != again) data_sessions.push_back(s);
+    reg_wr(R_DMA_CTRL, 1);
+    wait_cycles(rng.range(0, 200));
+
+    // data from the others, at most the frame queue's 32 frames
+    begin
+      int count = rng.range(0, 32);
+      for (int k = 0; k < count; k++) begin
+        int s = data_sessions[rng.range(0, data_sessions.size() - 1)];
+        void'(peer_bytes(rng, s, rng.range(1, 400)));
+        carried[s] = 1;
+        wait_cycles(rng.range(20, 60));
+      end
+      segments += count;
+    end
+    wait_peer_acked(data_sessions, 0, 20000, waiting);
+    if (waiting != "") begin
+      fail_now($sformatf("%s: data of sessions%s not acknowledged with the ring off", what, waiting));
+      return;
+    end
+
+    // FINs in random order
+    closing.shuffle();
+    foreach (closing[i]) begin
+      life.close(closing[i]);
+      void'(lm.apply(closing[i], CAUSE_PEER_FIN));
+      wait_cycles(rng.range(0, 60));
+    end
+    fins += closing.size();
+    wait_peer_acked(closing, 1, 20000, waiting);
+    if (waiting != "") begin
+      fail_now($sformatf("%s: FINs of sessions%s not acknowledged with the ring off", what, waiting));
+      return;
+    end
+
+    // one session reset, reopened and closed again
+    ps = env.peer.by_index(again);
+    if (by_rst) begin
+      longint done;
+      peer_rst(again, ps.snd_nxt, TCP_RST | TCP_ACK, done);
+      peer_forget(again);
+      void'(lm.apply(again, CAUSE_RST_EXACT));
+      env.trig.ms[again].established = 0;
+    end else begin
+      longint c0 = env.cycle;
+      bit [31:0] nxt = ps.rcv_nxt;
+      bit [31:0] rcv = ps.snd_nxt;
+      void'(host_cmd(OP_ABORT, again));
+      `OTOE_WAIT(ps.state == PEER_CLOSED, 10000, $sformatf("%s: the ABORT's RST", what))
+      check_rst(seen_after(again, c0, TCP_RST), nxt, rcv, TCP_RST | TCP_ACK, {what, ": ABORT"});
+    end
+    wait_cycles(rng.range(0, 100));
+    void'(life.relisten(env.peer, again));
+    env.trig.ms[again] = new();
+    env.trig.ms[again].configured = 1;
+    iss[again] += 32'h0555_0000;
+    void'(host_cmd(OP_OPEN, again, iss[again]));
+    void'(lm.apply(again, CAUSE_SYNACK));
+    ps = env.peer.by_index(again);
+    `OTOE_WAIT(ps.state == PEER_ESTABLISHED, 20000, $sformatf("%s: handshake of the reopened session %0d", what, again))
+    env.trig.ms[again].established = 1;
+    env.trig.ms[again].iss         = iss[again];
+    reopens++;
+    wait_cycles(rng.range(0, 600));
+    life.close(again);
+    void'(lm.apply(again, CAUSE_PEER_FIN));
+    `OTOE_WAIT(peer_fin_acked(again), 10000, $sformatf("%s: ACK of the second FIN of session %0d", what, again))
+    fins++;
+    wait_cycles(rng.range(0, 300));
+    for (int s = 0; s < STALL_SESSIONS; s++) check_state(s, {what, ", ring off"});
+
+    // the ring runs again, and every session's records come in order
+    reg_wr(R_DMA_CTRL, 3);
+    `OTOE_WAIT(all_complete() && rx_all_delivered(), 40000, {what, ": records after the ring ran again"})
+    for (int s = 0; s < STALL_SESSIONS; s++)
+      `OTOE_WAIT(events_in(s), 20000, $sformatf("%s: event records of session %0d", what, s))
+    begin
+      string list = "";
+      foreach (closing[i]) list = {list, $sformatf(" %0d", closing[i])};
+      otoe_log::info($sformatf("%s: sessions%s closed, session %0d %s and reopened, its events:%s", what,
+                               list, again, by_rst ? "reset by the peer" : "aborted", event_list(again)));
+    end
+    for (int s = 0; s < STALL_SESSIONS; s++) check_events(s);
+
+    // every closed session back to ESTABLISHED
+    foreach (closing[i]) begin
+      iss[closing[i]] += 32'h0333_0000;
+      stall_reopen(closing[i], iss[closing[i]]);
+      carried[closing[i]] = 0;
+    end
+    life_quiet();
+  end
+  $display("fin_reopen_stall_rand: %0d rounds, %0d peer segments, %0d FINs, %0d reopens with the ring off",
+           rounds, segments, fins, reopens);
+  check_counter(C_RQ_DROP, 0, "RQ_DROP");
+  check_counter(C_RX_RING_DROP, 0, "RX_RING_DROP");
+  life_final();
+endtask
+
 // The end event of a connection behind its data and peer-closed records
 task automatic t_event_order();
   otoe_rng rng = new(64'(seed));
@@ -457,6 +775,129 @@ task automatic t_rst_closed_last();
                "gap %0d: no RST for the last segment (seq %0d ack %0d len %0d), expected seq %0d ack %0d; RSTs seen:%s",
                gap, g2.seq, g2.ack, g2.payload.size(), seq, ack, seen == "" ? " none" : seen));
   end
+  life_final();
+endtask
+
+// Two pure ACKs with the same SEG.SEQ and different SEG.ACK to a session
+// that answers with RSTs (CLOSED, or SYN_SENT with a bad ACK), the second's
+// first beat gap idle cycles after the first's last beat. The last RST must
+// answer the second segment, and every RST must answer one of the two, once.
+// What is wrong goes back in last_wrong and other_wrong, so that a sweep
+// makes one error of each kind.
+task automatic rst_rewrite_trial(otoe_rng rng, int s, int gap, bit [31:0] iss, output string last_wrong,
+                                 output string other_wrong);
+  otoe_seg              g1;
+  otoe_seg              g2;
+  otoe_rx_item          it1;
+  otoe_rx_item          it2;
+  otoe_life_sess        l = life.get(s);
+  bit            [31:0] seq1;
+  bit            [31:0] ack1;
+  bit            [31:0] seq2;
+  bit            [31:0] ack2;
+  bit            [ 7:0] flags;
+  otoe_life_seen        last = null;
+  int                   count1 = 0;
+  int                   count2 = 0;
+  int                   idle;
+  string                seen = "";
+  last_wrong  = "";
+  other_wrong = "";
+
+  `OTOE_WAIT(env.mac_rx.idle() && env.to_engine.items.size() == 0 && !env.mac_tx.busy(), 5000,
+             "quiet ports before a trial")
+  wait_cycles(50);
+  g1 = life.craft(env.peer, s, TCP_ACK, env.cycle);
+  g1.seq = rng.next32();
+  do g1.ack = rng.next32(); while (g1.ack == iss + 1);
+  g2 = life.craft(env.peer, s, TCP_ACK, env.cycle);
+  g2.seq = g1.seq;
+  do g2.ack = rng.next32(); while (g2.ack == iss + 1 || g2.ack == g1.ack);
+  lm.rst_reply(g1, seq1, ack1, flags);
+  lm.rst_reply(g2, seq2, ack2, flags);
+
+  env.mac_rx.gap_fixed = gap;
+  it1 = inject(g1);
+  it2 = inject(g2);
+  `OTOE_WAIT(it2.end_cycle >= 0, 2000, "second segment sent")
+  env.mac_rx.gap_fixed = -1;
+  idle = int'(it2.end_cycle - (it2.bytes.size() + 7) / 8 + 1 - it1.end_cycle - 1);
+  if (idle != gap)
+    fail_now($sformatf("test bug: %0d idle cycles between the segments, wanted %0d", idle, gap));
+  wait_cycles(1000);
+
+  foreach (l.seen[i]) begin
+    otoe_life_seen v = l.seen[i];
+    if (v.cycle <= it1.end_cycle || !(v.flags & TCP_RST)) continue;
+    seen = {seen, $sformatf(" (seq %0d ack %0d)", v.seq, v.ack)};
+    last = v;
+    if (v.flags == flags && v.len == 0 && v.seq == seq1 && v.ack == ack1) count1++;
+    else if (v.flags == flags && v.len == 0 && v.seq == seq2 && v.ack == ack2) count2++;
+    else if (other_wrong == "")
+      other_wrong = $sformatf("RST seq %0d ack %0d flags %02x len %0d answers neither segment (seq %0d ack %0d, seq %0d ack %0d)",
+                              v.seq, v.ack, v.flags, v.len, seq1, ack1, seq2, ack2);
+  end
+  if ((count1 > 1 || count2 > 1) && other_wrong == "")
+    other_wrong = $sformatf("%0d RSTs for the first segment and %0d for the second, at most one each",
+                            count1, count2);
+  if (last == null || last.seq != seq2 || last.ack != ack2)
+    last_wrong = $sformatf("the last RST is %s, expected (seq %0d ack %0d) for the second segment (SEG.SEQ %0d, SEG.ACK %0d then %0d), RSTs seen:%s",
+                           last == null ? "missing" : $sformatf("(seq %0d ack %0d)", last.seq, last.ack),
+                           seq2, ack2, g1.seq, g1.ack, g2.ack, seen == "" ? " none" : seen);
+endtask
+
+// Gaps 0 to 60 on one session
+task automatic rst_rewrite_sweep(otoe_rng rng, int s, string where, bit [31:0] iss);
+  string last_gaps = "";
+  string other_gaps = "";
+  string last_first = "";
+  string other_first = "";
+  int    last_count = 0;
+  int    other_count = 0;
+  for (int gap = 0; gap <= 60; gap++) begin
+    string last_wrong;
+    string other_wrong;
+    rst_rewrite_trial(rng, s, gap, iss, last_wrong, other_wrong);
+    if (last_wrong != "") begin
+      if (last_count == 0) last_first = $sformatf("gap %0d: %s", gap, last_wrong);
+      last_gaps = {last_gaps, $sformatf(" %0d", gap)};
+      last_count++;
+    end
+    if (other_wrong != "") begin
+      if (other_count == 0) other_first = $sformatf("gap %0d: %s", gap, other_wrong);
+      other_gaps = {other_gaps, $sformatf(" %0d", gap)};
+      other_count++;
+    end
+  end
+  $display("closed_rst_rewrite: %s, last RST wrong at %0d of 61 gaps%s, other RSTs wrong at %0d", where,
+           last_count, last_gaps, other_count);
+  if (last_count != 0)
+    fail_now($sformatf("%s: the last RST does not answer the second segment at gaps%s (%0d of 61), first %s",
+                       where, last_gaps, last_count, last_first));
+  if (other_count != 0)
+    fail_now($sformatf("%s: RSTs that the specification does not allow at gaps%s, first %s", where,
+                       other_gaps, other_first));
+endtask
+
+task automatic t_closed_rst_rewrite();
+  otoe_rng rng = new(64'(seed));
+  bit [31:0] iss = 32'h7C7C_0101;
+  life_port();
+  config_session(0);
+  config_session(1);
+  rst_rewrite_sweep(rng, 0, "CLOSED", 0);
+  check_state(0, "after the CLOSED trials");
+
+  // SYN_SENT, with a silent peer and the SYN resends kept out of the way
+  reg_wr(R_RTO_INIT, 1000);
+  life.get(1).dead = 1;
+  void'(host_cmd(OP_OPEN, 1, iss));
+  `OTOE_WAIT(life.get(1).syns != 0, 5000, "SYN of session 1")
+  rst_rewrite_sweep(rng, 1, "SYN_SENT", iss);
+  check_state(1, "after the SYN_SENT trials");
+  void'(host_cmd(OP_ABORT, 1));
+  life.get(1).dead = 0;
+  reg_wr(R_RTO_INIT, 100);
   life_final();
 endtask
 
