@@ -957,5 +957,6 @@ endtask
 `OTOE_TEST("fill_98_64_8s", t_fill("fill_98_64_8s", 64, 64, 250, 1, 8, FILL_SLOTS))
 `OTOE_TEST("fill_keep_smss", t_fill_keep("fill_keep_smss", 0))
 `OTOE_TEST("fill_keep_mixed", t_fill_keep("fill_keep_mixed", 64))
+`OTOE_TEST("fill_keep_runs", t_fill_keep("fill_keep_runs", 0, 1))
 
 `undef OTOE_TEST

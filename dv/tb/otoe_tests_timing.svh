@@ -689,7 +689,9 @@ localparam int KEEP_SLOTS = 15000;
 
 otoe_sq_entry keep_open[int][$];
 
-function automatic void keep_step(otoe_rng rng, int sessions, int min_len);
+// With runs set, a session is topped up only once all its SENDs have
+// completed, so the ring holds runs of KEEP_SENDS entries of one session.
+function automatic void keep_step(otoe_rng rng, int sessions, int min_len, bit runs = 0);
   for (int s = 0; s < sessions; s++) begin
     int smss = env.peer.by_index(s).ts_on ? 1448 : 1460;
     foreach (keep_open[s][i])
@@ -697,6 +699,7 @@ function automatic void keep_step(otoe_rng rng, int sessions, int min_len);
         keep_open[s].delete(i);
         break;
       end
+    if (runs && keep_open[s].size() != 0) continue;
     while (keep_open[s].size() < KEEP_SENDS) begin
       otoe_sq_entry e = env.host.submit(OP_SEND, s, random_bytes(rng, min_len == 0 ? smss :
                                                                   rng.range(min_len, smss)));
@@ -706,7 +709,7 @@ function automatic void keep_step(otoe_rng rng, int sessions, int min_len);
   end
 endfunction
 
-task automatic t_fill_keep(string name, int min_len);
+task automatic t_fill_keep(string name, int min_len, bit runs = 0);
   otoe_rng rng = new(64'(seed));
   int      sessions = 16;
   longint  lo;
@@ -730,12 +733,12 @@ task automatic t_fill_keep(string name, int min_len);
   env.mac_tx.tracing     = 1;
   repeat (KEEP_RAMP) begin
     @(negedge clk);
-    keep_step(rng, sessions, min_len);
+    keep_step(rng, sessions, min_len, runs);
   end
   lo = env.cycle + 1;
   repeat (KEEP_SLOTS) begin
     @(negedge clk);
-    keep_step(rng, sessions, min_len);
+    keep_step(rng, sessions, min_len, runs);
   end
   env.mac_tx.tracing = 0;
 
