@@ -1,8 +1,11 @@
 // Builder hold under a flood of candidate ACKs, and a SYN or RST made ready around a loss-revealing ACK
 
-// Longest run of idle transmit cycles allowed while a ready host message
-// waits in a flood: the 64 cycles of one hold and 24 to start the frame
-localparam int FLOOD_IDLE_MAX = 64 + 24;
+// A held frame starts when its hold ends, 20 cycles after the last beat of
+// the last candidate ACK, and then presents its first beat 3 cycles later, as
+// a trigger's frame does on an idle port. That is the first cycle in which no
+// candidate ACK ended in the 22 cycles before, as the 64-cycle clause has it.
+localparam int FLOOD_HOLD_END = 20;
+localparam int FLOOD_START = 3;
 localparam int FLOOD_CYCLES = 900;  // length of one flood, from its first frame
 localparam int FLOOD_LOSSY = 0;  // NewReno, timestamps
 localparam int FLOOD_SACK = 1;  // sends the flood
@@ -74,16 +77,39 @@ endfunction
 // Figures of hold_flood
 int flood_trials = 0;
 int flood_behind = 0;  // resends behind a builder frame that started after their ACK
-int flood_idle_max = 0;  // longest idle run with a ready message waiting
+int flood_idle_max = 0;  // longest idle run with a ready message waiting, under the hold
+int flood_after_lo = 1 << 30;  // first SEND frame from the last candidate ACK before it
+int flood_after_hi = -(1 << 30);
+int flood_in_hold = 0;  // SEND frames started while a candidate ACK's hold was up
 int flood_first_lo[2] = '{1 << 30, 1 << 30};  // first SEND frame from the first flood ACK
 int flood_first_hi[2] = '{-(1 << 30), -(1 << 30)};
 int flood_lat = 0;  // cycles from a 1,448-byte SEND's submission to its first beat, idle port
+int flood_lat_lo = 0;
+int flood_lat_hi = 0;
 string flood_hits = "";
+
+// Whether a received frame may hold the builder. Every segment of the lossy
+// and the flood session counts, and for the others a pure ACK that does not
+// advance the ACK number. Counting too many only lengthens the allowed wait.
+function automatic bit flood_candidate(otoe_rx_item it, ref bit [31:0] last_ack[int]);
+  otoe_seg g = new();
+  int      s;
+  if (it.bad || !g.parse(it.bytes)) return 0;
+  s = int'(g.src_port) - int'(remote_port(0));
+  if (s == FLOOD_LOSSY || s == FLOOD_SACK) return 1;
+  if (g.payload.size() != 0 || g.sack_blocks != 0) return g.sack_blocks != 0;
+  if (!last_ack.exists(s)) return 0;
+  if (g.ack - last_ack[s] < 32'h8000_0000 && g.ack != last_ack[s]) begin
+    last_ack[s] = g.ack;
+    return 0;
+  end
+  return 1;
+endfunction
 
 // One trial. Four 1,448-byte SENDs of sessions 2 and 3 are submitted either
 // (early set) so that the first is ready FLOOD_EARLY cycles after the flood's
-// hold has started, and waits for the hold's lift, or once the first flood
-// ACK has ended, so that it becomes ready while the hold is lifted. The
+// hold has started, or once the first flood ACK has ended. The flood's ACKs
+// end 22 cycles apart or closer, so the SENDs wait for the flood to end. The
 // third duplicate ACK of the lossy session is aimed to end x cycles after
 // the first flood ACK's last beat, and the flood goes on for FLOOD_CYCLES.
 // The host's polls are held during the flood, so that each submission
@@ -105,15 +131,24 @@ task automatic flood_trial(otoe_rng rng, int x, bit early);
   longint        idle_run = 0;
   otoe_rx_item   first = null;
   otoe_rx_item   third = null;
+  otoe_rx_item   sent[$];
+  otoe_rx_item   last_seen = null;
+  otoe_rx_item   cur_seen = null;
+  bit            cur_hold = 0;
+  bit     [31:0] last_ack[int];
+  longint        cand_ends[$];
   otoe_sq_entry  msgs[$];
   longint        ready[$];
   otoe_tx_rec    r;
   otoe_tx_rec    b;
   string         starts = "";
   longint        first_start = -1;
+  int            started = 0;
+  bit            late_seen = 0;
 
   hold_loss_setup(rng, FLOOD_LOSSY, label, seq, ok);
   if (!ok) return;
+  for (int s = 2; s < 4; s++) last_ack[s] = env.peer.by_index(s).rcv_nxt;
 
   // The hold of the second duplicate ACK ends first, so that the flood's
   // own hold starts with its first ACK.
@@ -131,11 +166,13 @@ task automatic flood_trial(otoe_rng rng, int x, bit early);
     wait_cycles(flood_lat - FLOOD_EARLY);
   end
   first = env.mac_rx.send_item(dsack_ack(fs), 0, "dupack");
+  sent.push_back(first);
   rl    = env.cycle + 1 + flood_beats + x - beats;
   stop  = env.cycle + FLOOD_CYCLES;
-  while ((env.cycle < stop || third == null) && env.cycle < stop + 5000) begin
-    int ready_n = 0;
-    int started = 0;
+  while ((env.cycle < stop || third == null || started < msgs.size()) && env.cycle < stop + 5000) begin
+    int     ready_n = 0;
+    bit     idle;
+    longint due;
     @(negedge clk);
     if (f0 < 0 && first.end_cycle >= 0) begin
       f0 = first.end_cycle;
@@ -151,27 +188,56 @@ task automatic flood_trial(otoe_rng rng, int x, bit early);
     end
     if (env.cycle == rl - 1) begin
       third = send_next(env.peer.owed_dupack(ps, env.cycle), "dupack");
+      sent.push_back(third);
       flush_dupacks(ps);
     end
     if (env.cycle < stop && env.mac_rx.queue.size() == 0 && env.mac_rx.cur == null &&
         (third != null || env.cycle <= rl - 1 - flood_beats))
-      void'(env.mac_rx.send_item(dsack_ack(fs), 0, "dupack"));
+      sent.push_back(env.mac_rx.send_item(dsack_ack(fs), 0, "dupack"));
 
-    // Idle port while a message waits that would have started by now on an
-    // idle port. The later messages are fetched while the first is sent.
+    // frames on the receive port that may hold the builder
+    if (env.mac_rx.last_done != null && env.mac_rx.last_done != last_seen) begin
+      last_seen = env.mac_rx.last_done;
+      if (flood_candidate(last_seen, last_ack)) cand_ends.push_back(last_seen.end_cycle);
+    end
+    if (env.mac_rx.cur != cur_seen) begin
+      bit [31:0] scratch[int] = last_ack;
+      cur_seen = env.mac_rx.cur;
+      cur_hold = cur_seen != null && flood_candidate(cur_seen, scratch);
+    end
+
     foreach (ready[i]) if (env.cycle >= ready[i]) ready_n++;
+    started = 0;
     foreach (env.tx_hist[i]) begin
       otoe_tx_rec o = env.tx_hist[i];
       if (o.f.present[0] > t0 && (o.session == 2 || o.session == 3) && o.len != 0 && !o.resend)
         started++;
     end
-    if (!env.mac_tx.busy() && ready_n > started) idle_run++;
+    idle = !env.mac_tx.busy() && env.mac_tx.last_end != env.cycle;
+    if (idle && ready_n > started) idle_run++;
     else idle_run = 0;
     if (idle_run > flood_idle_max) flood_idle_max = int'(idle_run);
-    if (idle_run == FLOOD_IDLE_MAX + 1)
-      fail_now($sformatf("%s: transmit port idle for %0d cycles with a ready message waiting under the flood",
-                         label, idle_run));
+
+    // First SEND frame once the hold has ended. It is due by the latest of
+    // its ready cycle on an idle port, the end of the hold plus the start,
+    // and 3 cycles after the last beat of the frame before it.
+    if (started == 0 && msgs.size() != 0 && !cur_hold && !late_seen &&
+        env.cycle >= sub_at + flood_lat_lo) begin
+      due = sub_at + flood_lat_hi;
+      if (cand_ends.size() != 0 && cand_ends[$] + FLOOD_HOLD_END + FLOOD_START > due)
+        due = cand_ends[$] + FLOOD_HOLD_END + FLOOD_START;
+      if (env.mac_tx.last_end + FLOOD_START > due) due = env.mac_tx.last_end + FLOOD_START;
+      if (idle && env.cycle >= due) begin
+        late_seen = 1;
+        fail_now($sformatf("%s: no SEND frame by cycle %0d, %0d cycles after the last candidate ACK's last beat at %0d",
+                           label, env.cycle, env.cycle - (cand_ends.size() != 0 ? cand_ends[$] : f0),
+                           cand_ends.size() != 0 ? cand_ends[$] : f0));
+      end
+    end
   end
+  if (started < msgs.size())
+    fail_now($sformatf("%s: %0d of %0d SEND frames started %0d cycles after the flood",
+                       label, started, msgs.size(), env.cycle - stop));
   env.host.release_polls(env.cycle);
   `OTOE_WAIT(third.end_cycle >= 0, 3000, $sformatf("%s: third duplicate ACK", label))
   d = third.end_cycle;
@@ -196,6 +262,23 @@ task automatic flood_trial(otoe_rng rng, int x, bit early);
     if (o.f.present[0] > t0 && (o.session == 2 || o.session == 3) && o.len != 0 && !o.resend) begin
       if (first_start < 0) first_start = o.f.present[0];
       starts = {starts, $sformatf(" %0d", o.f.present[0] - f0)};
+      foreach (sent[j])
+      if (sent[j].end_cycle >= 0 && o.f.present[0] > sent[j].end_cycle &&
+          o.f.present[0] <= sent[j].end_cycle + FLOOD_HOLD_END) begin
+        flood_in_hold++;
+        fail_now($sformatf("%s: SEND frame of session %0d started %0d cycles after a candidate ACK's last beat, under its hold",
+                           label, o.session, o.f.present[0] - sent[j].end_cycle));
+        break;
+      end
+    end
+  end
+  if (first_start >= 0) begin
+    longint last_end = -1;
+    foreach (cand_ends[i]) if (cand_ends[i] < first_start) last_end = cand_ends[i];
+    if (last_end >= 0) begin
+      int k = int'(first_start - last_end);
+      if (k < flood_after_lo) flood_after_lo = k;
+      if (k > flood_after_hi) flood_after_hi = k;
     end
   end
   if (first_start >= 0) begin
@@ -240,11 +323,11 @@ task automatic flood_time_send(otoe_rng rng, int s, output int lat);
     lat = int'(env.tx_hist[$].f.present[0] - at);
 endtask
 
-// The flood trials: the third duplicate ACK swept across the first lift of
-// the hold with a message waiting, across the start of a message that
-// becomes ready while the hold is lifted, and across the later lifts while
-// 1,448-byte frames keep the port busy. Host memory answers with a fixed
-// latency, so that a message is ready at the same time in every trial.
+// The flood trials: the third duplicate ACK swept across the 64th cycle of
+// the hold with a message waiting, across the cycle in which a message
+// submitted after the first flood ACK becomes ready, and further into the
+// flood. Host memory answers with a fixed latency, so that a message is
+// ready at the same time in every trial.
 task automatic t_hold_flood();
   otoe_rng rng = new(64'(seed));
   int      planned = 0;
@@ -268,7 +351,9 @@ task automatic t_hold_flood();
     if (lat > hi) hi = lat;
     total += lat;
   end
-  flood_lat = (total + 2) / 4;
+  flood_lat    = (total + 2) / 4;
+  flood_lat_lo = lo;
+  flood_lat_hi = hi;
   $display("hold_flood: a 1,448-byte SEND's frame starts %0d to %0d cycles after its submission on an idle port",
            lo, hi);
   if (lo < FLOOD_EARLY + 20 || hi - lo > FLOOD_SPREAD) begin
@@ -290,9 +375,11 @@ task automatic t_hold_flood();
     planned++;
   end
   wait_quiet(100000);
-  $display("hold_flood: %0d of %0d trials measured, largest %0d cycles against a bound of %0d, %0d over the rule, first SEND frame %0d to %0d cycles after the first flood ACK with the SENDs early and %0d to %0d with them late, longest idle run with a ready message waiting %0d cycles",
+  $display("hold_flood: %0d of %0d trials measured, largest %0d cycles against a bound of %0d, %0d over the rule, first SEND frame %0d to %0d cycles after the first flood ACK with the SENDs early and %0d to %0d with them late",
            flood_trials, planned, dr25_max, dr25_max_bound, dr25_over, flood_first_lo[1],
-           flood_first_hi[1], flood_first_lo[0], flood_first_hi[0], flood_idle_max);
+           flood_first_hi[1], flood_first_lo[0], flood_first_hi[0]);
+  $display("hold_flood: first SEND frame %0d to %0d cycles after the last candidate ACK's last beat before it, due by %0d, %0d SEND frames under a hold, longest idle run with a ready message waiting %0d cycles",
+           flood_after_lo, flood_after_hi, FLOOD_HOLD_END + FLOOD_START, flood_in_hold, flood_idle_max);
   $display("hold_flood: %0d resends behind a SEND frame that started after their ACK (SENDs+ACK offset:first beat of that frame from the ACK)%s",
            flood_behind, flood_hits);
   if (flood_trials != planned) fail_now($sformatf("%0d of %0d trials measured", flood_trials, planned));
