@@ -1296,13 +1296,16 @@ the completions of OPEN, CLOSE and ABORT wait in a queue of 128 entries. The
 completions of the other entries wait in the descriptor store or, for a
 fetched payload, in the send staging. The ring writer takes a queued event or
 completion first, then a completion from the descriptor store, then one of a
-fetched payload, and received data last. It takes a queued event or completion
-only after every record of the frames that entered the payload buffer before
-the event was posted. So for every session, its MESSAGE records and event 6
-come in the order of its byte stream, and each of its queued events and
-completions follows every record of the data received before it was posted. In
-particular no MESSAGE record or event 6 follows events 2, 3 and 7 of the same
-connection.
+fetched payload, and received data last. A queued event or completion is
+written after every record of the frames that entered the payload buffer
+before it was posted and ahead of every record of the frames that entered
+later, whether or not the ring was stalled in between. A peer-closed record
+that waits in a queue of its own counts as entered when it joins that queue.
+So for every session, its MESSAGE records and event 6 come in the order of its
+byte stream, and each of its queued events and completions sits among them at
+the point where it was posted. In particular no MESSAGE record or event 6
+follows events 2, 3 and 7 of the same connection, and none of a reopened
+session's new connection precedes the events of the connection before it.
 
 When the ring is full, received data waits in the receive payload buffer, and
 when that is full further payload is dropped and counted (``RX_PAYLOAD_FULL``)

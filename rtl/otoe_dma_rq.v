@@ -7,8 +7,9 @@
 // ring's end), and stream it on the write channel in bursts that never cross
 // 4 KiB. The producer index moves only when the last response of a record is
 // back, and several records can be waiting for responses. A host event is
-// written only after every entry that rx deliver had taken in before it, so a
-// session's received data and peer-closed event always precede its later events.
+// written only after every entry that rx deliver had taken in before it, and
+// ahead of every entry taken in after it, so a session's records and events
+// reach the ring in the order they arose.
 module otoe_dma_rq #(
     parameter SESSIONS  = 64,
     parameter HEV_DEPTH = 128
@@ -220,6 +221,12 @@ module otoe_dma_rq #(
   // The oldest event is at the output, so it is passed whenever any event is
   assign hev_fifo_valid = hev_out_reg && (passed_reg != {HEV_CNT_W{1'b0}});
 
+  // Received data waits while the oldest queued event is due or its mark is still being
+  // read. rx deliver offers its next record in the cycle after the done count moves, which
+  // is before the event it released shows as passed, and that record entered after the event.
+  wire stream_hold = (passed_reg != {HEV_CNT_W{1'b0}}) || walk_pass
+      || ((unpassed_reg != {HEV_CNT_W{1'b0}}) && !walk_have_reg);
+
   // Commands wait while events queue, so that at most CMD_SLACK completions and
   // the sessions' own state events can arrive while the ring is stalled
   reg  [4:0] cmd_inflight_reg;
@@ -367,7 +374,7 @@ module otoe_dma_rq #(
             pick_fetch  = 1'b1;
             header_next = fc_data;
             state_next  = ST_CHECK;
-          end else if (rxr_valid) begin
+          end else if (rxr_valid && !stream_hold) begin
             src_next = SRC_STREAM;
             header_next = rxr_data;
             size_next = stream_size;

@@ -668,6 +668,7 @@ module tb_host_dma;
   bit rx_end[$];
   int rx_queued, stream_seen;
   bit rx_pile;
+  bit rx_eager;
   always @(posedge clk) begin
     if (rst) begin
       rxd_entries_in <= '0;
@@ -721,7 +722,7 @@ module tb_host_dma;
         if (len < rq_ring_bytes) exp_rx_len.push_back(n);
       end
       if (!(rxr_valid && !rxr_ready))
-        rxr_valid <= (rx_words.size() > 0) && ($urandom_range(0, 3) != 0);
+        rxr_valid <= (rx_words.size() > 0) && (rx_eager || ($urandom_range(0, 3) != 0));
     end
 
     // The head word leaves through non-blocking assignments, so that the design never
@@ -732,6 +733,7 @@ module tb_host_dma;
 
   // Host consumer of the receive ring, with the interrupt moderation model
   int order_sess = -1, order_mark, order_written;
+  bit order_exact;
   int irq_rq_seen, irq_rq_expected, mod_pending;
   longint mod_first;
   int consume_slow;
@@ -766,6 +768,9 @@ module tb_host_dma;
         if (stream_seen < order_mark)
           fail($sformatf("event %0d of session %0d written after %0d of the %0d records queued before it",
                          h[31:24], order_sess, stream_seen, order_mark));
+        else if (order_exact && stream_seen > order_mark)
+          fail($sformatf("event %0d of session %0d written after %0d records, %0d of them queued after it",
+                         h[31:24], order_sess, stream_seen, stream_seen - order_mark));
       end
       if (typ == REC_MSG || typ == REC_RAW) begin
         bit ok = 0;
@@ -1372,6 +1377,39 @@ module tb_host_dma;
       for (int t = 0; t < 5000 && order_written == 0; t++) @(posedge clk);
       if (order_written != 1) fail("event behind received data never written");
       order_sess = -1;
+    end
+
+    // A session event also goes ahead of the received data queued after it. Records queue
+    // with the ring off, the event is posted and more records queue behind it. rx deliver
+    // offers each record in the cycle after the one before it is taken, as it does for a
+    // peer-closed record.
+    begin
+      stream_seen = 0;
+      rx_queued = 0;
+      cfg_dma_en <= 2'b01;
+      rx_eager = 1;
+      rx_pile = 1;
+      rx_budget = 6;
+      while (rx_budget > 0) @(posedge clk);
+      wait_cycles(2);
+      order_sess = 11;
+      order_mark = rx_queued;
+      order_exact = 1;
+      order_written = 0;
+      hevq.push_back('{cycle, 11, 3});
+      events[11*16+3]++;
+      wait_cycles(20);
+      rx_budget = 6;
+      while (rx_budget > 0) @(posedge clk);
+      rx_pile = 0;
+      wait_cycles(200);
+      cfg_dma_en <= 2'b11;
+      drain(30000, "event ahead of received data");
+      for (int t = 0; t < 5000 && order_written == 0; t++) @(posedge clk);
+      if (order_written != 1) fail("event ahead of received data never written");
+      order_sess = -1;
+      order_exact = 0;
+      rx_eager = 0;
     end
 
     // Reset in the middle of transfers
