@@ -2103,12 +2103,12 @@ noted.
   2,572 endpoints with less than 512 ps of slack. The earlier failures (3.00
   and 2.88 ns in the execute stage) are gone. Every unit meets the period
   alone at full size (``make synth-full-<unit>``).
-* Timing and area of the execute stages, from ``make synth-units`` before
-  layout at 8 sessions on the merged RTL of commit ca145bd: the worst path
-  is 1.96 ns, over the 1.9 ns aim and under the 2.56 ns period, from the
-  SACK loss count through pipe to the registered credit room in E3
-  (``u_sack.room_o_reg``), with 51,698 cells and 8,074 flops (2.00 ns and
-  51,065 cells on commit 21b817f), since a hole goes whole whenever it fits in cwnd less pipe. The rest of this item is from the design before that compare: the
+* Timing and area of the execute stages, from ``make synth`` before
+  layout at 8 sessions on commit 7f999c8: the worst path is 1.89 ns, under
+  the 1.9 ns aim and the 2.56 ns period, from the count of lost holes
+  through pipe to the registered credit room in E3 (``u_sack.room_o_reg``),
+  with 52,028 cells and 8,078 flops, over the 40,000-cell aim (1.96 ns on
+  commit ca145bd and 2.00 ns on commit 21b817f), since a hole goes whole whenever it fits in cwnd less pipe. The rest of this item is from the design before that compare: the
   worst path was 1.87 ns, from the count of lost holes
   (``u_sack.lost3_reg``) to the same register. Listing the slowest path
   to every endpoint with OpenSTA on that netlist, none arrives later than

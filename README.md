@@ -150,20 +150,20 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Trigger to first beat behind a frame on the wire | within 3 cycles of its last beat on every trigger checked, 10,000 random triggers a seed with no order overtaken | 3 cycles | `make test` (`trig_latency`, `trig_10k`) |
 | Fast retransmission, third duplicate ACK or partial ACK to first beat | all within the rule in `rtx_latency`, `rtx_phase` (76 trials a seed, builder frames on the port), `rtx_hold` (keepalive trials 13 cycles at most), `rto_partial` (the segment at a partial ACK after an RTO), `hold_syn_rst`, `newreno_two` and `newreno_stream`; `hold_flood` (63 trials a seed, 13 cycles at most, none behind a frame that started after the ACK, and the held SENDs start 23 cycles after the flood's last ACK, as the Builder hold section allows) | 16 cycles plus the frames ahead | `make test` |
 | SACK retransmission, ACK that reveals the hole to first beat | every hole within the rule, a second hole of the same ACK counting the resend ahead of it (`dr15_sack`, `wrap_ws14`), also right after a frame of the session (`sack_own_frame`), and a 15,000-byte hole that fits goes as one range with no segment twice (`sack_hole_range`) | 16 cycles plus the frames ahead | `make test` |
-| Beat fill with 16 sessions sending | 100.0% with 64-byte messages, with 64 to 1,448 bytes and with 1,460 bytes | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`) |
-| Beat fill with 8 sessions sending, worst window of 2,000 cycles | 64-byte messages: 99.00% (seed 2), 64 to 1,448 bytes: 99.95%, 1,460 bytes: 99.95% (seed 1), the 30-window phase sweep: 100.00% | 98% | `make test` (`fill_98_64_8s`, `fill_98_8s`, `fill_98_1460_8s`, `fill_phase_8s`) |
+| Beat fill with 16 sessions sending | 99.9% with 64-byte messages, 100.0% with 64 to 1,448 bytes and with 1,460 bytes; 100.00% with each session keeping 12 SENDs of one SMSS queued, with 64 bytes to one SMSS, and with SENDs posted in runs of 12 per session, host memory answering in 1 to 12 cycles | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`, `fill_keep_smss`, `fill_keep_mixed`, `fill_keep_runs`) |
+| Beat fill with 8 sessions sending, worst window of 2,000 cycles | 64-byte messages: 99.00% (seed 2), 64 to 1,448 bytes: 99.90% (seed 2), 1,460 bytes: 100.00%, the 30-window phase sweep: 100.00% | 98% | `make test` (`fill_98_64_8s`, `fill_98_8s`, `fill_98_1460_8s`, `fill_phase_8s`) |
 | Back-to-back 64-byte frames received | 10,294 frames at 10.5 cycles a frame, none dropped | no drop | `make test` (`rx_linerate`) |
 | 1% loss both ways, 8 sessions | every stream exact and every resend within its budget at both seeds | exact streams | `make test` (`loss_1pct`) |
-| 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seed 1, with the builder hold and the earlier traffic and measurement: 316 and 300 segments dropped, every stream exact, all 318 resends explained by the channel; 33 fast and SACK resends measured against the rule (100 wanted), 1 over it (9 cycles after the frame ahead against 3); the changed traffic and measurement not yet run (known issue) | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
+| 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seeds 1 and 2 on commit 7f999c8: 314 and 330 segments dropped towards the peer and 300 towards the engine, every stream exact, every resend explained by the channel; of the fast and SACK resends measured, 5 of 98 (seed 1) and 6 of 105 (seed 2) start later than the rule, 10 of them by 1 to 7 cycles and one by 124 cycles behind a builder frame of its session that started 23 cycles after the ACK (known issue) | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
-| Top-level tests (78 tests on 158 seed lines, each run with a tshark check and most with a session-counter check) | 472 result lines pass in the release run, where `hold_flood` failed its old idle bound; with its check of the Builder hold section it passes at seeds 1 and 2 | all pass | `make test` |
+| Top-level tests (84 tests on 170 seed lines, each run with a tshark check and most with a session-counter check) | all 510 result lines pass on commit 7f999c8 | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit a57e4e7 | every row killed, at most two waived | `make mutants-ci` |
 | RTL line and branch coverage over the unit and top-level tests | 99.5% of lines and 98.7% of branches over 259 instrumented runs in the clean-clone CI run of commit a57e4e7, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
 | Cover points of the test plan | 333 of 334 hit in the clean-clone CI run of commit a57e4e7, every covergroup sampled from a clocked block; the late-miss outcome bin of session 31 had no hit (known issue) | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
 | Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.31 ns, no failing endpoint, on commit 1284da5 | 2.56 ns, aim 2.3 ns | `make synth-full` |
-| Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles, on commit 031dc0f | every control output known | `make gate-reset` |
+| Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles, on commit 7f999c8 | every control output known | `make gate-reset` |
 | `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | on commit 031dc0f, passes at seed 1 with its tshark and session-counter checks, pcap equal to the RTL run's; 3.4 s run, about 70 minutes to build on a loaded machine, 7.3 GB peak | passes | `make gate-e2e` |
 | CI wall-clock time on this machine | 1,749 s in a clean-clone run of commit a57e4e7 (lint 162 s, elab 124 s, formal 162 s, top-level build 629 s and tests 343 s, unit tests 1,222 s, mutants 1,749 s, coverage report 3 s, side by side), 628 passed, 0 failed, formal 14 of 14, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
 
@@ -199,11 +199,13 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
-`make synth-units` on the RTL of commit 0bae232, the run that the layout
-constraints come from. The full size is 64 sessions, 2,048 cells and 256
-templates, from `make synth-full-<unit>` on the RTL of commit ca145bd, which
-differs only in the host DMA, for the fast path, the execute stage, rx parse,
-the scheduler and the retransmission buffer, and on older trees for the others (commit 58ca6e3, and da74dc3 for the host DMA).
+`make synth` on commit 7f999c8, the run that the layout constraints come from.
+The full size is 64 sessions, 2,048 cells and 256 templates, from
+`make synth-full-<unit>` on older trees: commit ca145bd for the fast path,
+the execute stage, rx parse, the scheduler and the retransmission buffer,
+da74dc3 for the host DMA and 58ca6e3 for the others. These full-size unit figures were not rerun on
+this release (the execute stage, rx deliver, the scheduler and the host DMA
+changed since).
 No unit has a failing endpoint at either size. The scheduler keeps its
 32-entry retransmission request queue in flops, 1,024 of them for the sequence
 numbers alone, and compares all 32 entries with each acknowledgement, and it
@@ -213,14 +215,14 @@ retransmission buffer:
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
 | `otoe_fast_path` | 57,053 | 8,608 | 1.87 ns | 91,634 | 9,605 | 1.89 ns |
-| `otoe_sess_exec` | 51,698 | 8,074 | 1.96 ns (SACK loss count to the credit room) | 52,098 | 8,107 | 1.88 ns |
+| `otoe_sess_exec` | 52,028 | 8,078 | 1.89 ns (SACK loss count to the credit room) | 52,098 | 8,107 | 1.88 ns |
 | `otoe_rx_parse` | 38,736 | 5,545 | 1.39 ns | 57,057 | 9,331 | 1.59 ns |
 | `otoe_rtx_buf` | 38,818 | 4,728 | 1.75 ns | 108,306 | 10,607 | 1.89 ns |
-| `otoe_tx_sched` | 58,421 | 8,421 | 1.67 ns | 110,069 | 13,596 | 1.83 ns |
-| `otoe_host_dma` | 30,705 | 6,032 | 1.69 ns | 47,509 | 8,727 | 2.02 ns |
-| `otoe_rx_deliver` | 26,684 | 4,029 | 1.65 ns | 29,782 | 4,638 | 1.75 ns |
+| `otoe_tx_sched` | 58,426 | 8,421 | 1.69 ns | 110,069 | 13,596 | 1.83 ns |
+| `otoe_host_dma` | 30,768 | 6,040 | 1.60 ns | 47,509 | 8,727 | 2.02 ns |
+| `otoe_rx_deliver` | 26,535 | 4,056 | 1.68 ns | 29,782 | 4,638 | 1.75 ns |
 | `otoe_regs` | 17,758 | 3,472 | 0.98 ns | 37,027 | 7,204 | 1.00 ns |
-| `otoe_sess_table` | 15,485 | 4,407 | 0.65 ns | 23,904 | 6,770 | 0.64 ns |
+| `otoe_sess_table` | 15,559 | 4,409 | 0.61 ns | 23,904 | 6,770 | 0.64 ns |
 | `otoe_timer_wheel` | 940 | 81 | 0.97 ns | 984 | 90 | 0.97 ns |
 
 The ACK preview goes from rx parse to the scheduler's hold compare in one
@@ -262,16 +264,10 @@ slice to the credit mirror field of `ex_out_fx` before the credit was split
 over the execute output cycle (the same rule at 64 sessions on commit
 12af482, 44,857 cells), and 2.35 ns after it, now ending in the final record.
 
-The merged top at the layout size, from `make build/synth/otoe_top/timing.txt`
-run before the last changes of the previous release to the retransmission
-buffer and the host DMA (the failed-SEND release and the segment-index park),
-has 292,393 cells, 49,313 flops and 24 RAM wrappers. Its worst path is
-2.41 ns, the same SACK path as in the execute stage alone, and 404 endpoints
-have less than 512 ps of slack.
-The same target on commit 031dc0f gives 301,037 cells, 49,988 flops and 24
-RAM wrappers, a worst path of 2.23 ns (+326 ps, from the execute stage's SACK
-slice to `ex_out_rec`) and 1,293 endpoints under 512 ps of slack. Yosys took
-25 minutes and peaked at 4.2 GB on a shared machine.
+The merged top at the layout size, from `make synth` on commit 7f999c8, has
+330,424 cells, 52,836 flops and 27 RAM wrappers. Its worst path is 2.26 ns
+(+290 ps, from the session table's use hold to the execute stage's slow-start
+register), and 1,157 endpoints have less than 512 ps of slack.
 
 The top at full size meets the period before placement. `make synth-full` on
 commit 1284da5 gives 525,663 cells, 74,930 flops and 24 RAM wrappers, a worst
@@ -311,8 +307,8 @@ then `make pnr-report`, 60 ps hold margin):
 
 | Unit | Cells | Area | Utilisation | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted | Ports without a delay | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `otoe_regs` | 27,495 | 3,508 um2 | 49.0% | +194 ps / +626 ps | +97 ps / +31 ps | 0 | 0 | 0 | pass |
-| `otoe_timer_wheel` | 10,206 | 1,350 um2 | 46.1% | +725 ps / +1,003 ps | +89 ps / +37 ps | 0 | 0 | 0 | pass |
+| `otoe_regs` | 17,758 | 3,472 | 0.98 ns | +194 ps / +626 ps | +97 ps / +31 ps | 0 | 0 | 0 | pass |
+| `otoe_timer_wheel` | 940 | 81 | 0.97 ns | +725 ps / +1,003 ps | +89 ps / +37 ps | 0 | 0 | 0 | pass |
 
 The `otoe_regs` run took 41 minutes on four cores, 30 of them in detailed
 routing at 8.7 GB, and the timer wheel's 12 minutes. No ECO was needed.
