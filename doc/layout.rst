@@ -211,7 +211,9 @@ of the AXI4-Lite and AXI4 ports, ``m_axi_wlast``, ``s_trig_accept``,
 
 On that netlist the check passes, with all 18 outputs known on every one of
 the 2,000 cycles. The build and run took 7.5 minutes and peaked at 3.1 GB on
-a loaded machine. Synthesis took 26 minutes and 4.2 GB.
+a loaded machine. Synthesis took 26 minutes and 4.2 GB. On commit 7f999c8
+the netlist has 330,424 cells and 52,836 flops, and the check passes again
+with all 18 outputs known on every cycle (2 minutes for the build and run).
 
 ``make gate-e2e`` (outside CI) runs ``e2e_basic`` at seed 1 in the top-level
 testbench on a netlist of the top. An earlier Verilator build of a flat

@@ -162,9 +162,9 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit a57e4e7 | every row killed, at most two waived | `make mutants-ci` |
 | RTL line and branch coverage over the unit and top-level tests | 99.5% of lines and 98.7% of branches over 259 instrumented runs in the clean-clone CI run of commit a57e4e7, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
 | Cover points of the test plan | 333 of 334 hit in the clean-clone CI run of commit a57e4e7, every covergroup sampled from a clocked block; the late-miss outcome bin of session 31 had no hit (known issue) | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
-| Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.31 ns, no failing endpoint, on commit 1284da5 | 2.56 ns, aim 2.3 ns | `make synth-full` |
+| Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.63 ns (-68 ps), 67 failing endpoints, all from the execute stage's record output to the retransmission buffer's room flags and the drained flag, on commit 7f999c8 (2.31 ns on commit 1284da5) | 2.56 ns, aim 2.3 ns | `make synth-full` |
 | Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles, on commit 7f999c8 | every control output known | `make gate-reset` |
-| `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | on commit 031dc0f, passes at seed 1 with its tshark and session-counter checks, pcap equal to the RTL run's; 3.4 s run, about 70 minutes to build on a loaded machine, 7.3 GB peak | passes | `make gate-e2e` |
+| `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | not run on this release; on commit 031dc0f it passed at seed 1 with its tshark and session-counter checks, pcap equal to the RTL run's (3.4 s run, about 70 minutes to build, 7.3 GB peak) | passes | `make gate-e2e` |
 | CI wall-clock time on this machine | 1,749 s in a clean-clone run of commit a57e4e7 (lint 162 s, elab 124 s, formal 162 s, top-level build 629 s and tests 343 s, unit tests 1,222 s, mutants 1,749 s, coverage report 3 s, side by side), 628 passed, 0 failed, formal 14 of 14, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
 
 ## Formal proofs
@@ -269,30 +269,28 @@ The merged top at the layout size, from `make synth` on commit 7f999c8, has
 (+290 ps, from the session table's use hold to the execute stage's slow-start
 register), and 1,157 endpoints have less than 512 ps of slack.
 
-The top at full size meets the period before placement. `make synth-full` on
-commit 1284da5 gives 525,663 cells, 74,930 flops and 24 RAM wrappers, a worst
-path of 2.31 ns (+231 ps), no failing endpoint and 2,572 endpoints under
-512 ps of slack (81 minutes of Yosys at 7.0 GB on a shared machine). The aim
-of 2.3 ns is missed by 10 ps. The five worst path families, each a pair of
-registers with their bit indices removed, with the worst slack and the number
-of tight endpoints in it:
+The top at full size misses the period before placement. `make synth-full` on
+commit 7f999c8 gives 538,676 cells, 75,705 flops and 27 RAM wrappers, a worst
+path of 2.63 ns (-68 ps) with 67 failing endpoints and 4,638 endpoints under
+512 ps of slack (87 minutes of Yosys at 7.2 GB on a shared machine). Every
+failing endpoint starts at the execute stage's record output to the
+retransmission buffer (`cc_rec`). The five worst path families, each a pair
+of registers with their bit indices removed, with the worst slack and the
+number of tight endpoints in it:
 
 | # | Slack | Endpoints | Start | End |
 |---|---|---|---|---|
-| 1 | +231 ps | 512 | `u_rtx_buf.u_room.held_cells_reg` | `u_tx_sched.u_tbucket.tokens_reg` |
-| 2 | +280 ps | 1 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.cc_rtq_valid` |
-| 3 | +288 ps | 54 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.u_sack.al2_reg` |
-| 4 | +290 ps | 64 | `hev_session` | `sess_drained` |
-| 5 | +297 ps | 1 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.u_rx.ts_upd_reg` |
+| 1 | -68 ps | 64 | `u_sess_exec.cc_rec` | `u_rtx_buf.u_room.last_reg` |
+| 2 | -52 ps | 64 | `u_sess_exec.cc_rec` | `u_rtx_buf.u_room.full_reg` |
+| 3 | -37 ps | 64 | `u_sess_exec.cc_rec` | `sess_drained` |
+| 4 | +6 ps | 640 | `u_sess_exec.cc_rec` | `u_rtx_buf.frames_reg` |
+| 5 | +61 ps | 512 | `u_rtx_buf.u_room.held_cells_reg` | `u_tx_sched.u_tbucket.tokens_reg` |
 
-The families come from the same netlist through the report's family listing,
-which was added after that run and read the saved netlist with the target's
-own OpenSTA script. Before the changes of this and the previous release, the
-same target failed: 3.00 ns with 910 failing endpoints (execute stage's final
-record to the credit mirror field), then 2.88 ns with 1,003 failing endpoints
-on commit e83cd05 (final record to the record output). Those runs named only
-their three worst paths, all of one family, so no family table exists for
-them.
+The same target met the period on commit 1284da5 (2.31 ns, +231 ps, 525,663
+cells), where the worst family was the fifth above. The cause of the new
+family has not been traced and no second attempt was made on this release.
+The trigger path from `s_trig_session` to `s_trig_accept` keeps +97 ps with
+512 ps outside on each side.
 
 ### Layout
 
@@ -319,11 +317,13 @@ with 251 ps of hold still missing (see `doc/layout.rst`). The other seven units
 have not been laid out. The method, the constraints and the stage figures are
 in `doc/layout.rst`.
 
-The gate-level checks ran on commit 031dc0f at the layout size (figures in
-`doc/layout.rst`, Gate-level checks). `make gate-reset` passes on the flat
-netlist in Icarus. `e2e_basic` at seed 1 passes on a netlist from the same
-synthesis with the units kept as modules, and its pcap file equals the RTL
-run's at the same size and seed. Both testbenches were built with the
-commands of `make gate-e2e`, but the target has not yet run from start to end.
+`make gate-reset` passes on the flat netlist of commit 7f999c8 in Icarus
+(figures in `doc/layout.rst`, Gate-level checks). `make gate-e2e` was not run
+on this release, because its synthesis and 70-minute build did not fit beside
+the layout and the full-size synthesis. On commit 031dc0f `e2e_basic` at
+seed 1 passed on a netlist with the units kept as modules, and its pcap file
+equalled the RTL run's at the same size and seed. Those testbenches were built
+with the commands of `make gate-e2e`, but the target has not yet run from
+start to end.
 
 Not measured yet: timing after layout of any unit other than `otoe_regs` and `otoe_timer_wheel`, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
