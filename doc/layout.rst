@@ -164,18 +164,22 @@ machine. The hold buffers are about a sixth of the unit's cells, so a smaller
 margin may do for the larger units.
 
 ``otoe_regs`` and ``otoe_timer_wheel`` were last laid out on the RTL of
-commit ``0bae232`` with the final constraints, which ``make pnr-sdc`` wrote
-from ``make synth-units`` on that RTL, on four cores, and both passed
-(``make pnr-report``). The regs unit has 27,495 cells, 3,508 um2 at 49.0%, no
-DRC violation, no unrouted net, no port without a delay, setup slack +194 ps
-at WC and +626 ps at BC and hold slack +97 ps at WC and +31 ps at BC. Its
-worst setup path starts at ``cnt_fp``, and its worst hold path at BC ends at
-``td_data``. The run took 41 minutes, 30 of them in detailed routing at
-8.7 GB. The timer wheel has 10,206 cells, 1,350 um2 at 46.1%, no DRC
-violation, no unrouted net, no port without a delay, setup slack +725 ps at
-WC and +1,003 ps at BC and hold slack +89 ps at WC and +37 ps at BC, with its
-worst setup path ending at ``ts_now``. It took 12 minutes, with the router at
-4.1 GB. Earlier runs on older constraints had passed with similar figures:
+commit ``7f999c8`` with the final constraints, which ``make pnr-sdc`` wrote
+from ``make synth`` on that RTL, and both passed (``make pnr-report``). The
+timer wheel ran on the constraints of commit ``ff1d21c``, whose timer wheel
+section is the same as the final one. The regs unit has 27,488 cells,
+3,509 um2 at 49.0%, no DRC violation, no unrouted net, no port without a
+delay, setup slack +184 ps at WC and +622 ps at BC and hold slack +99 ps at
+WC and +31 ps at BC. The run took 125 minutes on three cores of a machine
+shared with the full-size synthesis, 79 of them in detailed routing at
+9.6 GB. The timer wheel has 10,216 cells, 1,349 um2 at 46.0%, no DRC
+violation, no unrouted net, no port without a delay, setup slack +775 ps at
+WC and +1,052 ps at BC and hold slack +88 ps at WC and +39 ps at BC. It took
+12 minutes, with the router at 4.1 GB. Earlier runs on the constraints of
+commit ``0bae232`` had passed with similar figures: the regs unit with
+27,495 cells (setup +194 ps and +626 ps, hold +97 ps and +31 ps), and the
+timer wheel with 10,206 cells (setup +725 ps and +1,003 ps, hold +89 ps and
++37 ps). Earlier runs on older constraints had passed with similar figures:
 the regs unit on those of commit ``21b817f`` with 27,258 cells (setup +274 ps
 and +653 ps, hold +101 ps and +31 ps), and the timer wheel on those of commit
 ``ff6fef6`` with 10,198 cells (setup +668 ps and +942 ps, hold +84 ps and
