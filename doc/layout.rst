@@ -179,10 +179,10 @@ WC and +1,052 ps at BC and hold slack +88 ps at WC and +39 ps at BC. It took
 commit ``0bae232`` had passed with similar figures: the regs unit with
 27,495 cells (setup +194 ps and +626 ps, hold +97 ps and +31 ps), and the
 timer wheel with 10,206 cells (setup +725 ps and +1,003 ps, hold +89 ps and
-+37 ps), and before that the regs unit on the constraints of commit ``21b817f`` with 27,258 cells (setup +274 ps
-and +653 ps, hold +101 ps and +31 ps), and the timer wheel on those of commit
-``ff6fef6`` with 10,198 cells (setup +668 ps and +942 ps, hold +84 ps and
-+36 ps).
++37 ps), and before that the regs unit on the constraints of commit
+``21b817f`` with 27,258 cells (setup +274 ps and +653 ps, hold +101 ps and
++31 ps) and the timer wheel on those of commit ``ff6fef6`` with 10,198 cells
+(setup +668 ps and +942 ps, hold +84 ps and +36 ps).
 
 ``otoe_sess_table`` (8 sessions, 20% utilisation) failed in its first run, on
 the RTL of commit ``1284da5``, at clock tree synthesis. Hold repair stopped at

@@ -1881,8 +1881,8 @@ tests (``rtx_phase`` to ``fill_phase_8s``) were run the same way.
 ``fill_98_64_8s`` missed 98% in their first window, where the host DMA's ring
 reads held back the payload reads, and now reach 98% in every window at both
 seeds. ``fill_phase_8s`` passed before the mends too, so it does not
-reproduce the phase fault it was written for. ``hold_syn_rst`` and ``hold_flood`` pass. At seeds 1 and 2 ``hold_flood``
-measured 63 of 63 resends, the largest 13 cycles against 16, and started the
+reproduce the phase fault it was written for. ``hold_syn_rst`` and
+``hold_flood`` pass. At seeds 1 and 2 ``hold_flood`` measured 63 of 63 resends, the largest 13 cycles against 16, and started the
 first SEND frame of every trial exactly 23 cycles after the last candidate
 ACK, with no SEND frame under a hold. The longest idle run with a ready
 message waiting was 831 cycles at seed 1 and 830 at seed 2. The other
@@ -1932,26 +1932,21 @@ frame carried. At seed 1 a pure ACK of session 1 was taken with ACK number
 number, window and sequence and sent an exact repeat of the frame, which the
 pcap check flagged. These fail, each on the list with its figures:
 
-* ``loss_scale`` (outside CI, ``make test-loss-scale``): the test now sends
-  host messages in bursts per session, starts its window-scale-14 sessions
-  below 2^32 and requires 100 fast or SACK resends measured against the
-  rule. At seed 1 (885,955 cycles, 23 minutes of wall clock on a loaded
-  machine) the channel dropped 315 segments towards the peer and 300 towards
-  the engine, every stream was exact and all 285 resends were explained by
-  the channel, but only 21 resends were measured, and 3 of them were over
-  the rule, the largest 234 cycles after its ACK against a bound of 35
-  (session 60). In each of the three a builder frame of another session
-  started 2 to 4 cycles after the ACK. The cause has not been traced. The
-  other 184 loss points of the sender model were left out as ACKed or after
-  an RTO, and the test counted a loss point as after an RTO when its session
-  had seen an RTO at any earlier time. With 64 sessions and a tail loss now
-  and then, most sessions have had one early in the run, so most fast and
-  SACK resends were never measured. The test now leaves a loss point out
-  only when an RTO strikes while it waits for its resend, and it sends
-  bursts of 12 to 24 messages with 64 SENDs waiting. The changed test has
-  not been run yet, so the figures above are those of the earlier version.
-  The pcap check flags 19 frames, the first a duplicate ACK, and which of
-  them are the engine's has not been traced either.
+* ``loss_scale`` (outside CI, ``make test-loss-scale``): the test sends
+  host messages in bursts of 12 to 24 per session with 64 SENDs waiting,
+  starts its window-scale-14 sessions below 2^32, leaves a loss point out of
+  the measurement only when an RTO strikes while it waits for its resend, and
+  requires 100 fast or SACK resends measured against the rule. On commit
+  7f999c8 (about 2 minutes of wall clock a seed) every stream is exact and
+  every resend is explained by the channel at both seeds, but 5 of 98
+  measured resends at seed 1 and 6 of 105 at seed 2 start later than the
+  rule allows. Ten are 1 to 7 cycles over. At seed 2 the resend of session 9
+  (cycle 28802) is 124 cycles over, behind a builder frame of the same
+  session that started 23 cycles after the ACK, after the 20-cycle builder
+  hold had ended. Seed 1 measured 98 resends where the test wants 100. The
+  late starts have not been traced. The pcap check flags 8 frames at seed 1
+  and 6 at seed 2, the first of each a duplicate ACK, and which of them are
+  the engine's has not been traced either.
 * Covergroup sampling (``cover_sampling``). With a clocking event,
   Verilator tests a covergroup's ``iff`` condition before the clock edge's
   updates but reads its coverpoints after them. This made ``cg_lifecycle``
@@ -2098,11 +2093,15 @@ These are listed so that they are not lost. No test fails on them unless
 noted.
 
 * Timing of the top at full size, from ``make synth-full`` before layout on
-  commit 1284da5: no failing endpoint, worst path 2.31 ns from the cell room's
-  held count to the scheduler's token bucket, 10 ps over the 2.3 ns aim, and
-  2,572 endpoints with less than 512 ps of slack. The earlier failures (3.00
-  and 2.88 ns in the execute stage) are gone. Every unit meets the period
-  alone at full size (``make synth-full-<unit>``).
+  commit 7f999c8: worst path 2.63 ns, 67 failing endpoints, every one from
+  the execute stage's record output to the retransmission buffer
+  (``cc_rec`` to the room's last and full flags) and to the drained flag, and
+  4,638 endpoints with less than 512 ps of slack (``synth_full_top`` in the
+  known-issues list). The cause has not been traced. On commit 1284da5 the
+  same target had no failing endpoint and a worst path of 2.31 ns, from the
+  cell room's held count to the scheduler's token bucket. The units alone
+  at full size (``make synth-full-<unit>``) were last run on older trees and
+  met the period.
 * Timing and area of the execute stages, from ``make synth`` before
   layout at 8 sessions on commit 7f999c8: the worst path is 1.89 ns, under
   the 1.9 ns aim and the 2.56 ns period, from the count of lost holes

@@ -203,9 +203,9 @@ slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
 The full size is 64 sessions, 2,048 cells and 256 templates, from
 `make synth-full-<unit>` on older trees: commit ca145bd for the fast path,
 the execute stage, rx parse, the scheduler and the retransmission buffer,
-da74dc3 for the host DMA and 58ca6e3 for the others. These full-size unit figures were not rerun on
-this release (the execute stage, rx deliver, the scheduler and the host DMA
-changed since).
+da74dc3 for the host DMA and 58ca6e3 for the others. These full-size unit
+figures were not rerun on this release (the execute stage, rx deliver, the
+scheduler and the host DMA changed since).
 No unit has a failing endpoint at either size. The scheduler keeps its
 32-entry retransmission request queue in flops, 1,024 of them for the sequence
 numbers alone, and compares all 32 entries with each acknowledgement, and it
