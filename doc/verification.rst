@@ -1626,6 +1626,8 @@ instead, and each lemma ties one ledger to one register of the room.
      - ``smtbmc`` with bitwuzla, 1-induction
      - proved
    * - ``rtx_room_bound``
+     - none (the ledgers that ``rtx_room_counts`` compares with
+       ``otoe_rtx_room``)
      - The ledgers of ``rtx_room_counts`` (no room in this harness): for any
        session the solver picks, its ledger, the ledger of all other
        sessions and the free cells add up to the 16 cells, each stays
