@@ -948,6 +948,7 @@ endtask
 `OTOE_TEST("rtx_phase", t_rtx_phase())
 `OTOE_TEST("rto_partial", t_rto_partial())
 `OTOE_TEST("sack_own_frame", t_sack_own_frame())
+`OTOE_TEST("ack_behind_data", t_ack_behind_data())
 `OTOE_TEST("sack_hole_range", t_sack_hole_range())
 `OTOE_TEST("fill_phase_8s", t_fill_phase())
 `OTOE_TEST("hold_flood", t_hold_flood())

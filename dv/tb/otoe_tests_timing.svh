@@ -1,4 +1,4 @@
-// Retransmission timing against the session's own and other builder frames, recovery after an RTO, SACK ranges, fill at 8 sessions
+// Retransmission timing against the session's own and other builder frames and other sessions' peer data, recovery after an RTO, SACK ranges, fill at 8 sessions
 
 // Sessions with their own options: bit s of sack_mask gives session s SACK
 // and bit s of ts_mask timestamps.
@@ -504,6 +504,187 @@ task automatic t_sack_own_frame();
   end
   $display("sack_own_frame: %0d of %0d trials measured, largest %0d cycles against a bound of %0d, %0d over the rule",
            measured, planned, dr25_max, dr25_max_bound, dr25_over);
+  if (measured != planned) fail_now($sformatf("%0d of %0d trials measured", measured, planned));
+  final_checks();
+endtask
+
+// A data segment of peer s with len bytes, queued on the receive port
+function automatic otoe_rx_item peer_data_item(otoe_rng rng, int s, int len);
+  otoe_peer_sess ps = env.peer.by_index(s);
+  otoe_seg       g = env.peer.make(ps, TCP_ACK | TCP_PSH, env.cycle);
+  otoe_rx_item   it;
+  for (int j = 0; j < len; j++) begin
+    byte unsigned v = 8'(rng.next32());
+    g.payload.push_back(v);
+    ps.out.push_back(v);
+  end
+  if (ps.snd_una == ps.snd_nxt) ps.progress_cycle = env.cycle;
+  ps.snd_nxt += 32'(len);
+  if (seq_lt(ps.snd_max, ps.snd_nxt)) ps.snd_max = ps.snd_nxt;
+  ps.ack_pending  = 0;
+  ps.unacked_segs = 0;
+  env.add_rx_msg(s, len);
+  it = env.mac_rx.send_item(g.build());
+  env.rx_log.push_back(it);
+  if (env.rx_log.size() > 256) void'(env.rx_log.pop_front());
+  return it;
+endfunction
+
+// Figures of ack_behind_data
+int behind_max = -1;
+int behind_over = 0;
+
+// One NewReno fast retransmission on session s whose third duplicate ACK
+// comes right behind data segments of the sessions in others. The data
+// segments go back to back and the ACK's first beat follows the last one's
+// last beat after gap idle cycles. Returns the latency, or -1.
+task automatic behind_data_trial(otoe_rng rng, int trial, int s, int others[$], int gap,
+                                 output int lat);
+  otoe_peer_sess ps = env.peer.by_index(s);
+  int            n = 4 + rng.range(0, 2);
+  int            lens[$];
+  bit     [31:0] seq;
+  bit            entry = 0;
+  longint        limit;
+  longint        d;
+  longint        data_start;
+  int            idle;
+  otoe_rx_item   second;
+  otoe_rx_item   data[$];
+  otoe_rx_item   third;
+  otoe_tx_rec    r;
+  string         what = "";
+  string         label;
+  lat = -1;
+  foreach (others[i]) begin
+    lens.push_back(rng.range(64, 400));
+    if (i != 0) what = {what, " and "};
+    what = {what, $sformatf("%0d bytes of session %0d", lens[i], others[i])};
+  end
+  label = $sformatf("trial %0d, session %0d behind %s, gap %0d", trial, s, what, gap);
+
+  `OTOE_WAIT(trial_idle() && rx_all_delivered() && !env.watch.get(s).in_recovery, 40000,
+             {"quiet before a trial:", not_settled()})
+  env.watch.points = {};
+
+  // n segments, the first lost, and the peer owing the duplicate ACKs
+  ps.hold_dupacks        = 1;
+  ps.dupacks_owed        = 0;
+  env.to_peer.pick_port  = remote_port(s);
+  env.to_peer.pick_nth   = 0;
+  env.to_peer.pick_count = 0;
+  env.to_peer.pick_keep  = 0;
+  env.to_peer.picked     = 0;
+  env.to_peer.kept       = {};
+  for (int k = 0; k < n; k++) host_send(s, random_bytes(rng, 100 + rng.range(0, 200)));
+  `OTOE_WAIT(env.to_peer.picked && ps.dupacks_owed >= n - 1 && env.to_peer.items.size() == 0,
+             20000, $sformatf("%s: %0d segments after the lost one at the peer", label, n - 1))
+  if (!(env.to_peer.picked && ps.dupacks_owed >= n - 1)) begin
+    env.to_peer.pick_port = -1;
+    flush_dupacks(ps);
+    return;
+  end
+  seq = env.to_peer.picked_seq;
+
+  // first two duplicate ACKs
+  send_window_ack(ps);
+  void'(send_dupack(ps));
+  second = send_dupack(ps);
+  `OTOE_WAIT(second.end_cycle >= 0, 4000, $sformatf("%s: first two duplicate ACKs", label))
+  wait_cycles(30 + rng.range(0, 30));
+  if (find_resend(s, seq, 0) != null)
+    fail_now($sformatf("%s: seq %0d resent after two duplicate ACKs", label, seq));
+  if (!env.mac_rx.idle() || env.mac_tx.busy())
+    fail_now($sformatf("%s: ports not idle before the data", label));
+
+  // the data and the third duplicate ACK, on an idle transmit port
+  env.mac_rx.gap_fixed = 0;
+  foreach (others[i]) data.push_back(peer_data_item(rng, others[i], lens[i]));
+  third = env.mac_rx.send_item(env.peer.owed_dupack(ps, env.cycle), 0, "dupack");
+  ps.hold_dupacks = 0;
+  ps.dupacks_owed = 0;
+  limit = env.cycle + 3000;
+  while (third.end_cycle < 0 && env.cycle < limit) begin
+    @(negedge clk);
+    if (env.mac_rx.cur == data[$]) env.mac_rx.gap_fixed = gap;
+  end
+  env.mac_rx.gap_fixed = -1;
+  if (third.end_cycle < 0) begin
+    fail_now($sformatf("%s: third duplicate ACK not on the receive port", label));
+    return;
+  end
+  d          = third.end_cycle;
+  data_start = data[0].end_cycle - frame_beats(data[0].bytes) + 1;
+  idle       = int'(d - frame_beats(third.bytes) - data[$].end_cycle);
+  if (idle != gap)
+    fail_now($sformatf("%s: the ACK started %0d idle cycles after the data", label, idle));
+  for (int i = 1; i < data.size(); i++)
+    if (data[i].end_cycle - frame_beats(data[i].bytes) != data[i-1].end_cycle)
+      fail_now($sformatf("%s: data segments %0d and %0d not back to back", label, i - 1, i));
+
+  // The sender model must see the ACK enter recovery, so that the rule applies.
+  foreach (env.watch.points[i]) begin
+    otoe_loss_point p = env.watch.points[i];
+    if (p.session == s && p.seq == seq && p.cycle == d && p.why == "recovery entry") entry = 1;
+  end
+  if (!entry) fail_now($sformatf("%s: the sender model found no recovery entry at the ACK", label));
+
+  `OTOE_WAIT(find_resend(s, seq, 0) != null, 8000, $sformatf("%s: resend of seq %0d", label, seq))
+  r = find_resend(s, seq, 0);
+  env.watch.points = {};
+  if (r == null) return;
+  if (r.f.present[0] <= d) begin
+    fail_now($sformatf("%s: seq %0d resent at %0d, before the ACK ended at %0d", label, seq,
+                       r.f.present[0], d));
+    return;
+  end
+  foreach (env.tx_hist[i]) begin
+    otoe_tx_rec o = env.tx_hist[i];
+    if (o != r && o.f.last_xfer >= data_start && o.f.present[0] < r.f.present[0])
+      fail_now($sformatf("%s: a frame of session %0d started %0d cycles after the ACK, the transmit port was not idle",
+                         label, o.session, o.f.present[0] - d));
+  end
+  lat = int'(r.f.present[0] - d);
+  $display("ack_behind_data: %s, ACK ended at %0d, resend %0d cycles after it", label, d, lat);
+  if (lat > behind_max) behind_max = lat;
+  if (lat > 16) behind_over++;
+  void'(dr25_rule(label, d, r));
+endtask
+
+// Fast retransmission behind peer data of other sessions: eight sessions,
+// NewReno, timestamps on the even ones, tready high. The third duplicate ACK
+// follows one data segment of another session in the first eight trials and
+// two back-to-back segments of two other sessions in the last eight.
+task automatic t_ack_behind_data();
+  otoe_rng rng = new(64'(seed));
+  int      planned = 0;
+  int      measured = 0;
+  timing_up(8, 0, 'b0101_0101);
+  timing_loss_mode();
+  reg_wr(R_RTO_MIN, 400);
+  env.mac_tx.ready_pct = 100;
+
+  // The sender model counts duplicate ACKs only once it has seen the
+  // session's own data and the peer's window, so every session sends first.
+  for (int s = 0; s < 8; s++) warm_up(s, 1);
+
+  for (int k = 0; k < 16; k++) begin
+    int s = rng.range(0, 7);
+    int others[$];
+    int lat;
+    while (others.size() < (k < 8 ? 1 : 2)) begin
+      int  b = rng.range(0, 7);
+      bit  taken = b == s;
+      foreach (others[i]) if (others[i] == b) taken = 1;
+      if (!taken) others.push_back(b);
+    end
+    behind_data_trial(rng, k, s, others, k % 5, lat);
+    planned++;
+    if (lat >= 0) measured++;
+  end
+  wait_quiet(100000);
+  $display("ack_behind_data: %0d of %0d trials measured, largest %0d cycles after the ACK, %0d over 16",
+           measured, planned, behind_max, behind_over);
   if (measured != planned) fail_now($sformatf("%0d of %0d trials measured", measured, planned));
   final_checks();
 endtask
