@@ -972,7 +972,8 @@ header.
 Events reach the pipeline in frame order. A late event is queued ten cycles
 after its frame's last beat, and the next frame can be decided one cycle after
 its own last beat, so the parser holds an early event while the frame before it
-is matched and undecided. The 8-cycle spacing would delay that event anyway.
+is matched and undecided. The early event then follows the late one without the
+8-cycle spacing, described below.
 ``rxd_session`` names the oldest matched frame between its last beat and
 acceptance, which is the next event to be offered.
 
@@ -990,7 +991,8 @@ acceptance, which is the next event to be offered.
    * - verdict and descriptor
      - 8 cycles after the last beat
    * - receive event queue (``otoe_rx_evq``)
-     - 4 events, offered at least 8 cycles apart
+     - 4 events, offered at least 8 cycles apart, except an early event right
+       behind a late one
    * - shortest frame accepted
      - 60 bytes
 
@@ -999,6 +1001,17 @@ PORT_IP, passes the VLAN rule, is an unfragmented IPv4 TCP segment with good
 checksums and options, and hits the CAM. The event queue's 8-cycle spacing runs
 from the start of an offer, so a wait for ``ready`` eats into the next gap and
 back-to-back minimum frames keep their pace.
+
+An early event whose offer would start right after a late event's offer does
+not wait for the spacing. A late event is offered about 11 cycles after its
+frame's last beat, and the frame of the early event behind it ended at least 8
+cycles after that frame, so the pair still comes no faster than its frames
+did. Without this, a duplicate ACK that ends 8 or 9 cycles behind a data
+segment of another session would enter the pipeline 10 cycles after its last
+beat instead of 2, and its resend would start up to 8 cycles beyond the
+Retransmission timing rule of the Interface specification. The next offer
+after the early one waits the full spacing again, so at most two events are
+offered in any 8 cycles.
 
 The event queue never holds more than two events, so its four entries leave two
 spare and no segment is dropped at line rate. The bound follows from three
@@ -1019,6 +1032,8 @@ An offer starts once the queue is not empty and 8 cycles have passed since the
 previous offer started, so offer ``k`` starts at ``o[k] = max(p[k] + 1,
 o[k-1] + 8)``. Unrolled, ``o[k]`` is ``1 + p[j] + 8*(k - j)`` for some earlier
 or equal ``j``, which is at most ``1 + e[j] + 10 + 8*(k - j) <= e[k] + 11``.
+An early event right behind a late one can only start its offer sooner than
+this.
 Event ``k`` leaves by ``o[k] + 3 <= e[k] + 14``, while event ``k + 2`` is
 pushed no earlier than ``e[k] + 16``. So event ``k`` has always left before
 event ``k + 2`` arrives, and the queue holds at most events ``k + 1`` and

@@ -662,6 +662,7 @@ module otoe_rx_event #(
       .push        (ev_push || early_fire),
       .push_session(early_fire ? early_sid : pfd_session_reg),
       .push_data   (early_fire ? early_body : push_body),
+      .push_late   (!early_fire),
       .count       (evq_count),
       .rxe_valid   (rxe_valid),
       .rxe_ready   (rxe_ready),

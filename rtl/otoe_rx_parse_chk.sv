@@ -131,8 +131,41 @@ module otoe_rx_parse_chk #(
     end
   end
 
+  // Late flag of every queued event, in push order, and of the event last offered
+  logic [EVQ_DEPTH-1:0] late_q;
+  logic [2:0] late_n;
+  logic last_offer_late;
+  wire rxe_take = rxe_valid && rxe_ready;
+  wire ev_push_any = early_push || late_push;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      late_n <= '0;
+      last_offer_late <= 1'b0;
+    end else begin
+      if (rxe_offer) last_offer_late <= late_q[0];
+      case ({ev_push_any, rxe_take})
+        2'b10: begin
+          late_q[late_n[1:0]] <= late_push;
+          late_n <= late_n + 1'b1;
+        end
+        2'b01: begin
+          late_q <= late_q >> 1;
+          late_n <= late_n - 1'b1;
+        end
+        2'b11: begin
+          late_q <= late_q >> 1;
+          late_q[late_n[1:0]-1'b1] <= late_push;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Only an early event right behind a late one may come sooner
   a_rxe_spacing :
-  assert property (@(posedge clk) disable iff (rst) rxe_offer |-> since_offer >= 4'd8)
+  assert property (@(posedge clk) disable iff (rst)
+      rxe_offer |-> since_offer >= 4'd8 || (!late_q[0] && last_offer_late))
   else fail("receive events offered closer than eight cycles");
 
   a_evq_bound :
