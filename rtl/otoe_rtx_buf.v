@@ -42,6 +42,7 @@ module otoe_rtx_buf #(
     rbu_op,
     rbu_seq,
     lk_valid,
+    lk_maybe,
     lk_session,
     lk_seq,
     ah_valid,
@@ -121,6 +122,7 @@ module otoe_rtx_buf #(
   input wire [SEQ_W-1:0] rbu_seq;
 
   input wire lk_valid;
+  input wire lk_maybe;
   input wire [SID_W-1:0] lk_session;
   input wire [SEQ_W-1:0] lk_seq;
   input wire ah_valid;
@@ -272,6 +274,7 @@ module otoe_rtx_buf #(
   wire [          LTAG_W-1:0] lk_req_tag;
   wire [           SID_W-1:0] lk_req_session;
   wire [           KEY_W-1:0] lk_req_key;
+  wire                        lk_busy;
   wire                        lk_meta_valid;
   wire [           CID_W-1:0] lk_meta_cell;
   wire                        lk_out_valid;
@@ -630,6 +633,7 @@ module otoe_rtx_buf #(
       .clk             (clk),
       .rst             (rst),
       .lk_req_valid    (lk_req_valid),
+      .lk_busy         (lk_busy),
       .lk_req_tag      (lk_req_tag),
       .lk_req_session  (lk_req_session),
       .lk_req_key      (lk_req_key),
@@ -701,6 +705,7 @@ module otoe_rtx_buf #(
 
   // Lookup hints: the loss report first, else the ACK number of a segment without payload
   wire hint_valid = lk_valid || ah_valid;
+  wire hint_maybe = lk_maybe || ah_valid;
   wire [SID_W-1:0] hint_session = lk_valid ? lk_session : ah_session;
   wire [SEQ_W-1:0] hint_seq = lk_valid ? lk_seq : ah_seq;
 
@@ -711,6 +716,7 @@ module otoe_rtx_buf #(
       .clk           (clk),
       .rst           (rst),
       .lk_valid      (hint_valid),
+      .lk_maybe      (hint_maybe),
       .lk_session    (hint_session),
       .lk_seq        (hint_seq),
       .rr_req_valid  (rr_req_valid),
@@ -730,6 +736,7 @@ module otoe_rtx_buf #(
       .rr_stale      (rr_stale),
       .rr_abort      (rr_abort),
       .lk_req_valid  (lk_req_valid),
+      .lk_busy       (lk_busy),
       .lk_req_tag    (lk_req_tag),
       .lk_req_session(lk_req_session),
       .lk_req_key    (lk_req_key),

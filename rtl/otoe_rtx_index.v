@@ -13,6 +13,7 @@ module otoe_rtx_index #(
     clk,
     rst,
     lk_req_valid,
+    lk_busy,
     lk_req_tag,
     lk_req_session,
     lk_req_key,
@@ -89,6 +90,7 @@ module otoe_rtx_index #(
   input wire rst;
 
   input wire lk_req_valid;
+  input wire lk_busy;
   input wire [LTAG_W-1:0] lk_req_tag;
   input wire [SID_W-1:0] lk_req_session;
   input wire [KEY_W-1:0] lk_req_key;
@@ -414,13 +416,13 @@ module otoe_rtx_index #(
           if (init_row_reg == SESSIONS[SID_W-1:0] - 1'b1) begin
             init_busy_next = 1'b0;
           end
-        end else if (hold_reg && hold_retry_reg && !lk_req_valid) begin
+        end else if (hold_reg && hold_retry_reg && !lk_busy) begin
           q_resume        = 1'b1;
           hold_retry_next = 1'b0;
           sum_ren         = 1'b1;
           sum_raddr       = hold_session_reg;
           q_state_next    = Q_SUM;
-        end else if (op_valid && !lk_req_valid && !(hold_reg && op_kind == OP_COMMIT)) begin
+        end else if (op_valid && !lk_busy && !(hold_reg && op_kind == OP_COMMIT)) begin
           op_ready     = 1'b1;
           sum_ren      = 1'b1;
           sum_raddr    = op_session;

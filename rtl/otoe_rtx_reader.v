@@ -12,6 +12,7 @@ module otoe_rtx_reader #(
     clk,
     rst,
     lk_valid,
+    lk_maybe,
     lk_session,
     lk_seq,
     rr_req_valid,
@@ -31,6 +32,7 @@ module otoe_rtx_reader #(
     rr_stale,
     rr_abort,
     lk_req_valid,
+    lk_busy,
     lk_req_tag,
     lk_req_session,
     lk_req_key,
@@ -86,6 +88,7 @@ module otoe_rtx_reader #(
   input wire rst;
 
   input wire lk_valid;
+  input wire lk_maybe;
   input wire [SID_W-1:0] lk_session;
   input wire [SEQ_W-1:0] lk_seq;
 
@@ -107,6 +110,7 @@ module otoe_rtx_reader #(
   input wire rr_abort;
 
   output wire lk_req_valid;
+  output wire lk_busy;
   output wire [LTAG_W-1:0] lk_req_tag;
   output wire [SID_W-1:0] lk_req_session;
   output wire [KEY_W-1:0] lk_req_key;
@@ -460,6 +464,10 @@ module otoe_rtx_reader #(
   wire hint_issue = lk_valid && !own_issue && !hint_held && !hint_same;
 
   assign lk_req_valid   = own_issue || hint_issue;
+
+  // Every cycle that may issue a lookup, from state and valids alone, so that the index can
+  // give its port to an operation without waiting for the hint's sequence compares
+  assign lk_busy = (state_reg == R_IDLE && rr_req_valid) || state_reg == R_LOOK || lk_maybe;
   assign lk_req_tag     = own_issue ? {1'b0, epoch_next} : {1'b1, hint_epoch_reg + 1'b1};
   assign lk_req_session = own_issue ? session_next : lk_session;
   assign lk_req_key     = own_issue ? seq_next[KEY_W-1:0] : lk_seq[KEY_W-1:0];

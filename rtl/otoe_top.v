@@ -218,6 +218,7 @@ module otoe_top #(
   wire [              SEQ_W-1:0] rtq_end;
   wire                           rtq_afull;
   wire                           lk_valid;
+  wire                           lk_maybe;
   wire [              SID_W-1:0] lk_session;
   wire [              SEQ_W-1:0] lk_seq;
 
@@ -903,6 +904,7 @@ module otoe_top #(
       .rtq_end        (rtq_end),
       .rtq_afull      (rtq_afull),
       .lk_valid       (lk_valid),
+      .lk_maybe       (lk_maybe),
       .lk_session     (lk_session),
       .lk_seq         (lk_seq),
       .rxa_look       (rxa_look),
@@ -1033,6 +1035,7 @@ module otoe_top #(
       .rbu_op          (rbu_op),
       .rbu_seq         (rbu_seq),
       .lk_valid        (lk_valid),
+      .lk_maybe        (lk_maybe),
       .lk_session      (lk_session),
       .lk_seq          (lk_seq),
       .ah_valid        (rxh_valid),

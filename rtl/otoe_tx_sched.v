@@ -52,6 +52,7 @@ module otoe_tx_sched #(
     rtq_end,
     rtq_afull,
     lk_valid,
+    lk_maybe,
     lk_session,
     lk_seq,
     rxa_look,
@@ -224,6 +225,7 @@ module otoe_tx_sched #(
   input wire [SEQ_W-1:0] rtq_end;
   output wire rtq_afull;
   output wire lk_valid;
+  output wire lk_maybe;
   output wire [SID_W-1:0] lk_session;
   output wire [SEQ_W-1:0] lk_seq;
 
@@ -690,6 +692,9 @@ module otoe_tx_sched #(
   wire lk_from_rtq = rtq_valid && rtxq_empty && !in_below;
   assign lk_valid = lk_from_rtq || (rtxq_hint_reg && rtxq_ready && !head_dead);
   assign lk_session = lk_from_rtq ? rtq_session : head_session;
+
+  // A hint may come in this cycle, known without its seq compares, for the index's op port
+  assign lk_maybe = (rtq_valid && rtxq_empty) || (rtxq_hint_reg && rtxq_ready && !head_dead);
   assign lk_seq = lk_from_rtq ? rtq_seq : head_seq;
   assign rtq_afull = rtxq_afull_reg;
 

@@ -364,6 +364,7 @@ module otoe_rtx_buf_tb;
       .rbu_op          (rbu_op),
       .rbu_seq         (rbu_seq),
       .lk_valid        (lk_valid),
+      .lk_maybe        (lk_valid),
       .lk_session      (lk_session),
       .lk_seq          (lk_seq),
       .ah_valid        (1'b0),
