@@ -287,7 +287,9 @@ port. The frames ahead are the frame already on the wire at that cycle, queued
 fast-path frames, and every resend requested before this segment, whether by
 the same ACK or by another session. A frame is on the wire at that cycle when
 its first beat was presented in that cycle or earlier, so a frame that starts
-while the engine parses the ACK counts against the 16 cycles. A builder frame
+while the engine parses the ACK counts against the 16 cycles. Segments of
+other sessions that the port receives just ahead of the ACK, with or without
+payload, do not lengthen the 16 cycles. A builder frame
 whose first beat has not been presented never goes ahead of a resend, except a
 SYN or an RST, whether or not the output stage has taken it. Resends go out
 in the order in which they were requested, across sessions, and each starts no

@@ -1157,6 +1157,15 @@ files are named the same way in ``build/top/run/``. A single test runs as
        of hold and 3 to the first beat) and 3 cycles after the last beat of
        the frame before it. Every message must reach the peer exact.
        Each trial prints the SEND frames' first beats against the ACK
+   * - ``ack_behind_data``
+     - Eight NewReno sessions, the even ones with timestamps, and an idle
+       transmit port. In each of 16 trials a session loses the first of four
+       to six segments and its first two duplicate ACKs are taken. Then the
+       peers of other sessions send data (64 to 400 bytes, one segment in
+       trials 0 to 7 and two back to back from two sessions in trials 8 to
+       15), and the third duplicate ACK follows 0 to 4 idle cycles after the
+       last data beat. The ACK must end in the aimed cycle and the resend is
+       measured by the Retransmission timing rule
    * - ``hold_syn_rst``
      - NewReno sessions 0 (66-byte ACKs) and 1 (54-byte ACKs) in turn lose
        the first of four segments. With the host's polls held and a fixed
