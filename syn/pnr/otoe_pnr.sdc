@@ -1,6 +1,6 @@
 # Layout constraints of the units, written by syn/pnr/io_budget.py from the
 # boundary figures of make synth-units (syn/pnr/io_figures.tcl), do not edit
-# Syntheses of the RTL of commit 9a10741
+# Syntheses of the RTL of commit 7fb68d3
 
 # Engine clock, 390.625 MHz
 set clk_period 2560
@@ -89,10 +89,10 @@ switch -- [current_design] {
     set_output_delay -max 750 -clock clk_out [get_ports {scfg_data}]
     set_output_delay -min 0 -clock clk_out [get_ports {scfg_data}]
     # outputs, to otoe_fast_path, otoe_rtx_buf, otoe_rx_deliver, otoe_rx_parse, otoe_tx_sched
-    set_output_delay -max 780 -clock clk_out [get_ports {scfg_valid}]
+    set_output_delay -max 790 -clock clk_out [get_ports {scfg_valid}]
     set_output_delay -min 30 -clock clk_out [get_ports {scfg_valid}]
     # outputs, to otoe_fast_path, otoe_rtx_buf, otoe_rx_deliver, otoe_rx_parse, otoe_tx_sched
-    set_output_delay -max 870 -clock clk_out [get_ports {scfg_session}]
+    set_output_delay -max 880 -clock clk_out [get_ports {scfg_session}]
     set_output_delay -min 20 -clock clk_out [get_ports {scfg_session}]
     # outputs, to otoe_fast_path, otoe_rx_deliver
     set_output_delay -max 370 -clock clk_out [get_ports {td_valid}]
@@ -107,8 +107,8 @@ switch -- [current_design] {
     set_output_delay -max 320 -clock clk_out [get_ports {cfg_vlan_id}]
     set_output_delay -min 0 -clock clk_out [get_ports {cfg_vlan_id}]
     # outputs, to otoe_fast_path, otoe_rx_parse, otoe_tx_sched
-    set_output_delay -max 370 -clock clk_out [get_ports {cfg_port_mac}]
-    set_output_delay -min 10 -clock clk_out [get_ports {cfg_port_mac}]
+    set_output_delay -max 400 -clock clk_out [get_ports {cfg_port_mac}]
+    set_output_delay -min 0 -clock clk_out [get_ports {cfg_port_mac}]
     # outputs, to otoe_fast_path, otoe_rx_parse, otoe_tx_sched
     set_output_delay -max 930 -clock clk_out [get_ports {cfg_vlan_en}]
     set_output_delay -min 10 -clock clk_out [get_ports {cfg_vlan_en}]
@@ -226,20 +226,20 @@ switch -- [current_design] {
     set_input_delay -max 110 -clock clk_in [get_ports {preg_cfg preg_op preg_session}]
     set_input_delay -min 40 -clock clk_in [get_ports {preg_cfg preg_op preg_session}]
     # inputs, from otoe_rx_parse
-    set_input_delay -max 240 -clock clk_in [get_ports {rxe_valid}]
-    set_input_delay -min 70 -clock clk_in [get_ports {rxe_valid}]
-    # inputs, from otoe_rx_parse
-    set_input_delay -max 330 -clock clk_in [get_ports {rxe_session}]
+    set_input_delay -max 290 -clock clk_in [get_ports {rxe_session}]
     set_input_delay -min 60 -clock clk_in [get_ports {rxe_session}]
     # inputs, from otoe_rx_parse
-    set_input_delay -max 400 -clock clk_in [get_ports {rxe_data}]
+    set_input_delay -max 310 -clock clk_in [get_ports {rxe_valid}]
+    set_input_delay -min 70 -clock clk_in [get_ports {rxe_valid}]
+    # inputs, from otoe_rx_parse
+    set_input_delay -max 360 -clock clk_in [get_ports {rxe_data}]
     set_input_delay -min 60 -clock clk_in [get_ports {rxe_data}]
     # inputs, from otoe_rx_parse
-    set_input_delay -max 650 -clock clk_in [get_ports {rxd_valid}]
+    set_input_delay -max 730 -clock clk_in [get_ports {rxd_valid}]
     set_input_delay -min 50 -clock clk_in [get_ports {rxd_valid}]
     # inputs, from otoe_rx_parse
-    set_input_delay -max 1040 -clock clk_in [get_ports {rxd_session}]
-    set_input_delay -min 70 -clock clk_in [get_ports {rxd_session}]
+    set_input_delay -max 930 -clock clk_in [get_ports {rxd_session}]
+    set_input_delay -min 60 -clock clk_in [get_ports {rxd_session}]
     # inputs, from otoe_sess_exec
     set_input_delay -max 100 -clock clk_in [get_ports {ex_out_rec_wr ex_out_valid}]
     set_input_delay -min 40 -clock clk_in [get_ports {ex_out_rec_wr ex_out_valid}]
@@ -277,13 +277,13 @@ switch -- [current_design] {
     set_output_delay -max 1480 -clock clk_out [get_ports {mir_credit}]
     set_output_delay -min 70 -clock clk_out [get_ports {mir_credit}]
     # outputs, to otoe_fast_path, otoe_host_dma, otoe_regs, otoe_rtx_buf, otoe_rx_deliver, otoe_rx_parse, otoe_timer_wheel, otoe_tx_sched
-    set_output_delay -max 1430 -clock clk_out [get_ports {init_done}]
+    set_output_delay -max 1450 -clock clk_out [get_ports {init_done}]
     set_output_delay -min 0 -clock clk_out [get_ports {init_done}]
     # outputs, to otoe_fast_path, otoe_host_dma, otoe_rtx_buf, otoe_tx_sched through the glue of the top
-    set_output_delay -max 1580 -clock clk_out [get_ports {rbu_op rbu_valid}]
+    set_output_delay -max 1630 -clock clk_out [get_ports {rbu_op rbu_valid}]
     set_output_delay -min 10 -clock clk_out [get_ports {rbu_op rbu_valid}]
     # outputs, to otoe_fast_path, otoe_host_dma, otoe_rtx_buf, otoe_tx_sched through the glue of the top
-    set_output_delay -max 1630 -clock clk_out [get_ports {rbu_session}]
+    set_output_delay -max 1650 -clock clk_out [get_ports {rbu_session}]
     set_output_delay -min 10 -clock clk_out [get_ports {rbu_session}]
     # outputs, to otoe_fast_path, otoe_host_dma, otoe_tx_sched
     set_output_delay -max 610 -clock clk_out [get_ports {mir_mss}]
@@ -325,7 +325,7 @@ switch -- [current_design] {
     set_output_delay -max 250 -clock clk_out [get_ports {presp_valid}]
     set_output_delay -min 0 -clock clk_out [get_ports {presp_valid}]
     # outputs, to otoe_rtx_buf, otoe_tx_sched
-    set_output_delay -max 1300 -clock clk_out [get_ports {rbu_seq}]
+    set_output_delay -max 1230 -clock clk_out [get_ports {rbu_seq}]
     set_output_delay -min 10 -clock clk_out [get_ports {rbu_seq}]
     # outputs, to otoe_rx_deliver
     set_output_delay -max 180 -clock clk_out [get_ports {rxv_session}]
@@ -337,7 +337,7 @@ switch -- [current_design] {
     set_output_delay -max 1460 -clock clk_out [get_ports {rxv_data}]
     set_output_delay -min 10 -clock clk_out [get_ports {rxv_data}]
     # outputs, to otoe_rx_parse
-    set_output_delay -max 250 -clock clk_out [get_ports {rxe_ready}]
+    set_output_delay -max 220 -clock clk_out [get_ports {rxe_ready}]
     set_output_delay -min 0 -clock clk_out [get_ports {rxe_ready}]
     # outputs, to otoe_sess_exec
     set_output_delay -max 20 -clock clk_out [get_ports {ex_in_session}]
@@ -358,26 +358,26 @@ switch -- [current_design] {
     set_output_delay -max 60 -clock clk_out [get_ports {mir_ack_now mir_ctl}]
     set_output_delay -min 0 -clock clk_out [get_ports {mir_ack_now mir_ctl}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 110 -clock clk_out [get_ports {nsw_seq}]
-    set_output_delay -min 20 -clock clk_out [get_ports {nsw_seq}]
+    set_output_delay -max 120 -clock clk_out [get_ports {nsw_seq}]
+    set_output_delay -min 10 -clock clk_out [get_ports {nsw_seq}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 380 -clock clk_out [get_ports {wb_session}]
-    set_output_delay -min 30 -clock clk_out [get_ports {wb_session}]
-    # outputs, to otoe_tx_sched
-    set_output_delay -max 400 -clock clk_out [get_ports {nsw_valid}]
+    set_output_delay -max 360 -clock clk_out [get_ports {nsw_valid}]
     set_output_delay -min 60 -clock clk_out [get_ports {nsw_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 430 -clock clk_out [get_ports {wb_valid}]
-    set_output_delay -min 50 -clock clk_out [get_ports {wb_valid}]
-    # outputs, to otoe_tx_sched
-    set_output_delay -max 440 -clock clk_out [get_ports {nsw_session}]
+    set_output_delay -max 380 -clock clk_out [get_ports {nsw_session}]
     set_output_delay -min 40 -clock clk_out [get_ports {nsw_session}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 440 -clock clk_out [get_ports {wb_src}]
-    set_output_delay -min 50 -clock clk_out [get_ports {wb_src}]
+    set_output_delay -max 440 -clock clk_out [get_ports {wb_session}]
+    set_output_delay -min 20 -clock clk_out [get_ports {wb_session}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 480 -clock clk_out [get_ports {mir_closed}]
-    set_output_delay -min 40 -clock clk_out [get_ports {mir_closed}]
+    set_output_delay -max 440 -clock clk_out [get_ports {wb_src}]
+    set_output_delay -min 40 -clock clk_out [get_ports {wb_src}]
+    # outputs, to otoe_tx_sched
+    set_output_delay -max 440 -clock clk_out [get_ports {wb_valid}]
+    set_output_delay -min 50 -clock clk_out [get_ports {wb_valid}]
+    # outputs, to otoe_tx_sched
+    set_output_delay -max 470 -clock clk_out [get_ports {mir_closed}]
+    set_output_delay -min 50 -clock clk_out [get_ports {mir_closed}]
   }
   otoe_sess_exec {
     # inputs, from engine ports
@@ -423,16 +423,16 @@ switch -- [current_design] {
     set_output_delay -max 360 -clock clk_out [get_ports {ex_out_rec}]
     set_output_delay -min 0 -clock clk_out [get_ports {ex_out_rec}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1040 -clock clk_out [get_ports {rtq_end}]
-    set_output_delay -min 10 -clock clk_out [get_ports {rtq_end}]
-    # outputs, to otoe_tx_sched
-    set_output_delay -max 1100 -clock clk_out [get_ports {rtq_seq}]
+    set_output_delay -max 1070 -clock clk_out [get_ports {rtq_seq}]
     set_output_delay -min 0 -clock clk_out [get_ports {rtq_seq}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1540 -clock clk_out [get_ports {rtq_valid}]
-    set_output_delay -min 30 -clock clk_out [get_ports {rtq_valid}]
+    set_output_delay -max 1110 -clock clk_out [get_ports {rtq_end}]
+    set_output_delay -min 10 -clock clk_out [get_ports {rtq_end}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1570 -clock clk_out [get_ports {rtq_session}]
+    set_output_delay -max 1510 -clock clk_out [get_ports {rtq_valid}]
+    set_output_delay -min 20 -clock clk_out [get_ports {rtq_valid}]
+    # outputs, to otoe_tx_sched
+    set_output_delay -max 1590 -clock clk_out [get_ports {rtq_session}]
     set_output_delay -min 30 -clock clk_out [get_ports {rtq_session}]
   }
   otoe_timer_wheel {
@@ -455,7 +455,7 @@ switch -- [current_design] {
     set_input_delay -max 490 -clock clk_in [get_ports {tme_ready}]
     set_input_delay -min 40 -clock clk_in [get_ports {tme_ready}]
     # outputs, to otoe_fast_path, otoe_regs, otoe_sess_exec, otoe_tx_sched
-    set_output_delay -max 1460 -clock clk_out [get_ports {ts_now}]
+    set_output_delay -max 1420 -clock clk_out [get_ports {ts_now}]
     set_output_delay -min -20 -clock clk_out [get_ports {ts_now}]
     # outputs, to otoe_sess_table
     set_output_delay -max 80 -clock clk_out [get_ports {tme_data}]
@@ -490,7 +490,7 @@ switch -- [current_design] {
     set_input_delay -max 420 -clock clk_in [get_ports {rxe_ready}]
     set_input_delay -min 80 -clock clk_in [get_ports {rxe_ready}]
     # outputs, to engine ports, otoe_tx_sched
-    set_output_delay -max 1030 -clock clk_out [get_ports {s_axis_rx_tready}]
+    set_output_delay -max 1000 -clock clk_out [get_ports {s_axis_rx_tready}]
     set_output_delay -min 0 -clock clk_out [get_ports {s_axis_rx_tready}]
     # outputs, to otoe_regs
     set_output_delay -max 770 -clock clk_out [get_ports {evq_drop}]
@@ -499,14 +499,14 @@ switch -- [current_design] {
     set_output_delay -max 810 -clock clk_out [get_ports {cnt_rxp}]
     set_output_delay -min 0 -clock clk_out [get_ports {cnt_rxp}]
     # outputs, to otoe_rtx_buf
-    set_output_delay -max 1090 -clock clk_out [get_ports {rxh_valid}]
-    set_output_delay -min 50 -clock clk_out [get_ports {rxh_valid}]
+    set_output_delay -max 540 -clock clk_out [get_ports {rxh_seq}]
+    set_output_delay -min 20 -clock clk_out [get_ports {rxh_seq}]
     # outputs, to otoe_rtx_buf
-    set_output_delay -max 1360 -clock clk_out [get_ports {rxh_session}]
+    set_output_delay -max 550 -clock clk_out [get_ports {rxh_session}]
     set_output_delay -min 20 -clock clk_out [get_ports {rxh_session}]
     # outputs, to otoe_rtx_buf
-    set_output_delay -max 1380 -clock clk_out [get_ports {rxh_seq}]
-    set_output_delay -min 10 -clock clk_out [get_ports {rxh_seq}]
+    set_output_delay -max 1030 -clock clk_out [get_ports {rxh_valid}]
+    set_output_delay -min 40 -clock clk_out [get_ports {rxh_valid}]
     # outputs, to otoe_rx_deliver
     set_output_delay -max 90 -clock clk_out [get_ports {pbw_data}]
     set_output_delay -min 0 -clock clk_out [get_ports {pbw_data}]
@@ -550,20 +550,20 @@ switch -- [current_design] {
     set_output_delay -max 910 -clock clk_out [get_ports {rxa_ended}]
     set_output_delay -min -20 -clock clk_out [get_ports {rxa_ended}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1090 -clock clk_out [get_ports {rxa_end}]
-    set_output_delay -min 10 -clock clk_out [get_ports {rxa_end}]
-    # outputs, to otoe_tx_sched
-    set_output_delay -max 1110 -clock clk_out [get_ports {rxa_valid}]
+    set_output_delay -max 1070 -clock clk_out [get_ports {rxa_valid}]
     set_output_delay -min 10 -clock clk_out [get_ports {rxa_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1160 -clock clk_out [get_ports {rxa_pure}]
-    set_output_delay -min -20 -clock clk_out [get_ports {rxa_pure}]
+    set_output_delay -max 1130 -clock clk_out [get_ports {rxa_end}]
+    set_output_delay -min 10 -clock clk_out [get_ports {rxa_end}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1220 -clock clk_out [get_ports {rxa_doff}]
+    set_output_delay -max 1170 -clock clk_out [get_ports {rxa_doff}]
     set_output_delay -min 40 -clock clk_out [get_ports {rxa_doff}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1280 -clock clk_out [get_ports {rxa_ack}]
-    set_output_delay -min 40 -clock clk_out [get_ports {rxa_ack}]
+    set_output_delay -max 1190 -clock clk_out [get_ports {rxa_pure}]
+    set_output_delay -min -20 -clock clk_out [get_ports {rxa_pure}]
+    # outputs, to otoe_tx_sched
+    set_output_delay -max 1260 -clock clk_out [get_ports {rxa_ack}]
+    set_output_delay -min 50 -clock clk_out [get_ports {rxa_ack}]
     # outputs, unused by otoe_rx_deliver
     set_output_delay -max 0 -clock clk_out [get_ports {pbw_keep}]
     set_output_delay -min 0 -clock clk_out [get_ports {pbw_keep}]
@@ -615,7 +615,7 @@ switch -- [current_design] {
     set_output_delay -max 800 -clock clk_out [get_ports {cnt_rxd}]
     set_output_delay -min 0 -clock clk_out [get_ports {cnt_rxd}]
     # outputs, to otoe_rx_parse
-    set_output_delay -max 150 -clock clk_out [get_ports {pfd_stored}]
+    set_output_delay -max 140 -clock clk_out [get_ports {pfd_stored}]
     set_output_delay -min 0 -clock clk_out [get_ports {pfd_stored}]
     # outputs, to otoe_sess_exec
     set_output_delay -max 90 -clock clk_out [get_ports {fin_hold}]
@@ -635,11 +635,8 @@ switch -- [current_design] {
     set_input_delay -max 380 -clock clk_in [get_ports {hr_valid}]
     set_input_delay -min 60 -clock clk_in [get_ports {hr_valid}]
     # inputs, from otoe_host_dma, otoe_tx_sched through the glue of the top
-    set_input_delay -max 100 -clock clk_in [get_ports {hrel_len hrel_session}]
-    set_input_delay -min 40 -clock clk_in [get_ports {hrel_len hrel_session}]
-    # inputs, from otoe_host_dma, otoe_tx_sched through the glue of the top
-    set_input_delay -max 110 -clock clk_in [get_ports {hrel_valid}]
-    set_input_delay -min 40 -clock clk_in [get_ports {hrel_valid}]
+    set_input_delay -max 100 -clock clk_in [get_ports {hrel_len hrel_session hrel_valid}]
+    set_input_delay -min 40 -clock clk_in [get_ports {hrel_len hrel_session hrel_valid}]
     # inputs, from otoe_regs
     set_input_delay -max 100 -clock clk_in [get_ports {td_data td_valid tw_valid}]
     set_input_delay -min 40 -clock clk_in [get_ports {td_data td_valid tw_valid}]
@@ -653,10 +650,10 @@ switch -- [current_design] {
     set_input_delay -max 140 -clock clk_in [get_ports {scfg_data tw_template}]
     set_input_delay -min 50 -clock clk_in [get_ports {scfg_data tw_template}]
     # inputs, from otoe_rtx_buf
-    set_input_delay -max 690 -clock clk_in [get_ports {cells_avail}]
+    set_input_delay -max 680 -clock clk_in [get_ports {cells_avail}]
     set_input_delay -min 60 -clock clk_in [get_ports {cells_avail}]
     # inputs, from otoe_rtx_buf
-    set_input_delay -max 1060 -clock clk_in [get_ports {cells_room}]
+    set_input_delay -max 1030 -clock clk_in [get_ports {cells_room}]
     set_input_delay -min 60 -clock clk_in [get_ports {cells_room}]
     # inputs, from otoe_sess_table
     set_input_delay -max 100 -clock clk_in [get_ports {hs_wr_data hs_wr_valid init_done mir_credit mir_cwnd_lim mir_est mir_mss rel_len rel_valid}]
@@ -677,11 +674,8 @@ switch -- [current_design] {
     set_input_delay -max 110 -clock clk_in [get_ports {ts_now}]
     set_input_delay -min 40 -clock clk_in [get_ports {ts_now}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 100 -clock clk_in [get_ports {bf_raw}]
-    set_input_delay -min 40 -clock clk_in [get_ports {bf_raw}]
-    # inputs, from otoe_tx_sched
-    set_input_delay -max 110 -clock clk_in [get_ports {bf_ack bf_kind bf_lead_data bf_len bf_seq bf_session bf_tsecr bf_tsval}]
-    set_input_delay -min 40 -clock clk_in [get_ports {bf_ack bf_kind bf_lead_data bf_len bf_seq bf_session bf_tsecr bf_tsval}]
+    set_input_delay -max 110 -clock clk_in [get_ports {bf_ack bf_kind bf_lead_data bf_len bf_raw bf_seq bf_session bf_tsecr bf_tsval}]
+    set_input_delay -min 40 -clock clk_in [get_ports {bf_ack bf_kind bf_lead_data bf_len bf_raw bf_seq bf_session bf_tsecr bf_tsval}]
     # inputs, from otoe_tx_sched
     set_input_delay -max 140 -clock clk_in [get_ports {bf_pay_off}]
     set_input_delay -min 40 -clock clk_in [get_ports {bf_pay_off}]
@@ -692,38 +686,38 @@ switch -- [current_design] {
     set_input_delay -max 210 -clock clk_in [get_ports {tb_ok}]
     set_input_delay -min 50 -clock clk_in [get_ports {tb_ok}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 230 -clock clk_in [get_ports {nsq_rd_seq}]
-    set_input_delay -min 10 -clock clk_in [get_ports {nsq_rd_seq}]
-    # inputs, from otoe_tx_sched
-    set_input_delay -max 250 -clock clk_in [get_ports {bf_fin}]
+    set_input_delay -max 220 -clock clk_in [get_ports {bf_fin}]
     set_input_delay -min 60 -clock clk_in [get_ports {bf_fin}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 380 -clock clk_in [get_ports {bf_withdraw}]
-    set_input_delay -min 70 -clock clk_in [get_ports {bf_withdraw}]
+    set_input_delay -max 250 -clock clk_in [get_ports {nsq_rd_seq}]
+    set_input_delay -min 10 -clock clk_in [get_ports {nsq_rd_seq}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 400 -clock clk_in [get_ports {bf_beat_last}]
+    set_input_delay -max 340 -clock clk_in [get_ports {bf_store}]
+    set_input_delay -min 90 -clock clk_in [get_ports {bf_store}]
+    # inputs, from otoe_tx_sched
+    set_input_delay -max 370 -clock clk_in [get_ports {bf_beat_last}]
     set_input_delay -min 90 -clock clk_in [get_ports {bf_beat_last}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 430 -clock clk_in [get_ports {bf_store}]
-    set_input_delay -min 100 -clock clk_in [get_ports {bf_store}]
+    set_input_delay -max 400 -clock clk_in [get_ports {bf_rel}]
+    set_input_delay -min 60 -clock clk_in [get_ports {bf_rel}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 460 -clock clk_in [get_ports {bf_beat_keep}]
+    set_input_delay -max 420 -clock clk_in [get_ports {bf_beat_keep}]
     set_input_delay -min 70 -clock clk_in [get_ports {bf_beat_keep}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 480 -clock clk_in [get_ports {bf_rel}]
-    set_input_delay -min 50 -clock clk_in [get_ports {bf_rel}]
+    set_input_delay -max 510 -clock clk_in [get_ports {bf_withdraw}]
+    set_input_delay -min 100 -clock clk_in [get_ports {bf_withdraw}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 710 -clock clk_in [get_ports {bf_beat_data}]
-    set_input_delay -min 70 -clock clk_in [get_ports {bf_beat_data}]
+    set_input_delay -max 720 -clock clk_in [get_ports {bf_beat_valid}]
+    set_input_delay -min 30 -clock clk_in [get_ports {bf_beat_valid}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 750 -clock clk_in [get_ports {bf_beat_valid}]
-    set_input_delay -min 50 -clock clk_in [get_ports {bf_beat_valid}]
-    # inputs, from otoe_tx_sched
-    set_input_delay -max 770 -clock clk_in [get_ports {bf_lead_ok}]
+    set_input_delay -max 730 -clock clk_in [get_ports {bf_lead_ok}]
     set_input_delay -min 0 -clock clk_in [get_ports {bf_lead_ok}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 940 -clock clk_in [get_ports {bf_valid}]
-    set_input_delay -min 20 -clock clk_in [get_ports {bf_valid}]
+    set_input_delay -max 760 -clock clk_in [get_ports {bf_beat_data}]
+    set_input_delay -min 60 -clock clk_in [get_ports {bf_beat_data}]
+    # inputs, from otoe_tx_sched
+    set_input_delay -max 930 -clock clk_in [get_ports {bf_valid}]
+    set_input_delay -min 30 -clock clk_in [get_ports {bf_valid}]
     # outputs, to engine ports
     set_output_delay -max 512 -clock clk_out [get_ports {m_axis_tx_tdata m_axis_tx_tkeep m_axis_tx_tlast m_axis_tx_tuser m_axis_tx_tvalid m_outcome_seq m_outcome_status m_outcome_tag s_trig_accept s_trig_reason s_trig_tag}]
     set_output_delay -min 0 -clock clk_out [get_ports {m_axis_tx_tdata m_axis_tx_tkeep m_axis_tx_tlast m_axis_tx_tuser m_axis_tx_tvalid m_outcome_seq m_outcome_status m_outcome_tag s_trig_accept s_trig_reason s_trig_tag}]
@@ -731,7 +725,7 @@ switch -- [current_design] {
     set_output_delay -max 512 -clock clk_out [get_ports {m_outcome_valid}]
     set_output_delay -min 0 -clock clk_out [get_ports {m_outcome_valid}]
     # outputs, to engine ports, otoe_tx_sched
-    set_output_delay -max 540 -clock clk_out [get_ports {m_outcome_session}]
+    set_output_delay -max 520 -clock clk_out [get_ports {m_outcome_session}]
     set_output_delay -min 0 -clock clk_out [get_ports {m_outcome_session}]
     # outputs, to otoe_host_dma
     set_output_delay -max 600 -clock clk_out [get_ports {hr_grant}]
@@ -756,24 +750,27 @@ switch -- [current_design] {
     set_output_delay -min 10 -clock clk_out [get_ports {cw_start_session}]
     # outputs, to otoe_rtx_buf
     set_output_delay -max 310 -clock clk_out [get_ports {cw_end_valid cw_start_valid}]
-    set_output_delay -min 20 -clock clk_out [get_ports {cw_end_valid cw_start_valid}]
+    set_output_delay -min 30 -clock clk_out [get_ports {cw_end_valid cw_start_valid}]
     # outputs, to otoe_rtx_buf
-    set_output_delay -max 370 -clock clk_out [get_ports {cw_word_valid rsv_len}]
-    set_output_delay -min 0 -clock clk_out [get_ports {cw_word_valid rsv_len}]
+    set_output_delay -max 370 -clock clk_out [get_ports {rsv_len}]
+    set_output_delay -min 0 -clock clk_out [get_ports {rsv_len}]
     # outputs, to otoe_rtx_buf
-    set_output_delay -max 490 -clock clk_out [get_ports {rsv_valid}]
-    set_output_delay -min 0 -clock clk_out [get_ports {rsv_valid}]
+    set_output_delay -max 420 -clock clk_out [get_ports {cw_word_valid}]
+    set_output_delay -min 0 -clock clk_out [get_ports {cw_word_valid}]
     # outputs, to otoe_rtx_buf
-    set_output_delay -max 510 -clock clk_out [get_ports {rsv_session}]
+    set_output_delay -max 500 -clock clk_out [get_ports {rsv_session}]
     set_output_delay -min -20 -clock clk_out [get_ports {rsv_session}]
     # outputs, to otoe_rtx_buf
-    set_output_delay -max 1180 -clock clk_out [get_ports {rsv_rel_valid}]
+    set_output_delay -max 500 -clock clk_out [get_ports {rsv_valid}]
+    set_output_delay -min 0 -clock clk_out [get_ports {rsv_valid}]
+    # outputs, to otoe_rtx_buf
+    set_output_delay -max 1200 -clock clk_out [get_ports {rsv_rel_valid}]
     set_output_delay -min 80 -clock clk_out [get_ports {rsv_rel_valid}]
     # outputs, to otoe_rtx_buf
-    set_output_delay -max 1260 -clock clk_out [get_ports {rsv_rel_session}]
-    set_output_delay -min 90 -clock clk_out [get_ports {rsv_rel_session}]
+    set_output_delay -max 1240 -clock clk_out [get_ports {rsv_rel_session}]
+    set_output_delay -min 100 -clock clk_out [get_ports {rsv_rel_session}]
     # outputs, to otoe_rtx_buf
-    set_output_delay -max 1400 -clock clk_out [get_ports {rsv_rel_len}]
+    set_output_delay -max 1370 -clock clk_out [get_ports {rsv_rel_len}]
     set_output_delay -min 50 -clock clk_out [get_ports {rsv_rel_len}]
     # outputs, to otoe_sess_table
     set_output_delay -max 90 -clock clk_out [get_ports {txo_data}]
@@ -785,56 +782,56 @@ switch -- [current_design] {
     set_output_delay -max 510 -clock clk_out [get_ports {txo_session}]
     set_output_delay -min 10 -clock clk_out [get_ports {txo_session}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 130 -clock clk_out [get_ports {bf_lead}]
+    set_output_delay -max 120 -clock clk_out [get_ports {bf_lead}]
     set_output_delay -min 10 -clock clk_out [get_ports {bf_lead}]
-    # outputs, to otoe_tx_sched
-    set_output_delay -max 220 -clock clk_out [get_ports {bf_drop}]
-    set_output_delay -min 30 -clock clk_out [get_ports {bf_drop}]
     # outputs, to otoe_tx_sched
     set_output_delay -max 230 -clock clk_out [get_ports {nsq_rd_session}]
     set_output_delay -min 10 -clock clk_out [get_ports {nsq_rd_session}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 420 -clock clk_out [get_ports {bf_take}]
-    set_output_delay -min 20 -clock clk_out [get_ports {bf_take}]
+    set_output_delay -max 240 -clock clk_out [get_ports {bf_drop}]
+    set_output_delay -min 30 -clock clk_out [get_ports {bf_drop}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 550 -clock clk_out [get_ports {tx_end}]
+    set_output_delay -max 410 -clock clk_out [get_ports {bf_take}]
+    set_output_delay -min 30 -clock clk_out [get_ports {bf_take}]
+    # outputs, to otoe_tx_sched
+    set_output_delay -max 540 -clock clk_out [get_ports {tx_end}]
     set_output_delay -min 30 -clock clk_out [get_ports {tx_end}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 630 -clock clk_out [get_ports {tb_take_valid}]
-    set_output_delay -min 50 -clock clk_out [get_ports {tb_take_valid}]
-    # outputs, to otoe_tx_sched
-    set_output_delay -max 710 -clock clk_out [get_ports {sess_busy}]
+    set_output_delay -max 700 -clock clk_out [get_ports {sess_busy}]
     set_output_delay -min 30 -clock clk_out [get_ports {sess_busy}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 790 -clock clk_out [get_ports {bf_beat_ready}]
-    set_output_delay -min 40 -clock clk_out [get_ports {bf_beat_ready}]
+    set_output_delay -max 710 -clock clk_out [get_ports {tb_take_valid}]
+    set_output_delay -min 60 -clock clk_out [get_ports {tb_take_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 970 -clock clk_out [get_ports {tb_take_session}]
-    set_output_delay -min 80 -clock clk_out [get_ports {tb_take_session}]
+    set_output_delay -max 800 -clock clk_out [get_ports {bf_beat_ready}]
+    set_output_delay -min 20 -clock clk_out [get_ports {bf_beat_ready}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1280 -clock clk_out [get_ports {nsq_adv_len}]
+    set_output_delay -max 1010 -clock clk_out [get_ports {tb_take_session}]
+    set_output_delay -min 40 -clock clk_out [get_ports {tb_take_session}]
+    # outputs, to otoe_tx_sched
+    set_output_delay -max 1260 -clock clk_out [get_ports {nsq_adv_len}]
     set_output_delay -min 40 -clock clk_out [get_ports {nsq_adv_len}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1430 -clock clk_out [get_ports {proj_adj_sub}]
-    set_output_delay -min 80 -clock clk_out [get_ports {proj_adj_sub}]
+    set_output_delay -max 1370 -clock clk_out [get_ports {nsq_adv_fp}]
+    set_output_delay -min 30 -clock clk_out [get_ports {nsq_adv_fp}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1460 -clock clk_out [get_ports {nsq_adv_valid}]
+    set_output_delay -max 1390 -clock clk_out [get_ports {nsq_adv_valid}]
     set_output_delay -min 40 -clock clk_out [get_ports {nsq_adv_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1460 -clock clk_out [get_ports {nsq_adv_fp}]
-    set_output_delay -min 50 -clock clk_out [get_ports {nsq_adv_fp}]
+    set_output_delay -max 1390 -clock clk_out [get_ports {proj_adj_valid}]
+    set_output_delay -min 50 -clock clk_out [get_ports {proj_adj_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1460 -clock clk_out [get_ports {proj_adj_valid}]
-    set_output_delay -min 60 -clock clk_out [get_ports {proj_adj_valid}]
+    set_output_delay -max 1400 -clock clk_out [get_ports {proj_adj_sub}]
+    set_output_delay -min 90 -clock clk_out [get_ports {proj_adj_sub}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1480 -clock clk_out [get_ports {proj_adj_len}]
-    set_output_delay -min 70 -clock clk_out [get_ports {proj_adj_len}]
+    set_output_delay -max 1410 -clock clk_out [get_ports {proj_adj_len}]
+    set_output_delay -min 60 -clock clk_out [get_ports {proj_adj_len}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1540 -clock clk_out [get_ports {nsq_adv_session}]
-    set_output_delay -min 80 -clock clk_out [get_ports {nsq_adv_session}]
-    # outputs, to otoe_tx_sched
-    set_output_delay -max 1550 -clock clk_out [get_ports {proj_adj_session}]
+    set_output_delay -max 1480 -clock clk_out [get_ports {proj_adj_session}]
     set_output_delay -min 90 -clock clk_out [get_ports {proj_adj_session}]
+    # outputs, to otoe_tx_sched
+    set_output_delay -max 1510 -clock clk_out [get_ports {nsq_adv_session}]
+    set_output_delay -min 80 -clock clk_out [get_ports {nsq_adv_session}]
   }
   otoe_tx_sched {
     # inputs, from engine ports
@@ -922,11 +919,8 @@ switch -- [current_design] {
     set_input_delay -max 100 -clock clk_in [get_ports {hb_ready}]
     set_input_delay -min 40 -clock clk_in [get_ports {hb_ready}]
     # inputs, from otoe_host_dma, otoe_tx_sched through the glue of the top
-    set_input_delay -max 100 -clock clk_in [get_ports {tb_give_session}]
-    set_input_delay -min 40 -clock clk_in [get_ports {tb_give_session}]
-    # inputs, from otoe_host_dma, otoe_tx_sched through the glue of the top
-    set_input_delay -max 110 -clock clk_in [get_ports {tb_give_valid}]
-    set_input_delay -min 40 -clock clk_in [get_ports {tb_give_valid}]
+    set_input_delay -max 100 -clock clk_in [get_ports {tb_give_session tb_give_valid}]
+    set_input_delay -min 40 -clock clk_in [get_ports {tb_give_session tb_give_valid}]
     # inputs, from otoe_regs
     set_input_delay -max 110 -clock clk_in [get_ports {cfg_port_ip cfg_port_mac cfg_vlan_en cfg_vlan_id cfg_vlan_pcp scfg_valid}]
     set_input_delay -min 40 -clock clk_in [get_ports {cfg_port_ip cfg_port_mac cfg_vlan_en cfg_vlan_id cfg_vlan_pcp scfg_valid}]
@@ -946,37 +940,37 @@ switch -- [current_design] {
     set_input_delay -max 220 -clock clk_in [get_ports {rr_data_last}]
     set_input_delay -min 50 -clock clk_in [get_ports {rr_data_last}]
     # inputs, from otoe_rtx_buf
-    set_input_delay -max 230 -clock clk_in [get_ports {rr_req_ready}]
-    set_input_delay -min 70 -clock clk_in [get_ports {rr_req_ready}]
+    set_input_delay -max 220 -clock clk_in [get_ports {rr_req_ready}]
+    set_input_delay -min 60 -clock clk_in [get_ports {rr_req_ready}]
+    # inputs, from otoe_rtx_buf
+    set_input_delay -max 240 -clock clk_in [get_ports {rr_data_valid}]
+    set_input_delay -min 60 -clock clk_in [get_ports {rr_data_valid}]
     # inputs, from otoe_rtx_buf
     set_input_delay -max 270 -clock clk_in [get_ports {rr_data}]
     set_input_delay -min 50 -clock clk_in [get_ports {rr_data}]
-    # inputs, from otoe_rtx_buf
-    set_input_delay -max 270 -clock clk_in [get_ports {rr_data_valid}]
-    set_input_delay -min 60 -clock clk_in [get_ports {rr_data_valid}]
     # inputs, from otoe_rx_parse
     set_input_delay -max 110 -clock clk_in [get_ports {rxa_ended}]
     set_input_delay -min 40 -clock clk_in [get_ports {rxa_ended}]
     # inputs, from otoe_rx_parse
-    set_input_delay -max 560 -clock clk_in [get_ports {rxa_doff}]
+    set_input_delay -max 640 -clock clk_in [get_ports {rxa_doff}]
     set_input_delay -min 70 -clock clk_in [get_ports {rxa_doff}]
     # inputs, from otoe_rx_parse
-    set_input_delay -max 570 -clock clk_in [get_ports {rxa_ack}]
+    set_input_delay -max 670 -clock clk_in [get_ports {rxa_ack}]
     set_input_delay -min 70 -clock clk_in [get_ports {rxa_ack}]
     # inputs, from otoe_rx_parse
-    set_input_delay -max 680 -clock clk_in [get_ports {rxa_pure}]
+    set_input_delay -max 780 -clock clk_in [get_ports {rxa_pure}]
     set_input_delay -min 60 -clock clk_in [get_ports {rxa_pure}]
     # inputs, from otoe_rx_parse
-    set_input_delay -max 790 -clock clk_in [get_ports {rxa_valid}]
+    set_input_delay -max 850 -clock clk_in [get_ports {rxa_valid}]
     set_input_delay -min 90 -clock clk_in [get_ports {rxa_valid}]
     # inputs, from otoe_rx_parse
-    set_input_delay -max 850 -clock clk_in [get_ports {rxa_end}]
+    set_input_delay -max 920 -clock clk_in [get_ports {rxa_end}]
     set_input_delay -min 70 -clock clk_in [get_ports {rxa_end}]
     # inputs, from otoe_rx_parse
-    set_input_delay -max 940 -clock clk_in [get_ports {rxa_look_session}]
+    set_input_delay -max 990 -clock clk_in [get_ports {rxa_look_session}]
     set_input_delay -min 70 -clock clk_in [get_ports {rxa_look_session}]
     # inputs, from otoe_rx_parse
-    set_input_delay -max 980 -clock clk_in [get_ports {rxa_look}]
+    set_input_delay -max 1040 -clock clk_in [get_ports {rxa_look}]
     set_input_delay -min 50 -clock clk_in [get_ports {rxa_look}]
     # inputs, from otoe_sess_exec
     set_input_delay -max 100 -clock clk_in [get_ports {ex_out_rec_wr ex_out_valid}]
@@ -1057,13 +1051,13 @@ switch -- [current_design] {
     set_output_delay -max 1370 -clock clk_out [get_ports {nsq_rd_seq}]
     set_output_delay -min 10 -clock clk_out [get_ports {nsq_rd_seq}]
     # outputs, to otoe_fast_path, otoe_rtx_buf through the glue of the top
-    set_output_delay -max 1290 -clock clk_out [get_ports {hb_len}]
+    set_output_delay -max 1240 -clock clk_out [get_ports {hb_len}]
     set_output_delay -min 20 -clock clk_out [get_ports {hb_len}]
     # outputs, to otoe_fast_path, otoe_rtx_buf, otoe_tx_sched through the glue of the top
-    set_output_delay -max 1070 -clock clk_out [get_ports {hb_valid}]
+    set_output_delay -max 1060 -clock clk_out [get_ports {hb_valid}]
     set_output_delay -min 30 -clock clk_out [get_ports {hb_valid}]
     # outputs, to otoe_fast_path, otoe_rtx_buf, otoe_tx_sched through the glue of the top
-    set_output_delay -max 1080 -clock clk_out [get_ports {hb_session}]
+    set_output_delay -max 1070 -clock clk_out [get_ports {hb_session}]
     set_output_delay -min 10 -clock clk_out [get_ports {hb_session}]
     # outputs, to otoe_host_dma
     set_output_delay -max 570 -clock clk_out [get_ports {hm_ready}]
@@ -1072,29 +1066,32 @@ switch -- [current_design] {
     set_output_delay -max 720 -clock clk_out [get_ports {hd_ready}]
     set_output_delay -min 10 -clock clk_out [get_ports {hd_ready}]
     # outputs, to otoe_rtx_buf
-    set_output_delay -max 200 -clock clk_out [get_ports {rr_data_ready}]
-    set_output_delay -min 30 -clock clk_out [get_ports {rr_data_ready}]
+    set_output_delay -max 160 -clock clk_out [get_ports {rr_data_ready}]
+    set_output_delay -min 20 -clock clk_out [get_ports {rr_data_ready}]
     # outputs, to otoe_rtx_buf
-    set_output_delay -max 1120 -clock clk_out [get_ports {rr_req_valid}]
-    set_output_delay -min 20 -clock clk_out [get_ports {rr_req_valid}]
+    set_output_delay -max 560 -clock clk_out [get_ports {lk_seq}]
+    set_output_delay -min 30 -clock clk_out [get_ports {lk_seq}]
     # outputs, to otoe_rtx_buf
-    set_output_delay -max 1180 -clock clk_out [get_ports {rr_abort}]
-    set_output_delay -min 10 -clock clk_out [get_ports {rr_abort}]
-    # outputs, to otoe_rtx_buf
-    set_output_delay -max 1290 -clock clk_out [get_ports {rr_req_session}]
-    set_output_delay -min 10 -clock clk_out [get_ports {rr_req_session}]
-    # outputs, to otoe_rtx_buf
-    set_output_delay -max 1300 -clock clk_out [get_ports {rr_req_seq}]
-    set_output_delay -min 10 -clock clk_out [get_ports {rr_req_seq}]
-    # outputs, to otoe_rtx_buf
-    set_output_delay -max 1360 -clock clk_out [get_ports {lk_seq}]
-    set_output_delay -min 20 -clock clk_out [get_ports {lk_seq}]
-    # outputs, to otoe_rtx_buf
-    set_output_delay -max 1370 -clock clk_out [get_ports {lk_session}]
+    set_output_delay -max 570 -clock clk_out [get_ports {lk_session}]
     set_output_delay -min 30 -clock clk_out [get_ports {lk_session}]
     # outputs, to otoe_rtx_buf
-    set_output_delay -max 1500 -clock clk_out [get_ports {lk_valid}]
+    set_output_delay -max 630 -clock clk_out [get_ports {rr_req_session}]
+    set_output_delay -min 10 -clock clk_out [get_ports {rr_req_session}]
+    # outputs, to otoe_rtx_buf
+    set_output_delay -max 650 -clock clk_out [get_ports {rr_req_seq}]
+    set_output_delay -min 10 -clock clk_out [get_ports {rr_req_seq}]
+    # outputs, to otoe_rtx_buf
+    set_output_delay -max 680 -clock clk_out [get_ports {lk_valid}]
     set_output_delay -min 50 -clock clk_out [get_ports {lk_valid}]
+    # outputs, to otoe_rtx_buf
+    set_output_delay -max 1020 -clock clk_out [get_ports {lk_maybe}]
+    set_output_delay -min 40 -clock clk_out [get_ports {lk_maybe}]
+    # outputs, to otoe_rtx_buf
+    set_output_delay -max 1060 -clock clk_out [get_ports {rr_req_valid}]
+    set_output_delay -min 20 -clock clk_out [get_ports {rr_req_valid}]
+    # outputs, to otoe_rtx_buf
+    set_output_delay -max 1110 -clock clk_out [get_ports {rr_abort}]
+    set_output_delay -min 20 -clock clk_out [get_ports {rr_abort}]
     # outputs, to otoe_sess_exec
     set_output_delay -max 290 -clock clk_out [get_ports {rtq_afull}]
     set_output_delay -min 20 -clock clk_out [get_ports {rtq_afull}]
@@ -1140,11 +1137,8 @@ switch -- [current_design] {
     set_input_delay -max 1380 -clock clk_in [get_ports {rsv_len}]
     set_input_delay -min 10 -clock clk_in [get_ports {rsv_len}]
     # inputs, from otoe_host_dma, otoe_tx_sched through the glue of the top
-    set_input_delay -max 100 -clock clk_in [get_ports {hrel_len hrel_session}]
-    set_input_delay -min 40 -clock clk_in [get_ports {hrel_len hrel_session}]
-    # inputs, from otoe_host_dma, otoe_tx_sched through the glue of the top
-    set_input_delay -max 110 -clock clk_in [get_ports {hrel_valid}]
-    set_input_delay -min 40 -clock clk_in [get_ports {hrel_valid}]
+    set_input_delay -max 100 -clock clk_in [get_ports {hrel_len hrel_session hrel_valid}]
+    set_input_delay -min 40 -clock clk_in [get_ports {hrel_len hrel_session hrel_valid}]
     # inputs, from otoe_regs
     set_input_delay -max 110 -clock clk_in [get_ports {scfg_valid}]
     set_input_delay -min 40 -clock clk_in [get_ports {scfg_valid}]
@@ -1167,26 +1161,29 @@ switch -- [current_design] {
     set_input_delay -max 230 -clock clk_in [get_ports {rr_data_ready}]
     set_input_delay -min 50 -clock clk_in [get_ports {rr_data_ready}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 370 -clock clk_in [get_ports {rr_abort}]
+    set_input_delay -max 320 -clock clk_in [get_ports {rr_abort}]
     set_input_delay -min 10 -clock clk_in [get_ports {rr_abort}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 520 -clock clk_in [get_ports {rr_req_valid}]
+    set_input_delay -max 540 -clock clk_in [get_ports {rr_req_valid}]
     set_input_delay -min 60 -clock clk_in [get_ports {rr_req_valid}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 740 -clock clk_in [get_ports {rr_req_seq}]
+    set_input_delay -max 710 -clock clk_in [get_ports {rr_req_seq}]
     set_input_delay -min 30 -clock clk_in [get_ports {rr_req_seq}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 740 -clock clk_in [get_ports {rr_req_session}]
+    set_input_delay -max 710 -clock clk_in [get_ports {rr_req_session}]
     set_input_delay -min 40 -clock clk_in [get_ports {rr_req_session}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 1030 -clock clk_in [get_ports {lk_session}]
+    set_input_delay -max 1000 -clock clk_in [get_ports {lk_maybe}]
+    set_input_delay -min 40 -clock clk_in [get_ports {lk_maybe}]
+    # inputs, from otoe_tx_sched
+    set_input_delay -max 1020 -clock clk_in [get_ports {lk_valid}]
+    set_input_delay -min 50 -clock clk_in [get_ports {lk_valid}]
+    # inputs, from otoe_tx_sched
+    set_input_delay -max 1070 -clock clk_in [get_ports {lk_session}]
     set_input_delay -min 40 -clock clk_in [get_ports {lk_session}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 1060 -clock clk_in [get_ports {lk_seq}]
+    set_input_delay -max 1080 -clock clk_in [get_ports {lk_seq}]
     set_input_delay -min 0 -clock clk_in [get_ports {lk_seq}]
-    # inputs, from otoe_tx_sched
-    set_input_delay -max 1130 -clock clk_in [get_ports {lk_valid}]
-    set_input_delay -min 50 -clock clk_in [get_ports {lk_valid}]
     # outputs, to otoe_fast_path
     set_output_delay -max 730 -clock clk_out [get_ports {cells_avail}]
     set_output_delay -min 30 -clock clk_out [get_ports {cells_avail}]
@@ -1206,28 +1203,28 @@ switch -- [current_design] {
     set_output_delay -max 90 -clock clk_out [get_ports {rr_data_last}]
     set_output_delay -min 0 -clock clk_out [get_ports {rr_data_last}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 600 -clock clk_out [get_ports {rr_stale}]
-    set_output_delay -min 50 -clock clk_out [get_ports {rr_stale}]
+    set_output_delay -max 590 -clock clk_out [get_ports {rr_stale}]
+    set_output_delay -min 30 -clock clk_out [get_ports {rr_stale}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 700 -clock clk_out [get_ports {rr_data_valid}]
-    set_output_delay -min 30 -clock clk_out [get_ports {rr_data_valid}]
-    # outputs, to otoe_tx_sched
-    set_output_delay -max 710 -clock clk_out [get_ports {rr_rsp_found}]
+    set_output_delay -max 670 -clock clk_out [get_ports {rr_rsp_found}]
     set_output_delay -min 0 -clock clk_out [get_ports {rr_rsp_found}]
+    # outputs, to otoe_tx_sched
+    set_output_delay -max 740 -clock clk_out [get_ports {rr_data_valid}]
+    set_output_delay -min 30 -clock clk_out [get_ports {rr_data_valid}]
     # outputs, to otoe_tx_sched
     set_output_delay -max 1100 -clock clk_out [get_ports {rr_rsp_sum}]
     set_output_delay -min 10 -clock clk_out [get_ports {rr_rsp_sum}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1140 -clock clk_out [get_ports {rr_rsp_valid}]
-    set_output_delay -min 20 -clock clk_out [get_ports {rr_rsp_valid}]
+    set_output_delay -max 1200 -clock clk_out [get_ports {rr_rsp_valid}]
+    set_output_delay -min 30 -clock clk_out [get_ports {rr_rsp_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1230 -clock clk_out [get_ports {rr_req_ready}]
+    set_output_delay -max 1220 -clock clk_out [get_ports {rr_req_ready}]
     set_output_delay -min 20 -clock clk_out [get_ports {rr_req_ready}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1570 -clock clk_out [get_ports {rr_rsp_len}]
+    set_output_delay -max 1480 -clock clk_out [get_ports {rr_rsp_len}]
     set_output_delay -min 20 -clock clk_out [get_ports {rr_rsp_len}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1570 -clock clk_out [get_ports {rr_rsp_seq}]
+    set_output_delay -max 1520 -clock clk_out [get_ports {rr_rsp_seq}]
     set_output_delay -min 30 -clock clk_out [get_ports {rr_rsp_seq}]
   }
   otoe_host_dma {
@@ -1274,8 +1271,8 @@ switch -- [current_design] {
     set_input_delay -max 340 -clock clk_in [get_ports {hd_ready}]
     set_input_delay -min 70 -clock clk_in [get_ports {hd_ready}]
     # inputs, from otoe_tx_sched
-    set_input_delay -max 690 -clock clk_in [get_ports {hm_ready}]
-    set_input_delay -min 100 -clock clk_in [get_ports {hm_ready}]
+    set_input_delay -max 680 -clock clk_in [get_ports {hm_ready}]
+    set_input_delay -min 90 -clock clk_in [get_ports {hm_ready}]
     # outputs, to engine ports
     set_output_delay -max 512 -clock clk_out [get_ports {m_axi_araddr m_axi_arburst m_axi_arcache m_axi_arid m_axi_arlen m_axi_arlock m_axi_arprot m_axi_arsize m_axi_arvalid m_axi_awaddr m_axi_awburst m_axi_awcache m_axi_awid m_axi_awlen m_axi_awlock m_axi_awprot m_axi_awsize m_axi_awvalid m_axi_bready m_axi_rready m_axi_wdata m_axi_wlast m_axi_wstrb m_axi_wvalid}]
     set_output_delay -min 0 -clock clk_out [get_ports {m_axi_araddr m_axi_arburst m_axi_arcache m_axi_arid m_axi_arlen m_axi_arlock m_axi_arprot m_axi_arsize m_axi_arvalid m_axi_awaddr m_axi_awburst m_axi_awcache m_axi_awid m_axi_awlen m_axi_awlock m_axi_awprot m_axi_awsize m_axi_awvalid m_axi_bready m_axi_rready m_axi_wdata m_axi_wlast m_axi_wstrb m_axi_wvalid}]
@@ -1289,14 +1286,14 @@ switch -- [current_design] {
     set_output_delay -max 1220 -clock clk_out [get_ports {hr_session}]
     set_output_delay -min 130 -clock clk_out [get_ports {hr_session}]
     # outputs, to otoe_fast_path, otoe_rtx_buf through the glue of the top
-    set_output_delay -max 1290 -clock clk_out [get_ports {hrel_len}]
+    set_output_delay -max 1240 -clock clk_out [get_ports {hrel_len}]
     set_output_delay -min 20 -clock clk_out [get_ports {hrel_len}]
     # outputs, to otoe_fast_path, otoe_rtx_buf, otoe_tx_sched through the glue of the top
-    set_output_delay -max 1080 -clock clk_out [get_ports {hrel_session}]
+    set_output_delay -max 1070 -clock clk_out [get_ports {hrel_session}]
     set_output_delay -min 10 -clock clk_out [get_ports {hrel_session}]
     # outputs, to otoe_fast_path, otoe_rtx_buf, otoe_tx_sched through the glue of the top
-    set_output_delay -max 1290 -clock clk_out [get_ports {hrel_valid}]
-    set_output_delay -min 0 -clock clk_out [get_ports {hrel_valid}]
+    set_output_delay -max 1240 -clock clk_out [get_ports {hrel_valid}]
+    set_output_delay -min 10 -clock clk_out [get_ports {hrel_valid}]
     # outputs, to otoe_regs
     set_output_delay -max 90 -clock clk_out [get_ports {irq_event}]
     set_output_delay -min 0 -clock clk_out [get_ports {irq_event}]
@@ -1325,26 +1322,26 @@ switch -- [current_design] {
     set_output_delay -max 450 -clock clk_out [get_ports {hce_session}]
     set_output_delay -min 30 -clock clk_out [get_ports {hce_session}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 70 -clock clk_out [get_ports {hm_sum}]
-    set_output_delay -min 10 -clock clk_out [get_ports {hm_sum}]
-    # outputs, to otoe_tx_sched
     set_output_delay -max 130 -clock clk_out [get_ports {hd_data}]
     set_output_delay -min 10 -clock clk_out [get_ports {hd_data}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 320 -clock clk_out [get_ports {hm_valid}]
-    set_output_delay -min 20 -clock clk_out [get_ports {hm_valid}]
+    set_output_delay -max 130 -clock clk_out [get_ports {hm_sum}]
+    set_output_delay -min 30 -clock clk_out [get_ports {hm_sum}]
+    # outputs, to otoe_tx_sched
+    set_output_delay -max 310 -clock clk_out [get_ports {hm_valid}]
+    set_output_delay -min 30 -clock clk_out [get_ports {hm_valid}]
     # outputs, to otoe_tx_sched
     set_output_delay -max 620 -clock clk_out [get_ports {hm_session}]
-    set_output_delay -min 40 -clock clk_out [get_ports {hm_session}]
+    set_output_delay -min 50 -clock clk_out [get_ports {hm_session}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 780 -clock clk_out [get_ports {hd_valid}]
-    set_output_delay -min 10 -clock clk_out [get_ports {hd_valid}]
+    set_output_delay -max 800 -clock clk_out [get_ports {hd_valid}]
+    set_output_delay -min 20 -clock clk_out [get_ports {hd_valid}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 880 -clock clk_out [get_ports {hm_len}]
+    set_output_delay -max 840 -clock clk_out [get_ports {hm_len}]
     set_output_delay -min 20 -clock clk_out [get_ports {hm_len}]
     # outputs, to otoe_tx_sched
-    set_output_delay -max 1390 -clock clk_out [get_ports {hm_raw}]
-    set_output_delay -min 10 -clock clk_out [get_ports {hm_raw}]
+    set_output_delay -max 1400 -clock clk_out [get_ports {hm_raw}]
+    set_output_delay -min 20 -clock clk_out [get_ports {hm_raw}]
     # outputs, unused by otoe_tx_sched
     set_output_delay -max 0 -clock clk_out [get_ports {hd_keep hd_last}]
     set_output_delay -min 0 -clock clk_out [get_ports {hd_keep hd_last}]
