@@ -148,22 +148,22 @@ The top-level testbench build runs at a higher priority than the other phases.
 |---|---|---|---|
 | Trigger to first beat, idle port | 3 cycles on every trigger checked | 3 cycles | `make test` (`trig_latency`) |
 | Trigger to first beat behind a frame on the wire | within 3 cycles of its last beat on every trigger checked, 10,000 random triggers a seed with no order overtaken | 3 cycles | `make test` (`trig_latency`, `trig_10k`) |
-| Fast retransmission, third duplicate ACK or partial ACK to first beat | all within the rule in `rtx_latency`, `rtx_phase` (76 trials a seed, builder frames on the port), `rtx_hold` (keepalive trials 13 cycles at most), `rto_partial` (the segment at a partial ACK after an RTO), `hold_syn_rst`, `newreno_two` and `newreno_stream`; `hold_flood` (63 trials a seed, 13 cycles at most, none behind a frame that started after the ACK, and the held SENDs start 23 cycles after the flood's last ACK, as the Builder hold section allows) | 16 cycles plus the frames ahead | `make test` |
+| Fast retransmission, third duplicate ACK or partial ACK to first beat | all within the rule in `rtx_latency`, `rtx_phase` (76 trials a seed, builder frames on the port), `rtx_hold` (keepalive trials 13 cycles at most), `rto_partial` (the segment at a partial ACK after an RTO), `ack_behind_data` (16 trials a seed with the third duplicate ACK 0 to 4 idle cycles behind data of one or two other sessions, 15 cycles at most), `hold_syn_rst`, `newreno_two` and `newreno_stream`; `hold_flood` (63 trials a seed, 13 cycles at most, none behind a frame that started after the ACK, and the held SENDs start 23 cycles after the flood's last ACK, as the Builder hold section allows) | 16 cycles plus the frames ahead | `make test` |
 | SACK retransmission, ACK that reveals the hole to first beat | every hole within the rule, a second hole of the same ACK counting the resend ahead of it (`dr15_sack`, `wrap_ws14`), also right after a frame of the session (`sack_own_frame`), and a 15,000-byte hole that fits goes as one range with no segment twice (`sack_hole_range`) | 16 cycles plus the frames ahead | `make test` |
 | Beat fill with 16 sessions sending | 99.9% with 64-byte messages, 100.0% with 64 to 1,448 bytes and with 1,460 bytes; 100.00% with each session keeping 12 SENDs of one SMSS queued, with 64 bytes to one SMSS, and with SENDs posted in runs of 12 per session, host memory answering in 1 to 12 cycles | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`, `fill_keep_smss`, `fill_keep_mixed`, `fill_keep_runs`) |
 | Beat fill with 8 sessions sending, worst window of 2,000 cycles | 64-byte messages: 99.00% (seed 2), 64 to 1,448 bytes: 99.90% (seed 2), 1,460 bytes: 100.00%, the 30-window phase sweep: 100.00% | 98% | `make test` (`fill_98_64_8s`, `fill_98_8s`, `fill_98_1460_8s`, `fill_phase_8s`) |
 | Back-to-back 64-byte frames received | 10,294 frames at 10.5 cycles a frame, none dropped | no drop | `make test` (`rx_linerate`) |
 | 1% loss both ways, 8 sessions | every stream exact and every resend within its budget at both seeds | exact streams | `make test` (`loss_1pct`) |
-| 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seeds 1 and 2 on commit 7f999c8: 314 and 330 segments dropped towards the peer and 300 towards the engine, every stream exact, every resend explained by the channel; of the fast and SACK resends measured, 5 of 98 (seed 1) and 6 of 105 (seed 2) start later than the rule, 10 of them by 1 to 7 cycles and one by 124 cycles behind a builder frame of its session that started 23 cycles after the ACK (known issue) | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
+| 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seeds 1 and 2 on commit 7fb68d3: every stream exact and every resend explained by the channel; seed 1 passes with 105 fast and SACK resends measured, none over the rule; at seed 2 one of 110 starts 186 cycles over the rule, because the engine entered recovery one duplicate ACK late after not counting one of two back-to-back copies of a duplicate ACK (known issue) | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
-| Top-level tests (84 tests on 170 seed lines, each run with a tshark check and most with a session-counter check) | all 510 result lines pass on commit 7f999c8 | all pass | `make test` |
+| Top-level tests (85 tests on 172 seed lines, each run with a tshark check and most with a session-counter check) | all 516 result lines pass on commit 7fb68d3 | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit b01919c | every row killed, at most two waived | `make mutants-ci` |
 | RTL line and branch coverage over the unit and top-level tests | 99.5% of lines and 98.7% of branches over 273 instrumented runs in the clean-clone CI run of commit b01919c, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
 | Cover points of the test plan | 333 of 334 hit in the clean-clone CI run of commit b01919c, every covergroup sampled from a clocked block; the late-miss outcome bin of session 31 had no hit (known issue) | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
 | Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.63 ns (-68 ps), 67 failing endpoints, all from the execute stage's record output to the retransmission buffer's room flags and the drained flag, on commit 7f999c8 (2.31 ns on commit 1284da5) | 2.56 ns, aim 2.3 ns | `make synth-full` |
-| Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles, on commit 7f999c8 | every control output known | `make gate-reset` |
+| Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles, on commit 7fb68d3 | every control output known | `make gate-reset` |
 | `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | not run on this release; on commit 031dc0f it passed at seed 1 with its tshark and session-counter checks, pcap equal to the RTL run's (3.4 s run, about 70 minutes to build, 7.3 GB peak) | passes | `make gate-e2e` |
 | CI wall-clock time on this machine | 1,727 s in a clean-clone run of commit b01919c (lint 131 s, elab 103 s, formal 138 s, top-level build 531 s and tests 372 s, unit tests 1,185 s, mutants 1,727 s, coverage report 3 s, side by side), 670 passed, 0 failed, formal 14 of 14, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
 
@@ -199,7 +199,7 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
-`make synth` on commit 7f999c8, the run that the layout constraints come from.
+`make synth` on commit 7fb68d3, the run that the layout constraints come from.
 The full size is 64 sessions, 2,048 cells and 256 templates, from
 `make synth-full-<unit>` on older trees: commit ca145bd for the fast path,
 the execute stage, rx parse, the scheduler and the retransmission buffer,
@@ -216,9 +216,9 @@ retransmission buffer:
 |---|---|---|---|---|---|---|
 | `otoe_fast_path` | 57,053 | 8,608 | 1.87 ns | 91,634 | 9,605 | 1.89 ns |
 | `otoe_sess_exec` | 52,028 | 8,078 | 1.89 ns (SACK loss count to the credit room) | 52,098 | 8,107 | 1.88 ns |
-| `otoe_rx_parse` | 38,736 | 5,545 | 1.39 ns | 57,057 | 9,331 | 1.59 ns |
-| `otoe_rtx_buf` | 38,818 | 4,728 | 1.75 ns | 108,306 | 10,607 | 1.89 ns |
-| `otoe_tx_sched` | 58,426 | 8,421 | 1.69 ns | 110,069 | 13,596 | 1.83 ns |
+| `otoe_rx_parse` | 38,925 | 5,550 | 1.55 ns | 57,057 | 9,331 | 1.59 ns |
+| `otoe_rtx_buf` | 39,176 | 4,728 | 1.77 ns | 108,306 | 10,607 | 1.89 ns |
+| `otoe_tx_sched` | 58,123 | 8,421 | 1.72 ns | 110,069 | 13,596 | 1.83 ns |
 | `otoe_host_dma` | 30,768 | 6,040 | 1.60 ns | 47,509 | 8,727 | 2.02 ns |
 | `otoe_rx_deliver` | 26,535 | 4,056 | 1.68 ns | 29,782 | 4,638 | 1.75 ns |
 | `otoe_regs` | 17,758 | 3,472 | 0.98 ns | 37,027 | 7,204 | 1.00 ns |
@@ -264,10 +264,10 @@ slice to the credit mirror field of `ex_out_fx` before the credit was split
 over the execute output cycle (the same rule at 64 sessions on commit
 12af482, 44,857 cells), and 2.35 ns after it, now ending in the final record.
 
-The merged top at the layout size, from `make synth` on commit 7f999c8, has
-330,424 cells, 52,836 flops and 27 RAM wrappers. Its worst path is 2.26 ns
-(+290 ps, from the session table's use hold to the execute stage's slow-start
-register), and 1,157 endpoints have less than 512 ps of slack.
+The merged top at the layout size, from `make synth` on commit 7fb68d3, has
+329,096 cells, 52,841 flops and 27 RAM wrappers. Its worst path is 2.32 ns
+(+239 ps, from the session table's use hold to the execute stage's resend
+request), and 1,208 endpoints have less than 512 ps of slack.
 
 The top at full size misses the period before placement. `make synth-full` on
 commit 7f999c8 gives 538,676 cells, 75,705 flops and 27 RAM wrappers, a worst
