@@ -1948,16 +1948,20 @@ pcap check flagged. These fail, each on the list with its figures:
   starts its window-scale-14 sessions below 2^32, leaves a loss point out of
   the measurement only when an RTO strikes while it waits for its resend, and
   requires 100 fast or SACK resends measured against the rule. On commit
-  7f999c8 (about 2 minutes of wall clock a seed) every stream is exact and
-  every resend is explained by the channel at both seeds, but 5 of 98
-  measured resends at seed 1 and 6 of 105 at seed 2 start later than the
-  rule allows. Ten are 1 to 7 cycles over. At seed 2 the resend of session 9
-  (cycle 28802) is 124 cycles over, behind a builder frame of the same
-  session that started 23 cycles after the ACK, after the 20-cycle builder
-  hold had ended. Seed 1 measured 98 resends where the test wants 100. The
-  late starts have not been traced. The pcap check flags 8 frames at seed 1
-  and 6 at seed 2, the first of each a duplicate ACK, and which of them are
-  the engine's has not been traced either.
+  7fb68d3 every stream is exact and every resend is explained by the channel
+  at both seeds. Seed 1 passes, with 105 resends measured and the largest 269
+  cycles after its ACK against a bound of 285. At seed 2 one of 110 resends
+  is 186 cycles over the rule (session 57, cycle 846772). Its NewReno session
+  entered recovery one duplicate ACK later than the testbench's sender
+  model, because the engine did not count one of two back-to-back copies of
+  a duplicate ACK (``dup_ack_copy``), and a builder frame of another session
+  started in between. Both seeds ran from the testbench binary alone, without
+  the pcap check of ``run_top``. On commit 7f999c8, before the event queue
+  let an early event follow a late one, 5 of 98 resends at seed 1 and 6 of
+  105 at seed 2 started 1 to 7 cycles late, and ``ack_behind_data`` shows
+  the same cause in a directed test. The pcap check flagged 8 frames at
+  seed 1 and 6 at seed 2 on that commit, the first of each a duplicate ACK,
+  and which of them are the engine's has not been traced.
 * Covergroup sampling (``cover_sampling``). With a clocking event,
   Verilator tests a covergroup's ``iff`` condition before the clock edge's
   updates but reads its coverpoints after them. This made ``cg_lifecycle``
@@ -2104,15 +2108,11 @@ These are listed so that they are not lost. No test fails on them unless
 noted.
 
 * Timing of the top at full size, from ``make synth-full`` before layout on
-  commit 7f999c8: worst path 2.63 ns, 67 failing endpoints, every one from
-  the execute stage's record output to the retransmission buffer
-  (``cc_rec`` to the room's last and full flags) and to the drained flag, and
-  4,638 endpoints with less than 512 ps of slack (``synth_full_top`` in the
-  known-issues list). The cause has not been traced. On commit 1284da5 the
-  same target had no failing endpoint and a worst path of 2.31 ns, from the
-  cell room's held count to the scheduler's token bucket. The units alone
-  at full size (``make synth-full-<unit>``) were last run on older trees and
-  met the period.
+  commit 7fb68d3: worst path 2.37 ns with no failing endpoint, from the cell
+  room's held count to the scheduler's token bucket, and 3,294 endpoints
+  with less than 512 ps of slack. The units alone at full size
+  (``make synth-full-<unit>``) were last run on older trees and met the
+  period.
 * Timing and area of the execute stages, from ``make synth`` before
   layout at 8 sessions on commit 7f999c8: the worst path is 1.89 ns, under
   the 1.9 ns aim and the 2.56 ns period, from the count of lost holes

@@ -162,7 +162,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit b01919c | every row killed, at most two waived | `make mutants-ci` |
 | RTL line and branch coverage over the unit and top-level tests | 99.5% of lines and 98.7% of branches over 273 instrumented runs in the clean-clone CI run of commit b01919c, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
 | Cover points of the test plan | 333 of 334 hit in the clean-clone CI run of commit b01919c, every covergroup sampled from a clocked block; the late-miss outcome bin of session 31 had no hit (known issue) | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
-| Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.63 ns (-68 ps), 67 failing endpoints, all from the execute stage's record output to the retransmission buffer's room flags and the drained flag, on commit 7f999c8 (2.31 ns on commit 1284da5) | 2.56 ns, aim 2.3 ns | `make synth-full` |
+| Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.37 ns (+185 ps), no failing endpoint, on commit 7fb68d3 | 2.56 ns, aim 2.3 ns | `make synth-full` |
 | Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles, on commit 7fb68d3 | every control output known | `make gate-reset` |
 | `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | not run on this release; on commit 031dc0f it passed at seed 1 with its tshark and session-counter checks, pcap equal to the RTL run's (3.4 s run, about 70 minutes to build, 7.3 GB peak) | passes | `make gate-e2e` |
 | CI wall-clock time on this machine | 1,727 s in a clean-clone run of commit b01919c (lint 131 s, elab 103 s, formal 138 s, top-level build 531 s and tests 372 s, unit tests 1,185 s, mutants 1,727 s, coverage report 3 s, side by side), 670 passed, 0 failed, formal 14 of 14, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
@@ -269,27 +269,31 @@ The merged top at the layout size, from `make synth` on commit 7fb68d3, has
 (+239 ps, from the session table's use hold to the execute stage's resend
 request), and 1,208 endpoints have less than 512 ps of slack.
 
-The top at full size misses the period before placement. `make synth-full` on
-commit 7f999c8 gives 538,676 cells, 75,705 flops and 27 RAM wrappers, a worst
-path of 2.63 ns (-68 ps) with 67 failing endpoints and 4,638 endpoints under
-512 ps of slack (87 minutes of Yosys at 7.2 GB on a shared machine). Every
-failing endpoint starts at the execute stage's record output to the
-retransmission buffer (`cc_rec`). The five worst path families, each a pair
-of registers with their bit indices removed, with the worst slack and the
-number of tight endpoints in it:
+The top at full size meets the period before placement. `make synth-full` on
+commit 7fb68d3 gives 540,181 cells, 75,712 flops and 27 RAM wrappers, a worst
+path of 2.37 ns (+185 ps) with no failing endpoint and 3,294 endpoints under
+512 ps of slack (53 minutes of Yosys on a shared machine). The five worst path
+families, each a pair of registers with their bit indices removed, with the
+worst slack and the number of tight endpoints in it:
 
 | # | Slack | Endpoints | Start | End |
 |---|---|---|---|---|
-| 1 | -68 ps | 64 | `u_sess_exec.cc_rec` | `u_rtx_buf.u_room.last_reg` |
-| 2 | -52 ps | 64 | `u_sess_exec.cc_rec` | `u_rtx_buf.u_room.full_reg` |
-| 3 | -37 ps | 64 | `u_sess_exec.cc_rec` | `sess_drained` |
-| 4 | +6 ps | 640 | `u_sess_exec.cc_rec` | `u_rtx_buf.frames_reg` |
-| 5 | +61 ps | 512 | `u_rtx_buf.u_room.held_cells_reg` | `u_tx_sched.u_tbucket.tokens_reg` |
+| 1 | +185 ps | 512 | `u_rtx_buf.u_room.held_cells_reg` | `u_tx_sched.u_tbucket.tokens_reg` |
+| 2 | +197 ps | 11 | `u_host_dma.u_send.gen_left_reg` | `u_host_dma.u_send.gen_addr_reg` |
+| 3 | +248 ps | 392 | `u_fast_path.sess_reg` | `u_rtx_buf.u_room.room_reg` |
+| 4 | +300 ps | 1 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.cc_rtq_valid` |
+| 5 | +302 ps | 16 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.u_sack.frq_len2_reg` |
 
-The same target met the period on commit 1284da5 (2.31 ns, +231 ps, 525,663
-cells), where the worst family was the fifth above. The cause of the new
-family has not been traced and no second attempt was made on this release.
-The trigger path from `s_trig_session` to `s_trig_accept` keeps +97 ps with
+On commit 7f999c8 the same target missed by 68 ps (2.63 ns, 67 failing
+endpoints, reported as starting at `u_sess_exec.cc_rec`, a flop that Yosys
+shares between the execute stage's input record and the congestion slice).
+The path ran from the SACK slice's resend request through the scheduler's
+lookup hint and the reader's hint compares to the index's choice between a
+lookup and an operation, and on into the room's last, full and drained flags.
+The index now refuses an operation in any cycle that may issue a lookup, known
+from state and valid signals alone.
+
+The trigger path from `s_trig_template` to `s_trig_accept` keeps +180 ps with
 512 ps outside on each side.
 
 ### Layout
