@@ -1958,8 +1958,9 @@ pcap check flagged. These fail, each on the list with its figures:
   started in between. Both seeds ran from the testbench binary alone, without
   the pcap check of ``run_top``. On commit 7f999c8, before the event queue
   let an early event follow a late one, 5 of 98 resends at seed 1 and 6 of
-  105 at seed 2 started 1 to 7 cycles late, and ``ack_behind_data`` shows
-  the same cause in a directed test. The pcap check flagged 8 frames at
+  105 at seed 2 started late. Ten were 1 to 7 cycles over, the cause that
+  ``ack_behind_data`` shows in a directed test, and one was 124 cycles over
+  after the same uncounted copy of a duplicate ACK (session 9, cycle 28802). The pcap check flagged 8 frames at
   seed 1 and 6 at seed 2 on that commit, the first of each a duplicate ACK,
   and which of them are the engine's has not been traced.
 * Covergroup sampling (``cover_sampling``). With a clocking event,
