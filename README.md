@@ -164,7 +164,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | Cover points of the test plan | 333 of 334 hit in the clean-clone CI run of commit b01919c, every covergroup sampled from a clocked block; the late-miss outcome bin of session 31 had no hit (known issue) | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
 | Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.37 ns (+185 ps), no failing endpoint, on commit 7fb68d3 | 2.56 ns, aim 2.3 ns | `make synth-full` |
 | Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles, on commit 7fb68d3 | every control output known | `make gate-reset` |
-| `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | not run on this release; on commit 031dc0f it passed at seed 1 with its tshark and session-counter checks, pcap equal to the RTL run's (3.4 s run, about 70 minutes to build, 7.3 GB peak) | passes | `make gate-e2e` |
+| `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | passes at seed 1 on commit 7fb68d3 with its tshark and session-counter checks, its pcap equal to the RTL run's at the same size and seed (4.7 s run, 28 minutes to build) | passes | `make gate-e2e` |
 | CI wall-clock time on this machine | 1,727 s in a clean-clone run of commit b01919c (lint 131 s, elab 103 s, formal 138 s, top-level build 531 s and tests 372 s, unit tests 1,185 s, mutants 1,727 s, coverage report 3 s, side by side), 670 passed, 0 failed, formal 14 of 14, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
 
 ## Formal proofs
@@ -326,13 +326,9 @@ with 251 ps of hold still missing (see `doc/layout.rst`). The other seven units
 have not been laid out. The method, the constraints and the stage figures are
 in `doc/layout.rst`.
 
-`make gate-reset` passes on the flat netlist of commit 7f999c8 in Icarus
-(figures in `doc/layout.rst`, Gate-level checks). `make gate-e2e` was not run
-on this release, because its synthesis and 70-minute build did not fit beside
-the layout and the full-size synthesis. On commit 031dc0f `e2e_basic` at
-seed 1 passed on a netlist with the units kept as modules, and its pcap file
-equalled the RTL run's at the same size and seed. Those testbenches were built
-with the commands of `make gate-e2e`, but the target has not yet run from
-start to end.
+`make gate-reset` passes on the flat netlist of commit 7fb68d3 in Icarus, and
+`make gate-e2e` passes on the netlist of the same commit with the units kept as
+modules, from start to end in one run of the target (figures in
+`doc/layout.rst`, Gate-level checks).
 
 Not measured yet: timing after layout of any unit other than `otoe_regs` and `otoe_timer_wheel`, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
