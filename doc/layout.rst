@@ -163,19 +163,25 @@ minutes at 7.8 GB, and the whole run 174 minutes on three cores of a busy
 machine. The hold buffers are about a sixth of the unit's cells, so a smaller
 margin may do for the larger units.
 
-``otoe_regs`` and ``otoe_timer_wheel`` were last laid out on the RTL of
-commit ``7f999c8`` with the final constraints, which ``make pnr-sdc`` wrote
-from ``make synth`` on that RTL, and both passed (``make pnr-report``). The
-timer wheel ran on the constraints of commit ``ff1d21c``, whose timer wheel
-section is the same as the final one. The regs unit has 27,488 cells,
-3,509 um2 at 49.0%, no DRC violation, no unrouted net, no port without a
-delay, setup slack +184 ps at WC and +622 ps at BC and hold slack +99 ps at
-WC and +31 ps at BC. The run took 125 minutes on three cores of a machine
-shared with the full-size synthesis, 79 of them in detailed routing at
-9.6 GB. The timer wheel has 10,216 cells, 1,349 um2 at 46.0%, no DRC
-violation, no unrouted net, no port without a delay, setup slack +775 ps at
-WC and +1,052 ps at BC and hold slack +88 ps at WC and +39 ps at BC. It took
-12 minutes, with the router at 4.1 GB. Earlier runs on the constraints of
+``otoe_regs`` was last laid out on the RTL of commit ``7fb68d3`` with the
+constraints that ``make pnr-sdc`` wrote from ``make synth`` on that RTL, and it
+passed (``make pnr-report``). Against the constraints of the release before,
+its section tightened the output delays of ``scfg_valid`` and
+``scfg_session`` by 10 ps and of ``cfg_port_mac`` by 30 ps. It has 27,518
+cells, 3,511 um2 at 49.1%, no DRC violation, no unrouted net, no port without
+a delay, setup slack +186 ps at WC and +623 ps at BC and hold slack +98 ps at
+WC and +30 ps at BC. The run took 83 minutes on three cores of a machine
+shared with the full-size synthesis and the gate-level build. The timer
+wheel's section loosened the output delay of ``ts_now`` by 40 ps, and it was
+laid out again on the same constraints and passed: 10,200 cells, 1,350 um2 at
+46.0%, no DRC violation, no unrouted net, no port without a delay, setup
+slack +826 ps at WC and +1,094 ps at BC and hold slack +92 ps at WC and
++37 ps at BC, in 27 minutes.
+On commit ``7f999c8`` the regs unit had 27,488 cells (setup +184 ps and
++622 ps, hold +99 ps and +31 ps, 125 minutes, 79 of them in detailed routing
+at 9.6 GB) and the timer wheel 10,216 cells, 1,349 um2 at 46.0% (setup
++775 ps and +1,052 ps, hold +88 ps and +39 ps, 12 minutes, the router at
+4.1 GB). Earlier runs on the constraints of
 commit ``0bae232`` had passed with similar figures: the regs unit with
 27,495 cells (setup +194 ps and +626 ps, hold +97 ps and +31 ps), and the
 timer wheel with 10,206 cells (setup +725 ps and +1,003 ps, hold +89 ps and
@@ -216,7 +222,9 @@ On that netlist the check passes, with all 18 outputs known on every one of
 the 2,000 cycles. The build and run took 7.5 minutes and peaked at 3.1 GB on
 a loaded machine. Synthesis took 26 minutes and 4.2 GB. On commit 7f999c8
 the netlist has 330,424 cells and 52,836 flops, and the check passes again
-with all 18 outputs known on every cycle (2 minutes for the build and run).
+with all 18 outputs known on every cycle (2 minutes for the build and run). On commit 7fb68d3 the netlist
+has 329,096 cells and 52,841 flops, and the check passes again with all 18
+outputs known on every cycle.
 
 ``make gate-e2e`` (outside CI) runs ``e2e_basic`` at seed 1 in the top-level
 testbench on a netlist of the top. An earlier Verilator build of a flat
@@ -252,3 +260,10 @@ layout size also passes, and its pcap file is byte for byte the netlist's, so
 every frame on both ports leaves at the same cycle. Both testbenches were
 built with the commands of ``make gate-e2e``, but not in one run of the
 target.
+
+On commit 7fb68d3 ``make gate-e2e`` ran from start to end and passed:
+``e2e_basic`` at seed 1 passes on the netlist with its tshark and
+session-counter checks (4.7 s of run time), the RTL run at the same size and
+seed passes, and the two pcap files are equal. The netlist's testbench took
+28 minutes to build on a machine shared with a layout and the full-size
+synthesis.

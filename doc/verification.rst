@@ -2108,6 +2108,22 @@ Weaknesses found by reading and by the unit tests
 These are listed so that they are not lost. No test fails on them unless
 noted.
 
+* The event queue offers an early receive event right behind a late one
+  without the 8-cycle spacing, so two receive events can be taken within 7
+  cycles, which the ``sess_table_wait`` proof assumes away
+  (``sess_table_wait_pair``). A harness that drives the session table from
+  the event queue and frames 8 cycles apart passed its base case to depth 12
+  with the 9-cycle bound on a transmit outcome's wait, but its induction step
+  failed, so no bound on that wait is proved for the present queue.
+* A duplicate ACK right behind a data segment of its own session can wait up
+  to three cycles more in the session table than one behind another
+  session's data, which may put its resend about 2 cycles past the
+  Retransmission timing rule (``ack_behind_own_data``, no test).
+* An exact copy of a pure ACK arriving right after the original was not
+  counted as a duplicate ACK in two traced ``loss_scale`` cases, so the
+  NewReno session entered recovery one duplicate ACK late
+  (``dup_ack_copy``). The execute stage's duplicate test was not traced
+  further.
 * Timing of the top at full size, from ``make synth-full`` before layout on
   commit 7fb68d3: worst path 2.37 ns with no failing endpoint, from the cell
   room's held count to the scheduler's token bucket, and 3,294 endpoints

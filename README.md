@@ -303,22 +303,19 @@ the OpenROAD flow (ASAP7, corners WC and BC), one unit after the other, from
 constraints that `make pnr-sdc` writes from the unit syntheses. `make pnr`
 first checks that every port of every unit has a -max and a -min delay, and
 the flow fails a unit with a port or endpoint that is not constrained.
-`otoe_regs` and `otoe_timer_wheel` pass on the RTL of commit 7f999c8 with the
+`otoe_regs` and `otoe_timer_wheel` pass on the RTL of commit 7fb68d3 with the
 final constraints, which come from `make synth` on that RTL (`make pnr-sdc`,
-then `make pnr PNR_UNITS=<unit>` and `make pnr-report`, 60 ps hold margin).
-The timer wheel was laid out on constraints from the syntheses of commit
-ff1d21c, whose section for the timer wheel is the same as the final one, and
-its RTL did not change after that commit:
+then `make pnr PNR_UNITS=<unit>` and `make pnr-report`, 60 ps hold margin):
 
 | Unit | Cells | Area | Utilisation | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted | Ports without a delay | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `otoe_regs` | 27,488 | 3,509 um2 | 49.0% | +184 ps / +622 ps | +99 ps / +31 ps | 0 | 0 | 0 | pass |
-| `otoe_timer_wheel` | 10,216 | 1,349 um2 | 46.0% | +775 ps / +1,052 ps | +88 ps / +39 ps | 0 | 0 | 0 | pass |
+| `otoe_regs` | 27,518 | 3,511 um2 | 49.1% | +186 ps / +623 ps | +98 ps / +30 ps | 0 | 0 | 0 | pass |
+| `otoe_timer_wheel` | 10,200 | 1,350 um2 | 46.0% | +826 ps / +1,094 ps | +92 ps / +37 ps | 0 | 0 | 0 | pass |
 
-The `otoe_regs` run took 125 minutes on three cores of a machine shared with
-the full-size synthesis, 79 of them in detailed routing at 9.6 GB, and the
-timer wheel's 12 minutes. No ECO was needed, and no ECO or metal-change
-script exists in the tree.
+The `otoe_regs` run took 83 minutes on three cores of a machine shared with
+the full-size synthesis and the gate-level build, and the timer wheel's 27
+minutes. No ECO was needed, and no ECO or metal-change script exists in the
+tree.
 
 `otoe_sess_table` failed in its first
 run at clock tree synthesis, where hold repair reached the flow's buffer limit
