@@ -2114,7 +2114,9 @@ noted.
   (``sess_table_wait_pair``). A harness that drives the session table from
   the event queue and frames 8 cycles apart passed its base case to depth 12
   with the 9-cycle bound on a transmit outcome's wait, but its induction step
-  failed, so no bound on that wait is proved for the present queue.
+  failed, so no bound on that wait is proved for the present queue, nor
+  the 4 cycles of the SND_NXT row of the session status table, which rest on
+  it.
 * A duplicate ACK right behind a data segment of its own session can wait up
   to three cycles more in the session table than one behind another
   session's data, which may put its resend about 2 cycles past the
