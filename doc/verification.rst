@@ -2124,8 +2124,9 @@ noted.
 * An exact copy of a pure ACK arriving right after the original was not
   counted as a duplicate ACK in two traced ``loss_scale`` cases, so the
   NewReno session entered recovery one duplicate ACK late
-  (``dup_ack_copy``). The execute stage's duplicate test was not traced
-  further.
+  (``dup_ack_copy``). In the session-57 case the copy failed the
+  acceptability test (``pass_seq`` low) while the original passed, and which
+  of its terms fails was not traced.
 * Timing of the top at full size, from ``make synth-full`` before layout on
   commit 7fb68d3: worst path 2.37 ns with no failing endpoint, from the cell
   room's held count to the scheduler's token bucket, and 3,294 endpoints
