@@ -501,7 +501,13 @@ the four ranges as they are, while a block for 100 to 200 drops 8000 to 8500.
 Loss recovery starts on the third duplicate ACK, or, with SACK, on any ACK
 that updates the scoreboard and leaves the first hole above snd_una lost, also
 one that advances snd_una. For every session the third duplicate ACK is
-counted as RFC 5681 counts them (``DUP_ACKS``). A hole counts as lost
+counted as RFC 5681 counts them (``DUP_ACKS``). Only a segment that passes
+the sequence and PAWS tests of RFC 9293 and RFC 7323 is counted. An exact
+copy of an ACK that arrives right behind its original passes both and counts
+again. An ACK that arrives behind a later segment of its session, which has
+moved ``rcv_nxt`` past its sequence number or TS.Recent past its TSval, is an
+old duplicate. It is answered with an ACK and counts in ``DROPS``, not in
+``DUP_ACKS``. A hole counts as lost
 (IsLost) when three ranges, or more than two SMSS of SACKed bytes, lie above
 it. On entry the segment at snd_una is resent, ssthresh becomes
 ``max(FlightSize/2, 2*SMSS)`` and the recovery point is snd_nxt. A SACK session
@@ -1795,7 +1801,12 @@ when ``FW2_TICKS`` is 0.
 
 PAWS. Both sides compare timestamps as 32-bit serial numbers, so PAWS works
 across the wrap of the timestamp clock. The clock can be preset with a TS_NOW
-write to test this.
+write to test this. TS.Recent takes the TSval of an acceptable segment whose
+sequence number is at most Last.ACK.sent (RFC 7323 section 4.3), the ACK
+number of the last segment of the session that was sent and not aborted. It
+changes at the segment's transmit outcome, as ``SND_NXT`` does, so a segment
+received up to 4 cycles after the sent frame's last beat may still find the
+older value.
 
 Four-tuple check. A commit to SESS_CMD is refused when another session has the
 same local port, remote port and remote IP, whatever that session's state.
