@@ -154,6 +154,15 @@ class otoe_env;
         last_ack[ps.index] = g.ack;
       end
       if (!(g.flags & TCP_SYN)) last_seg_ack[ps.index] = g.ack;
+
+      // Last.ACK.sent for the sender model, whose RCV.NXT the ACK must not pass
+      if ((g.flags & TCP_ACK) && !(g.flags & (TCP_SYN | TCP_RST))) begin
+        otoe_loss_sess w = watch.get(ps.index);
+        watch.on_sent(ps.index, g.ack, f.last_xfer);
+        if (loss_mode && w.rcv_init && seq_lt(w.rcv_nxt, g.ack))
+          otoe_log::error($sformatf("tx: session %0d ACKs %0d, above the %0d that the sender model received",
+                                    ps.index, g.ack, w.rcv_nxt));
+      end
       if ((g.flags & (TCP_SYN | TCP_FIN)) && g.payload.size() == 0 && m.wire_init &&
           g.seq + 32'd1 == m.wire_nxt)
         kind = "retrans";
@@ -633,7 +642,7 @@ class otoe_env;
         ps = peer.find(g.src_ip, g.src_port, g.dst_port);
         if (ps != null && (g.flags & TCP_ACK)) begin
           explainer.engine_ack(ps.index, g.ack, cycle);
-          watch.on_ack(ps.index, g, cycle);
+          if (!it.bad) watch.on_ack(ps.index, g, cycle);
         end
       end
     end

@@ -740,12 +740,77 @@ class otoe_loss_sess;
   bit     [31:0] block_lo[$];  // every SACK block taken since the last RTO, with its ACK's last beat
   bit     [31:0] block_hi[$];
   longint        block_cycle[$];
+
+  // The engine's receive side, for the sequence and PAWS tests
+  bit            rcv_init = 0;
+  bit     [31:0] rcv_start;
+  bit     [31:0] rcv_nxt;
+  bit            ts_on = 0;
+  bit     [31:0] ts_recent;
+  bit     [31:0] sent_ack[$];  // ACK numbers of the engine's segments, with their last beats
+  longint        sent_end[$];
 endclass
 
 class otoe_loss_watch;
   otoe_loss_sess   ss     [int];
   otoe_loss_point  points [$];
   int              entries = 0;  // recovery episodes the model entered
+  int              paws_drops = 0;  // ACKs the model dropped as old duplicates
+  int              seq_drops = 0;
+  int              las_unsure = 0;  // TS.Recent updates decided inside the outcome window
+
+  // A segment of the engine, neither SYN nor RST, whose last beat came at cycle
+  function void on_sent(int s, bit [31:0] ack, longint cycle);
+    otoe_loss_sess w = get(s);
+    w.sent_ack.push_back(ack);
+    w.sent_end.push_back(cycle);
+    while (w.sent_ack.size() > 1 && w.sent_end[1] + 64 < cycle) begin
+      void'(w.sent_ack.pop_front());
+      void'(w.sent_end.pop_front());
+    end
+  endfunction
+
+  // Whether a segment at seq is at most Last.ACK.sent for a segment whose
+  // last beat came at cycle. A sent frame counts from its transmit outcome,
+  // which a segment up to 4 cycles behind the frame's last beat may not see,
+  // so those frames are left out and a decision they would change is counted.
+  function bit below_las(otoe_loss_sess w, bit [31:0] seq, longint cycle);
+    bit            sure = 0;
+    bit            newest = 0;
+    bit     [31:0] las;
+    for (int i = w.sent_ack.size() - 1; i >= 0; i--)
+    if (w.sent_end[i] + 4 < cycle) begin
+      las  = w.sent_ack[i];
+      sure = 1;
+      break;
+    end
+    if (!sure) return 0;
+    newest = seq_le(seq, w.sent_ack[w.sent_ack.size()-1]);
+    if (newest != seq_le(seq, las)) las_unsure++;
+    return seq_le(seq, las);
+  endfunction
+
+  // RFC 9293 section 3.10.7.4 and RFC 7323 section 5.3 as the engine applies
+  // them. The peer never sends above the engine's window, so the window's
+  // upper edge is left out. Returns whether the segment is taken.
+  function bit taken(otoe_loss_sess w, otoe_seg g, longint cycle);
+    bit [31:0] len = 32'(g.payload.size()) + ((g.flags & TCP_FIN) ? 32'd1 : 32'd0);
+    bit [31:0] off = g.seq - w.rcv_nxt;
+    bit [31:0] end_off = g.seq + len - 32'd1 - w.rcv_nxt;
+    bit        seq_ok = (len == 0) ? !off[31] : (!off[31] || !end_off[31]);
+    bit [31:0] ts_diff = g.tsval - w.ts_recent;
+    if (!seq_ok) begin
+      seq_drops++;
+      return 0;
+    end
+    if (w.ts_on && (!g.has_ts || ts_diff[31])) begin
+      paws_drops++;
+      return 0;
+    end
+    if (w.ts_on && below_las(w, g.seq, cycle)) w.ts_recent = g.tsval;
+    if (len != 0 && (off == 0 || off[31]) && seq_lt(w.rcv_nxt, g.seq + len)) w.rcv_nxt = g.seq + len;
+    return 1;
+  endfunction
 
   function otoe_loss_sess get(int s);
     if (!ss.exists(s)) ss[s] = new();
@@ -858,6 +923,22 @@ class otoe_loss_watch;
     otoe_loss_sess w = get(s);
     bit            outstanding;
     bit            dup = 0;
+    if (!g.ip_csum_ok || !g.tcp_csum_ok) return;
+
+    // The SYN-ACK of the active open starts the receive side, and a copy of
+    // it changes nothing
+    if ((g.flags & TCP_SYN) && (g.flags & TCP_ACK)) begin
+      if (w.rcv_init && g.seq + 32'd1 == w.rcv_start) return;
+      w.rcv_init  = 1;
+      w.rcv_start = g.seq + 32'd1;
+      w.rcv_nxt   = g.seq + 32'd1;
+      w.ts_on     = g.has_ts;
+      w.ts_recent = g.tsval;
+      w.sent_ack  = {g.seq + 32'd1};
+      w.sent_end  = {cycle - 5};
+      return;
+    end
+    if (w.rcv_init && !(g.flags & TCP_RST) && !taken(w, g, cycle)) return;
     if (!w.started || !(g.flags & TCP_ACK) || (g.flags & (TCP_SYN | TCP_RST))) return;
     if (seq_lt(w.high_data, g.ack)) return;
     outstanding = w.high_ack != w.high_data;

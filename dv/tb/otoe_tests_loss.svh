@@ -1177,6 +1177,8 @@ task automatic t_loss_scale();
   $display("loss_scale: rtx_bound max %0d cycles against a bound of %0d (%0d resends measured, %0d over the rule, largest excess %0d, at most %0d frames ahead, %0d loss points ACKed or after an RTO, %0d of them after an RTO, %0d resends ahead of the model, %0d recovery entries)",
            dr25_max, dr25_max_bound, dr25_count, dr25_over, dr25_excess, dr25_ahead_max, lb_covered,
            lb_rto, lb_early, env.watch.entries);
+  $display("loss_scale: the sender model dropped %0d ACKs by PAWS and %0d by sequence, %0d TS.Recent updates decided within 4 cycles of a sent frame's last beat",
+           env.watch.paws_drops, env.watch.seq_drops, env.watch.las_unsure);
   if (env.explained_resends == 0) fail_now("no resend in the whole run");
   if (dr25_count < LOSS_SCALE_MEASURED)
     fail_now($sformatf("%0d fast and SACK resends measured against the rule, %0d wanted", dr25_count,
