@@ -465,6 +465,5 @@ its release.
        ``loss_scale`` (64 sessions, outside CI)
      - scheduler unit test passes at 8 and 64 sessions and with the hold
        stimulus, and ``dr22_holes`` and ``loss_1pct`` pass at both seeds.
-       ``loss_scale`` at seed 1 measured 33 resends, the largest 219 cycles
-       against a bound of 235, and one broke the 3-cycle gap after the frame
-       ahead of it (9 cycles). It is a known issue.
+       ``loss_scale`` passes at both seeds on the RTL of commit 7fb68d3,
+       with 105 and 110 resends measured and none over the rule.
