@@ -61,10 +61,21 @@ the abort (``s_decide_*`` and ``s_late_*`` to ``m_axis_tx_tlast`` and
 ``m_axis_tx_tuser``). They are timed by the fast path's constraints from the
 input delay to the output delay, and ``make synth`` reports them for the top
 against the same budget (``port_path`` lines of ``timing.txt``). On the RTL
-of commit ``6fcb1e7`` at the layout size (``make
-build/synth/otoe_top/timing.txt``) the trigger path takes 1,107 ps, leaving
-429 ps of its 1,536 ps, and the abort path 612 ps, leaving 924 ps. The
-full-size top (``make synth-full``) has not been run with this report.
+of commit ``7fb68d3`` the two paths take these times of their 1,536 ps
+before placement:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Layout size (``make build/synth/otoe_top/timing.txt``)
+     - Full size (``make synth-full``)
+   * - Trigger, ``s_trig_template`` to ``s_trig_accept``
+     - 1,183 ps (+353 ps)
+     - 1,356 ps (+180 ps)
+   * - Abort, ``s_late_index`` to ``m_axis_tx_tuser`` or ``m_axis_tx_tlast``
+     - 692 ps (+844 ps)
+     - 732 ps (+804 ps)
 
 Both ``make pnr-sdc`` and ``make pnr`` fail when a port of a unit's RTL has no
 ``-max`` and ``-min`` delay pair in the constraints, or when a net of the top
@@ -76,8 +87,8 @@ OpenSTA's ``check_setup`` for ports without an input or output delay and for
 unconstrained endpoints, and a unit with any of them fails the flow and
 ``make pnr-report`` (column ``no_delay``).
 
-The constraints in the repository come from ``make synth-units`` on the RTL of
-commit ``6fcb1e7``, which the header of the file names.
+The header of the constraints file names the commit whose RTL the unit
+syntheses behind it were run on.
 
 The neighbours' registers hang on the same clock tree as the unit's own, so
 the port delays refer to two virtual clocks whose source latency is the

@@ -284,17 +284,8 @@ worst slack and the number of tight endpoints in it:
 | 4 | +300 ps | 1 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.cc_rtq_valid` |
 | 5 | +302 ps | 16 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.u_sack.frq_len2_reg` |
 
-On commit 7f999c8 the same target missed by 68 ps (2.63 ns, 67 failing
-endpoints, reported as starting at `u_sess_exec.cc_rec`, a flop that Yosys
-shares between the execute stage's input record and the congestion slice).
-The path ran from the SACK slice's resend request through the scheduler's
-lookup hint and the reader's hint compares to the index's choice between a
-lookup and an operation, and on into the room's last, full and drained flags.
-The index now refuses an operation in any cycle that may issue a lookup, known
-from state and valid signals alone.
-
-The trigger path from `s_trig_template` to `s_trig_accept` keeps +180 ps with
-512 ps outside on each side.
+The trigger and abort paths from port to port, with 512 ps outside on each
+side, are given at both sizes in `doc/layout.rst` (Constraints).
 
 ### Layout
 
