@@ -859,6 +859,7 @@ endtask
 `include "otoe_tests_ports.svh"
 `include "otoe_tests_timing.svh"
 `include "otoe_tests_hold.svh"
+`include "otoe_tests_dupack.svh"
 
 // Each test runs in a process of its own, so that the generated C++ has one
 // function per test rather than one function holding every test.
@@ -959,5 +960,6 @@ endtask
 `OTOE_TEST("fill_keep_smss", t_fill_keep("fill_keep_smss", 0))
 `OTOE_TEST("fill_keep_mixed", t_fill_keep("fill_keep_mixed", 64))
 `OTOE_TEST("fill_keep_runs", t_fill_keep("fill_keep_runs", 0, 1))
+`OTOE_TEST("dupack_order", t_dupack_order())
 
 `undef OTOE_TEST
