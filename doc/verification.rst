@@ -1172,6 +1172,21 @@ files are named the same way in ``build/top/run/``. A single test runs as
        15), and the third duplicate ACK follows 0 to 4 idle cycles after the
        last data beat. The ACK must end in the aimed cycle and the resend is
        measured by the Retransmission timing rule
+   * - ``dupack_order``
+     - Three NewReno sessions with timestamps, one a case, each trial a
+       burst of 8 segments with the second lost and the peer's duplicate
+       ACKs held. DROPS, DUP_ACKS and RETRANSMITS are read through a status
+       read before each trial and at each step. Case 1 (2 trials): D1 and D2
+       are taken, then the ACK the peer built between them (TSval between
+       theirs) 0 or up to 41 idle cycles behind D2. It must be answered and
+       dropped (DROPS + 1, DUP_ACKS + 2, no resend in 200 cycles), and D3
+       then starts the resend. Case 2 (38 trials, every gap of 0 to 18 idle
+       cycles): an exact copy of D2 right behind it must count as the third,
+       and with the peer's ACK of the first segment lost, a copy of the ACK
+       that moves snd_una must count as the first. Case 3 (3 trials): a pure
+       ACK built with a data segment of the peer and delivered after it, so
+       that only the sequence test rejects it, must be dropped and not
+       counted. Every resend is measured by the Retransmission timing rule
    * - ``hold_syn_rst``
      - NewReno sessions 0 (66-byte ACKs) and 1 (54-byte ACKs) in turn lose
        the first of four segments. With the host's polls held and a fixed
@@ -2310,7 +2325,7 @@ through the execute-stage unit test and the credit proof only.
        sessions past 2^32, status reads of all 64 sessions as the model.
        105 and 110 fast and SACK resends measured, none over the rule. The
        sender model dropped 5 and 17 ACKs by PAWS and 105 and 101 by
-       sequence. 3 to 4 minutes of wall clock a seed
+       sequence. About 3 minutes of wall clock a seed
    * - ``rel_rst``, ``rel_rto_limit``
      - in the first release at both seeds the pending order ended with
        status 4 and another session's order was accepted into the freed

@@ -148,7 +148,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 |---|---|---|---|
 | Trigger to first beat, idle port | 3 cycles on every trigger checked | 3 cycles | `make test` (`trig_latency`) |
 | Trigger to first beat behind a frame on the wire | within 3 cycles of its last beat on every trigger checked, 10,000 random triggers a seed with no order overtaken | 3 cycles | `make test` (`trig_latency`, `trig_10k`) |
-| Fast retransmission, third duplicate ACK or partial ACK to first beat | all within the rule in `rtx_latency`, `rtx_phase` (76 trials a seed, builder frames on the port), `rtx_hold` (keepalive trials 13 cycles at most), `rto_partial` (the segment at a partial ACK after an RTO), `ack_behind_data` (16 trials a seed with the third duplicate ACK 0 to 4 idle cycles behind data of one or two other sessions, 15 cycles at most), `hold_syn_rst`, `newreno_two` and `newreno_stream`; `hold_flood` (63 trials a seed, 13 cycles at most, none behind a frame that started after the ACK, and the held SENDs start 23 cycles after the flood's last ACK, as the Builder hold section allows) | 16 cycles plus the frames ahead | `make test` |
+| Fast retransmission, third duplicate ACK or partial ACK to first beat | all within the rule in `rtx_latency`, `rtx_phase` (76 trials a seed, builder frames on the port), `rtx_hold` (keepalive trials 13 cycles at most), `rto_partial` (the segment at a partial ACK after an RTO), `ack_behind_data` (16 trials a seed with the third duplicate ACK 0 to 4 idle cycles behind data of one or two other sessions, 15 cycles at most), `dupack_order` (43 trials a seed: an ACK overtaken by a later one and an old ACK behind peer data are dropped and not counted, an exact copy 0 to 18 idle cycles behind its original counts, 12 cycles at most), `hold_syn_rst`, `newreno_two` and `newreno_stream`; `hold_flood` (63 trials a seed, 13 cycles at most, none behind a frame that started after the ACK, and the held SENDs start 23 cycles after the flood's last ACK, as the Builder hold section allows) | 16 cycles plus the frames ahead | `make test` |
 | SACK retransmission, ACK that reveals the hole to first beat | every hole within the rule, a second hole of the same ACK counting the resend ahead of it (`dr15_sack`, `wrap_ws14`), also right after a frame of the session (`sack_own_frame`), and a 15,000-byte hole that fits goes as one range with no segment twice (`sack_hole_range`) | 16 cycles plus the frames ahead | `make test` |
 | Beat fill with 16 sessions sending | 99.9% with 64-byte messages, 100.0% with 64 to 1,448 bytes and with 1,460 bytes; 100.00% with each session keeping 12 SENDs of one SMSS queued, with 64 bytes to one SMSS, and with SENDs posted in runs of 12 per session, host memory answering in 1 to 12 cycles | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`, `fill_keep_smss`, `fill_keep_mixed`, `fill_keep_runs`) |
 | Beat fill with 8 sessions sending, worst window of 2,000 cycles | 64-byte messages: 99.00% (seed 2), 64 to 1,448 bytes: 99.90% (seed 2), 1,460 bytes: 100.00%, the 30-window phase sweep: 100.00% | 98% | `make test` (`fill_98_64_8s`, `fill_98_8s`, `fill_98_1460_8s`, `fill_phase_8s`) |
@@ -156,7 +156,7 @@ The top-level testbench build runs at a higher priority than the other phases.
 | 1% loss both ways, 8 sessions | every stream exact and every resend within its budget at both seeds | exact streams | `make test` (`loss_1pct`) |
 | 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seeds 1 and 2 on the RTL of commit 7fb68d3: both pass, every stream exact and every resend explained by the channel, 105 and 110 fast and SACK resends measured, none over the rule | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
-| Top-level tests (85 tests on 172 seed lines, each run with a tshark check and most with a session-counter check) | all 516 result lines pass on commit 7fb68d3 | all pass | `make test` |
+| Top-level tests (86 tests on 174 seed lines, each run with a tshark check and most with a session-counter check) | all 522 result lines pass on the RTL of commit 7fb68d3 | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit 0bae5ab | every row killed, at most two waived | `make mutants-ci` |
