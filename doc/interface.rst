@@ -1802,11 +1802,12 @@ when ``FW2_TICKS`` is 0.
 PAWS. Both sides compare timestamps as 32-bit serial numbers, so PAWS works
 across the wrap of the timestamp clock. The clock can be preset with a TS_NOW
 write to test this. TS.Recent takes the TSval of an acceptable segment whose
-sequence number is at most Last.ACK.sent (RFC 7323 section 4.3), the ACK
-number of the last segment of the session that was sent and not aborted. It
-changes at the segment's transmit outcome, as ``SND_NXT`` does, so a segment
-received up to 4 cycles after the sent frame's last beat may still find the
-older value.
+sequence number is at most Last.ACK.sent (RFC 7323 section 4.3). That is
+the SYN-ACK's sequence number plus 1 when the session becomes ESTABLISHED,
+and then the ACK number of the last segment of the session, other than an
+RST, that was sent and not aborted. It changes at the segment's transmit
+outcome, as ``SND_NXT`` does, so a segment received up to 4 cycles after the
+sent frame's last beat may still find the older value.
 
 Four-tuple check. A commit to SESS_CMD is refused when another session has the
 same local port, remote port and remote IP, whatever that session's state.
