@@ -52,6 +52,7 @@ localparam bit [15:0] R_SESS_ST_TX_SEGMENTS = 16'h0158;
 localparam bit [15:0] R_SESS_ST_RX_SEGMENTS = 16'h015C;
 localparam bit [15:0] R_SESS_ST_RETRANSMITS = 16'h0160;
 localparam bit [15:0] R_SESS_ST_DROPS = 16'h0164;
+localparam bit [15:0] R_SESS_ST_DUP_ACKS = 16'h0168;
 localparam bit [15:0] R_TPL_SEL = 16'h0200;
 localparam bit [15:0] R_TPL_CMD = 16'h0204;
 localparam bit [15:0] R_TPL_WORD = 16'h0208;

@@ -794,7 +794,7 @@ class otoe_loss_watch;
   // them. The peer never sends above the engine's window, so the window's
   // upper edge is left out. Returns whether the segment is taken.
   function bit taken(otoe_loss_sess w, otoe_seg g, longint cycle);
-    bit [31:0] len = 32'(g.payload.size()) + ((g.flags & TCP_FIN) ? 32'd1 : 32'd0);
+    bit [31:0] len = 32'(g.seg_len());
     bit [31:0] off = g.seq - w.rcv_nxt;
     bit [31:0] end_off = g.seq + len - 32'd1 - w.rcv_nxt;
     bit        seq_ok = (len == 0) ? !off[31] : (!off[31] || !end_off[31]);

@@ -1,6 +1,5 @@
 // Which duplicate ACKs count: late and old duplicates against exact copies
 
-localparam bit [15:0] R_SESS_ST_DUP_ACKS = 16'h0168;
 localparam int ORDER_SEGS = 8;  // segments of a lossy burst, the second one lost
 localparam int ORDER_QUIET = 200;  // cycles without a resend after an ACK that must not count
 localparam int ORDER_LATE = 600;  // cycles after which a resend counts as missing
