@@ -1325,7 +1325,10 @@ use. An entry that matches nothing fails the report. A missed target fails
 In CI the unit and top-level test phases run on the instrumented builds, and
 the coverage phase only reads their data, so the tests run once. Their
 results and checks are the same as on the plain builds of ``make test``. The
-mutants keep their plain builds.
+unit mutants keep their plain builds. The top-level mutant row builds with
+the instrumented flags, so that ccache gives it the objects of the CI's own
+top-level build, and its test list stops at the first failure that no known
+issue excuses (``TOP_STOP_AFTER_FAIL``).
 
 Coverage results
 ~~~~~~~~~~~~~~~~

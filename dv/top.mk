@@ -22,9 +22,13 @@ top-build: $(TOP_BIN)
 # Verilator cannot split the test program, which is one coroutine of about
 # 60,000 lines. Its file is compiled like the cold code, at -O0 with the slow
 # precompiled header, because at -O1 it alone takes over ten minutes.
+# With TOP_BUILD_LOCK set, the build waits for that lock file, so that two
+# top-level builds never compile at once (each takes about 9 GB).
+TOP_BUILD_LOCK ?=
+
 $(TOP_BIN): $(TOP_DEPS)
 	@mkdir -p $(TOP_BUILD)
-	@( $(VERILATOR) --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
+	@$(if $(TOP_BUILD_LOCK),exec 8>$(TOP_BUILD_LOCK) && flock 8 &&) ( $(VERILATOR) --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
 	    -Wno-fatal -Wno-lint -Wno-style $(COV_FLAGS) -Irtl -Idv/tb -f $(RTL_F) $(TOP_CHK) $(TOP_TB) \
 	    --top-module otoe_tb -Mdir $(TOP_OBJ) -o otoe_tb $(TOP_SPLIT) -j $(TOP_JOBS) || exit; \
 	  unsplit=(); \

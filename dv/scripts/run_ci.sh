@@ -38,14 +38,20 @@ formal() {
 }
 
 # The tests run once, on builds instrumented for coverage with assertions on,
-# and the coverage report reads the data of that run. Mutants keep their own
-# plain builds.
+# and the coverage report reads the data of that run. The unit mutants keep
+# their own plain builds.
 export COVERAGE=1
 rm -rf build/coverage
 
 # Every phase starts at once, the top-level testbench build at a higher
-# priority than the rest. The top-level mutant row sits late in the mutant
-# order.
+# priority than the rest and on six compile jobs, because at eight its
+# instrumented compile beside the unit builds ran the machine out of memory.
+# The top-level mutant row builds with the same flags, so its compile reuses
+# the objects of that build through ccache. It waits for the lock held here
+# until that build ends, and stops at its first failing test.
+export TOP_BUILD_LOCK=$PWD/$log/top_build.lock
+exec 9>"$TOP_BUILD_LOCK"
+flock 9
 phase lint nice -n 10 make --no-print-directory lint >"$log/lint.log" 2>&1 &
 lint=$!
 phase elab nice -n 10 make --no-print-directory elab >"$log/elab.log" 2>&1 &
@@ -54,11 +60,13 @@ phase formal formal >"$log/formal.log" 2>&1 &
 formal=$!
 phase "unit tests" nice -n 10 make --no-print-directory test-unit >"$log/unit.log" 2>&1 &
 unit=$!
-phase mutants nice -n 10 env -u COVERAGE make --no-print-directory mutants-ci >"$log/mutants.log" 2>&1 &
+phase mutants nice -n 10 env -u COVERAGE MUTANT_COVERAGE_TESTS=test-top TOP_JOBS=6 \
+  make --no-print-directory mutants-ci >"$log/mutants.log" 2>&1 &
 mutants=$!
 
 status=0
-phase "top-level build" make --no-print-directory top-build || status=1
+phase "top-level build" env -u TOP_BUILD_LOCK TOP_JOBS=6 make --no-print-directory top-build || status=1
+flock -u 9
 phase "top-level tests" env TEST_LOGS=build/logs/top bash dv/scripts/run_tests.sh test-top \
   >"$log/top.log" 2>&1 || status=1
 

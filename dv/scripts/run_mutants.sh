@@ -34,7 +34,11 @@ run_one() {
     echo "GONE $id $unit: $(cat "$dir.apply.log")"
     return
   fi
-  timeout "$limit" make --no-print-directory -C "$dir" "$test" >"$dir.log" 2>&1
+  # Rows whose test is listed in MUTANT_COVERAGE_TESTS build as the CI's
+  # instrumented test phases do, to reuse their objects
+  local flags=
+  [[ " ${MUTANT_COVERAGE_TESTS:-} " != *" $test "* ]] || flags=COVERAGE=1
+  timeout "$limit" make --no-print-directory -C "$dir" $flags "$test" >"$dir.log" 2>&1
   local rc=$?
   local fails real
   fails=$(grep -E '^FAIL' "$dir.log")
@@ -67,6 +71,10 @@ run_one() {
 }
 export -f run_one
 export out limit
+
+# One failing test kills a row, so the top-level list stops at its first
+# failure that no known issue excuses
+export TOP_STOP_AFTER_FAIL=1
 
 units=" $* "
 ids=" ${MUTANT_IDS:-} "

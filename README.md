@@ -140,7 +140,9 @@ Verilator build goes through ccache, so a mutant copy recompiles only the
 compile units that its changed line alters.
 
 CI runs `bash .ci/run`, which installs the Debian packages and calls `make ci`.
-The top-level testbench build runs at a higher priority than the other phases.
+The top-level testbench build runs at a higher priority than the other phases,
+on six compile jobs to leave memory for the rest. The top-level mutant row
+waits for that build and reuses its objects.
 
 ## Measured results
 
