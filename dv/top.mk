@@ -9,8 +9,10 @@ TOP_CHK   := $(if $(TOP_BINDS),$(wildcard rtl/*_chk.sv dv/cover/*.sv) $(TOP_BIND
 TOP_DEPS  := $(wildcard rtl/*.v rtl/*.vh rtl/*.sv dv/tb/*.sv dv/tb/*.svh dv/binds/*.sv dv/cover/*.sv) $(RTL_F) $(if $(COVERAGE),$(COV_VLT))
 TOP_JOBS  ?= $(shell nproc)
 
-# Small C++ files, so that the compile spreads over every core
-TOP_SPLIT ?= --output-split 5000 --output-split-cfuncs 5000
+# Small C++ files, so that the compile spreads over every core. Verilator
+# would otherwise concatenate them into one file a build job, each of which
+# takes about 2 GB to compile.
+TOP_SPLIT ?= --output-split 5000 --output-split-cfuncs 5000 --output-groups 0
 
 # The tests are short, so a light C++ optimization level saves more build time than it costs.
 TOP_OPT   ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1

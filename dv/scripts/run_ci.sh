@@ -44,11 +44,13 @@ export COVERAGE=1
 rm -rf build/coverage
 
 # Every phase starts at once, the top-level testbench build at a higher
-# priority than the rest and on six compile jobs, because at eight its
-# instrumented compile beside the unit builds ran the machine out of memory.
-# The top-level mutant row builds with the same flags, so its compile reuses
-# the objects of that build through ccache. It waits for the lock held here
-# until that build ends, and stops at its first failing test.
+# priority than the rest. The unit targets and mutant rows start one at a time
+# and only while memory is left, because together they can take more than the
+# machine has. The top-level mutant row builds with the flags of the top-level
+# build, so its compile reuses that build's objects through ccache. It waits
+# for the lock held here until that build ends, and stops at its first failing
+# test.
+export JOB_GATE_LOCK=$PWD/$log/job_gate.lock
 export TOP_BUILD_LOCK=$PWD/$log/top_build.lock
 exec 9>"$TOP_BUILD_LOCK"
 flock 9
@@ -60,12 +62,12 @@ phase formal formal >"$log/formal.log" 2>&1 &
 formal=$!
 phase "unit tests" nice -n 10 make --no-print-directory test-unit >"$log/unit.log" 2>&1 &
 unit=$!
-phase mutants nice -n 10 env -u COVERAGE MUTANT_COVERAGE_TESTS=test-top TOP_JOBS=6 \
+phase mutants nice -n 10 env -u COVERAGE MUTANT_COVERAGE_TESTS=test-top \
   make --no-print-directory mutants-ci >"$log/mutants.log" 2>&1 &
 mutants=$!
 
 status=0
-phase "top-level build" env -u TOP_BUILD_LOCK TOP_JOBS=6 make --no-print-directory top-build || status=1
+phase "top-level build" env -u TOP_BUILD_LOCK make --no-print-directory top-build || status=1
 flock -u 9
 phase "top-level tests" env TEST_LOGS=build/logs/top bash dv/scripts/run_tests.sh test-top \
   >"$log/top.log" 2>&1 || status=1

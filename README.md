@@ -140,9 +140,10 @@ Verilator build goes through ccache, so a mutant copy recompiles only the
 compile units that its changed line alters.
 
 CI runs `bash .ci/run`, which installs the Debian packages and calls `make ci`.
-The top-level testbench build runs at a higher priority than the other phases,
-on six compile jobs to leave memory for the rest. The top-level mutant row
-waits for that build and reuses its objects.
+The top-level testbench build runs at a higher priority than the other phases.
+The unit targets and mutant rows start one at a time, each once 6 GB of memory
+is available. The top-level mutant row waits for the top-level build and
+reuses its objects.
 
 ## Measured results
 
