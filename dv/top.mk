@@ -21,13 +21,13 @@ TOP_OPT   ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 top-build: $(TOP_BIN)
 
+# With TOP_BUILD_LOCK set, the build waits for that lock file, so that two
+# top-level builds never compile at once
+TOP_BUILD_LOCK ?=
+
 # Verilator cannot split the test program, which is one coroutine of about
 # 60,000 lines. Its file is compiled like the cold code, at -O0 with the slow
 # precompiled header, because at -O1 it alone takes over ten minutes.
-# With TOP_BUILD_LOCK set, the build waits for that lock file, so that two
-# top-level builds never compile at once (each takes about 9 GB).
-TOP_BUILD_LOCK ?=
-
 $(TOP_BIN): $(TOP_DEPS)
 	@mkdir -p $(TOP_BUILD)
 	@$(if $(TOP_BUILD_LOCK),exec 8>$(TOP_BUILD_LOCK) && flock 8 &&) ( $(VERILATOR) --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
