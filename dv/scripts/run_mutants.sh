@@ -27,7 +27,7 @@ rank() {
 run_one() {
   local id=$1 unit=$2 test=$3
   local dir=$out/$id
-  [ -z "${JOB_GATE_LOCK:-}" ] || dv/scripts/wait_memory
+  dv/scripts/wait_memory
   rm -rf "$dir"
   mkdir -p "$dir"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$dir"

@@ -9,7 +9,7 @@ jobs=${TEST_JOBS:-$(nproc)}
 
 run_target() {
   local target=$1 log=$logs/$1.log rc=0
-  [ -z "${JOB_GATE_LOCK:-}" ] || dv/scripts/wait_memory
+  dv/scripts/wait_memory
   make --no-print-directory "$target" >"$log" 2>&1 || rc=$?
   echo "$rc" >"$logs/$target.rc"
 }
