@@ -115,11 +115,14 @@ module otoe_exec_cc #(
   reg [SID_W-1:0] rtq_session_next;
   reg [SEQ_W-1:0] rtq_seq_reg;
   reg [SEQ_W-1:0] rtq_seq_next;
+  reg [SEQ_W-1:0] rtq_end_next;
+  reg [SEQ_W-1:0] rtq_end_reg;
 
   always @* begin
     rtq_valid_next = e1_valid && (fr_enter || partial) && !sack_on && !e1_hold;
     rtq_session_next = e1_session;
     rtq_seq_next = partial ? seg_ack : snd_una;
+    rtq_end_next = partial ? seg_ack + 32'd1 : snd_una + 32'd1;
   end
 
   // E1 to E2
@@ -201,6 +204,7 @@ module otoe_exec_cc #(
     end
     rtq_session_reg <= rtq_session_next;
     rtq_seq_reg <= rtq_seq_next;
+    rtq_end_reg <= rtq_end_next;
     full_reg <= full_next;
     stale_reg <= stale_next;
     slow_start_reg <= slow_start_next;
@@ -220,7 +224,7 @@ module otoe_exec_cc #(
   assign rtq_valid = rtq_valid_reg;
   assign rtq_session = rtq_session_reg;
   assign rtq_seq = rtq_seq_reg;
-  assign rtq_end = rtq_seq_reg + 32'd1;
+  assign rtq_end = rtq_end_reg;
 
   // E2 update
   wire [SEQ_W-1:0] cwnd2 = e2_rec[REC_CWND+:SEQ_W];

@@ -182,7 +182,11 @@ module otoe_exec_sack #(
   // stored range and at most one SMSS, so that the request leaves from E1
   wire [SEQ_W-1:0] hole0 = edge_in[0] ? dl32[0] : flight;
   wire [SEQ_W-1:0] smss32 = {16'd0, smss};
-  wire [OFF_W-1:0] fr_len = ((hole0 != 32'd0) && (hole0 < smss32)) ? hole0[OFF_W-1:0] : {2'b00, smss};
+  wire fr_hole = (hole0 != 32'd0) && (hole0 < smss32);
+  wire [OFF_W-1:0] fr_len = fr_hole ? hole0[OFF_W-1:0] : {2'b00, smss};
+  // Its end, snd_una + fr_len, without an adder behind the compare: a hole
+  // shorter than an SMSS ends at the first range's left edge or at snd_nxt
+  wire [SEQ_W-1:0] fr_end = fr_hole ? (edge_in[0] ? edge_l[0] : snd_nxt) : snd_una + smss32;
   wire fr_req = e1_valid && e1_fr_enter && sack_on && !e1_hold;
 
   // D-SACK (RFC 2883): a first block below the ACK or inside the second block
@@ -313,6 +317,7 @@ module otoe_exec_sack #(
   reg frq2_reg;
   reg [SEQ_W-1:0] frq_seq2_reg;
   reg [OFF_W-1:0] frq_len2_reg;
+  reg [SEQ_W-1:0] frq_end2_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -354,11 +359,12 @@ module otoe_exec_sack #(
     rp2_reg <= rp_off;
     frq_seq2_reg <= snd_una;
     frq_len2_reg <= fr_len;
+    frq_end2_reg <= fr_end;
   end
 
   assign e2_rtq_valid = frq2_reg;
   assign e2_rtq_seq = frq_seq2_reg;
-  assign e2_rtq_end = frq_seq2_reg + {{(SEQ_W - OFF_W) {1'b0}}, frq_len2_reg};
+  assign e2_rtq_end = frq_end2_reg;
 
   // E2: ranks of the union edges and the lowest four ranges
 
