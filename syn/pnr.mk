@@ -11,10 +11,27 @@ PNR_UNITS ?= otoe_regs otoe_sess_table otoe_timer_wheel otoe_rx_deliver \
              otoe_host_dma otoe_tx_sched otoe_rtx_buf otoe_rx_parse \
              otoe_sess_exec otoe_fast_path
 
-# Core utilisation in percent. The session table has 6,537 port bits, which
-# need a longer die edge than its cells give at the default.
+# Core utilisation in percent
 PNR_UTIL ?= 40
-PNR_UTIL_otoe_sess_table := 20
+
+# Settings of single units, handed to the flow after the common ones
+# - Hold repair with the platform's hold cells and a buffer allowance of
+#   PNR_HOLD_BUFFER_PERCENT of the instances (syn/pnr/hold_repair.tcl), for
+#   the units whose hold repair stopped at the flow's 20% with hold unmet.
+# - The session table has 6,541 pins. On M4 and M5 alone they need a die
+#   edge of about 170 um at 20% utilisation, whose clock tree reached 527 ps
+#   at the slow corner; on M4 to M7 they fit the 123 um edge of 40%.
+# - The retransmission buffer's 27 macros left a 1.1 um channel that the
+#   power grid could not fill with a 2 um halo; a 5 um halo leaves none.
+PNR_HOLD_BUFFER_PERCENT ?= 50
+PNR_HOLD_ARGS := PRE_CTS_TCL=$(abspath syn/pnr/hold_repair.tcl) \
+                 PRE_GLOBAL_ROUTE_TCL=$(abspath syn/pnr/hold_repair.tcl) \
+                 PNR_HOLD_BUFFER_PERCENT=$(PNR_HOLD_BUFFER_PERCENT)
+PNR_ARGS_otoe_sess_table := $(PNR_HOLD_ARGS) IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
+PNR_ARGS_otoe_sess_exec  := $(PNR_HOLD_ARGS)
+PNR_ARGS_otoe_tx_sched   := $(PNR_HOLD_ARGS)
+PNR_ARGS_otoe_rtx_buf    := $(PNR_HOLD_ARGS) MACRO_PLACE_HALO="5 5"
+PNR_ARGS_otoe_fast_path  := $(PNR_HOLD_ARGS)
 
 PNR_FAST_LIBS := $(foreach name,AO_RVT_FF_nldm_211120.lib.gz INVBUF_RVT_FF_nldm_220122.lib.gz \
                    OA_RVT_FF_nldm_211120.lib.gz SIMPLE_RVT_FF_nldm_211120.lib.gz \
@@ -22,8 +39,11 @@ PNR_FAST_LIBS := $(foreach name,AO_RVT_FF_nldm_211120.lib.gz INVBUF_RVT_FF_nldm_
 
 .PHONY: pnr pnr-report pnr-sdc pnr-check-sdc
 
-# One flow run a unit, one after another. A failed unit does not stop the
-# others, but fails the target.
+# One flow run a unit, one after another. A unit fails when the flow stops
+# with an error or when its sign-off row of syn/pnr/report.tcl misses the pass
+# criteria (a DRC violation, an unrouted net, a port or endpoint without a
+# delay, or negative setup or hold slack at WC or BC). A failed unit does not
+# stop the others, but fails the target.
 pnr: pnr-check-sdc
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
@@ -34,7 +54,7 @@ pnr: pnr-check-sdc
 pnr-report:
 	@$(TCLSH) syn/pnr/report.tcl $(PNR_DIR) $(PNR_UNITS)
 
-$(PNR_DIR)/%/flow.done: $(PNR_SDC) $(PNR_CONFIG) $(SYNTH_RTL)
+$(PNR_DIR)/%/flow.done: $(PNR_SDC) $(PNR_CONFIG) syn/pnr/hold_repair.tcl syn/pnr/signoff.tcl $(SYNTH_RTL)
 	@rm -f $@
 	@mkdir -p $(@D)
 	@echo "pnr $*: $(SYNTH_PARAMS_$*), log in $(@D)/flow.log"
@@ -42,9 +62,13 @@ $(PNR_DIR)/%/flow.done: $(PNR_SDC) $(PNR_CONFIG) $(SYNTH_RTL)
 	if nice $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(@D)) \
 	  PNR_UNIT=$* PNR_PARAMS="$(SYNTH_PARAMS_$*)" NUM_CORES=$(PNR_CORES) \
-	  CORE_UTILIZATION=$(or $(PNR_UTIL_$*),$(PNR_UTIL)) \
-	  > $(@D)/flow.log 2>&1; then touch $@; \
+	  CORE_UTILIZATION=$(or $(PNR_UTIL_$*),$(PNR_UTIL)) $(PNR_ARGS_$*) \
+	  > $(@D)/flow.log 2>&1; then :; \
 	else echo "pnr $*: flow failed, see $(@D)/flow.log" >&2; exit 1; fi
+	@$(TCLSH) syn/pnr/report.tcl $(PNR_DIR) $* > $(@D)/signoff.txt 2>&1; status=$$?; \
+	cat $(@D)/signoff.txt; \
+	if [ $$status -ne 0 ]; then echo "pnr $*: the layout misses the pass criteria" >&2; exit 1; fi
+	@touch $@
 
 # Layout constraints from the boundary figures of every unit's synthesis
 # Both targets fail when a unit port has no delay pair or a net of the top has
