@@ -1,6 +1,6 @@
 # Layout constraints of the units, written by syn/pnr/io_budget.py from the
 # boundary figures of make synth-units (syn/pnr/io_figures.tcl), do not edit
-# Syntheses of the RTL of commit 7fb68d3
+# Syntheses of the RTL of commit c144082
 
 # Engine clock, 390.625 MHz
 set clk_period 2560
@@ -152,32 +152,32 @@ switch -- [current_design] {
     set_output_delay -max 60 -clock clk_out [get_ports {cfg_rcv_wscale}]
     set_output_delay -min 0 -clock clk_out [get_ports {cfg_rcv_wscale}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 70 -clock clk_out [get_ports {cfg_rto_init}]
-    set_output_delay -min 0 -clock clk_out [get_ports {cfg_rto_init}]
+    set_output_delay -max 90 -clock clk_out [get_ports {cfg_rto_init}]
+    set_output_delay -min 10 -clock clk_out [get_ports {cfg_rto_init}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 300 -clock clk_out [get_ports {cfg_keep_probes}]
-    set_output_delay -min 40 -clock clk_out [get_ports {cfg_keep_probes}]
+    set_output_delay -max 290 -clock clk_out [get_ports {cfg_syn_retries}]
+    set_output_delay -min 20 -clock clk_out [get_ports {cfg_syn_retries}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 310 -clock clk_out [get_ports {cfg_syn_retries}]
-    set_output_delay -min 30 -clock clk_out [get_ports {cfg_syn_retries}]
+    set_output_delay -max 290 -clock clk_out [get_ports {cfg_keep_probes}]
+    set_output_delay -min 30 -clock clk_out [get_ports {cfg_keep_probes}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 400 -clock clk_out [get_ports {cfg_rto_limit}]
-    set_output_delay -min 30 -clock clk_out [get_ports {cfg_rto_limit}]
+    set_output_delay -max 430 -clock clk_out [get_ports {cfg_rto_limit}]
+    set_output_delay -min 20 -clock clk_out [get_ports {cfg_rto_limit}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 470 -clock clk_out [get_ports {cfg_keep_ticks}]
+    set_output_delay -max 490 -clock clk_out [get_ports {cfg_keep_ticks}]
     set_output_delay -min -20 -clock clk_out [get_ports {cfg_keep_ticks}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 670 -clock clk_out [get_ports {cfg_rcv_wnd}]
+    set_output_delay -max 680 -clock clk_out [get_ports {cfg_rcv_wnd}]
     set_output_delay -min 0 -clock clk_out [get_ports {cfg_rcv_wnd}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 710 -clock clk_out [get_ports {cfg_rto_max}]
+    set_output_delay -max 700 -clock clk_out [get_ports {cfg_rto_max}]
     set_output_delay -min -20 -clock clk_out [get_ports {cfg_rto_max}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 1280 -clock clk_out [get_ports {cfg_fw2_ticks}]
-    set_output_delay -min 30 -clock clk_out [get_ports {cfg_fw2_ticks}]
+    set_output_delay -max 1310 -clock clk_out [get_ports {cfg_fw2_ticks}]
+    set_output_delay -min 40 -clock clk_out [get_ports {cfg_fw2_ticks}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 1350 -clock clk_out [get_ports {cfg_tw_ticks}]
-    set_output_delay -min 40 -clock clk_out [get_ports {cfg_tw_ticks}]
+    set_output_delay -max 1340 -clock clk_out [get_ports {cfg_tw_ticks}]
+    set_output_delay -min 30 -clock clk_out [get_ports {cfg_tw_ticks}]
     # outputs, to otoe_sess_table
     set_output_delay -max 110 -clock clk_out [get_ports {preg_cfg}]
     set_output_delay -min 0 -clock clk_out [get_ports {preg_cfg}]
@@ -247,10 +247,10 @@ switch -- [current_design] {
     set_input_delay -max 110 -clock clk_in [get_ports {ex_out_session}]
     set_input_delay -min 40 -clock clk_in [get_ports {ex_out_session}]
     # inputs, from otoe_sess_exec
-    set_input_delay -max 1250 -clock clk_in [get_ports {ex_out_rec}]
+    set_input_delay -max 1260 -clock clk_in [get_ports {ex_out_rec}]
     set_input_delay -min 40 -clock clk_in [get_ports {ex_out_rec}]
     # inputs, from otoe_sess_exec
-    set_input_delay -max 1680 -clock clk_in [get_ports {ex_out_fx}]
+    set_input_delay -max 1740 -clock clk_in [get_ports {ex_out_fx}]
     set_input_delay -min 40 -clock clk_in [get_ports {ex_out_fx}]
     # inputs, from otoe_timer_wheel
     set_input_delay -max 100 -clock clk_in [get_ports {tme_data tme_session}]
@@ -346,8 +346,11 @@ switch -- [current_design] {
     set_output_delay -max 940 -clock clk_out [get_ports {ex_in_valid}]
     set_output_delay -min 0 -clock clk_out [get_ports {ex_in_valid}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 1650 -clock clk_out [get_ports {ex_in_event ex_in_rec}]
-    set_output_delay -min -20 -clock clk_out [get_ports {ex_in_event ex_in_rec}]
+    set_output_delay -max 1670 -clock clk_out [get_ports {ex_in_event}]
+    set_output_delay -min -20 -clock clk_out [get_ports {ex_in_event}]
+    # outputs, to otoe_sess_exec
+    set_output_delay -max 1690 -clock clk_out [get_ports {ex_in_rec}]
+    set_output_delay -min -20 -clock clk_out [get_ports {ex_in_rec}]
     # outputs, to otoe_timer_wheel
     set_output_delay -max 50 -clock clk_out [get_ports {tmw_data tmw_session tmw_valid}]
     set_output_delay -min 0 -clock clk_out [get_ports {tmw_data tmw_session tmw_valid}]
@@ -455,7 +458,7 @@ switch -- [current_design] {
     set_input_delay -max 490 -clock clk_in [get_ports {tme_ready}]
     set_input_delay -min 40 -clock clk_in [get_ports {tme_ready}]
     # outputs, to otoe_fast_path, otoe_regs, otoe_sess_exec, otoe_tx_sched
-    set_output_delay -max 1420 -clock clk_out [get_ports {ts_now}]
+    set_output_delay -max 1440 -clock clk_out [get_ports {ts_now}]
     set_output_delay -min -20 -clock clk_out [get_ports {ts_now}]
     # outputs, to otoe_sess_table
     set_output_delay -max 80 -clock clk_out [get_ports {tme_data}]
@@ -618,7 +621,7 @@ switch -- [current_design] {
     set_output_delay -max 140 -clock clk_out [get_ports {pfd_stored}]
     set_output_delay -min 0 -clock clk_out [get_ports {pfd_stored}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 90 -clock clk_out [get_ports {fin_hold}]
+    set_output_delay -max 70 -clock clk_out [get_ports {fin_hold}]
     set_output_delay -min 0 -clock clk_out [get_ports {fin_hold}]
     # outputs, unused by otoe_host_dma
     set_output_delay -max 0 -clock clk_out [get_ports {rxr_last}]
@@ -980,19 +983,16 @@ switch -- [current_design] {
     set_input_delay -min 40 -clock clk_in [get_ports {ex_out_session}]
     # inputs, from otoe_sess_exec
     set_input_delay -max 300 -clock clk_in [get_ports {rtq_valid}]
-    set_input_delay -min 50 -clock clk_in [get_ports {rtq_valid}]
+    set_input_delay -min 70 -clock clk_in [get_ports {rtq_valid}]
     # inputs, from otoe_sess_exec
-    set_input_delay -max 470 -clock clk_in [get_ports {rtq_session}]
-    set_input_delay -min 50 -clock clk_in [get_ports {rtq_session}]
+    set_input_delay -max 480 -clock clk_in [get_ports {rtq_session}]
+    set_input_delay -min 60 -clock clk_in [get_ports {rtq_session}]
     # inputs, from otoe_sess_exec
-    set_input_delay -max 490 -clock clk_in [get_ports {rtq_seq}]
-    set_input_delay -min 60 -clock clk_in [get_ports {rtq_seq}]
+    set_input_delay -max 500 -clock clk_in [get_ports {rtq_end rtq_seq}]
+    set_input_delay -min 60 -clock clk_in [get_ports {rtq_end rtq_seq}]
     # inputs, from otoe_sess_exec
-    set_input_delay -max 1250 -clock clk_in [get_ports {ex_out_rec}]
+    set_input_delay -max 1260 -clock clk_in [get_ports {ex_out_rec}]
     set_input_delay -min 40 -clock clk_in [get_ports {ex_out_rec}]
-    # inputs, from otoe_sess_exec
-    set_input_delay -max 1450 -clock clk_in [get_ports {rtq_end}]
-    set_input_delay -min 50 -clock clk_in [get_ports {rtq_end}]
     # inputs, from otoe_sess_table
     set_input_delay -max 100 -clock clk_in [get_ports {hs_wr_data hs_wr_valid init_done mir_ack_now mir_closed mir_ctl mir_est mir_mss nsw_seq nsw_valid una_seq wb_src}]
     set_input_delay -min 40 -clock clk_in [get_ports {hs_wr_data hs_wr_valid init_done mir_ack_now mir_closed mir_ctl mir_est mir_mss nsw_seq nsw_valid una_seq wb_src}]
@@ -1093,7 +1093,7 @@ switch -- [current_design] {
     set_output_delay -max 1110 -clock clk_out [get_ports {rr_abort}]
     set_output_delay -min 20 -clock clk_out [get_ports {rr_abort}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 290 -clock clk_out [get_ports {rtq_afull}]
+    set_output_delay -max 330 -clock clk_out [get_ports {rtq_afull}]
     set_output_delay -min 20 -clock clk_out [get_ports {rtq_afull}]
   }
   otoe_rtx_buf {
