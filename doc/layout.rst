@@ -29,6 +29,33 @@ corners.
 Timing is checked at two corners, WC (slow, 0.63 V, 100 C) and BC (fast,
 0.77 V, 25 C), after detailed routing with parasitics extracted by OpenRCX.
 
+Hold is repaired to a 60 ps margin (``HOLD_SLACK_MARGIN``) after clock tree
+synthesis and after global routing. Five units take settings of their own,
+which ``syn/pnr.mk`` hands to the flow (``PNR_ARGS_<unit>``):
+
+* The session table, the execute stage, the scheduler, the retransmission
+  buffer and the fast path repair hold with ``syn/pnr/hold_repair.tcl``. It
+  wraps the flow's ``repair_timing`` so that the call may use the platform's
+  delay cells ``HB1xp67`` to ``HB4xp67`` (the platform's dont-use list hides
+  them with every other ``xp`` cell) and may insert hold buffers up to 50% of
+  the instances (``PNR_HOLD_BUFFER_PERCENT``), where the flow stops with an
+  error at 20%. The cells are dont-use again when the call returns. Margins,
+  constraints and corners stay those of the flow. These units have dies of
+  120 to 230 um, whose clock trees reach 370 to 660 ps at WC, while an input
+  is launched at 139 ps (Constraints), so thousands of port bits that feed a
+  register through a few gates need 100 to 400 ps of delay each: the session
+  table took 9,492 hold buffers, where the flow's 20% allowance had stopped
+  it 245 ps short, and the execute stage and the scheduler had stopped there
+  as well.
+* The session table's 6,541 pins are placed on M4 and M6 (horizontal edges)
+  and M5 and M7 (vertical edges), and the unit takes 30% utilisation. On M4
+  and M5 alone they needed a 170 um die at 20%, whose clock tree reached
+  527 ps at WC; on M4 to M7 they fit the 123 um die of 40%, whose clock tree
+  reached 374 ps, but global routing overflowed at the pin edges (Results).
+* The retransmission buffer's 27 macros have a 5 um halo. With 2 um the macro
+  placer left a 1.1 um channel that the power grid could not fill
+  (``PDN-0179``).
+
 Constraints
 -----------
 
@@ -104,114 +131,114 @@ is taken at the corner where the check binds. That is pessimistic for input hold
 at WC, and optimistic by up to 84 ps for output setup at BC and output hold at
 WC, where the slack is wide.
 
-The sum of the two sides of every connection fits in the period before any
-wire between the units is counted. The tightest pair is the fast path's
-``rsv_rel_len`` into the retransmission buffer, 1,093 ps of logic in the fast
-path after its register and 1,381 ps in the buffer before its register, which
-leaves about 90 ps for the wire. The unit runs do not check those wires.
+For a connection from a register in one unit to a register in the next, the
+sum of the two sides fits in the period before any wire between the units is
+counted. The tightest such pair is the fast path's ``rsv_rel_len`` into the
+retransmission buffer, 1,093 ps of logic in the fast path after its register
+and 1,381 ps in the buffer before its register, which leaves about 90 ps for
+the wire. The unit runs do not check those wires.
+
+A path that crosses a unit from an input port to an output port without a
+register is in neither side's figure: the unit is given the input's arrival
+and the output's required time, and its own logic between them must fit in
+what is left. Each unit's synthesis maps such logic without the port delays,
+as if it had the whole period, so it may come out slower than that. Two
+such paths were found by the layouts. The scheduler's index hint
+(``rtq_end`` to ``lk_valid`` and ``lk_seq``) missed by 580 ps after clock
+tree synthesis while the execute stage added up the request's end behind its
+E2 registers; the execute stage now registers that end (commit ``c144082``),
+and the constraints give ``rtq_end`` 500 ps instead of 1,450 ps. The fast
+path's trigger decision feeds the scheduler's token bucket
+(``s_trig_template`` and ``s_trig_session`` to ``tb_take_session``) and its
+late fields feed the reservation release and the sequence advance
+(``s_late_*`` to ``rsv_rel_len``, ``nsq_adv_len`` and ``nsq_adv_valid``);
+these miss (Results) and are listed in the known issues.
 
 Pass criteria
 -------------
 
 A unit passes when every net is routed, the router reports no DRC violation,
-and setup and hold slack are non-negative at WC and at BC. A failing path is
-fixed in the RTL, never by relaxing the clock.
+no port or endpoint is left without a delay, and setup and hold slack are
+non-negative at WC and at BC. ``make pnr`` checks this for each unit once its
+flow has ended: the unit's row of ``syn/pnr/report.tcl`` (the table of
+``make pnr-report``) must read ``pass``, or the unit fails and so does the
+target. The row is kept in ``build/pnr/<unit>/signoff.txt``. A failing path
+is fixed in the RTL, never by relaxing the clock.
 
 Results
 -------
 
-The figures below come from ``make pnr`` on the RTL of commit ``12af482``
-with the flow of commit ``1c82fe5``, three cores a run. Those constraints
-were older than the RTL and gave 46 unit ports no delay at all
-(``cfg_fw2_ticks`` of ``otoe_regs`` among them), so the paths through those
-ports are missing from every slack figure below, and the sign-off had no
-check for them. One unit,
-``otoe_regs``, has finished, and it failed on hold at the BC corner. A second
-run with a hold margin passed (below).
-
-``otoe_regs`` (8 sessions, 256 templates) was the first run. Its figures after
-each stage, from the flow's own reports, which give the worse of the two
-corners:
+The figures below come from flow runs on commit ``751e6bc`` (RTL of commit
+``c144082`` and the constraints written from it), two cores a run, with up to
+seven runs at once on one machine of 8 cores and 24 GB. Stages are the flow's
+own reports, which give the worse of the two corners; the sign-off row comes
+from ``make pnr-report``. ``make pnr`` itself, one unit after the other, has
+not been run from start to end on this commit.
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
-     - Figure
-   * - Synthesis
-     - 20,577 cells, 2,912 um2
-   * - Floorplan
-     - core of 7,252 um2 at 40% utilisation
-   * - Detailed placement
-     - setup slack 59 ps with an ideal clock, worst path from ``cnt_fp``
-       (arriving 1,410 ps after the fast path's clock) through the event
-       counter adders of ``u_cnt``
-   * - Clock tree
-     - insertion delay 213 to 257 ps at WC and 138 to 174 ps at BC, setup
-       slack 258 ps, 649 hold buffers
-   * - Global routing
-     - 23,108 cells, 43.4% utilisation, setup slack 211 ps, hold slack 0.1 ps,
-       no antenna violation
-   * - Detailed routing
-     - 6,059 violations after the first iteration, none at the end, after 80
-       minutes and 7.4 GB
-   * - Signoff (``make pnr-report``)
-     - 22,003 cells, 3,115 um2 at 43.0%, no DRC violation, no unrouted net,
-       setup slack +220 ps at WC and +610 ps at BC, hold slack +43 ps at WC
-       and -22 ps at BC, so the unit fails on hold at BC
+   * - Unit
+     - Furthest stage
+     - Figures
+   * - ``otoe_timer_wheel``
+     - sign-off, pass
+     - 10,193 cells, 1,351 um2 at 46.1%, no DRC violation, no unrouted net,
+       no port without a delay, setup slack +803 ps at WC and +1,075 ps at
+       BC, hold slack +89 ps at WC and +35 ps at BC
+   * - ``otoe_sess_exec``
+     - detailed routing, stopped
+     - hold repair after clock tree synthesis met the 60 ps margin, setup
+       slack +4 ps after global routing with no overflow; the detailed router
+       was stopped by the kernel's out-of-memory killer at about 15 GB in its
+       first iteration, beside other runs
+   * - ``otoe_tx_sched``
+     - detailed routing, stopped
+     - setup slack +2 ps after clock tree synthesis (the index hint path that
+       missed by 580 ps on the constraints of commit ``7fb68d3``), +0.04 ps
+       after global routing with no overflow; 20,730 violations after the
+       router's first iteration, and the router was stopped at 24 GB, the
+       machine's memory
+   * - ``otoe_rtx_buf``
+     - detailed routing, stopped
+     - the power grid passes with the 5 um halo; hold met after clock tree
+       synthesis (3,658 hold buffers), setup slack +2 ps after global routing
+       with no overflow; the detailed router was stopped by the out-of-memory
+       killer in its first iteration
+   * - ``otoe_sess_table``
+     - global routing, failed at 40%
+     - at 40% utilisation with pins on M4 to M7 (123 um die), hold repair
+       after clock tree synthesis met the margin with 9,492 hold buffers, and
+       global routing ended with 1,950 overflowing edges, 1,088 of them on M6
+       and 432 on M4, the pin layers of the horizontal edges (``GRT-0116``).
+       ``syn/pnr.mk`` now gives the unit 30% (about 142 um), which has not
+       been laid out to the end
+   * - ``otoe_rx_parse``
+     - detailed routing, stopped
+     - run on the flow settings and constraints of this release (its section
+       did not change): setup slack +359 ps after global routing; 10,590
+       violations after the router's first iteration, then stopped by the
+       out-of-memory killer at about 13 GB
+   * - ``otoe_fast_path``
+     - clock tree synthesis (older run)
+     - not laid out on this commit. An earlier run on the same RTL and the
+       same constraints for this unit, without the hold settings, had setup
+       slack -610 ps after clock tree synthesis and -582 ps after its repair
+       (67 endpoints), on the trigger's path to ``tb_take_session`` and the
+       late fields' paths to ``rsv_rel_len`` and ``nsq_adv_*`` (Constraints),
+       before it stopped at the hold buffer limit; this miss is in the known
+       issues
+   * - ``otoe_regs``, ``otoe_rx_deliver``, ``otoe_host_dma``
+     - not run on this commit
+     - ``otoe_regs`` passed on the RTL and constraints of commit ``7fb68d3``
+       (27,518 cells, setup slack +186 ps at WC and +623 ps at BC, hold slack
+       +98 ps at WC and +30 ps at BC); its section and that of rx deliver
+       changed since by up to 30 ps, and the host DMA's did not
 
-The flow repairs hold with the slow corner's delays, and routing and the fast
-corner took back more than it left, so the BC corner ended 22 ps short. The
-whole run took 106 minutes on three cores of a busy machine.
-
-For the second run the flow repairs hold to a 60 ps margin
-(``HOLD_SLACK_MARGIN`` in the flow configuration). On the RTL of commit
-``031dc0f`` it inserted 2,755 hold buffers after clock tree synthesis and 1,715
-after global routing, and ``otoe_regs`` passed: 27,671 cells, 3,536 um2 at
-49.0%, no DRC violation, no unrouted net, setup slack +200 ps at WC and +595 ps
-at BC, hold slack +105 ps at WC and +31 ps at BC. Detailed routing took 130
-minutes at 7.8 GB, and the whole run 174 minutes on three cores of a busy
-machine. The hold buffers are about a sixth of the unit's cells, so a smaller
-margin may do for the larger units.
-
-``otoe_regs`` was last laid out on the RTL of commit ``7fb68d3`` with the
-constraints that ``make pnr-sdc`` wrote from ``make synth`` on that RTL, and it
-passed (``make pnr-report``). Against the constraints of the release before,
-its section tightened the output delays of ``scfg_valid`` and
-``scfg_session`` by 10 ps and of ``cfg_port_mac`` by 30 ps. It has 27,518
-cells, 3,511 um2 at 49.1%, no DRC violation, no unrouted net, no port without
-a delay, setup slack +186 ps at WC and +623 ps at BC and hold slack +98 ps at
-WC and +30 ps at BC. The run took 83 minutes on three cores of a machine
-shared with the full-size synthesis and the gate-level build. The timer
-wheel's section loosened the output delay of ``ts_now`` by 40 ps, and it was
-laid out again on the same constraints and passed: 10,200 cells, 1,350 um2 at
-46.0%, no DRC violation, no unrouted net, no port without a delay, setup
-slack +826 ps at WC and +1,094 ps at BC and hold slack +92 ps at WC and
-+37 ps at BC, in 27 minutes.
-On commit ``7f999c8`` the regs unit had 27,488 cells (setup +184 ps and
-+622 ps, hold +99 ps and +31 ps, 125 minutes, 79 of them in detailed routing
-at 9.6 GB) and the timer wheel 10,216 cells, 1,349 um2 at 46.0% (setup
-+775 ps and +1,052 ps, hold +88 ps and +39 ps, 12 minutes, the router at
-4.1 GB). Earlier runs on the constraints of
-commit ``0bae232`` had passed with similar figures: the regs unit with
-27,495 cells (setup +194 ps and +626 ps, hold +97 ps and +31 ps), and the
-timer wheel with 10,206 cells (setup +725 ps and +1,003 ps, hold +89 ps and
-+37 ps), and before that the regs unit on the constraints of commit
-``21b817f`` with 27,258 cells (setup +274 ps and +653 ps, hold +101 ps and
-+31 ps) and the timer wheel on those of commit ``ff6fef6`` with 10,198 cells
-(setup +668 ps and +942 ps, hold +84 ps and +36 ps).
-
-``otoe_sess_table`` (8 sessions, 20% utilisation) failed in its first run, on
-the RTL of commit ``1284da5``, at clock tree synthesis. Hold repair stopped at
-the flow's buffer limit after 5,475 hold buffers with 251 ps of hold still
-missing at the register behind ``presp_rec`` and about 400 ns of total
-negative hold slack. The cause has not been traced, and the unit has not been
-run again.
-
-The units after ``otoe_regs`` in ``make pnr`` are, in this order, ``otoe_sess_table`` (20% utilisation
-for its 6,537 port bits), ``otoe_timer_wheel``, ``otoe_rx_deliver``,
-``otoe_host_dma``, ``otoe_tx_sched``, ``otoe_rtx_buf``, ``otoe_rx_parse``,
-``otoe_sess_exec`` and ``otoe_fast_path``.
+The detailed router of the larger units needs 13 to 24 GB a run on two
+threads, so on a machine of 24 GB only one of them can route at a time, and
+``make pnr`` runs them one after another. The units stopped in detailed
+routing have no sign-off figure.
 
 Gate-level checks
 -----------------

@@ -2151,6 +2151,13 @@ noted.
   with less than 512 ps of slack. The units alone at full size
   (``make synth-full-<unit>``) were last run on older trees and met the
   period.
+* The execute stages on commit c144082 (``make synth-units``, 8 sessions),
+  which registers the end of a retransmission request in E1: worst path
+  1.98 ns, over the 1.9 ns aim and under the 2.56 ns period, from the count
+  of lost holes to the registered credit room, with 52,410 cells and 8,142
+  flops. The layouts of the units, and their misses, are in the Layout
+  document (Results) and the known issues (``layout_fast_path``,
+  ``layout_sess_table_congestion``, ``layout_detail_route_memory``).
 * Timing and area of the execute stages, from ``make synth`` before
   layout at 8 sessions on commit 7f999c8: the worst path is 1.89 ns, under
   the 1.9 ns aim and the 2.56 ns period, from the count of lost holes

@@ -13,6 +13,7 @@ PNR_UNITS ?= otoe_regs otoe_sess_table otoe_timer_wheel otoe_rx_deliver \
 
 # Core utilisation in percent
 PNR_UTIL ?= 40
+PNR_UTIL_otoe_sess_table := 30
 
 # Settings of single units, handed to the flow after the common ones
 # - Hold repair with the platform's hold cells and a buffer allowance of
@@ -20,7 +21,8 @@ PNR_UTIL ?= 40
 #   the units whose hold repair stopped at the flow's 20% with hold unmet.
 # - The session table has 6,541 pins. On M4 and M5 alone they need a die
 #   edge of about 170 um at 20% utilisation, whose clock tree reached 527 ps
-#   at the slow corner; on M4 to M7 they fit the 123 um edge of 40%.
+#   at the slow corner. On M4 to M7 they fit the 123 um edge of 40%, where
+#   global routing overflowed at the pin edges, so the unit takes 30%.
 # - The retransmission buffer's 27 macros left a 1.1 um channel that the
 #   power grid could not fill with a 2 um halo; a 5 um halo leaves none.
 PNR_HOLD_BUFFER_PERCENT ?= 50

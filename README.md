@@ -92,8 +92,8 @@ the old connection starts after the release except the release's own RST.
 Not built yet: a formal proof of the retransmission buffer's cell free list
 at 16 cells (it is proved at 4), and a formal proof that a session's
 reserved-byte count covers its fast-path frames that have not started. The
-layout flow runs unit by unit, and only `otoe_regs` and `otoe_timer_wheel`
-have passed it. The full list, with every failing or missing test, is in the
+layout flow runs unit by unit, and only `otoe_timer_wheel` has passed it on
+this release (`otoe_regs` on commit 7fb68d3); `make pnr` fails (Layout). The full list, with every failing or missing test, is in the
 known-issues and not-built sections of `doc/verification.rst`.
 
 ## Repository
@@ -202,7 +202,9 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
-`make synth` on commit 7fb68d3, the run that the layout constraints come from.
+`make synth` on commit 7fb68d3, and for the execute stage from
+`make synth-units` on commit c144082, the run that the layout constraints
+come from (the other units' RTL is the same in both).
 The full size is 64 sessions, 2,048 cells and 256 templates, from
 `make synth-full-<unit>` on older trees: commit ca145bd for the fast path,
 the execute stage, rx parse, the scheduler and the retransmission buffer,
@@ -218,7 +220,7 @@ retransmission buffer:
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
 | `otoe_fast_path` | 57,053 | 8,608 | 1.87 ns | 91,634 | 9,605 | 1.89 ns |
-| `otoe_sess_exec` | 52,028 | 8,078 | 1.89 ns (SACK loss count to the credit room) | 52,098 | 8,107 | 1.88 ns |
+| `otoe_sess_exec` | 52,410 | 8,142 | 1.98 ns (SACK slice, a count to the credit room) | 52,098 | 8,107 | 1.88 ns |
 | `otoe_rx_parse` | 38,925 | 5,550 | 1.55 ns | 57,057 | 9,331 | 1.59 ns |
 | `otoe_rtx_buf` | 39,176 | 4,728 | 1.77 ns | 108,306 | 10,607 | 1.89 ns |
 | `otoe_tx_sched` | 58,123 | 8,421 | 1.72 ns | 110,069 | 13,596 | 1.83 ns |
@@ -267,7 +269,8 @@ slice to the credit mirror field of `ex_out_fx` before the credit was split
 over the execute output cycle (the same rule at 64 sessions on commit
 12af482, 44,857 cells), and 2.35 ns after it, now ending in the final record.
 
-The merged top at the layout size, from `make synth` on commit 7fb68d3, has
+The merged top at the layout size, from `make synth` on commit 7fb68d3 (not
+run again on the execute stage of commit c144082), has
 329,096 cells, 52,841 flops and 27 RAM wrappers. Its worst path is 2.32 ns
 (+239 ps, from the session table's use hold to the execute stage's resend
 request), and 1,208 endpoints have less than 512 ps of slack.
@@ -295,31 +298,40 @@ side, are given at both sizes in `doc/layout.rst` (Constraints).
 `make pnr` lays out each unit at 8 sessions, 256 cells and 256 templates in
 the OpenROAD flow (ASAP7, corners WC and BC), one unit after the other, from
 constraints that `make pnr-sdc` writes from the unit syntheses. `make pnr`
-first checks that every port of every unit has a -max and a -min delay, and
-the flow fails a unit with a port or endpoint that is not constrained.
-`otoe_regs` and `otoe_timer_wheel` pass on the RTL of commit 7fb68d3 with the
-final constraints, which come from `make synth` on that RTL (`make pnr-sdc`,
-then `make pnr PNR_UNITS=<unit>` and `make pnr-report`, 60 ps hold margin):
+first checks that every port of every unit has a -max and a -min delay. A
+unit fails when its flow stops with an error or when its sign-off row (the
+row of `make pnr-report`) misses the pass criteria: a DRC violation, an
+unrouted net, a port or endpoint without a delay, or negative setup or hold
+slack at either corner. Five units take settings of their own in
+`syn/pnr.mk`: hold repair with the platform's hold cells and a larger buffer
+allowance (`syn/pnr/hold_repair.tcl`) for the session table, the execute
+stage, the scheduler, the retransmission buffer and the fast path, pins on
+M4 to M7 at 30% utilisation for the session table, and a 5 um macro halo for
+the retransmission buffer (reasons in `doc/layout.rst`, Flow).
 
-| Unit | Cells | Area | Utilisation | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted | Ports without a delay | Result |
-|---|---|---|---|---|---|---|---|---|---|
-| `otoe_regs` | 27,518 | 3,511 um2 | 49.1% | +186 ps / +623 ps | +98 ps / +30 ps | 0 | 0 | 0 | pass |
-| `otoe_timer_wheel` | 10,200 | 1,350 um2 | 46.0% | +826 ps / +1,094 ps | +92 ps / +37 ps | 0 | 0 | 0 | pass |
+`make pnr` does not pass on this release. Flow runs on commit 751e6bc (two
+cores a run, several runs at once) gave:
 
-The `otoe_regs` run took 83 minutes on three cores of a machine shared with
-the full-size synthesis and the gate-level build, and the timer wheel's 27
-minutes. No ECO was needed, and no ECO or metal-change script exists in the
-tree.
+| Unit | Furthest stage | Result |
+|---|---|---|
+| `otoe_timer_wheel` | sign-off | pass: 10,193 cells, setup +803 ps / +1,075 ps, hold +89 ps / +35 ps at WC / BC, no DRC violation |
+| `otoe_sess_exec` | detailed routing | setup +4 ps after global routing, hold met; router killed for memory (about 15 GB) |
+| `otoe_tx_sched` | detailed routing | setup +0.04 ps after global routing, hold met; router stopped at 24 GB |
+| `otoe_rtx_buf` | detailed routing | setup +2 ps after global routing, hold met; router killed for memory |
+| `otoe_rx_parse` | detailed routing | setup +359 ps after global routing; router killed for memory (about 13 GB) |
+| `otoe_sess_table` | global routing | failed with 1,950 overflowing edges at 40%; 30% not laid out to the end |
+| `otoe_fast_path` | clock tree synthesis, earlier run | setup -582 ps on paths from the trigger and late-field ports to the scheduler and the buffer (listed in the known issues) |
+| `otoe_regs`, `otoe_rx_deliver`, `otoe_host_dma` | not run on this commit | `otoe_regs` passed on commit 7fb68d3 |
 
-`otoe_sess_table` failed in its first
-run at clock tree synthesis, where hold repair reached the flow's buffer limit
-with 251 ps of hold still missing (see `doc/layout.rst`). The other seven units
-have not been laid out. The method, the constraints and the stage figures are
-in `doc/layout.rst`.
+The detailed router of the larger units needs 13 to 24 GB a run, so they can
+only be routed one at a time on a 24 GB machine, which `make pnr` does. The
+stage figures and the history of the misses are in `doc/layout.rst`. No ECO
+or metal-change script exists in the tree.
 
-`make gate-reset` passes on the flat netlist of commit 7fb68d3 in Icarus, and
+`make gate-reset` passes on the flat netlist of commit 7fb68d3 in Icarus (not
+run again on the execute stage of commit c144082), and
 `make gate-e2e` passes on the netlist of the same commit with the units kept as
 modules, from start to end in one run of the target (figures in
 `doc/layout.rst`, Gate-level checks).
 
-Not measured yet: timing after layout of any unit other than `otoe_regs` and `otoe_timer_wheel`, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
+Not measured yet: timing after detailed routing of any unit other than `otoe_timer_wheel` on this release (and `otoe_regs` on commit 7fb68d3), and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
