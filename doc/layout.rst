@@ -169,7 +169,8 @@ Results
 -------
 
 The figures below come from flow runs on commit ``751e6bc`` (RTL of commit
-``c144082`` and the constraints written from it), two cores a run, with up to
+``c144082`` and the constraints written from it), except where a row names
+another commit, two cores a run, with up to
 seven runs at once on one machine of 8 cores and 24 GB. Stages are the flow's
 own reports, which give the worse of the two corners; the sign-off row comes
 from ``make pnr-report``. ``make pnr`` itself, one unit after the other, has
@@ -190,7 +191,7 @@ not been run from start to end on this commit.
      - detailed routing, stopped
      - hold repair after clock tree synthesis met the 60 ps margin, setup
        slack +4 ps after global routing with no overflow; the detailed router
-       was stopped by the kernel's out-of-memory killer at about 15 GB in its
+       was stopped by the kernel's out-of-memory killer at 15 to 16 GB in its
        first iteration, beside other runs
    * - ``otoe_tx_sched``
      - detailed routing, stopped
@@ -215,19 +216,21 @@ not been run from start to end on this commit.
        been laid out to the end
    * - ``otoe_rx_parse``
      - detailed routing, stopped
-     - run on the flow settings and constraints of this release (its section
-       did not change): setup slack +359 ps after global routing; 10,590
+     - run on commit ``654bab2``, whose RTL, flow settings and constraints
+       for this unit are those of this release: setup slack +359 ps after
+       global routing; 10,590
        violations after the router's first iteration, then stopped by the
        out-of-memory killer at about 13 GB
    * - ``otoe_fast_path``
      - clock tree synthesis (older run)
-     - not laid out on this commit. An earlier run on the same RTL and the
-       same constraints for this unit, without the hold settings, had setup
-       slack -610 ps after clock tree synthesis and -582 ps after its repair
-       (67 endpoints), on the trigger's path to ``tb_take_session`` and the
-       late fields' paths to ``rsv_rel_len`` and ``nsq_adv_*`` (Constraints),
-       before it stopped at the hold buffer limit; this miss is in the known
-       issues
+     - not laid out on this commit. An earlier run on commit ``654bab2``
+       (the same RTL and the same constraints for this unit, without the hold
+       settings) had setup slack -610 ps after clock tree synthesis and
+       -582 ps at iteration 762 of the setup repair that follows (67
+       endpoints), on the trigger's path to ``tb_take_session`` and the late
+       fields' paths to ``rsv_rel_len`` and ``nsq_adv_*`` (Constraints); that
+       run was stopped there by hand, before hold repair; this miss is in the
+       known issues
    * - ``otoe_regs``, ``otoe_rx_deliver``, ``otoe_host_dma``
      - not run on this commit
      - ``otoe_regs`` passed on the RTL and constraints of commit ``7fb68d3``
