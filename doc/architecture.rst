@@ -585,10 +585,17 @@ dropped and ACKed, and a segment without timestamps on a timestamp session is
 dropped without an answer. In-order data is trimmed at the front and at the
 window's end, and out-of-order data is dropped and ACKed at once. Every second
 delivered segment is ACKed at once, and otherwise a delivered segment arms the
-delayed-ACK timer (DACK_TICKS). The owed ACK is settled by the outcome of any
-frame that left with the current rcv_nxt, whether new data, a retransmission, a
-FIN or a pure ACK. Such an outcome clears ``ACK_NOW`` and the segment count and
-disarms the timer, since a pure ACK after it would only repeat its ACK number.
+delayed-ACK timer (DACK_TICKS). Owed ACKs are counted, ``ACK_NOW`` for the
+first and ``ACK_MORE`` (4 bits, saturating) for those behind it, because a
+sender counts duplicate ACKs and each segment that asks for one must get its
+own frame. A segment that moves rcv_nxt clears ``ACK_MORE``, since one ACK of
+the new rcv_nxt answers everything owed before it. An owed ACK is settled by
+the outcome of any frame that left with the current rcv_nxt, whether new data,
+a retransmission, a FIN or a pure ACK. Such an outcome takes one from
+``ACK_MORE``, or clears ``ACK_NOW`` when ``ACK_MORE`` is zero, and it clears
+the segment count and disarms the timer. While ``ACK_NOW`` stays set the
+scheduler asks for the next pure ACK as soon as the outcome has been written
+back.
 A retransmission counts as well, because the output stage gives it the current
 rcv_nxt at its first beat. The ACK number of each of these frames becomes
 Last.ACK.sent for the TS.Recent rule of RFC 7323. The advertised window is

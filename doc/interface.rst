@@ -148,6 +148,22 @@ ACK. Payload that finds the receive buffer full is dropped without advancing
 engine advertises ``RCV_WND`` bytes, scaled by ``RCV_WSCALE`` when window
 scaling was negotiated.
 
+Every segment that asks for an immediate ACK gets a frame of its own, however
+closely such segments follow each other. These are out-of-order data, a
+segment outside the window or failing PAWS, an in-window RST or SYN (challenge
+ACK), an ACK of data not yet sent, data after the peer's FIN, the peer's FIN
+and every second delivered segment. A session counts up to 16 owed ACKs, and
+further segments while 16 are owed share them. Every frame that leaves with
+the current ``rcv_nxt`` (pure ACK, data, retransmission or FIN) answers one
+owed ACK, so a frame of our own data can carry one of them. When ``rcv_nxt``
+moves, the ACKs owed at the old value are folded into one, because a single
+ACK of the new ``rcv_nxt`` answers them all and repeats of it would be
+duplicate ACKs at the peer. The owed ACKs of one session leave one at a time,
+each after the transmit outcome of the one before, which puts them 24 to 30
+cycles apart on an idle port (``make test``, ``ooo_dupacks``). For example,
+three out-of-order segments whose last beats are 16 cycles apart, while
+nothing else is sent, get three pure ACKs of the same ``rcv_nxt``.
+
 Receive window
 ~~~~~~~~~~~~~~
 

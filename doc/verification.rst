@@ -1187,6 +1187,16 @@ files are named the same way in ``build/top/run/``. A single test runs as
        ACK built with a data segment of the peer and delivered after it, so
        that only the sequence test rejects it, must be dropped and not
        counted. Every resend is measured by the Retransmission timing rule
+   * - ``ooo_dupacks``
+     - Two sessions with timestamps and an idle transmit port. In 8 trials
+       the peer holds back a segment at rcv_nxt and sends the next 3 to 11
+       segments (40 to 64 bytes each) out of order, 0 to 3 idle cycles
+       apart, so that their last beats are 14 to 20 cycles apart. In 4 more
+       trials it sends 3 to 7 segments that repeat bytes below rcv_nxt in the
+       same way. Within 400 cycles each segment must be answered by its own
+       pure ACK of rcv_nxt, and no other pure ACK of the session may go out.
+       After an out-of-order trial the whole range goes in order and must
+       reach the host exact
    * - ``hold_syn_rst``
      - NewReno sessions 0 (66-byte ACKs) and 1 (54-byte ACKs) in turn lose
        the first of four segments. With the host's polls held and a fixed

@@ -478,6 +478,12 @@ module otoe_exec_conn (
   wire [3:0] fin_tries_inc = (e2_rec[REC_FIN_TRIES+:4] == 4'hF) ? 4'hF : e2_rec[REC_FIN_TRIES+:4] + 4'd1;
   wire [3:0] keep_sent_inc = (e2_rec[REC_KEEP_SENT+:4] == 4'hF) ? 4'hF : e2_rec[REC_KEEP_SENT+:4] + 4'd1;
   wire reset_now = rx_reset_reg || keep_give_up_reg;
+  // A resend takes rcv_nxt at its first beat, so it settles an owed ACK like new data
+  wire ack_settle = tx_ack_cur_reg && ((is_tx_reg && (tx_kind_reg == TXK_ACK)) ||
+      (tx_data && (can_send_reg || fin_state_reg)) ||
+      (is_tx_reg && (tx_kind_reg == TXK_RTX) && synced_reg) || tx_fin);
+  wire [ACK_MORE_W-1:0] more_in = e2_rec[REC_ACK_MORE+:ACK_MORE_W];
+  wire more_left = (more_in != {ACK_MORE_W{1'b0}});
   wire ends = abort_reg || reset_now || syn_give_up_reg || tw_end_reg || fw2_end_reg;
 
   always @* begin
@@ -510,6 +516,7 @@ module otoe_exec_conn (
       e2_rec_out[REC_PROBES+:4] = 4'd0;
       e2_rec_out[REC_CMD_TAG+:16] = tag_reg;
       e2_rec_out[REC_ACK_NOW] = 1'b0;
+      e2_rec_out[REC_ACK_MORE+:ACK_MORE_W] = {ACK_MORE_W{1'b0}};
       e2_rec_out[REC_CTL+:CTL_W] = {{(CTL_W - 1) {1'b0}}, 1'b1} << CTL_SYN;
       e2_rec_out[REC_CTL_AGAIN] = 1'b0;
       e2_rec_out[REC_KEEP_SENT+:4] = 4'd0;
@@ -531,6 +538,7 @@ module otoe_exec_conn (
     if (abort_reg) begin
       e2_rec_out[REC_STATE+:ST_W] = ST_CLOSED;
       e2_rec_out[REC_ACK_NOW] = 1'b0;
+      e2_rec_out[REC_ACK_MORE+:ACK_MORE_W] = {ACK_MORE_W{1'b0}};
       e2_rec_out[REC_RST_ANSWER] = 1'b0;
       e2_rec_out[REC_CTL+:CTL_W] = abort_rst_reg ? ({{(CTL_W - 1) {1'b0}}, 1'b1} << CTL_RST) :
           {CTL_W{1'b0}};
@@ -551,10 +559,6 @@ module otoe_exec_conn (
       e2_rec_out[REC_CTL+CTL_PROBE] = 1'b0;
       e2_rec_out[REC_CTL+CTL_KEEP] = 1'b0;
       e2_rec_out[REC_LAST_ACK_SENT+:SEQ_W] = ack_reg;
-      if (tx_ack_cur_reg) begin
-        e2_rec_out[REC_ACK_NOW] = 1'b0;
-        e2_rec_out[REC_DACK_SEGS+:2] = 2'd0;
-      end
     end
     // A frame granted before a CLOSE can end after it, and still moves snd_nxt
     if (tx_data && (can_send_reg || fin_state_reg)) begin
@@ -563,20 +567,11 @@ module otoe_exec_conn (
       if (tx_extends_reg) begin
         e2_rec_out[REC_SND_NXT+:SEQ_W] = end_reg;
       end
-      if (tx_ack_cur_reg) begin
-        e2_rec_out[REC_ACK_NOW] = 1'b0;
-        e2_rec_out[REC_DACK_SEGS+:2] = 2'd0;
-      end
     end
-    // A resend takes rcv_nxt at its first beat, so it settles an owed ACK like new data
     if (is_tx_reg && (tx_kind_reg == TXK_RTX)) begin
       e2_rec_out[REC_CNT_RTX+:32] = e2_rec[REC_CNT_RTX+:32] + 32'd1;
       if (synced_reg) begin
         e2_rec_out[REC_LAST_ACK_SENT+:SEQ_W] = ack_reg;
-        if (tx_ack_cur_reg) begin
-          e2_rec_out[REC_ACK_NOW] = 1'b0;
-          e2_rec_out[REC_DACK_SEGS+:2] = 2'd0;
-        end
       end
     end
     if (tx_rst) begin
@@ -595,9 +590,15 @@ module otoe_exec_conn (
       e2_rec_out[REC_FIN_TRIES+:4] = fin_tries_inc;
       e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b1;
       e2_rec_out[REC_TMW+TMW_TW+:TS_W] = e2_now + rto_ivl_reg;
-      if (tx_ack_cur_reg) begin
+    end
+
+    // A frame that left with the current rcv_nxt settles one owed ACK
+    if (ack_settle) begin
+      e2_rec_out[REC_DACK_SEGS+:2] = 2'd0;
+      if (more_left) begin
+        e2_rec_out[REC_ACK_MORE+:ACK_MORE_W] = more_in - 1'b1;
+      end else begin
         e2_rec_out[REC_ACK_NOW] = 1'b0;
-        e2_rec_out[REC_DACK_SEGS+:2] = 2'd0;
       end
     end
 
@@ -623,6 +624,7 @@ module otoe_exec_conn (
     if (rx_reset_reg) begin
       e2_rec_out[REC_STATE+:ST_W] = ST_CLOSED;
       e2_rec_out[REC_ACK_NOW] = 1'b0;
+      e2_rec_out[REC_ACK_MORE+:ACK_MORE_W] = {ACK_MORE_W{1'b0}};
       e2_rec_out[REC_CTL+:CTL_W] = {CTL_W{1'b0}};
     end
     if (rx_est_reg) begin
@@ -646,6 +648,7 @@ module otoe_exec_conn (
       end
       e2_rec_out[REC_DACK_SEGS+:2] = 2'd0;
       e2_rec_out[REC_ACK_NOW] = 1'b1;
+      e2_rec_out[REC_ACK_MORE+:ACK_MORE_W] = {ACK_MORE_W{1'b0}};
       e2_rec_out[REC_CTL+:CTL_W] = {CTL_W{1'b0}};
       e2_rec_out[REC_CTL_AGAIN] = 1'b0;
     end
@@ -684,6 +687,7 @@ module otoe_exec_conn (
     if (ends) begin
       e2_rec_out[REC_STATE+:ST_W] = ST_CLOSED;
       e2_rec_out[REC_ACK_NOW] = 1'b0;
+      e2_rec_out[REC_ACK_MORE+:ACK_MORE_W] = {ACK_MORE_W{1'b0}};
       e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b0;
     end
     if (syn_give_up_reg || tw_end_reg || fw2_end_reg) begin

@@ -350,6 +350,9 @@ module otoe_exec_rx (
   wire dack_full = delivered && (dack_inc >= 2'd2);
   wire ack_want = ack_want_reg || fin_ok || dack_full;
   wire dropped = discarded_reg || (sync_reg && ack_proc_reg && plen_nz_reg && !delivered);
+  wire moved = delivered || fin_ok;
+  wire [ACK_MORE_W-1:0] more_in = e2_rec[REC_ACK_MORE+:ACK_MORE_W];
+  wire more_full = &more_in;
 
   // Closing states after this segment
   wire peer_fin = fin_ok && !fin_rcvd_reg;
@@ -400,6 +403,14 @@ module otoe_exec_rx (
     end
     e2_rec_out[REC_RCV_NXT+:SEQ_W] = e2_rec[REC_RCV_NXT+:SEQ_W] + {16'd0, len2} + {31'd0, fin_ok};
     e2_rec_out[REC_DACK_SEGS+:2]   = delivered ? dack_inc : dack_reg;
+    // Each segment that asks for an ACK is owed a frame of its own. A segment that moves
+    // rcv_nxt folds the ACKs owed at the old rcv_nxt into one, which the ACK of the new
+    // rcv_nxt answers.
+    if (moved) begin
+      e2_rec_out[REC_ACK_MORE+:ACK_MORE_W] = {ACK_MORE_W{1'b0}};
+    end else if (ack_want && e2_rec[REC_ACK_NOW] && !more_full) begin
+      e2_rec_out[REC_ACK_MORE+:ACK_MORE_W] = more_in + 1'b1;
+    end
     if (ack_want) begin
       e2_rec_out[REC_ACK_NOW] = 1'b1;
     end
@@ -429,12 +440,14 @@ module otoe_exec_rx (
     end
     if (last_acked) begin
       e2_rec_out[REC_ACK_NOW] = 1'b0;
+      e2_rec_out[REC_ACK_MORE+:ACK_MORE_W] = {ACK_MORE_W{1'b0}};
       e2_rec_out[REC_CTL+:CTL_W] = {CTL_W{1'b0}};
       e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b0;
     end
     if (close_reg) begin
       e2_rec_out[REC_STATE+:ST_W] = ST_CLOSED;
       e2_rec_out[REC_ACK_NOW] = 1'b0;
+      e2_rec_out[REC_ACK_MORE+:ACK_MORE_W] = {ACK_MORE_W{1'b0}};
       e2_rec_out[REC_CTL+:CTL_W] = {CTL_W{1'b0}};
       e2_rec_out[REC_TMW+TMW_ARM+TMK_TW] = 1'b0;
     end

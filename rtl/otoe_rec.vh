@@ -61,7 +61,10 @@ localparam REC_LR_GBN      = REC_FIN_TRIES + 4;
 // The pending RST answers a segment. REC_SND_WL2, which has no use before the
 // connection is synchronized, then holds the answer's sequence number.
 localparam REC_RST_ANSWER  = REC_LR_GBN + 1;
-localparam REC_W           = REC_RST_ANSWER + 1;
+// Owed ACKs: REC_ACK_NOW marks the first, and REC_ACK_MORE counts those beyond it
+localparam ACK_MORE_W      = 4;
+localparam REC_ACK_MORE    = REC_RST_ANSWER + 1;
+localparam REC_W           = REC_ACK_MORE + ACK_MORE_W;
 
 // Bits of REC_CFG_OPT
 localparam RCFG_TS   = 0;

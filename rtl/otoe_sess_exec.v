@@ -332,6 +332,7 @@ module otoe_sess_exec #(
     if (giveup2_reg) begin
       merged[REC_STATE+:ST_W] = ST_CLOSED;
       merged[REC_ACK_NOW] = 1'b0;
+      merged[REC_ACK_MORE+:ACK_MORE_W] = {ACK_MORE_W{1'b0}};
       merged[REC_CTL+:CTL_W] = {CTL_W{1'b0}};
       merged[REC_CTL+CTL_RST] = 1'b1;
     end

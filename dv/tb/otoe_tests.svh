@@ -961,5 +961,6 @@ endtask
 `OTOE_TEST("fill_keep_mixed", t_fill_keep("fill_keep_mixed", 64))
 `OTOE_TEST("fill_keep_runs", t_fill_keep("fill_keep_runs", 0, 1))
 `OTOE_TEST("dupack_order", t_dupack_order())
+`OTOE_TEST("ooo_dupacks", t_ooo_dupacks())
 
 `undef OTOE_TEST

@@ -464,3 +464,158 @@ task automatic t_dupack_order();
   if (order_trials != planned) fail_now($sformatf("%0d of %0d trials run", order_trials, planned));
   final_checks();
 endtask
+
+// Segments that each ask for an ACK of their own, back to back on the
+// receive port: data beyond a lost segment, and copies of bytes already
+// acknowledged. Every one of them must get its own pure ACK of rcv_nxt.
+localparam int OOO_WAIT = 400;  // cycles after the last segment for the answers
+
+int ooo_trials = 0;
+
+// Pure ACKs of s first presented after cycle lo, with ACK number ack and with any other
+function automatic void ooo_answers(int s, longint lo, bit [31:0] ack, output int same,
+                                    output int other, output string when);
+  same  = 0;
+  other = 0;
+  when  = "";
+  foreach (env.tx_hist[i]) begin
+    otoe_tx_rec o = env.tx_hist[i];
+    otoe_seg    g = new();
+    if (o.session != s || o.len != 0 || (o.flags & (TCP_SYN | TCP_FIN | TCP_RST)) ||
+        o.f.present[0] <= lo || !g.parse(o.f.bytes))
+      continue;
+    if (g.ack == ack) same++;
+    else other++;
+    when = {when, $sformatf(" %0d", o.f.present[0])};
+  end
+  if (when == "") when = " none";
+endfunction
+
+function automatic string ooo_ends(otoe_rx_item items[$]);
+  string t = "";
+  foreach (items[k]) t = {t, $sformatf(" %0d", items[k].end_cycle)};
+  return t;
+endfunction
+
+// Sends frames gap idle cycles apart and checks that their last beats are 14
+// to 20 cycles apart.
+task automatic ooo_send(string label, bytes_t frames[$], int gap, output otoe_rx_item items[$]);
+  items = {};
+  `OTOE_WAIT(env.mac_rx.idle(), 2000, {label, ": receive port idle"})
+  env.mac_rx.gap_fixed = gap;
+  foreach (frames[k]) items.push_back(env.mac_rx.send_item(frames[k], 0, "retrans"));
+  `OTOE_WAIT(items[items.size()-1].end_cycle >= 0, 4000, {label, ": segments on the receive port"})
+  env.mac_rx.gap_fixed = -1;
+  for (int k = 1; k < items.size(); k++) begin
+    longint d = items[k].end_cycle - items[k-1].end_cycle;
+    if (d < 14 || d > 20)
+      fail_now($sformatf("%s: test bug, segments %0d and %0d ended %0d cycles apart", label, k,
+                         k + 1, d));
+  end
+endtask
+
+// One trial on session s: n segments, each of 40 to 64 bytes. With old
+// clear, the segment at rcv_nxt is held back and the next n go out of order,
+// and then the whole range goes in order. With old set, the n segments
+// repeat bytes below rcv_nxt.
+task automatic ooo_trial(otoe_rng rng, int s, int n, bit old);
+  otoe_peer_sess ps = env.peer.by_index(s);
+  string         label = $sformatf("%s trial %0d (%0d segments)", old ? "old" : "out-of-order",
+                                   ooo_trials, n);
+  bit     [31:0] base;
+  int            gap = rng.range(0, 3);
+  int            lens[$];
+  int            offs[$];
+  int            total = 0;
+  bytes_t        data;
+  bytes_t        frames[$];
+  otoe_rx_item   items[$];
+  longint        start;
+  int            same;
+  int            other;
+  string         when;
+
+  `OTOE_WAIT(peers_settled() && rx_all_delivered() && env.mac_rx.idle() && !env.mac_tx.busy(),
+             20000, {label, ": quiet before the trial:", not_settled()})
+  wait_cycles(100);
+  ps.hold = 1;
+  base    = ps.snd_nxt;
+  for (int k = 0; k <= n; k++) begin
+    offs.push_back(total);
+    lens.push_back(rng.range(40, 64));
+    total += lens[k];
+  end
+  if (old) data = random_bytes(rng, total);
+  else begin
+    data = random_bytes(rng, total);
+    env.peer.send_data(s, data);
+    env.add_rx_msg(s, total);
+  end
+
+  // Segments 1 to n, beyond rcv_nxt or wholly below it
+  for (int k = 1; k <= n; k++) begin
+    otoe_seg g = env.peer.make(ps, TCP_ACK | TCP_PSH, env.cycle);
+    g.seq = old ? base - 32'(total) + 32'(offs[k] - offs[1]) : base + 32'(offs[k]);
+    for (int j = 0; j < lens[k]; j++) g.payload.push_back(data[offs[k]+j]);
+    frames.push_back(g.build());
+  end
+  env.inject_lo = base;
+  env.inject_hi = base;
+  start         = env.cycle;
+  ooo_send(label, frames, gap, items);
+  wait_cycles(OOO_WAIT);
+  ooo_answers(s, start, base, same, other, when);
+  $display("ooo_dupacks: %s, session %0d, rcv_nxt %0d, %0d idle cycles apart, last beats at%s, pure ACKs at%s",
+           label, s, base, gap, ooo_ends(items), when);
+  if (same != n || other != 0)
+    fail_now($sformatf("%s: %0d pure ACKs of %0d and %0d of other numbers in the %0d cycles after the last segment ended at cycle %0d, expected %0d of %0d",
+                       label, same, base, other, OOO_WAIT, items[n-1].end_cycle, n, base));
+
+  // The range in order, from the held-back segment
+  if (!old) begin
+    ps.snd_nxt = base + 32'(total);
+    if (seq_lt(ps.snd_max, ps.snd_nxt)) ps.snd_max = ps.snd_nxt;
+    frames = {};
+    for (int k = 0; k <= n; k++) begin
+      otoe_seg g = env.peer.make(ps, TCP_ACK | TCP_PSH, env.cycle);
+      g.seq = base + 32'(offs[k]);
+      for (int j = 0; j < lens[k]; j++) g.payload.push_back(data[offs[k]+j]);
+      frames.push_back(g.build());
+    end
+    foreach (frames[k]) begin
+      void'(env.mac_rx.send_item(frames[k], 0, "retrans"));
+      wait_cycles(40);
+    end
+  end
+  ps.hold = 0;
+  ooo_trials++;
+endtask
+
+task automatic t_ooo_dupacks();
+  otoe_rng rng = new(64'(seed));
+  int      planned = 0;
+  bring_up(2);
+  env.dupack_ok = 1;
+  env.mac_tx.ready_pct = 100;
+
+  // Some data in order first, so that old bytes exist below rcv_nxt
+  for (int s = 0; s < 2; s++) begin
+    env.peer.send_data(s, random_bytes(rng, 2000));
+    env.add_rx_msg(s, 2000);
+  end
+  `OTOE_WAIT(peers_settled(), 50000, "first data acknowledged")
+
+  for (int t = 0; t < 8; t++) begin
+    ooo_trial(rng, t % 2, 3 + rng.range(0, 9), 0);
+    planned++;
+  end
+  for (int t = 0; t < 4; t++) begin
+    ooo_trial(rng, t % 2, 3 + rng.range(0, 5), 1);
+    planned++;
+  end
+
+  wait_quiet(100000);
+  $display("ooo_dupacks: %0d of %0d trials run", ooo_trials, planned);
+  if (ooo_trials != planned) fail_now($sformatf("%0d of %0d trials run", ooo_trials, planned));
+  final_checks();
+endtask

@@ -119,6 +119,7 @@ module tb_sess_exec;
     logic [31:0] hrxt, pipe;
     logic        lr_gbn;
     logic        rst_answer;
+    logic [3:0]  ack_more;
   } sess_t;
 
   function automatic sess_t unpack_rec(rec_t r);
@@ -131,6 +132,7 @@ module tb_sess_exec;
     s.fin_rcvd = r[REC_FIN_RCVD];
     s.rtt_ok = r[REC_RTT_OK];
     s.ack_now = r[REC_ACK_NOW];
+    s.ack_more = r[REC_ACK_MORE+:4];
     s.ctl = r[REC_CTL+:5];
     s.iss = r[REC_ISS+:32];
     s.irs = r[REC_IRS+:32];
@@ -198,6 +200,7 @@ module tb_sess_exec;
     r[REC_FIN_RCVD] = s.fin_rcvd;
     r[REC_RTT_OK] = s.rtt_ok;
     r[REC_ACK_NOW] = s.ack_now;
+    r[REC_ACK_MORE+:4] = s.ack_more;
     r[REC_CTL+:5] = s.ctl;
     r[REC_ISS+:32] = s.iss;
     r[REC_IRS+:32] = s.irs;
@@ -326,9 +329,18 @@ module tb_sess_exec;
     return (d > 25'(cfg_rto_max)) ? cfg_rto_max : d[23:0];
   endfunction
 
+  // A frame that left with the current rcv_nxt answers one owed ACK
+  function automatic void ack_settle(inout sess_t s);
+    s.dack_segs = 0;
+    s.arm[TMK_DACK] = 0;
+    if (s.ack_more != 0) s.ack_more = s.ack_more - 1;
+    else s.ack_now = 0;
+  endfunction
+
   function automatic void go_closed(inout sess_t s);
     s.st = ST_CLOSED;
     s.ack_now = 1'b0;
+    s.ack_more = '0;
     s.arm = '0;
   endfunction
 
@@ -668,6 +680,7 @@ module tb_sess_exec;
             s.probes = 0;
             s.cmd_tag = tag;
             s.ack_now = 0;
+            s.ack_more = 0;
             s.ctl = 5'd1 << CTL_SYN;
             s.cwnd = 0;
             s.ssth = SSTHRESH_INIT;
@@ -737,11 +750,7 @@ module tb_sess_exec;
             s.ctl[CTL_PROBE] = 0;
             s.ctl[CTL_KEEP] = 0;
             s.las = ack;
-            if (ack == s.rnxt) begin
-              s.ack_now = 0;
-              s.dack_segs = 0;
-              s.arm[TMK_DACK] = 0;
-            end
+            if (ack == s.rnxt) ack_settle(s);
           end
           TXK_DATA: begin
             rel_v = 1;
@@ -751,21 +760,13 @@ module tb_sess_exec;
               s.c_tx++;
               s.las = ack;
               if (seq_gt(seq + 32'(len), s.nxt)) s.nxt = seq + 32'(len);
-              if (ack == s.rnxt) begin
-                s.ack_now = 0;
-                s.dack_segs = 0;
-                s.arm[TMK_DACK] = 0;
-              end
+              if (ack == s.rnxt) ack_settle(s);
             end
             if (sending_state(s.st)) begin
               s.c_tx++;
               s.las = ack;
               if (seq_gt(seq + 32'(len), s.nxt)) s.nxt = seq + 32'(len);
-              if (ack == s.rnxt) begin
-                s.ack_now = 0;
-                s.dack_segs = 0;
-                s.arm[TMK_DACK] = 0;
-              end
+              if (ack == s.rnxt) ack_settle(s);
               if (!s.arm[TMK_RTO]) begin
                 s.arm[TMK_RTO] = 1;
                 s.dl[TMK_RTO] = now + 32'(s.rto);
@@ -787,11 +788,7 @@ module tb_sess_exec;
             // a resend carries the ACK number of its first beat
             if (synced_state(s.st)) begin
               s.las = ack;
-              if (ack == s.rnxt) begin
-                s.ack_now = 0;
-                s.dack_segs = 0;
-                s.arm[TMK_DACK] = 0;
-              end
+              if (ack == s.rnxt) ack_settle(s);
             end
           end
           // An RST that answered an older segment leaves the answer to the newest one pending.
@@ -817,11 +814,7 @@ module tb_sess_exec;
               s.fin_tries = sat4(s.fin_tries);
               s.arm[TMK_TW] = 1;
               s.dl[TMK_TW] = now + ivl[31:0];
-              if (ack == s.rnxt) begin
-                s.ack_now = 0;
-                s.dack_segs = 0;
-                s.arm[TMK_DACK] = 0;
-              end
+              if (ack == s.rnxt) ack_settle(s);
               nsw_v = 1;
               nsw_seq = seq + 1;
             end
@@ -970,6 +963,7 @@ module tb_sess_exec;
             if (ts) s.tsrec = tsval;
             s.dack_segs = 0;
             s.ack_now = 1;
+            s.ack_more = 0;
             s.ctl = 0;
             s.again = 0;
             s.st = ST_ESTABLISHED;
@@ -1024,6 +1018,9 @@ module tb_sess_exec;
           bit acceptable;
           logic [3:0] st_in = s.st;
           bit fin_acked = 0, fin_taken = 0;
+          // Each segment that asks for an ACK is owed one of its own, until rcv_nxt moves
+          bit want = 0;
+          logic [31:0] rnxt_in = s.rnxt;
           if (field > 65535) field = 65535;
           rwnd = field << s.rscale;
           // A repeat of the peer's FIN restarts TIME_WAIT
@@ -1048,13 +1045,13 @@ module tb_sess_exec;
               hev = HEV_RESET;
               rbu_op = RBU_RELEASE;
             end else begin
-              if ((seq - s.rnxt) < rwnd) s.ack_now = 1;
+              if ((seq - s.rnxt) < rwnd) want = 1;
               s.c_drop++;
             end
           end else if (s.ts_ok && !ts_v) begin
             s.c_drop++;
           end else if (!acceptable || (s.ts_ok && seq_lt(tsval, s.tsrec))) begin
-            s.ack_now = 1;
+            want = 1;
             s.c_drop++;
           end else begin : accepted
             logic [31:0] flight = s.nxt - s.una;
@@ -1067,13 +1064,13 @@ module tb_sess_exec;
             end
             if (f_syn) begin
               // RFC 5961 4.2
-              s.ack_now = 1;
+              want = 1;
               s.c_drop++;
             end else begin
               if (s.ts_ok && seq_le(seq, s.las)) s.tsrec = tsval;
               if (!f_ack) s.c_drop++;
               else if (seq_gt(ack, s.nxt)) begin
-                s.ack_now = 1;
+                want = 1;
                 s.c_drop++;
               end else begin : ack_ok
                 logic [31:0] rcv_in = s.rnxt;
@@ -1162,12 +1159,12 @@ module tb_sess_exec;
                 // Data and FIN, in order only
                 if (plen != 0 || f_fin) begin
                   if (seq_gt(seq, rcv_in)) begin
-                    s.ack_now = 1;
+                    want = 1;
                     if (plen != 0) s.c_drop++;
                   end else if (!data_state(st_in)) begin
                     // Nothing is taken after the peer's FIN
                     if (plen != 0) begin
-                      s.ack_now = 1;
+                      want = 1;
                       s.c_drop++;
                     end
                   end else begin
@@ -1184,7 +1181,7 @@ module tb_sess_exec;
                       rxv_len = got;
                       s.rnxt = s.rnxt + 32'(got);
                       s.dack_segs = (s.dack_segs == 3) ? 2'd3 : s.dack_segs + 2'd1;
-                      if (s.dack_segs >= 2) s.ack_now = 1;
+                      if (s.dack_segs >= 2) want = 1;
                       else if (!fin_taken && !ack_pending_in && !s.arm[TMK_DACK]) begin
                         s.arm[TMK_DACK] = 1;
                         s.dl[TMK_DACK] = now + 32'(cfg_dack_ticks);
@@ -1194,7 +1191,7 @@ module tb_sess_exec;
                       s.rnxt = s.rnxt + 1;
                       if (!s.fin_rcvd) rxv_fin = 1;
                       s.fin_rcvd = 1;
-                      s.ack_now = 1;
+                      want = 1;
                     end
                   end
                 end
@@ -1228,6 +1225,11 @@ module tb_sess_exec;
                 end
               end
             end
+          end
+          if (s.st != ST_CLOSED) begin
+            if (s.rnxt != rnxt_in) s.ack_more = 0;
+            else if (want && s.ack_now && s.ack_more != 4'hF) s.ack_more = s.ack_more + 1;
+            if (want) s.ack_now = 1;
           end
         end
       end
@@ -2579,6 +2581,8 @@ module tb_sess_exec;
       if ($urandom_range(0, 1)) s.sack_ok = 1'b1;
       s.cwnd = ($urandom_range(0, 1)) ? s.cwnd : 32'($urandom_range(0, 60000));
     end
+    // ACKs beyond the first are owed only while one is
+    if (!s.ack_now || $urandom_range(0, 1)) s.ack_more = 0;
     return pack_rec(s, base);
   endfunction
 
