@@ -748,12 +748,15 @@ module otoe_exec_sack #(
   wire fit3 = fit_n[3];
   wire fit4 = fit_n[4];
 
-  // Room for new data, with and without the wrap of the halves
-  wire [ROOM_W-1:0] room_nowrap = {2'b00, cwnd_use} - {{(ROOM_W - OFF_W) {1'b0}}, pipe_s} -
-      {{(ROOM_W - OFF_W) {1'b0}}, pipe_c};
-  wire [ROOM_W-1:0] room_wrap = {2'b00, cwnd_use} - {{(ROOM_W - OFF_W) {1'b0}}, pipe_s} -
-      {{(ROOM_W - OFF_W) {1'b0}}, pipe_c} + {{(ROOM_W - OFF_W - 1) {1'b0}}, 1'b1, {OFF_W{1'b0}}};
-  wire [ROOM_W-1:0] room = pipe_wrap ? room_wrap : room_nowrap;
+  // Room for new data, cwnd less pipe. Only the low bits of cwnd meet the halves,
+  // in a signed sum that the wrap of the halves moves up by 2^18, and the borrow
+  // out of it picks the upper bits of cwnd or one less. This keeps the long carry
+  // of the upper bits off the pipe path.
+  wire [OFF_W+1:0] low_sum = {2'b00, cwnd_use[OFF_W-1:0]} - {2'b00, pipe_s} - {2'b00, pipe_c};
+  wire low_borrow = pipe_wrap ? (low_sum[OFF_W+1] && !low_sum[OFF_W]) : low_sum[OFF_W+1];
+  wire [ROOM_W-OFF_W-1:0] high_cwnd = {2'b00, cwnd_use[SEQ_W-1:OFF_W]};
+  wire [ROOM_W-OFF_W-1:0] high_less = high_cwnd - 1'b1;
+  wire [ROOM_W-1:0] room = {low_borrow ? high_less : high_cwnd, low_sum[OFF_W-1:0]};
 
   // Entry needs the recovery point reached and NextSeg needs it ahead, so the
   // two never meet and fit1 serves NextSeg with cwnd itself
