@@ -1,6 +1,6 @@
 # Layout constraints of the units, written by syn/pnr/io_budget.py from the
 # boundary figures of make synth-units (syn/pnr/io_figures.tcl), do not edit
-# Syntheses of the RTL of commit c144082
+# Syntheses of the RTL of commit a0580be
 
 # Engine clock, 390.625 MHz
 set clk_period 2560
@@ -65,14 +65,17 @@ switch -- [current_design] {
     set_input_delay -max 100 -clock clk_in [get_ports {cnt_lr}]
     set_input_delay -min 40 -clock clk_in [get_ports {cnt_lr}]
     # inputs, from otoe_sess_table
-    set_input_delay -max 100 -clock clk_in [get_ports {init_done presp_ok presp_valid}]
-    set_input_delay -min 40 -clock clk_in [get_ports {init_done presp_ok presp_valid}]
+    set_input_delay -max 100 -clock clk_in [get_ports {presp_ok presp_valid}]
+    set_input_delay -min 40 -clock clk_in [get_ports {presp_ok presp_valid}]
+    # inputs, from otoe_sess_table
+    set_input_delay -max 110 -clock clk_in [get_ports {init_done}]
+    set_input_delay -min 40 -clock clk_in [get_ports {init_done}]
     # inputs, from otoe_sess_table
     set_input_delay -max 120 -clock clk_in [get_ports {presp_rec}]
     set_input_delay -min 40 -clock clk_in [get_ports {presp_rec}]
     # inputs, from otoe_sess_table
     set_input_delay -max 500 -clock clk_in [get_ports {preg_ready}]
-    set_input_delay -min 30 -clock clk_in [get_ports {preg_ready}]
+    set_input_delay -min 50 -clock clk_in [get_ports {preg_ready}]
     # inputs, from otoe_timer_wheel
     set_input_delay -max 110 -clock clk_in [get_ports {ts_now}]
     set_input_delay -min 40 -clock clk_in [get_ports {ts_now}]
@@ -155,40 +158,40 @@ switch -- [current_design] {
     set_output_delay -max 90 -clock clk_out [get_ports {cfg_rto_init}]
     set_output_delay -min 10 -clock clk_out [get_ports {cfg_rto_init}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 290 -clock clk_out [get_ports {cfg_syn_retries}]
-    set_output_delay -min 20 -clock clk_out [get_ports {cfg_syn_retries}]
+    set_output_delay -max 230 -clock clk_out [get_ports {cfg_syn_retries}]
+    set_output_delay -min 10 -clock clk_out [get_ports {cfg_syn_retries}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 290 -clock clk_out [get_ports {cfg_keep_probes}]
+    set_output_delay -max 340 -clock clk_out [get_ports {cfg_keep_probes}]
     set_output_delay -min 30 -clock clk_out [get_ports {cfg_keep_probes}]
     # outputs, to otoe_sess_exec
     set_output_delay -max 430 -clock clk_out [get_ports {cfg_rto_limit}]
-    set_output_delay -min 20 -clock clk_out [get_ports {cfg_rto_limit}]
+    set_output_delay -min 30 -clock clk_out [get_ports {cfg_rto_limit}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 490 -clock clk_out [get_ports {cfg_keep_ticks}]
+    set_output_delay -max 550 -clock clk_out [get_ports {cfg_keep_ticks}]
     set_output_delay -min -20 -clock clk_out [get_ports {cfg_keep_ticks}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 680 -clock clk_out [get_ports {cfg_rcv_wnd}]
-    set_output_delay -min 0 -clock clk_out [get_ports {cfg_rcv_wnd}]
-    # outputs, to otoe_sess_exec
-    set_output_delay -max 700 -clock clk_out [get_ports {cfg_rto_max}]
+    set_output_delay -max 670 -clock clk_out [get_ports {cfg_rto_max}]
     set_output_delay -min -20 -clock clk_out [get_ports {cfg_rto_max}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 1310 -clock clk_out [get_ports {cfg_fw2_ticks}]
-    set_output_delay -min 40 -clock clk_out [get_ports {cfg_fw2_ticks}]
+    set_output_delay -max 690 -clock clk_out [get_ports {cfg_rcv_wnd}]
+    set_output_delay -min 0 -clock clk_out [get_ports {cfg_rcv_wnd}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 1340 -clock clk_out [get_ports {cfg_tw_ticks}]
-    set_output_delay -min 30 -clock clk_out [get_ports {cfg_tw_ticks}]
+    set_output_delay -max 1250 -clock clk_out [get_ports {cfg_tw_ticks}]
+    set_output_delay -min 20 -clock clk_out [get_ports {cfg_tw_ticks}]
+    # outputs, to otoe_sess_exec
+    set_output_delay -max 1250 -clock clk_out [get_ports {cfg_fw2_ticks}]
+    set_output_delay -min 40 -clock clk_out [get_ports {cfg_fw2_ticks}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 110 -clock clk_out [get_ports {preg_cfg}]
+    set_output_delay -max 140 -clock clk_out [get_ports {preg_cfg}]
     set_output_delay -min 0 -clock clk_out [get_ports {preg_cfg}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 110 -clock clk_out [get_ports {preg_op}]
+    set_output_delay -max 140 -clock clk_out [get_ports {preg_op}]
     set_output_delay -min 30 -clock clk_out [get_ports {preg_op}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 300 -clock clk_out [get_ports {preg_valid}]
-    set_output_delay -min 50 -clock clk_out [get_ports {preg_valid}]
+    set_output_delay -max 270 -clock clk_out [get_ports {preg_valid}]
+    set_output_delay -min 30 -clock clk_out [get_ports {preg_valid}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 450 -clock clk_out [get_ports {preg_session}]
+    set_output_delay -max 460 -clock clk_out [get_ports {preg_session}]
     set_output_delay -min 30 -clock clk_out [get_ports {preg_session}]
     # outputs, to otoe_timer_wheel
     set_output_delay -max 110 -clock clk_out [get_ports {ts_preset_value}]
@@ -247,10 +250,10 @@ switch -- [current_design] {
     set_input_delay -max 110 -clock clk_in [get_ports {ex_out_session}]
     set_input_delay -min 40 -clock clk_in [get_ports {ex_out_session}]
     # inputs, from otoe_sess_exec
-    set_input_delay -max 1260 -clock clk_in [get_ports {ex_out_rec}]
+    set_input_delay -max 1240 -clock clk_in [get_ports {ex_out_rec}]
     set_input_delay -min 40 -clock clk_in [get_ports {ex_out_rec}]
     # inputs, from otoe_sess_exec
-    set_input_delay -max 1740 -clock clk_in [get_ports {ex_out_fx}]
+    set_input_delay -max 1690 -clock clk_in [get_ports {ex_out_fx}]
     set_input_delay -min 40 -clock clk_in [get_ports {ex_out_fx}]
     # inputs, from otoe_timer_wheel
     set_input_delay -max 100 -clock clk_in [get_ports {tme_data tme_session}]
@@ -343,13 +346,13 @@ switch -- [current_design] {
     set_output_delay -max 20 -clock clk_out [get_ports {ex_in_session}]
     set_output_delay -min -20 -clock clk_out [get_ports {ex_in_session}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 940 -clock clk_out [get_ports {ex_in_valid}]
+    set_output_delay -max 1100 -clock clk_out [get_ports {ex_in_valid}]
     set_output_delay -min 0 -clock clk_out [get_ports {ex_in_valid}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 1670 -clock clk_out [get_ports {ex_in_event}]
+    set_output_delay -max 1590 -clock clk_out [get_ports {ex_in_event}]
     set_output_delay -min -20 -clock clk_out [get_ports {ex_in_event}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 1690 -clock clk_out [get_ports {ex_in_rec}]
+    set_output_delay -max 1640 -clock clk_out [get_ports {ex_in_rec}]
     set_output_delay -min -20 -clock clk_out [get_ports {ex_in_rec}]
     # outputs, to otoe_timer_wheel
     set_output_delay -max 50 -clock clk_out [get_ports {tmw_data tmw_session tmw_valid}]
@@ -421,7 +424,7 @@ switch -- [current_design] {
     set_output_delay -min 10 -clock clk_out [get_ports {ex_out_session}]
     # outputs, to otoe_sess_table, otoe_tx_sched
     set_output_delay -max 180 -clock clk_out [get_ports {ex_out_valid}]
-    set_output_delay -min 20 -clock clk_out [get_ports {ex_out_valid}]
+    set_output_delay -min 10 -clock clk_out [get_ports {ex_out_valid}]
     # outputs, to otoe_sess_table, otoe_tx_sched
     set_output_delay -max 360 -clock clk_out [get_ports {ex_out_rec}]
     set_output_delay -min 0 -clock clk_out [get_ports {ex_out_rec}]
@@ -449,25 +452,28 @@ switch -- [current_design] {
     set_input_delay -max 110 -clock clk_in [get_ports {cfg_ts_tick}]
     set_input_delay -min 40 -clock clk_in [get_ports {cfg_ts_tick}]
     # inputs, from otoe_sess_table
-    set_input_delay -max 100 -clock clk_in [get_ports {init_done tmw_data tmw_valid}]
-    set_input_delay -min 40 -clock clk_in [get_ports {init_done tmw_data tmw_valid}]
+    set_input_delay -max 100 -clock clk_in [get_ports {tmw_data tmw_valid}]
+    set_input_delay -min 40 -clock clk_in [get_ports {tmw_data tmw_valid}]
+    # inputs, from otoe_sess_table
+    set_input_delay -max 110 -clock clk_in [get_ports {init_done}]
+    set_input_delay -min 40 -clock clk_in [get_ports {init_done}]
     # inputs, from otoe_sess_table
     set_input_delay -max 160 -clock clk_in [get_ports {tmw_session}]
     set_input_delay -min 60 -clock clk_in [get_ports {tmw_session}]
     # inputs, from otoe_sess_table
-    set_input_delay -max 490 -clock clk_in [get_ports {tme_ready}]
+    set_input_delay -max 500 -clock clk_in [get_ports {tme_ready}]
     set_input_delay -min 40 -clock clk_in [get_ports {tme_ready}]
     # outputs, to otoe_fast_path, otoe_regs, otoe_sess_exec, otoe_tx_sched
-    set_output_delay -max 1440 -clock clk_out [get_ports {ts_now}]
+    set_output_delay -max 1460 -clock clk_out [get_ports {ts_now}]
     set_output_delay -min -20 -clock clk_out [get_ports {ts_now}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 80 -clock clk_out [get_ports {tme_data}]
+    set_output_delay -max 90 -clock clk_out [get_ports {tme_data}]
     set_output_delay -min 20 -clock clk_out [get_ports {tme_data}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 280 -clock clk_out [get_ports {tme_valid}]
-    set_output_delay -min 40 -clock clk_out [get_ports {tme_valid}]
+    set_output_delay -max 380 -clock clk_out [get_ports {tme_valid}]
+    set_output_delay -min 30 -clock clk_out [get_ports {tme_valid}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 410 -clock clk_out [get_ports {tme_session}]
+    set_output_delay -max 470 -clock clk_out [get_ports {tme_session}]
     set_output_delay -min 20 -clock clk_out [get_ports {tme_session}]
   }
   otoe_rx_parse {
@@ -487,11 +493,11 @@ switch -- [current_design] {
     set_input_delay -max 1000 -clock clk_in [get_ports {pfd_stored}]
     set_input_delay -min 20 -clock clk_in [get_ports {pfd_stored}]
     # inputs, from otoe_sess_table
-    set_input_delay -max 100 -clock clk_in [get_ports {init_done}]
+    set_input_delay -max 110 -clock clk_in [get_ports {init_done}]
     set_input_delay -min 40 -clock clk_in [get_ports {init_done}]
     # inputs, from otoe_sess_table
-    set_input_delay -max 420 -clock clk_in [get_ports {rxe_ready}]
-    set_input_delay -min 80 -clock clk_in [get_ports {rxe_ready}]
+    set_input_delay -max 410 -clock clk_in [get_ports {rxe_ready}]
+    set_input_delay -min 90 -clock clk_in [get_ports {rxe_ready}]
     # outputs, to engine ports, otoe_tx_sched
     set_output_delay -max 1000 -clock clk_out [get_ports {s_axis_rx_tready}]
     set_output_delay -min 0 -clock clk_out [get_ports {s_axis_rx_tready}]
@@ -539,12 +545,12 @@ switch -- [current_design] {
     set_output_delay -min 50 -clock clk_out [get_ports {rxe_valid}]
     # outputs, to otoe_sess_table
     set_output_delay -max 400 -clock clk_out [get_ports {rxe_session}]
-    set_output_delay -min 10 -clock clk_out [get_ports {rxe_session}]
+    set_output_delay -min 0 -clock clk_out [get_ports {rxe_session}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 410 -clock clk_out [get_ports {rxd_valid}]
-    set_output_delay -min 40 -clock clk_out [get_ports {rxd_valid}]
+    set_output_delay -max 430 -clock clk_out [get_ports {rxd_valid}]
+    set_output_delay -min 30 -clock clk_out [get_ports {rxd_valid}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 430 -clock clk_out [get_ports {rxd_session}]
+    set_output_delay -max 470 -clock clk_out [get_ports {rxd_session}]
     set_output_delay -min 40 -clock clk_out [get_ports {rxd_session}]
     # outputs, to otoe_tx_sched
     set_output_delay -max 50 -clock clk_out [get_ports {rxa_look rxa_look_session}]
@@ -597,8 +603,11 @@ switch -- [current_design] {
     set_input_delay -max 110 -clock clk_in [get_ports {pfd_kind pfd_len pfd_valid}]
     set_input_delay -min 40 -clock clk_in [get_ports {pfd_kind pfd_len pfd_valid}]
     # inputs, from otoe_sess_table
-    set_input_delay -max 100 -clock clk_in [get_ports {init_done rxv_data rxv_valid}]
-    set_input_delay -min 40 -clock clk_in [get_ports {init_done rxv_data rxv_valid}]
+    set_input_delay -max 100 -clock clk_in [get_ports {rxv_data rxv_valid}]
+    set_input_delay -min 40 -clock clk_in [get_ports {rxv_data rxv_valid}]
+    # inputs, from otoe_sess_table
+    set_input_delay -max 110 -clock clk_in [get_ports {init_done}]
+    set_input_delay -min 40 -clock clk_in [get_ports {init_done}]
     # inputs, from otoe_sess_table
     set_input_delay -max 160 -clock clk_in [get_ports {rxv_session}]
     set_input_delay -min 60 -clock clk_in [get_ports {rxv_session}]
@@ -621,7 +630,7 @@ switch -- [current_design] {
     set_output_delay -max 140 -clock clk_out [get_ports {pfd_stored}]
     set_output_delay -min 0 -clock clk_out [get_ports {pfd_stored}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 70 -clock clk_out [get_ports {fin_hold}]
+    set_output_delay -max 90 -clock clk_out [get_ports {fin_hold}]
     set_output_delay -min 0 -clock clk_out [get_ports {fin_hold}]
     # outputs, unused by otoe_host_dma
     set_output_delay -max 0 -clock clk_out [get_ports {rxr_last}]
@@ -659,14 +668,17 @@ switch -- [current_design] {
     set_input_delay -max 1030 -clock clk_in [get_ports {cells_room}]
     set_input_delay -min 60 -clock clk_in [get_ports {cells_room}]
     # inputs, from otoe_sess_table
-    set_input_delay -max 100 -clock clk_in [get_ports {hs_wr_data hs_wr_valid init_done mir_credit mir_cwnd_lim mir_est mir_mss rel_len rel_valid}]
-    set_input_delay -min 40 -clock clk_in [get_ports {hs_wr_data hs_wr_valid init_done mir_credit mir_cwnd_lim mir_est mir_mss rel_len rel_valid}]
+    set_input_delay -max 100 -clock clk_in [get_ports {hs_wr_data hs_wr_valid mir_credit mir_cwnd_lim mir_est mir_mss rel_len rel_valid}]
+    set_input_delay -min 40 -clock clk_in [get_ports {hs_wr_data hs_wr_valid mir_credit mir_cwnd_lim mir_est mir_mss rel_len rel_valid}]
+    # inputs, from otoe_sess_table
+    set_input_delay -max 110 -clock clk_in [get_ports {init_done}]
+    set_input_delay -min 40 -clock clk_in [get_ports {init_done}]
     # inputs, from otoe_sess_table
     set_input_delay -max 160 -clock clk_in [get_ports {hs_wr_session rel_session}]
     set_input_delay -min 60 -clock clk_in [get_ports {hs_wr_session rel_session}]
     # inputs, from otoe_sess_table
-    set_input_delay -max 380 -clock clk_in [get_ports {txo_ready}]
-    set_input_delay -min 40 -clock clk_in [get_ports {txo_ready}]
+    set_input_delay -max 370 -clock clk_in [get_ports {txo_ready}]
+    set_input_delay -min 50 -clock clk_in [get_ports {txo_ready}]
     # inputs, from otoe_sess_table through the glue of the top
     set_input_delay -max 100 -clock clk_in [get_ports {srel_valid}]
     set_input_delay -min 40 -clock clk_in [get_ports {srel_valid}]
@@ -779,10 +791,10 @@ switch -- [current_design] {
     set_output_delay -max 90 -clock clk_out [get_ports {txo_data}]
     set_output_delay -min 10 -clock clk_out [get_ports {txo_data}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 320 -clock clk_out [get_ports {txo_valid}]
-    set_output_delay -min 10 -clock clk_out [get_ports {txo_valid}]
+    set_output_delay -max 380 -clock clk_out [get_ports {txo_valid}]
+    set_output_delay -min 20 -clock clk_out [get_ports {txo_valid}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 510 -clock clk_out [get_ports {txo_session}]
+    set_output_delay -max 460 -clock clk_out [get_ports {txo_session}]
     set_output_delay -min 10 -clock clk_out [get_ports {txo_session}]
     # outputs, to otoe_tx_sched
     set_output_delay -max 120 -clock clk_out [get_ports {bf_lead}]
@@ -983,22 +995,25 @@ switch -- [current_design] {
     set_input_delay -min 40 -clock clk_in [get_ports {ex_out_session}]
     # inputs, from otoe_sess_exec
     set_input_delay -max 300 -clock clk_in [get_ports {rtq_valid}]
-    set_input_delay -min 70 -clock clk_in [get_ports {rtq_valid}]
+    set_input_delay -min 50 -clock clk_in [get_ports {rtq_valid}]
     # inputs, from otoe_sess_exec
     set_input_delay -max 480 -clock clk_in [get_ports {rtq_session}]
     set_input_delay -min 60 -clock clk_in [get_ports {rtq_session}]
     # inputs, from otoe_sess_exec
-    set_input_delay -max 500 -clock clk_in [get_ports {rtq_end rtq_seq}]
-    set_input_delay -min 60 -clock clk_in [get_ports {rtq_end rtq_seq}]
+    set_input_delay -max 500 -clock clk_in [get_ports {rtq_seq}]
+    set_input_delay -min 60 -clock clk_in [get_ports {rtq_seq}]
     # inputs, from otoe_sess_exec
-    set_input_delay -max 1260 -clock clk_in [get_ports {ex_out_rec}]
+    set_input_delay -max 510 -clock clk_in [get_ports {rtq_end}]
+    set_input_delay -min 60 -clock clk_in [get_ports {rtq_end}]
+    # inputs, from otoe_sess_exec
+    set_input_delay -max 1240 -clock clk_in [get_ports {ex_out_rec}]
     set_input_delay -min 40 -clock clk_in [get_ports {ex_out_rec}]
     # inputs, from otoe_sess_table
-    set_input_delay -max 100 -clock clk_in [get_ports {hs_wr_data hs_wr_valid init_done mir_ack_now mir_closed mir_ctl mir_est mir_mss nsw_seq nsw_valid una_seq wb_src}]
-    set_input_delay -min 40 -clock clk_in [get_ports {hs_wr_data hs_wr_valid init_done mir_ack_now mir_closed mir_ctl mir_est mir_mss nsw_seq nsw_valid una_seq wb_src}]
+    set_input_delay -max 100 -clock clk_in [get_ports {hs_wr_data hs_wr_valid mir_ack_now mir_closed mir_ctl mir_est mir_mss nsw_seq nsw_valid una_seq wb_src}]
+    set_input_delay -min 40 -clock clk_in [get_ports {hs_wr_data hs_wr_valid mir_ack_now mir_closed mir_ctl mir_est mir_mss nsw_seq nsw_valid una_seq wb_src}]
     # inputs, from otoe_sess_table
-    set_input_delay -max 110 -clock clk_in [get_ports {wb_valid}]
-    set_input_delay -min 40 -clock clk_in [get_ports {wb_valid}]
+    set_input_delay -max 110 -clock clk_in [get_ports {init_done wb_valid}]
+    set_input_delay -min 40 -clock clk_in [get_ports {init_done wb_valid}]
     # inputs, from otoe_sess_table
     set_input_delay -max 160 -clock clk_in [get_ports {hs_wr_session nsw_session una_session wb_session}]
     set_input_delay -min 60 -clock clk_in [get_ports {hs_wr_session nsw_session una_session wb_session}]
@@ -1093,8 +1108,8 @@ switch -- [current_design] {
     set_output_delay -max 1110 -clock clk_out [get_ports {rr_abort}]
     set_output_delay -min 20 -clock clk_out [get_ports {rr_abort}]
     # outputs, to otoe_sess_exec
-    set_output_delay -max 330 -clock clk_out [get_ports {rtq_afull}]
-    set_output_delay -min 20 -clock clk_out [get_ports {rtq_afull}]
+    set_output_delay -max 270 -clock clk_out [get_ports {rtq_afull}]
+    set_output_delay -min 10 -clock clk_out [get_ports {rtq_afull}]
   }
   otoe_rtx_buf {
     # inputs, from engine ports
@@ -1152,8 +1167,11 @@ switch -- [current_design] {
     set_input_delay -max 100 -clock clk_in [get_ports {ah_seq ah_session ah_valid}]
     set_input_delay -min 40 -clock clk_in [get_ports {ah_seq ah_session ah_valid}]
     # inputs, from otoe_sess_table
-    set_input_delay -max 100 -clock clk_in [get_ports {init_done rbu_op rbu_seq rbu_valid}]
-    set_input_delay -min 40 -clock clk_in [get_ports {init_done rbu_op rbu_seq rbu_valid}]
+    set_input_delay -max 100 -clock clk_in [get_ports {rbu_op rbu_seq rbu_valid}]
+    set_input_delay -min 40 -clock clk_in [get_ports {rbu_op rbu_seq rbu_valid}]
+    # inputs, from otoe_sess_table
+    set_input_delay -max 110 -clock clk_in [get_ports {init_done}]
+    set_input_delay -min 40 -clock clk_in [get_ports {init_done}]
     # inputs, from otoe_sess_table
     set_input_delay -max 160 -clock clk_in [get_ports {rbu_session}]
     set_input_delay -min 60 -clock clk_in [get_ports {rbu_session}]
@@ -1253,14 +1271,17 @@ switch -- [current_design] {
     set_input_delay -max 110 -clock clk_in [get_ports {rxd_entries_done rxd_entries_in rxr_valid}]
     set_input_delay -min 40 -clock clk_in [get_ports {rxd_entries_done rxd_entries_in rxr_valid}]
     # inputs, from otoe_sess_table
-    set_input_delay -max 100 -clock clk_in [get_ports {hev_data hev_valid init_done mir_est mir_mss}]
-    set_input_delay -min 40 -clock clk_in [get_ports {hev_data hev_valid init_done mir_est mir_mss}]
+    set_input_delay -max 100 -clock clk_in [get_ports {hev_data hev_valid mir_est mir_mss}]
+    set_input_delay -min 40 -clock clk_in [get_ports {hev_data hev_valid mir_est mir_mss}]
+    # inputs, from otoe_sess_table
+    set_input_delay -max 110 -clock clk_in [get_ports {init_done}]
+    set_input_delay -min 40 -clock clk_in [get_ports {init_done}]
     # inputs, from otoe_sess_table
     set_input_delay -max 130 -clock clk_in [get_ports {hev_session}]
     set_input_delay -min 50 -clock clk_in [get_ports {hev_session}]
     # inputs, from otoe_sess_table
-    set_input_delay -max 500 -clock clk_in [get_ports {hce_ready}]
-    set_input_delay -min 30 -clock clk_in [get_ports {hce_ready}]
+    set_input_delay -max 520 -clock clk_in [get_ports {hce_ready}]
+    set_input_delay -min 50 -clock clk_in [get_ports {hce_ready}]
     # inputs, from otoe_sess_table through the glue of the top
     set_input_delay -max 100 -clock clk_in [get_ports {srel_valid}]
     set_input_delay -min 40 -clock clk_in [get_ports {srel_valid}]
@@ -1313,13 +1334,13 @@ switch -- [current_design] {
     set_output_delay -max 880 -clock clk_out [get_ports {rxr_ready}]
     set_output_delay -min 20 -clock clk_out [get_ports {rxr_ready}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 110 -clock clk_out [get_ports {hce_data}]
-    set_output_delay -min 20 -clock clk_out [get_ports {hce_data}]
+    set_output_delay -max 100 -clock clk_out [get_ports {hce_data}]
+    set_output_delay -min 10 -clock clk_out [get_ports {hce_data}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 310 -clock clk_out [get_ports {hce_valid}]
-    set_output_delay -min 50 -clock clk_out [get_ports {hce_valid}]
+    set_output_delay -max 320 -clock clk_out [get_ports {hce_valid}]
+    set_output_delay -min 30 -clock clk_out [get_ports {hce_valid}]
     # outputs, to otoe_sess_table
-    set_output_delay -max 450 -clock clk_out [get_ports {hce_session}]
+    set_output_delay -max 520 -clock clk_out [get_ports {hce_session}]
     set_output_delay -min 30 -clock clk_out [get_ports {hce_session}]
     # outputs, to otoe_tx_sched
     set_output_delay -max 130 -clock clk_out [get_ports {hd_data}]
