@@ -2161,37 +2161,21 @@ noted.
   with less than 512 ps of slack. The units alone at full size
   (``make synth-full-<unit>``) were last run on older trees and met the
   period.
-* The execute stages on commit c144082 (``make synth-units``, 8 sessions),
-  which registers the end of a retransmission request in E1: worst path
-  1.98 ns, over the 1.9 ns aim and under the 2.56 ns period, from the count
-  of lost holes to the registered credit room, with 52,410 cells and 8,142
-  flops. The layouts of the units, and their misses, are in the Layout
-  document (Results) and the known issues (``layout_fast_path``,
-  ``layout_sess_table_congestion``, ``layout_detail_route_memory``).
-* Timing and area of the execute stages, from ``make synth`` before
-  layout at 8 sessions on commit 7f999c8: the worst path is 1.89 ns, under
-  the 1.9 ns aim and the 2.56 ns period, from the count of lost holes
-  through pipe to the registered credit room in E3 (``u_sack.room_o_reg``),
-  with 52,028 cells and 8,078 flops, over the 40,000-cell aim (1.96 ns on
-  commit ca145bd and 2.00 ns on commit 21b817f), since a hole goes whole whenever it fits in cwnd less pipe. The rest of this item is from the design before that compare: the
-  worst path was 1.87 ns, from the count of lost holes
-  (``u_sack.lost3_reg``) to the same register. Listing the slowest path
-  to every endpoint with OpenSTA on that netlist, none arrives later than
-  1.88 ns (the credit room's top bits), the E3 request registers follow at up
-  to 1.88 ns (HighRxt) and every other endpoint is under 1.76 ns. The stages
-  have 51,316 cells and 8,065 flops, against the aim of 40,000 cells. By
-  reading the RTL, about half of the flops are the 1,335-bit record, which
-  the stage registers carry three times. The same target on the previous
-  design gave 2.17 ns, 53,050 cells and 8,418 flops, with 198 endpoints later
-  than 1.9 ns in two families: E2 from the ACK class through the union to the
-  held bytes, HighRxt's share of each range and the count of lost holes, and
-  E3 from the count of lost holes to the request registers. The union edges
-  are now decided in E1, the held bytes join pipe in E3, pipe and the compares
-  of cwnd less pipe are summed in carry-save form, and E2 marks the ranges
-  above NextSeg, as the Architecture describes under Loss recovery. At full
-  size (``make synth-full-otoe_sess_exec``) the same RTL gives 1.88 ns on the
-  same path, 51,836 cells and 8,098 flops, with no endpoint under 512 ps of
-  slack, where the previous design gave 2.07 ns and 53,606 cells.
+* Timing and area of the execute stages at 8 sessions, from ``make
+  synth-units`` on commit a0580be: the worst path is 1.82 ns, under the
+  1.9 ns aim and the 2.56 ns period, from the count of ranges
+  (``u_sack.n3_reg``) through pipe to the HighRxt output. Listing the
+  slowest path to every endpoint with OpenSTA on that netlist, the input
+  event register (``in_data``) and the credit room (``u_sack.room_o_reg``)
+  follow at 1.81 ns and every other endpoint is under 1.79 ns. ABC maps
+  with the period as its delay target, so a path with slack can move by
+  tens of picoseconds when unrelated logic of the stage changes. The stages
+  have 52,871 cells and 8,154 flops, over the 40,000-cell aim. By reading
+  the RTL, about half of the flops are the 1,340-bit record, which the
+  stage registers carry three times. At full size (``make
+  synth-full-otoe_sess_exec``) the stages were last run on commit 7f999c8:
+  1.88 ns from the count of lost holes to the credit room, 51,836 cells and
+  8,098 flops.
 * Area of the transmit scheduler at 8 sessions
   (``make build/synth/otoe_tx_sched/timing.txt``): 58,349 cells and 8,421
   flops with the builder hold, the range resume and the ACK trim of the

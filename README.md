@@ -155,11 +155,12 @@ reuses its objects.
 | SACK retransmission, ACK that reveals the hole to first beat | every hole within the rule, a second hole of the same ACK counting the resend ahead of it (`dr15_sack`, `wrap_ws14`), also right after a frame of the session (`sack_own_frame`), and a 15,000-byte hole that fits goes as one range with no segment twice (`sack_hole_range`) | 16 cycles plus the frames ahead | `make test` |
 | Beat fill with 16 sessions sending | 99.9% with 64-byte messages, 100.0% with 64 to 1,448 bytes and with 1,460 bytes; 100.00% with each session keeping 12 SENDs of one SMSS queued, with 64 bytes to one SMSS, and with SENDs posted in runs of 12 per session, host memory answering in 1 to 12 cycles | 98% | `make test` (`fill_98_64`, `fill_98`, `fill_98_1460`, `fill_keep_smss`, `fill_keep_mixed`, `fill_keep_runs`) |
 | Beat fill with 8 sessions sending, worst window of 2,000 cycles | 64-byte messages: 99.00% (seed 2), 64 to 1,448 bytes: 99.90% (seed 2), 1,460 bytes: 100.00%, the 30-window phase sweep: 100.00% | 98% | `make test` (`fill_98_64_8s`, `fill_98_8s`, `fill_98_1460_8s`, `fill_phase_8s`) |
+| Immediate ACKs of segments that arrive close together | one pure ACK of rcv_nxt for each of 3 to 11 out-of-order segments and 3 to 7 segments below rcv_nxt, whose last beats are 14 to 20 cycles apart, a session's ACKs 24 to 30 cycles apart (12 trials a seed) | an immediate duplicate ACK for each out-of-order segment | `make test` (`ooo_dupacks`) |
 | Back-to-back 64-byte frames received | 10,294 frames at 10.5 cycles a frame, none dropped | no drop | `make test` (`rx_linerate`) |
 | 1% loss both ways, 8 sessions | every stream exact and every resend within its budget at both seeds | exact streams | `make test` (`loss_1pct`) |
 | 1% loss both ways at scale, 64 sessions with SACK, NewReno and window scale 14 across the wrap | seeds 1 and 2 on the RTL of commit 7fb68d3: both pass, every stream exact and every resend explained by the channel, 105 and 110 fast and SACK resends measured, none over the rule | exact streams, every resend within the rule | `make test-loss-scale` (outside CI) |
 | Segment lookup in the retransmission buffer | 8 cycles to the answer and 10 to the first word, for segment 1 of 1 and segment 250 of 256 alike | independent of the segments in flight | `make test` (`unit-rtx_buf`, `dr15`) |
-| Top-level tests (86 tests on 174 seed lines, each run with a tshark check and most with a session-counter check) | all 522 result lines pass on the RTL of commit 7fb68d3 | all pass | `make test` |
+| Top-level tests (87 tests on 176 seed lines, each run with a tshark check and most with a session-counter check) | all 528 result lines pass on the RTL of commit a0580be | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit 8c2bd01 | every row killed, at most two waived | `make mutants-ci` |
@@ -202,9 +203,8 @@ and planted-fault runs are described in Top-level verification, Formal proofs.
 
 Synthesis figures, unit by unit with RAMs excluded, before placement at the
 slow corner. The layout size is 8 sessions, 256 cells and 256 templates, from
-`make synth` on commit 7fb68d3, and for the execute stage from
-`make synth-units` on commit c144082, the run that the layout constraints
-come from (the other units' RTL is the same in both).
+`make synth-units` on commit a0580be, the run that the layout constraints
+come from.
 The full size is 64 sessions, 2,048 cells and 256 templates, from
 `make synth-full-<unit>` on older trees: commit ca145bd for the fast path,
 the execute stage, rx parse, the scheduler and the retransmission buffer,
@@ -220,14 +220,14 @@ retransmission buffer:
 | Unit | Cells, 8 | Flops, 8 | Worst path, 8 | Cells, 64 | Flops, 64 | Worst path, 64 |
 |---|---|---|---|---|---|---|
 | `otoe_fast_path` | 57,053 | 8,608 | 1.87 ns | 91,634 | 9,605 | 1.89 ns |
-| `otoe_sess_exec` | 52,410 | 8,142 | 1.98 ns (SACK slice, a count to the credit room) | 52,098 | 8,107 | 1.88 ns |
+| `otoe_sess_exec` | 52,871 | 8,154 | 1.82 ns | 52,098 | 8,107 | 1.88 ns |
 | `otoe_rx_parse` | 38,925 | 5,550 | 1.55 ns | 57,057 | 9,331 | 1.59 ns |
 | `otoe_rtx_buf` | 39,176 | 4,728 | 1.77 ns | 108,306 | 10,607 | 1.89 ns |
 | `otoe_tx_sched` | 58,123 | 8,421 | 1.72 ns | 110,069 | 13,596 | 1.83 ns |
 | `otoe_host_dma` | 30,768 | 6,040 | 1.60 ns | 47,509 | 8,727 | 2.02 ns |
 | `otoe_rx_deliver` | 26,535 | 4,056 | 1.68 ns | 29,782 | 4,638 | 1.75 ns |
 | `otoe_regs` | 17,758 | 3,472 | 0.98 ns | 37,027 | 7,204 | 1.00 ns |
-| `otoe_sess_table` | 15,559 | 4,409 | 0.61 ns | 23,904 | 6,770 | 0.64 ns |
+| `otoe_sess_table` | 15,493 | 4,417 | 0.63 ns | 23,904 | 6,770 | 0.64 ns |
 | `otoe_timer_wheel` | 940 | 81 | 0.97 ns | 984 | 90 | 0.97 ns |
 
 The ACK preview goes from rx parse to the scheduler's hold compare in one
