@@ -146,8 +146,8 @@ as if it had the whole period, so it may come out slower than that. Two
 such paths were found by the layouts. The scheduler's index hint
 (``rtq_end`` to ``lk_valid`` and ``lk_seq``) missed by 580 ps after clock
 tree synthesis while the execute stage added up the request's end behind its
-E2 registers; the execute stage now registers that end (commit ``c144082``),
-and the constraints give ``rtq_end`` 500 ps instead of 1,450 ps. The fast
+E2 registers. The execute stage registers that end in E1, and the
+constraints give ``rtq_end`` 500 ps instead of 1,450 ps. The fast
 path's trigger decision feeds the scheduler's token bucket
 (``s_trig_template`` and ``s_trig_session`` to ``tb_take_session``) and its
 late fields feed the reservation release and the sequence advance
@@ -168,13 +168,18 @@ is fixed in the RTL, never by relaxing the clock.
 Results
 -------
 
-The figures below come from flow runs on commit ``751e6bc`` (RTL of commit
-``c144082`` and the constraints written from it), except where a row names
-another commit, two cores a run, with up to
-seven runs at once on one machine of 8 cores and 24 GB. Stages are the flow's
-own reports, which give the worse of the two corners; the sign-off row comes
-from ``make pnr-report``. ``make pnr`` itself, one unit after the other, has
-not been run from start to end on this commit.
+The two units that pass were laid out on the RTL of commit ``a0580be`` with
+the constraints of commit ``193cb0b`` (written from the syntheses of that
+RTL), each by ``make pnr PNR_UNITS=<unit> PNR_CORES=6``, one after the other
+on a machine of 8 cores and 24 GB. The other figures come from flow runs on
+commit ``751e6bc`` (RTL of commit ``c144082`` and the constraints written
+from it), except where a row names another commit, two cores a run, with up
+to seven runs at once. Their RTL and constraints have changed since (the
+execute stage's receive and SACK slices, and every unit's section of the
+constraints by up to 160 ps), and they were not run again. Stages are the
+flow's own reports, which give the worse of the two corners; the sign-off row
+comes from ``make pnr-report``. ``make pnr`` itself, all units one after the
+other, has not been run from start to end on this release.
 
 .. list-table::
    :header-rows: 1
@@ -182,11 +187,17 @@ not been run from start to end on this commit.
    * - Unit
      - Furthest stage
      - Figures
+   * - ``otoe_regs``
+     - sign-off, pass
+     - 27,594 cells, 3,516 um2 at 49.1%, no DRC violation, no unrouted net,
+       no port without a delay, setup slack +202 ps at WC and +631 ps at
+       BC, hold slack +96 ps at WC and +33 ps at BC (41 minutes, 9.2 GB at
+       the detailed router)
    * - ``otoe_timer_wheel``
      - sign-off, pass
-     - 10,193 cells, 1,351 um2 at 46.1%, no DRC violation, no unrouted net,
-       no port without a delay, setup slack +803 ps at WC and +1,075 ps at
-       BC, hold slack +89 ps at WC and +35 ps at BC
+     - 10,189 cells, 1,349 um2 at 46.0%, no DRC violation, no unrouted net,
+       no port without a delay, setup slack +792 ps at WC and +1,054 ps at
+       BC, hold slack +86 ps at WC and +35 ps at BC (14 minutes, 4.6 GB)
    * - ``otoe_sess_exec``
      - detailed routing, stopped
      - hold repair after clock tree synthesis met the 60 ps margin, setup
@@ -231,12 +242,9 @@ not been run from start to end on this commit.
        fields' paths to ``rsv_rel_len`` and ``nsq_adv_*`` (Constraints); that
        run was stopped there by hand, before hold repair; this miss is in the
        known issues
-   * - ``otoe_regs``, ``otoe_rx_deliver``, ``otoe_host_dma``
-     - not run on this commit
-     - ``otoe_regs`` passed on the RTL and constraints of commit ``7fb68d3``
-       (27,518 cells, setup slack +186 ps at WC and +623 ps at BC, hold slack
-       +98 ps at WC and +30 ps at BC); its section and that of rx deliver
-       changed since by up to 30 ps, and the host DMA's did not
+   * - ``otoe_rx_deliver``, ``otoe_host_dma``
+     - not laid out
+     - no flow run on the RTL of commit ``c144082`` or later
 
 The detailed router of the larger units needs 13 to 24 GB a run on two
 threads, so on a machine of 24 GB only one of them can route at a time, and

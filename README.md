@@ -309,20 +309,24 @@ stage, the scheduler, the retransmission buffer and the fast path, pins on
 M4 to M7 at 30% utilisation for the session table, and a 5 um macro halo for
 the retransmission buffer (reasons in `doc/layout.rst`, Flow).
 
-`make pnr` does not pass on this release. Flow runs on commit 751e6bc (two
-cores a run, several runs at once; rx parse and the fast path on commit
-654bab2, whose RTL and constraints for those units are the same) gave:
+`make pnr` does not pass on this release. The registers and the timer wheel
+were laid out on the RTL of commit a0580be with its constraints
+(`make pnr PNR_UNITS=<unit>`, one at a time) and pass. The other rows are
+flow runs on commit 751e6bc (two cores a run, several runs at once; rx parse
+and the fast path on commit 654bab2), whose RTL and constraints have changed
+since and were not run again:
 
 | Unit | Furthest stage | Result |
 |---|---|---|
-| `otoe_timer_wheel` | sign-off | pass: 10,193 cells, setup +803 ps / +1,075 ps, hold +89 ps / +35 ps at WC / BC, no DRC violation |
+| `otoe_regs` | sign-off | pass: 27,594 cells, setup +202 ps / +631 ps, hold +96 ps / +33 ps at WC / BC, no DRC violation |
+| `otoe_timer_wheel` | sign-off | pass: 10,189 cells, setup +792 ps / +1,054 ps, hold +86 ps / +35 ps at WC / BC, no DRC violation |
 | `otoe_sess_exec` | detailed routing | setup +4 ps after global routing, hold met; router killed for memory (15 to 16 GB) |
 | `otoe_tx_sched` | detailed routing | setup +0.04 ps after global routing, hold met; router stopped at 24 GB |
 | `otoe_rtx_buf` | detailed routing | setup +2 ps after global routing, hold met; router killed for memory |
 | `otoe_rx_parse` | detailed routing | setup +359 ps after global routing; router killed for memory (about 13 GB) |
 | `otoe_sess_table` | global routing | failed with 1,950 overflowing edges at 40%; 30% not laid out to the end |
 | `otoe_fast_path` | setup repair after clock tree synthesis, stopped by hand | setup -582 ps on paths from the trigger and late-field ports to the scheduler and the buffer (listed in the known issues) |
-| `otoe_regs`, `otoe_rx_deliver`, `otoe_host_dma` | not run on this commit | `otoe_regs` passed on commit 7fb68d3 |
+| `otoe_rx_deliver`, `otoe_host_dma` | not laid out | no flow run on the RTL of commit c144082 or later |
 
 The detailed router of the larger units needs 13 to 24 GB a run, so they can
 only be routed one at a time on a 24 GB machine, which `make pnr` does. The
