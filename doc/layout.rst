@@ -281,7 +281,7 @@ netlist of the top passed 6.5 GB and was stopped, so ``make gate-units`` runs
 the same synthesis script with each of the ten units kept as its own module,
 and Verilator builds each unit as a hierarchical block. This netlist is for
 simulation only. Logic is not optimized across unit boundaries, so it has
-305,708 cells and 50,610 flops, and its worst path is 2.71 ns (from the
+337,457 cells and 53,527 flops on commit a0580be, and its worst path is 2.70 ns (from the
 retransmission buffer's room count to the scheduler's token bucket), which
 says nothing about the timing of the flat top.
 
@@ -310,9 +310,9 @@ every frame on both ports leaves at the same cycle. Both testbenches were
 built with the commands of ``make gate-e2e``, but not in one run of the
 target.
 
-On commit 7fb68d3 ``make gate-e2e`` ran from start to end and passed:
+On commit a0580be ``make gate-e2e`` ran from start to end and passed:
 ``e2e_basic`` at seed 1 passes on the netlist with its tshark and
-session-counter checks (4.7 s of run time), the RTL run at the same size and
-seed passes, and the two pcap files are equal. The netlist's testbench took
-28 minutes to build on a machine shared with a layout and the full-size
-synthesis.
+session-counter checks (6.5 s of run time), the RTL run at the same size and
+seed passes, and the two pcap files are equal. The synthesis with the units
+kept took 14 minutes and the netlist's testbench 23 minutes to build, on a
+machine shared with the full-size synthesis.

@@ -2156,9 +2156,9 @@ noted.
   from the engine (``loss_model_las``). ``loss_scale`` prints how many
   updates fell in that window, 11 at seed 1 and 8 at seed 2.
 * Timing of the top at full size, from ``make synth-full`` before layout on
-  commit 7fb68d3: worst path 2.37 ns with no failing endpoint, from the cell
-  room's held count to the scheduler's token bucket, and 3,294 endpoints
-  with less than 512 ps of slack. The units alone at full size
+  commit a0580be: worst path 2.45 ns with no failing endpoint, over the
+  2.3 ns aim, from the cell room's held count to the scheduler's token
+  bucket, and 2,419 endpoints with less than 512 ps of slack. The units alone at full size
   (``make synth-full-<unit>``) were last run on older trees and met the
   period.
 * Timing and area of the execute stages at 8 sessions, from ``make

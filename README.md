@@ -92,8 +92,8 @@ the old connection starts after the release except the release's own RST.
 Not built yet: a formal proof of the retransmission buffer's cell free list
 at 16 cells (it is proved at 4), and a formal proof that a session's
 reserved-byte count covers its fast-path frames that have not started. The
-layout flow runs unit by unit, and only `otoe_timer_wheel` has passed it on
-this release (`otoe_regs` on commit 7fb68d3); `make pnr` fails (Layout). The full list, with every failing or missing test, is in the
+layout flow runs unit by unit, and only `otoe_regs` and `otoe_timer_wheel`
+have passed it on this release; `make pnr` fails (Layout). The full list, with every failing or missing test, is in the
 known-issues and not-built sections of `doc/verification.rst`.
 
 ## Repository
@@ -166,9 +166,9 @@ reuses its objects.
 | Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit 8c2bd01 | every row killed, at most two waived | `make mutants-ci` |
 | RTL line and branch coverage over the unit and top-level tests | 99.5% of lines and 98.8% of branches over 277 instrumented runs in the clean-clone CI run of commit 8c2bd01, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
 | Cover points of the test plan | 333 of 334 hit in the clean-clone CI run of commit 8c2bd01, every covergroup sampled from a clocked block; the late-miss outcome bin of session 31 had no hit (known issue) | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
-| Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.37 ns (+185 ps), no failing endpoint, on commit 7fb68d3 | 2.56 ns, aim 2.3 ns | `make synth-full` |
+| Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.45 ns (+85 ps), no failing endpoint, on commit a0580be | 2.56 ns, aim 2.3 ns (missed) | `make synth-full` |
 | Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles, on commit 7fb68d3 | every control output known | `make gate-reset` |
-| `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | passes at seed 1 on commit 7fb68d3 with its tshark and session-counter checks, its pcap equal to the RTL run's at the same size and seed (4.7 s run, 28 minutes to build) | passes | `make gate-e2e` |
+| `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | passes at seed 1 on commit a0580be with its tshark and session-counter checks, its pcap equal to the RTL run's at the same size and seed (6.5 s run, 23 minutes to build) | passes | `make gate-e2e` |
 | CI wall-clock time on this machine | 1,375 s in a clean-clone run of commit 8c2bd01 (lint 11 s, elab 13 s, formal 130 s, top-level build 480 s and tests 418 s, unit tests 1,250 s, mutants 1,375 s, coverage report 5 s, side by side, with nothing else running), 682 passed, 0 failed, formal 14 of 14, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
 
 ## Formal proofs
@@ -276,19 +276,21 @@ run again on the execute stage of commit c144082), has
 request), and 1,208 endpoints have less than 512 ps of slack.
 
 The top at full size meets the period before placement. `make synth-full` on
-commit 7fb68d3 gives 540,181 cells, 75,712 flops and 27 RAM wrappers, a worst
-path of 2.37 ns (+185 ps) with no failing endpoint and 3,294 endpoints under
-512 ps of slack (53 minutes of Yosys on a shared machine). The five worst path
-families, each a pair of registers with their bit indices removed, with the
-worst slack and the number of tight endpoints in it:
+commit a0580be gives 546,039 cells, 75,796 flops and 27 RAM wrappers, a worst
+path of 2.45 ns (+85 ps) with no failing endpoint and 2,419 endpoints under
+512 ps of slack (62 minutes of Yosys on a shared machine). That misses the
+2.3 ns aim, on a path between the retransmission buffer and the scheduler
+that the execute stage does not touch. The five worst path families, each a
+pair of registers with their bit indices removed, with the worst slack and
+the number of tight endpoints in it:
 
 | # | Slack | Endpoints | Start | End |
 |---|---|---|---|---|
-| 1 | +185 ps | 512 | `u_rtx_buf.u_room.held_cells_reg` | `u_tx_sched.u_tbucket.tokens_reg` |
-| 2 | +197 ps | 11 | `u_host_dma.u_send.gen_left_reg` | `u_host_dma.u_send.gen_addr_reg` |
-| 3 | +248 ps | 392 | `u_fast_path.sess_reg` | `u_rtx_buf.u_room.room_reg` |
-| 4 | +300 ps | 1 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.cc_rtq_valid` |
-| 5 | +302 ps | 16 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.u_sack.frq_len2_reg` |
+| 1 | +85 ps | 512 | `u_rtx_buf.u_room.held_cells_reg` | `u_tx_sched.u_tbucket.tokens_reg` |
+| 2 | +292 ps | 1 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.cc_rtq_valid` |
+| 3 | +295 ps | 360 | `u_fast_path.sess_reg` | `u_rtx_buf.u_room.room_reg` |
+| 4 | +298 ps | 1 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.u_rx.ts_upd_reg` |
+| 5 | +310 ps | 1 | `u_sess_table.f_use_hold_reg` | `u_sess_exec.u_cc.gt_acked_reg` |
 
 The trigger and abort paths from port to port, with 512 ps outside on each
 side, are given at both sizes in `doc/layout.rst` (Constraints).
@@ -339,4 +341,4 @@ run again on the execute stage of commit c144082), and
 modules, from start to end in one run of the target (figures in
 `doc/layout.rst`, Gate-level checks).
 
-Not measured yet: timing after detailed routing of any unit other than `otoe_timer_wheel` on this release (and `otoe_regs` on commit 7fb68d3), and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
+Not measured yet: timing after detailed routing of any unit other than `otoe_regs` and `otoe_timer_wheel` on this release, and the latency of an RTO resend against a stated bound (`rtx_hold` prints it, 56 to 59 cycles after the tick of the deadline, from a run of the verification branch).
