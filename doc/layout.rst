@@ -88,7 +88,7 @@ the abort (``s_decide_*`` and ``s_late_*`` to ``m_axis_tx_tlast`` and
 ``m_axis_tx_tuser``). They are timed by the fast path's constraints from the
 input delay to the output delay, and ``make synth`` reports them for the top
 against the same budget (``port_path`` lines of ``timing.txt``). On the RTL
-of commit ``7fb68d3`` the two paths take these times of their 1,536 ps
+of commit ``a0580be`` the two paths take these times of their 1,536 ps
 before placement:
 
 .. list-table::
@@ -97,12 +97,12 @@ before placement:
    * - Path
      - Layout size (``make build/synth/otoe_top/timing.txt``)
      - Full size (``make synth-full``)
-   * - Trigger, ``s_trig_template`` to ``s_trig_accept``
-     - 1,183 ps (+353 ps)
-     - 1,356 ps (+180 ps)
-   * - Abort, ``s_late_index`` to ``m_axis_tx_tuser`` or ``m_axis_tx_tlast``
+   * - Trigger, ``s_trig_session`` to ``s_trig_accept``
+     - 1,347 ps (+189 ps)
+     - 1,391 ps (+145 ps)
+   * - Abort, ``s_late_index`` to ``m_axis_tx_tuser``
+     - 731 ps (+805 ps)
      - 692 ps (+844 ps)
-     - 732 ps (+804 ps)
 
 Both ``make pnr-sdc`` and ``make pnr`` fail when a port of a unit's RTL has no
 ``-max`` and ``-min`` delay pair in the constraints, or when a net of the top
@@ -272,8 +272,9 @@ the 2,000 cycles. The build and run took 7.5 minutes and peaked at 3.1 GB on
 a loaded machine. Synthesis took 26 minutes and 4.2 GB. On commit 7f999c8
 the netlist has 330,424 cells and 52,836 flops, and the check passes again
 with all 18 outputs known on every cycle (2 minutes for the build and run). On commit 7fb68d3 the netlist
-has 329,096 cells and 52,841 flops, and the check passes again with all 18
-outputs known on every cycle.
+has 329,096 cells and 52,841 flops, and on commit a0580be 333,038 cells and
+52,924 flops, and the check passes on both with all 18 outputs known on every
+cycle.
 
 ``make gate-e2e`` (outside CI) runs ``e2e_basic`` at seed 1 in the top-level
 testbench on a netlist of the top. An earlier Verilator build of a flat

@@ -163,11 +163,11 @@ reuses its objects.
 | Top-level tests (87 tests on 176 seed lines, each run with a tshark check and most with a session-counter check) | all 528 result lines pass on the RTL of commit a0580be | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
-| Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit 8c2bd01 | every row killed, at most two waived | `make mutants-ci` |
-| RTL line and branch coverage over the unit and top-level tests | 99.5% of lines and 98.8% of branches over 277 instrumented runs in the clean-clone CI run of commit 8c2bd01, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
-| Cover points of the test plan | 333 of 334 hit in the clean-clone CI run of commit 8c2bd01, every covergroup sampled from a clocked block; the late-miss outcome bin of session 31 had no hit (known issue) | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
+| Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit 6adda17 | every row killed, at most two waived | `make mutants-ci` |
+| RTL line and branch coverage over the unit and top-level tests | 99.6% of lines and 98.8% of branches over 279 instrumented runs in the clean-clone CI run of commit 6adda17, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
+| Cover points of the test plan | 333 of 334 hit in the clean-clone CI run of commit 6adda17, every covergroup sampled from a clocked block; the late-miss outcome bin of session 31 had no hit (known issue) | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
 | Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.45 ns (+85 ps), no failing endpoint, on commit a0580be | 2.56 ns, aim 2.3 ns (missed) | `make synth-full` |
-| Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles, on commit 7fb68d3 | every control output known | `make gate-reset` |
+| Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles, on commit a0580be | every control output known | `make gate-reset` |
 | `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | passes at seed 1 on commit a0580be with its tshark and session-counter checks, its pcap equal to the RTL run's at the same size and seed (6.5 s run, 23 minutes to build) | passes | `make gate-e2e` |
 | CI wall-clock time on this machine | 1,375 s in a clean-clone run of commit 8c2bd01 (lint 11 s, elab 13 s, formal 130 s, top-level build 480 s and tests 418 s, unit tests 1,250 s, mutants 1,375 s, coverage report 5 s, side by side, with nothing else running), 682 passed, 0 failed, formal 14 of 14, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
 
@@ -269,11 +269,11 @@ slice to the credit mirror field of `ex_out_fx` before the credit was split
 over the execute output cycle (the same rule at 64 sessions on commit
 12af482, 44,857 cells), and 2.35 ns after it, now ending in the final record.
 
-The merged top at the layout size, from `make synth` on commit 7fb68d3 (not
-run again on the execute stage of commit c144082), has
-329,096 cells, 52,841 flops and 27 RAM wrappers. Its worst path is 2.32 ns
-(+239 ps, from the session table's use hold to the execute stage's resend
-request), and 1,208 endpoints have less than 512 ps of slack.
+The merged top at the layout size, from `make build/synth/otoe_top/timing.txt`
+on commit a0580be, has 333,038 cells, 52,924 flops and 27 RAM wrappers. Its
+worst path is 2.23 ns (+333 ps, from the session table's use hold to the
+execute stage's slow-start flag), and 1,141 endpoints have less than 512 ps of
+slack.
 
 The top at full size meets the period before placement. `make synth-full` on
 commit a0580be gives 546,039 cells, 75,796 flops and 27 RAM wrappers, a worst
@@ -335,8 +335,7 @@ only be routed one at a time on a 24 GB machine, which `make pnr` does. The
 stage figures are in `doc/layout.rst` (Results). No ECO
 or metal-change script exists in the tree.
 
-`make gate-reset` passes on the flat netlist of commit 7fb68d3 in Icarus (not
-run again on the execute stage of commit c144082), and
+`make gate-reset` passes on the flat netlist of commit a0580be in Icarus, and
 `make gate-e2e` passes on the netlist of the same commit with the units kept as
 modules, from start to end in one run of the target (figures in
 `doc/layout.rst`, Gate-level checks).
