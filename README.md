@@ -163,13 +163,13 @@ reuses its objects.
 | Top-level tests (87 tests on 176 seed lines, each run with a tshark check and most with a session-counter check) | all 528 result lines pass on the RTL of commit a0580be | all pass | `make test` |
 | Message model | 1,208,192 states, no error, 41 s | no error | `make model` |
 | Pipeline model | 1,168,046 states, no error, 112 s | no error | `make model` |
-| Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit 6adda17 | every row killed, at most two waived | `make mutants-ci` |
-| RTL line and branch coverage over the unit and top-level tests | 99.6% of lines and 98.8% of branches over 279 instrumented runs in the clean-clone CI run of commit 6adda17, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
-| Cover points of the test plan | 333 of 334 hit in the clean-clone CI run of commit 6adda17, every covergroup sampled from a clocked block; the late-miss outcome bin of session 31 had no hit (known issue) | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
+| Mutant rows of the units whose tests pass (deliberate test bugs, applied to copies) | 30 of 30 killed in the clean-clone CI run of commit e8359af | every row killed, at most two waived | `make mutants-ci` |
+| RTL line and branch coverage over the unit and top-level tests | 99.6% of lines and 98.8% of branches over 279 instrumented runs in the clean-clone CI run of commit e8359af, with two elaboration-only ranges excluded (figures per unit, from an earlier release, in `doc/verification.rst`) | 90% each | `make coverage` (clean-clone `bash .ci/run`) |
+| Cover points of the test plan | 333 of 334 hit in the clean-clone CI run of commit e8359af, every covergroup sampled from a clocked block; the late-miss outcome bin of session 31 had no hit (known issue) | every point hit | `make coverage` (clean-clone `bash .ci/run`) |
 | Worst path of the top at full size before placement (64 sessions, 2,048 cells, slow corner) | 2.45 ns (+85 ps), no failing endpoint, over the aim, on commit a0580be | 2.56 ns, aim 2.3 ns | `make synth-full` |
 | Control outputs of the synthesized top after reset, from unknown flops (8 sessions) | all 18 known on each of 2,000 cycles, on commit a0580be | every control output known | `make gate-reset` |
 | `e2e_basic` on the synthesized top (8 sessions, units kept as modules) | passes at seed 1 on commit a0580be with its tshark and session-counter checks, its pcap equal to the RTL run's at the same size and seed (6.5 s run, 23 minutes to build) | passes | `make gate-e2e` |
-| CI wall-clock time on this machine | 1,375 s in a clean-clone run of commit 8c2bd01 (lint 11 s, elab 13 s, formal 130 s, top-level build 480 s and tests 418 s, unit tests 1,250 s, mutants 1,375 s, coverage report 5 s, side by side, with nothing else running), 682 passed, 0 failed, formal 14 of 14, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
+| CI wall-clock time on this machine | 1,527 s in a clean-clone run of commit e8359af (lint 15 s, elab 18 s, formal 178 s, top-level build 627 s and tests 365 s, unit tests 1,465 s, mutants 1,527 s, coverage report 5 s, side by side, with nothing else running), 688 passed, 0 failed, formal 14 of 14, mutants 30 of 30 killed | 30 minutes | `bash .ci/run` |
 
 ## Formal proofs
 
